@@ -231,7 +231,16 @@ package lnc_pkg;
     logic [NUM_PORTS-1:0]      corrected;
     logic [NUM_PORTS-1:0]      poisoned;
     logic [NUM_PORTS-1:0]      port_failed;
+    logic [NUM_PORTS-1:0]      slot_retired;
   } router_events_t;
+
+  // NI event pulses for counters and interrupts
+  typedef struct packed {
+    logic decerr;
+    logic slverr;
+    logic timeout;
+    logic late_response;
+  } ni_events_t;
 
   // Mesh port index of a router port (north 0, east 1, south 2, west 3)
   function automatic logic [1:0] mesh_index(port_e port);

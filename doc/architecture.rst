@@ -1,0 +1,348 @@
+Architecture
+============
+
+Leticia-NoC is a 2D mesh of identical tiles. Every tile holds one five-port virtual-channel router (``lnc_router``), one network interface and one register block (``lnc_regs``). Routers talk to their four neighbors over point-to-point links that carry one flit per cycle in each direction, each link word protected by a CRC-16 and a go-back-N replay buffer. Packets normally travel by lookahead XY wormhole routing. When a packet meets a dead link or router, the router where it meets it (the switch router) first checks that the destination can be reached, then sends a probe on a separate recovery VC class. The probe reserves a path hop by hop, backtracks where it cannot go on, and releases the packet's data behind it at a distance of K hops. Input buffers are pools of physical slots behind a redirection table, tested in operation one slot at a time and retired onto spares when they fail.
+
+The scheme of switching from wormhole routing to pipelined circuit switching at a fault follows "Hybrid fault-tolerant routing algorithm based on pipelined circuit switching" (sections 3.1.1 and 3.1.2). The slot test, the flag checks and the redirection table follow "Design of fault-tolerant router for online FIFO fault detection on network-on-chip" (sections 1.2, 2.1 to 2.3). What the ports and registers show is specified in :doc:`interface`.
+
+Units
+-----
+
+=================  ==========================================================================================
+Unit               Contents
+=================  ==========================================================================================
+lnc_mesh_axi       memory build top, a grid of ``lnc_tile_axi`` with flat ports
+lnc_mesh_axis      stream build top, a grid of ``lnc_tile_axis``
+lnc_tile_axi/axis  one router, one NI and ``lnc_regs``
+lnc_router         five input units, allocator, crossbar, four links, route and probe logic, fault manager
+lnc_ibuf           slot pool of one input port, per-VC logical FIFOs, redirection table, SECDED, credit return
+lnc_bist           in-field test of one slot pool, one per input port
+lnc_route          lookahead XY routing, fault map use, reroute cache, one per input port
+lnc_probe          reachability search, circuit setup and teardown, circuit records
+lnc_alloc          separable VC and switch allocators with speculation, QoS and age priority
+lnc_xbar           crossbar, output registers, per-VC credit counters and advertised depths
+lnc_link           CRC, sequence numbers, replay buffer, acknowledgment, heartbeat, error threshold
+lnc_fmgr           fault state from fuses, links, pools and software, fault-state messages, interrupt events
+lnc_axi_ni         AXI4 network interface (initiator and target sides)
+lnc_axis_ni        AXI4-Stream network interface
+lnc_regs           APB registers and the handshake into the mesh domain
+lnc_ram_1r1w       RAM wrapper, macros above 4,096 bits and flops below
+=================  ==========================================================================================
+
+Inside a tile, units are joined by the interfaces of ``lnc_pkg``. The modport named first drives the signals that the table lists as the interface's contents.
+
+==================  =====================================  ===================================  =========================================
+Interface           Carries                                Driving modport and unit             Receiving modport and unit
+==================  =====================================  ===================================  =========================================
+lnc_flit_if         flit with sideband                     ``tx``: link receiver, ibuf, xbar,   ``rx``: ibuf, xbar, link transmitter,
+                                                           NI (inject), router (eject)          router (inject), NI (eject)
+lnc_credit_if       credit, SHRINK and GROW messages       ``tx``: ibuf, link receiver, NI      ``rx``: link transmitter, xbar, NI
+lnc_circ_if         circuit and fault-state messages       ``tx``: probe, fmgr, link receiver   ``rx``: link transmitter, probe, fmgr
+lnc_link_ctl_if     link status and forced death           ``link``: lnc_link                   ``router``: xbar, fmgr
+lnc_ivc_if          front flit state and read grant        ``input_unit``: ibuf                 ``allocator``: alloc
+lnc_ovc_if          output VC state and grants             ``output_unit``: xbar                ``allocator``: alloc
+lnc_fault_if        fault map                              ``source``: fmgr                     ``sink``: route, probe
+lnc_cfg_if          configuration and router events        ``regs``: lnc_regs (cfg)             ``unit``: router, NI (events back)
+lnc_reg_if          register accesses in the mesh domain   ``master``: APB bridge               ``slave``: register file
+lnc_bist_if         raw slot access, swaps, depth changes  ``engine``: bist                     ``pool``: ibuf
+==================  =====================================  ===================================  =========================================
+
+Every interface also has a ``mon`` modport where a checker needs one.
+
+Flits and headers
+-----------------
+
+A flit is FLIT_W bits of payload with a sideband (``flit_sb_t``) that travels beside it in the link word and the slot.
+
+==========  =====  ================================================================
+Field       Bits   Meaning
+==========  =====  ================================================================
+kind        2      ``FLIT_BODY`` 00, ``FLIT_HEAD`` 01, ``FLIT_TAIL`` 10, ``FLIT_SINGLE`` 11
+vc          4      VC on the hop the flit is crossing
+poison      1      the flit, and every later flit of its packet, is not to be trusted
+==========  =====  ================================================================
+
+A packet is a head, body flits and a tail, or one single flit. The routing header (``head_t``) is bits 63:0 of the head flit, so the narrowest flit still carries it. Everything above bit 63 and every body flit is payload of the NI.
+
+========  =============  ==============================================================================
+Bits      Field          Meaning
+========  =============  ==============================================================================
+63:56     ttl            probe: remaining TTL budget of the packet
+55:52     detour         probe: remaining detour budget
+51:49     uncommitted    probe: uncommitted hops behind the front (u)
+48        hold           probe: hold mode, no hop is committed before COMPLETE
+47:46     resp           notice: DECERR or SLVERR
+45        fault_ahead    set by an upstream router that sees this head's next port dead
+44:41     reserved       zero
+40:38     msg            ``msg_e`` message type
+37        ret.write      return handle: write transaction
+36:31     ret.tag        return handle: transaction tag
+30:27     ret.epoch      return handle: reset epoch of the source tile
+26:25     ptype          ``PKT_DATA`` 0, ``PKT_PROBE`` 1, ``PKT_NOTICE`` 2
+24:22     la_port        output port at the router this flit is entering
+21:18     age            saturating age, one per hop and per 16 cycles waited
+17        qos            1 is high priority
+16        mclass         message class (0 requests and stream data, 1 responses, credits, notices)
+15:12     src.y          source tile
+11:8      src.x
+7:4       dst.y          destination tile
+3:0       dst.x
+========  =============  ==============================================================================
+
+Probe fields are zero in data packets. The ``la_port`` of a head entering router R names R's output port. R computes the port for the next router (XY from that neighbor) in stage 1 and writes it back, together with the incremented age.
+
+VCs are numbered per port. Class c owns numbers c * (NUM_VC + NUM_RVC) onward, normal VCs first and recovery VCs after them (``lnc_pkg::normal_vc`` and ``recovery_vc``). With the defaults, VCs 0 and 1 are normal and 2 to 4 recovery in class 0, and 5 and 6 normal and 7 to 9 recovery in class 1. The local input port has the recovery numbers but no slots for them, because NIs never inject into the recovery class. The NI has ejection buffers for every VC of both classes.
+
+Packet formats
+~~~~~~~~~~~~~~
+
+=================  =====  =======  ============================  ===========================================================
+Packet             Class  ptype    msg                           Head fields used, payload
+=================  =====  =======  ============================  ===========================================================
+read request       0      DATA     ``MSG_READ_REQ``              ret (write 0); AXI AR fields in the payload
+write request      0      DATA     ``MSG_WRITE_REQ``             ret (write 1); AXI AW fields, data beats and strobes
+read response      1      DATA     ``MSG_READ_RESP``             ret, resp of the burst, data beats and per-beat responses
+write response     1      DATA     ``MSG_WRITE_RESP``            ret, resp; single flit
+stream data        0      DATA     ``MSG_STREAM_DATA``           channel, sequence number, message marks, beats and TKEEP
+stream credit      1      DATA     ``MSG_STREAM_CREDIT``         channel, running total of freed segments
+stream sync        0      DATA     ``MSG_STREAM_SYNC``           channel, last sequence number sent, needs no credit
+probe              0, 1   PROBE    msg of the packet             ttl, detour, uncommitted, hold, dst, src, mclass, single flit on a recovery VC
+notice             1      NOTICE   msg of the failed packet      dst is the failed packet's src, resp and ret copied, single flit
+=================  =====  =======  ============================  ===========================================================
+
+The payload layout of each NI packet (AXI fields, beat packing, strobes, stream segment headers) is given in :doc:`ni_formats`. Routers read only ``head_t`` and the sideband.
+
+Link word and control messages
+------------------------------
+
+A link word is ``{link_ctl_t, payload[FLIT_W-1:0], crc[15:0]}``, so LINK_W = 45 + FLIT_W + 16 (317 at the default width). The CRC is CRC-16-CCITT (polynomial 0x1021, initial value 0xFFFF, MSB first) over the control part and the payload. The payload is zero in a word without a flit and is still covered.
+
+======  =====================  ==================================================================
+Bits    Field                  Meaning
+======  =====================  ==================================================================
+44      has_flit               the word carries a flit
+43:42   sb.kind                flit sideband
+41:38   sb.vc
+37      sb.poison
+36:35   credit.op              ``CREDIT_NONE``, ``CREDIT_RETURN``, ``CREDIT_SHRINK``, ``CREDIT_GROW``
+34:31   credit.vc
+30:28   circ.op                ``CIRC_NONE`` 0, ``ACK`` 1, ``COMPLETE`` 2, ``NACK`` 3, ``KILL`` 4, ``ABORT`` 5, ``FSTATE`` 6
+27:24   circ.vc                VC of the circuit on this hop
+23:20   circ.cause             ttl, busy, budget, dead (bit 23 to 20), accumulated over an attempt
+19      circ.cut               KILL only: the sender had sent a flit of the packet onto the dead hop
+18:11   circ.info              ACK: hops still to travel; FSTATE: ``fstate_t``
+10:7    seq                    sequence number of a word that carries a flit or a control message
+6       ack_valid              the ack field is valid
+5:2     ack                    last in-order sequence number received on the opposite direction
+1       replay_req             replay from the word after ``ack``
+0       heartbeat              keep-alive word
+======  =====================  ==================================================================
+
+Bit positions are those of ``link_ctl_t`` within the control part (bit 44 is link word bit LINK_W - 1). ``fstate_t`` carries the sender's own router-dead bit (bit 7) and its four link-dead bits (bits 3:0, by mesh index).
+
+Router pipeline
+---------------
+
+A head spends three cycles in a router and one on the link, so a hop takes four cycles at zero load.
+
+=====  =====  ===============================================================================================
+Cycle  Stage  Work
+=====  =====  ===============================================================================================
+1      BW/RC  The input register holds the link word. The link checks CRC and sequence. ``lnc_route`` reads la_port, computes the next router's port, rewrites la_port and the age, and flags a switch if the port is dead. ``lnc_ibuf`` SECDED-encodes and writes the slot with its route fields and updates the VC's registered front state, with a bypass when the VC was empty. The 2-bit priority class is registered.
+2      VA/SA  VC allocation for heads and speculative switch allocation run in parallel, with switch allocation for body flits. The grant drives the VC's registered front-slot address into the RAM read port. The output unit registers the grant and decrements the credit counter.
+3      ST     RAM read, SECDED correction (poison on an uncorrectable error), crossbar by the registered input port, VC replaced by the registered output VC, output register.
+4      LT     The link transmitter adds sequence number, acknowledgment and CRC. The neighbor's input register captures the word at the end of the cycle.
+=====  =====  ===============================================================================================
+
+Allocation is separable for both VCs and the switch (input arbitration, then output arbitration). A speculative switch grant is used only if the same cycle's VC allocation succeeds, and speculative requests are masked by non-speculative requests at the same output. Priority is the registered 2-bit class (QoS first, then age; a low-QoS head with saturated age competes as high QoS), then masked round-robin, so no packet starves. A normal output VC is free again once its tail has been granted. The downstream FIFO may then hold the end of one packet and the start of the next, so route fields travel with each head in its slot and a VC's route state is loaded when a head reaches the front. A recovery output VC is free only when all its credits have returned and its circuit record has been released (see `Circuit records`_).
+
+During a replay the link transmitter queues new flits in a skid queue. ``tx_ready`` high in cycle t means that flits granted in cycle t, which reach the link in cycle t + 2, will be accepted, and the output unit passes it to the allocator as ``port_ready``.
+
+Credits and depth
+-----------------
+
+Credits are counted per output VC. The input pool sends one credit message per freed slot toward its sender, through its link or, at the local port, to the NI. The output unit keeps each downstream VC's advertised depth beside its counter.
+
+=================  ====================================================  =================================
+Message            Meaning                                               Sender's depth and counter
+=================  ====================================================  =================================
+``CREDIT_RETURN``  a slot of the VC was freed                            counter + 1
+``CREDIT_SHRINK``  a freed slot whose credit is withheld                 depth - 1, counter unchanged
+``CREDIT_GROW``    one extra slot is given to the VC                     depth + 1, counter + 1
+=================  ====================================================  =================================
+
+For every VC at all times, sender credits plus flits and credits in flight plus occupied slots equal the advertised depth. No counter goes negative or above the depth. The link transmitter must never lose a credit message, so it keeps a pending count per VC and sends one message per word.
+
+Links
+-----
+
+Every word that carries a flit or a control message gets a 4-bit sequence number and stays in the 8-entry replay buffer until it is acknowledged. Acknowledgments and heartbeat words are not sequenced, so acknowledgments are never themselves acknowledged. The receiver accepts only the next expected sequence number, discards anything else, and asks for a replay from the first missing word. The transmitter also replays when its oldest word stays unacknowledged for REPLAY_TIMEOUT cycles. The acknowledgment loop is about six cycles, inside the eight entries, so an error-free link runs at one flit per cycle. An idle transmitter sends a heartbeat word at least every HEARTBEAT_TIMEOUT / 4 cycles.
+
+A link is declared dead when no good word arrives for HEARTBEAT_TIMEOUT cycles, when its CRC errors plus replays within ERROR_WINDOW cycles exceed ERROR_THRESHOLD, when its input pool fails, or when the fault manager forces it (``force_dead``, from FAULT_SET or the fuses). The side that declares a link dead stops transmitting altogether, so the neighbor's heartbeat timer expires as well and death is symmetric. A dead link stays dead until the mesh reset. The local port between router and NI has no link layer.
+
+Slot pool and in-field test
+---------------------------
+
+Each input port has one slot pool holding one physical slot per logical entry of its VCs plus two spares (``lnc_pkg::pool_slots``, 58 slots at the defaults). Each VC is a logical FIFO, and the redirection table maps every logical entry to a physical slot. The pointers step over entries that are out of service. Every slot stores its flit under SECDED, so a single stuck or slow bit is corrected on read. A corrected error is counted and moves that slot to the front of the test order. The flit kind is stored three times and read by majority, so framing survives an uncorrectable error, which poisons the flit. Each VC keeps a second occupancy count, and the full and empty flags derived from both counts are compared every cycle. A mismatch fails the port.
+
+``lnc_bist`` tests one slot per BIST_PERIOD while BIST_ENABLE is set. It sweeps the pool in ascending slot order and then in descending order, and repeats. The ascending pass catches coupling faults whose aggressor lies above its victim, and the descending pass those below. The test of the reference makes one ascending pass only. A stuck-at or transition fault is found within one pass, and a coupling fault within the two.
+
+To take slot s out of service, the engine swaps a free spare into s's logical entry, so the VC keeps its depth. The swap is made only in a cycle when the entry holds no flit, is not the VC's write entry and has no write in flight toward it. When no spare is free, the engine withholds the next credit freed on s's VC (SHRINK), takes s out once it is empty, and gives it back with GROW after the test. On the slot it runs the sequence of the reference (section 2.1):
+
+#. read
+#. write the inverse, read and compare
+#. wait BIST_RETENTION cycles, read and compare
+#. write the original back, read and compare
+#. wait BIST_RETENTION cycles, read and compare
+
+The slot tested in the previous period stays out of service until the current test ends and is then read again, so a write that disturbs a neighbor slot is caught. Because a test keeps two slots out of service, both spares are in use during every test, and after the first retirement each test borrows one credit (SHRINK, then GROW). In each period the engine also checks the flag logic of one VC in turn, comparing its full and empty flags with both occupancy counts and its current depth. The engine uses RAM port cycles that the datapath leaves idle.
+
+A slot that fails is retired. A retirement with no spare left makes its VC one shallower for good (SHRINK without GROW). Before a VC would reach zero, a slot is moved to it from the deepest VC of the same port (SHRINK there, GROW here). When the port can no longer give every VC one slot, the port fails. A failed mesh port reports its link dead, and the link-death rules close what was in flight. A failed local port kills the router's four links, so the tile becomes unreachable and its NI completes new requests with DECERR. The redirection table stays a one-to-one map onto healthy slots.
+
+Fault-tolerant routing
+----------------------
+
+``lnc_route`` holds the fault map (``fault_map_t``) of the router's own four links and its neighbors' links. A neighbor's state arrives in an ``FSTATE`` message and is sent again whenever it changes. A head whose output port is dead at a router switches to circuit mode there, and that router becomes its switch router. An upstream router that already sees the dead port in its neighbor map sets ``fault_ahead``, and the switch router checks its own map in any case.
+
+Reachability search
+~~~~~~~~~~~~~~~~~~~
+
+The switch router keeps the packet in its normal input VC and first runs a search for the destination. The search follows the candidate order of a probe, spends the packet's TTL on every forward hop and backtrack, keeps to the detour limit, and reserves no VC, so busy VCs can neither make it fail nor drop it. Its result is final. If the search fails, the destination is unreachable and the packet completes with DECERR, and this is the only source of a routed DECERR. If it succeeds, the switch router sets up a circuit with probes. A reachable packet retries after busy refusals with a randomized backoff of at most BACKOFF_LIMIT cycles, and free recovery VCs go to the oldest requester. Every attempt costs TTL, including an attempt refused at the switch router's own ports. The default limits must let the search reach every tile of the same connected part of an 8 x 8 mesh with six dead links.
+
+.. note::
+
+   How the search travels and is encoded is settled by the probe model. ``head_t`` and ``circ_op_e`` have no field or code for it yet (see :doc:`known_issues`).
+
+Probe protocol
+~~~~~~~~~~~~~~
+
+A probe is a single flit on a recovery VC of the packet's class. At every router its candidates are the live productive ports first, then, while its detour budget lasts, the live non-productive ports other than the one it came in on. A port named by the reroute cache for the destination is tried first within its group. A candidate is taken only if a free recovery VC of the class is available on it, because a probe never waits. At the destination router the local port is the only candidate, so no flit reaches an NI before its circuit is complete. Each router on the path keeps a circuit record for the circuit's input VC with the chosen output VC, the ports already tried and its own detour budget.
+
+============  ========  ========================  ==============================================================
+Message       Way       Carried in                Effect
+============  ========  ========================  ==============================================================
+PROBE         forward   flit on a recovery VC     reserves one hop, carries TTL, detour budget, u and mode
+ACK           backward  ``circ.op`` ACK           sent by the router accepting the probe on hop m, commits hop m - K
+COMPLETE      backward  ``circ.op`` COMPLETE      the destination's local recovery VC is reserved; commits every hop and fills reroute caches up to the switch router
+NACK(cause)   backward  ``circ.op`` NACK          the hop is released and the previous router tries its next candidate
+KILL(cause)   backward  ``circ.op`` KILL          circuit abandoned; each router discards the circuit's flits, releases its hops and sends ABORT forward
+ABORT         forward   ``circ.op`` ABORT         no more flits of this circuit follow on this hop
+============  ========  ========================  ==============================================================
+
+In the first attempt, a probe entering hop m commits hop m - K, so exactly min(m, K) hops behind the front are uncommitted (with K = 0 the hop just entered is committed at once). Data enters a hop only once the hop is committed, so it follows K hops behind the probe. The probe carries u and may backtrack only while u is at least one. A NACK never arrives for a committed hop, and an assertion checks it. The TTL falls by one on every forward hop and every backtrack and is one budget for the packet across all its attempts.
+
+The switch router keeps every flit it has released into an unfinished circuit. Those slots stay occupied and return no credit upstream until COMPLETE arrives, and at most VC_DEPTH flits are in a circuit before COMPLETE. A KILL before COMPLETE therefore loses nothing. The circuit's hops discard their flits, and the switch router rewinds the packet to its head and retries in hold mode, in which no hop is committed until COMPLETE, so the search can backtrack all the way to the switch router.
+
+Outcomes of an attempt
+
+* COMPLETE reaches the switch router, which frees its copies, and the rest of the packet flows.
+* The front is stuck with u = 0. It sends KILL, and the switch router retries in hold mode after a backoff.
+* The attempt returns to the switch router with no candidate left. The switch router retries after a backoff.
+
+Circuit records
+~~~~~~~~~~~~~~~
+
+A hop's circuit record and its recovery VC are kept until both the tail and COMPLETE (or KILL) have passed that hop. A short packet's tail can otherwise release hops before COMPLETE or KILL reaches them, and the backward message would find no record. With this rule the hold time grows with the path length (see `Recovery VC hold`_).
+
+Notices
+~~~~~~~
+
+A class 0 packet that ends at its switch router without delivery is dropped from its input VC, and the router sends an error notice to the source NI. The notice is a single class 1 flit built from the head's return handle, with DECERR when the search failed and SLVERR otherwise. A class 1 packet that ends this way, notices included, is dropped and counted, and the initiator's timeout answers.
+
+The reroute cache has 16 entries per router (destination and output port). COMPLETE fills it, and it is flushed whenever the router's fault map changes. Cached routes only order a probe's candidates, and wormhole data never follows them. A probe that finds its cached port dead tries the next candidate.
+
+Link death
+~~~~~~~~~~
+
+When a link dies, every packet and circuit using it ends exactly once.
+
+* Upstream of the link, the router discards the rest of every wormhole packet that used it. For a circuit, an uncommitted hop counts as NACK(dead). Otherwise the router sends KILL, marked cut if it had sent any flit of the packet onto the link. On a KILL not marked cut, the switch router retries if it still holds the released flits (before COMPLETE), and otherwise drops the packet and sends a SLVERR notice. On a KILL marked cut, it drops the rest and sends no notice, because the destination or the initiator's timeout answers.
+* Downstream of the link, the router closes every open worm and every circuit on which it had received a flit with a synthesized poisoned tail, and sends ABORT along every circuit on which it had received none. The first flit into any hop is the head, so both sides agree on whether a packet can reach its destination.
+* A poisoned packet reaches its destination NI. A target answers a poisoned request with SLVERR and does not perform it. An initiator returns SLVERR for a poisoned response.
+* A packet whose head was lost with the link's replay buffer never arrives, and the initiator's timeout answers.
+
+``lnc_fmgr`` takes fault state from the fuses at reset and from the links, pools and FAULT_SET in operation. It sends the router's link state to its neighbors, flushes the reroute cache and raises the register events.
+
+Rules from the probe model
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. note::
+
+   The probe protocol and the link replay are model-checked, and :doc:`models` lists the rules that the models settle, what each model leaves out, and the counterexamples that became tests. Where :doc:`models` and this section differ, :doc:`models` holds.
+
+Deadlock freedom
+----------------
+
+The channel dependency graph has four groups of channels and the NI sinks. An edge means that a packet holding a channel of the first group can wait for one of the second.
+
+::
+
+    N0: class 0 normal VCs, XY  ---- switch router ---->  R0: class 0 recovery VCs, reserved hops
+       |  target NI, notice                                  |  target NI
+       v                                                     v
+    N1: class 1 normal VCs, XY  ---- switch router ---->  R1: class 1 recovery VCs, reserved hops
+       |                                                     |
+       v                                                     v
+    initiator NI or stream sender: sinks class 1 without condition
+
+The graph stays acyclic for the following reasons. Assertions in the bound checkers enforce every edge rule.
+
+#. Within N0 and within N1, packets follow XY routes, whose channel order is acyclic.
+#. A normal VC may wait on a recovery VC of its own class (at a switch router), never the reverse, because recovery data never re-enters a normal VC.
+#. Within R0 and R1, a reserved VC waits only on the next hop of its own circuit, which is reserved for it, and the circuit ends in the destination NI. Every reserved VC has exactly one successor and no two circuits share one, so the reserved VCs form chains that end in NIs.
+#. Probes and the reachability search never wait, and backward circuit messages travel as link control, which the receiver always accepts. Keeping a circuit record until COMPLETE or KILL has passed adds no wait.
+#. Class 0 may wait on class 1 (at a target NI, and when a switch router turns a request into a notice), never the reverse. Class 1 packets never become notices.
+#. The NI sinks class 1 without condition. An initiator reserves reorder-buffer space before it sends a request, and a stream sender holds a credit before it sends a segment.
+
+Credits withheld by a slot test (SHRINK) come back within one test, so they delay traffic without adding an edge.
+
+Clocks and resets
+-----------------
+
+The mesh domain (``clk_mesh``, near 533 MHz) holds every router, link, the NI mesh sides and the registers. Each tile domain (``clk_tile[t]``, 400 MHz, asynchronous to the mesh) holds the AXI or stream side of its NI and the APB side of its registers. Flit crossings are asynchronous FIFOs with Gray pointers and register accesses cross by handshake, all built on the two-flop synchronizer wrapper. Resets are synchronous to their own clock. A reset in either domain is synchronized into the other, both sides of a crossing empty together, and the ports stay not ready until both sides are out of reset. The port-level behavior of each reset is given in :doc:`interface`.
+
+Latency and bounds
+------------------
+
+All figures are in mesh clock cycles.
+
+=====================================  ==============================================================================  ==============
+Figure                                 Measured                                                                        Target
+=====================================  ==============================================================================  ==============
+Hop at zero load                       head captured in a router's input register to its capture in the neighbor's     4
+NI to NI, adjacent tiles, zero load    head leaving the source NI's injection FIFO to entering the destination NI's     at most 12
+                                       ejection FIFO
+Accepted throughput                    uniform random, 4-flit packets, 8 x 8                                           0.35 flits/node/cycle
+Latency, use case 1                    8 x 8, six dead links, 0.1 load, mean over delivered packets                    at most 2x fault-free mean
+BIST cost                              BIST_PERIOD 1,024 at 0.3 load, loss of accepted throughput                      at most 3%
+=====================================  ==============================================================================  ==============
+
+The NI-to-NI budget is 11 cycles: one to inject, one on the local link, four through the first router and its link, three through the second router, one on the local link and one to write the ejection FIFO.
+
+Recovery VC hold
+~~~~~~~~~~~~~~~~
+
+Assume four cycles per forward hop, two per backward control message, a circuit of L hops from the switch router to the destination NI and a packet of F flits. Hop m (1 to L) is reserved when the probe enters it and, by the rule of `Circuit records`_, held until both the tail and COMPLETE have passed it.
+
+* First attempt: about max(6 (L - m) + 4, 6K + F) cycles. The hops nearest the switch router wait for COMPLETE, which takes about 6L cycles to return.
+* Hold mode: about 6L + F cycles on every hop, because data starts only after COMPLETE.
+
+With L = 8, K = 2 and F = 4, the first hop is held about 46 cycles, against 16 when the tail alone released it.
+
+DECERR bound
+~~~~~~~~~~~~
+
+At zero load, from the request head leaving the source NI's injection FIFO to the notice head entering the source NI's ejection FIFO:
+
+  B_DECERR = 8 (MESH_X + MESH_Y - 2) + 14 PROBE_TTL + 16
+
+The first term covers the request's and the notice's XY paths at four cycles a hop. The search spends at most PROBE_TTL steps of four cycles. If the notice's own XY path is cut, its search, probe and COMPLETE take at most 10 PROBE_TTL more. The constant covers the switch decision and building the notice. At PROBE_TTL = 128, B_DECERR is 1,856 cycles on 4 x 4, 1,920 on 8 x 8 and 2,048 on 16 x 16. NI_TIMEOUT must be larger than B_DECERR, which the default of 4,096 is. Under load, queueing and the notice's backoffs come on top.
+
+Drain bound
+~~~~~~~~~~~
+
+The drain bound is the longest time a packet can stay in the network, from injection until it is delivered, poisoned or dropped, when every NI accepts what is ejected to it:
+
+  B_DRAIN = 4 (MESH_X + MESH_Y - 2) + PROBE_TTL (BACKOFF_LIMIT + 12) + F_MAX
+
+Each unit of TTL costs at most BACKOFF_LIMIT + 12 cycles (a forward hop or backtrack with its NACK, or a refused attempt and its backoff). F_MAX is the longest packet in flits, bounded by 2 + 18,432 / FLIT_W for a 256-beat write with its strobes (74 at 256 bits). At the default registers B_DRAIN is 9,826 cycles on 4 x 4 and 9,922 on 16 x 16. The NIs use B_DRAIN for the tag and destination holds of :doc:`interface`, and the stream receiver uses it to time out a missing segment.

@@ -1,0 +1,538 @@
+Interface
+=========
+
+Leticia-NoC is seen from outside through flat ports at the mesh top, one group per tile, and through one APB register block per tile. Every tile holds a router, a network interface (NI) and its registers. The memory build (``lnc_mesh_axi``) gives each tile an AXI4 initiator port and an AXI4 target port, and the stream build (``lnc_mesh_axis``) gives each tile an AXI4-Stream send port and receive port. This page gives everything you need at those ports and registers to connect the mesh and to verify it. The bounds it refers to (drain bound, DECERR bound, latency) are defined once, in :doc:`architecture`.
+
+Parameters
+----------
+
+================  ==================  =======  =====================================================
+Parameter         Range               Default  Meaning
+================  ==================  =======  =====================================================
+MESH_X, MESH_Y    2 to 16             4, 4     mesh width and height in tiles
+FLIT_W            64 to 512           256      flit payload width, a multiple of 64
+NUM_VC            1 to 3              2        normal VCs per message class
+NUM_RVC           1 to 3              3        recovery VCs per message class
+VC_DEPTH          4 to 16             8        slots per normal VC
+RVC_DEPTH         4 to 16             4        slots per recovery VC
+ADDR_W            TILE_LSB + 8 to 64  40       AXI address width (memory build)
+TILE_LSB          12 to ADDR_W - 8    32       lowest bit of the tile field in an address
+STREAM_CHANNELS   1 to 16             4        stream channels per tile (stream build)
+SEGMENT_FLITS     1 to 16             4        largest segment in flits (stream build)
+CHANNEL_SEGMENTS  2 to 16             4        receive buffer per channel in segments (stream build)
+================  ==================  =======  =====================================================
+
+NT = MESH_X * MESH_Y is the number of tiles. Tile t sits at x = t % MESH_X and y = t / MESH_X, so t = y * MESH_X + x, and every per-tile port is a packed array indexed by t. North is y - 1 and east is x + 1. A tile number in a packet or register is written {y, x} with 4 bits each.
+
+Ports of the memory build
+-------------------------
+
+``lnc_mesh_axi`` has the following ports. Per-tile groups are arrays over t, so ``s_axi_awaddr`` is ``[NT-1:0][ADDR_W-1:0]``. Every port of tile t is synchronous to ``clk_tile[t]`` unless the table says otherwise.
+
+Clocks, resets, interrupts and fuses
+
+================  ===  =======================  ======  =====================================================
+Signal            Dir  Width                    Clock   Description
+================  ===  =======================  ======  =====================================================
+clk_mesh          in   1                        mesh    clock of every router, link and NI mesh side
+rst_mesh_n        in   1                        mesh    synchronous reset of the mesh domain, active low
+clk_tile          in   [NT-1:0]                 tile t  clock of tile t's AXI, stream and APB sides
+rst_tile_n        in   [NT-1:0]                 tile t  synchronous reset of tile t, active low
+irq               out  [NT-1:0]                 tile t  tile interrupt, active high
+fuse_tile_dead    in   [NT-1:0]                 static  tile t is defective and fused off
+fuse_link_dead_h  in   [(MESH_X-1)*MESH_Y-1:0]  static  link (x, y) to (x+1, y) is dead, index y*(MESH_X-1)+x
+fuse_link_dead_v  in   [MESH_X*(MESH_Y-1)-1:0]  static  link (x, y) to (x, y+1) is dead, index y*MESH_X+x
+================  ===  =======================  ======  =====================================================
+
+The fuses must be stable while ``rst_mesh_n`` is asserted and are sampled during the mesh reset. A change while the mesh runs has no effect until the next mesh reset. A fused-off tile has a dead router and four dead links. Its initiator port completes every transaction with DECERR without entering the network, its target port issues nothing, and its registers stay accessible.
+
+AXI4 ports (``s_axi_*`` is the tile's initiator, the NI is the slave; ``m_axi_*`` is the tile's target, the NI is the master)
+
+=======  =========  =========  ============  ===========================
+Signal   s_axi dir  m_axi dir  Width         Notes
+=======  =========  =========  ============  ===========================
+awid     in         out        8 (s), 6 (m)  m_axi uses the NI's own IDs
+awaddr   in         out        ADDR_W
+awlen    in         out        8
+awsize   in         out        3
+awburst  in         out        2
+awlock   in         out        1
+awcache  in         out        4
+awprot   in         out        3
+awqos    in         out        4
+awvalid  in         out        1
+awready  out        in         1
+wdata    in         out        64
+wstrb    in         out        8
+wlast    in         out        1
+wvalid   in         out        1
+wready   out        in         1
+bid      out        in         8 (s), 6 (m)
+bresp    out        in         2
+bvalid   out        in         1
+bready   in         out        1
+arid     in         out        8 (s), 6 (m)
+araddr   in         out        ADDR_W
+arlen    in         out        8
+arsize   in         out        3
+arburst  in         out        2
+arlock   in         out        1
+arcache  in         out        4
+arprot   in         out        3
+arqos    in         out        4
+arvalid  in         out        1
+arready  out        in         1
+rid      out        in         8 (s), 6 (m)
+rdata    out        in         64
+rresp    out        in         2
+rlast    out        in         1
+rvalid   out        in         1
+rready   in         out        1
+=======  =========  =========  ============  ===========================
+
+APB port (the NI's register block is the slave)
+
+=============  ===  =====  ==============================
+Signal         Dir  Width  Description
+=============  ===  =====  ==============================
+s_apb_psel     in   1
+s_apb_penable  in   1
+s_apb_pwrite   in   1
+s_apb_paddr    in   12     byte address, see `Registers`_
+s_apb_pwdata   in   32
+s_apb_prdata   out  32
+s_apb_pready   out  1
+s_apb_pslverr  out  1
+=============  ===  =====  ==============================
+
+Ports of the stream build
+-------------------------
+
+``lnc_mesh_axis`` has the same clocks, resets, ``irq``, fuses and APB ports as the memory build. In place of the AXI4 ports every tile has an AXI4-Stream slave (``s_axis_*``, data the tile sends) and an AXI4-Stream master (``m_axis_*``, data the tile receives).
+
+======  ==========  ==========  =====  =================================================================
+Signal  s_axis dir  m_axis dir  Width  Meaning
+======  ==========  ==========  =====  =================================================================
+tdata   in          out         64
+tkeep   in          out         8      byte qualifiers, carried unchanged
+tlast   in          out         1      last beat of a message
+tdest   in          out         8      send: destination tile {y, x}; receive: source tile {y, x}
+tid     in          out         4      channel, below STREAM_CHANNELS
+tuser   none        out         1      error mark, set on the last beat of a message that lost a segment
+tvalid  in          out         1
+tready  out         in          1
+======  ==========  ==========  =====  =================================================================
+
+Ports of one tile
+-----------------
+
+``lnc_tile_axi`` is the tile of the memory build and is placed NT times by ``lnc_mesh_axi``. It has one copy of every per-tile group above (``clk_tile``, ``rst_tile_n``, ``s_axi_*``, ``m_axi_*``, ``s_apb_*``, ``irq``), the mesh clock and reset, and the following. ``lnc_tile_axis`` is the same with the stream ports.
+
+==================  ===  ====================  ======  ===============================================================
+Signal              Dir  Width                 Clock   Description
+==================  ===  ====================  ======  ===============================================================
+tile                in   ``lnc_pkg::coord_t``  static  this tile's coordinates {y, x}
+fuse_tile_dead      in   1                     static  this tile is fused off
+fuse_link_dead      in   [3:0]                 static  own link dead, by mesh index (0 north, 1 east, 2 south, 3 west)
+fuse_neighbor_dead  in   [3:0]                 static  neighbor tile at that mesh index is fused off or absent
+link_rx_valid       in   [3:0]                 mesh    a link word arrives from the neighbor
+link_rx_word        in   [3:0][LINK_W-1:0]     mesh    link word from the neighbor
+link_tx_valid       out  [3:0]                 mesh    a link word leaves toward the neighbor
+link_tx_word        out  [3:0][LINK_W-1:0]     mesh    link word toward the neighbor
+==================  ===  ====================  ======  ===============================================================
+
+LINK_W is ``lnc_pkg::link_word_w(FLIT_W)`` (317 at the default width). The top joins ``link_tx_*`` of one tile to ``link_rx_*`` of its neighbor at the opposite mesh index. It drives ``fuse_link_dead`` high for a link whose fuse is set, for a link to a fused-off tile and for a port at the mesh edge, and ties the edge ports' ``link_rx_valid`` low. ``link_tx_*`` is driven from the sending tile's registers through the CRC logic and captured by the neighbor's input register at the next edge, so a link is a one-cycle path between tiles.
+
+Memory build operation
+----------------------
+
+Address decode
+~~~~~~~~~~~~~~
+
+The destination tile of a request is ``addr[TILE_LSB +: 8]``, read as {y, x} with y in the upper four bits. The address of the first beat decides the tile for the whole burst. A request completes with DECERR without entering the network when its x is MESH_X or above, its y is MESH_Y or above, or any address bit above TILE_LSB + 7 is set. The target tile's ``m_axi`` port receives the full address unchanged, together with AxLEN, AxSIZE, AxBURST, AxLOCK, AxCACHE, AxPROT and AxQOS. A request to the tile's own target travels through its own router and is handled like any other.
+
+Initiator port
+~~~~~~~~~~~~~~
+
+Each NI maps the 8-bit AXI IDs onto 64 transaction tags, shared by reads and writes, so at most 64 transactions are outstanding at one ``s_axi`` port. The following rules apply.
+
+* Responses are returned in per-ID order. Responses with different IDs can be returned in any order.
+* A read burst is returned contiguously, with no beat of another burst between its first beat and RLAST. The NI sends a read into the network only when its reorder buffer can hold the whole response, and it releases a burst on R only once the whole response is in the buffer.
+* A write is held while an earlier write with the same AWID is outstanding. Because W data follows AW order, a held write also holds the writes behind it, whatever their IDs. A master that streams writes on one AWID therefore gets one burst per network round trip (the measured figure is given in the README). Pipelining of same-ID writes is later work.
+* A read is held while an earlier read with the same ARID to the same tile is outstanding, so reads with one ID reach one target in order. Reads with one ID to different tiles can be outstanding together. Reads enter the network in AR order, so a held read also holds the reads behind it.
+* A request is also held while no tag is free, while the destination is in a hold after a tile reset or a timed-out write (see `Timeouts and tag reuse`_), and during a reset (see `Resets`_).
+* Apart from these holds, every channel accepts or delivers one beat per tile clock cycle.
+* AxQOS[3] is the packet's QoS bit (1 is high priority). The other AxQOS bits are only passed to the target.
+* Every transaction gets exactly one response (one B, or one R burst with RLAST).
+
+An NI may hold AWREADY, WREADY or ARREADY low while a request is held.
+
+Target port
+~~~~~~~~~~~
+
+The NI's target side issues requests on ``m_axi`` in the order their packets arrive, each with its own 6-bit ID, so at most 64 transactions are outstanding on one ``m_axi`` port and the slave can complete them in any order. A write is issued only after its whole request packet has arrived, so a poisoned write is never partly performed. The target side answers a poisoned request with SLVERR without issuing it. It passes OKAY, EXOKAY, SLVERR and DECERR from the slave back unchanged, per beat for reads.
+
+The slave must answer every request. A response that the slave returns more than NI_TIMEOUT cycles after its request reached the NI is discarded, because its initiator has completed the transaction with SLVERR by then. This rule relies on every tile having the same NI_TIMEOUT.
+
+Error responses
+~~~~~~~~~~~~~~~
+
+========  ==================================================================  =====================================================================
+Response  Cause                                                               Decided by
+========  ==================================================================  =====================================================================
+DECERR    address outside the mesh                                            source NI, no packet is sent
+DECERR    this tile is fused off                                              source NI, no packet is sent
+DECERR    destination unreachable within the detour limit and the TTL         router where the request switched to circuit mode, by an error notice
+SLVERR    NI timeout                                                          source NI
+SLVERR    response packet poisoned                                            source NI
+SLVERR    target received a poisoned request                                  target NI
+SLVERR    transaction outstanding at a mesh reset                             source NI, once the mesh side is back
+SLVERR    circuit killed after data had left the router where it switched     that router, by an error notice
+SLVERR    target tile in reset when the request arrived or while it was open  target NI
+SLVERR    passed through from the target slave                                target slave
+DECERR    passed through from the target slave                                target slave
+========  ==================================================================  =====================================================================
+
+A transaction completed with an error has no other effect at ``s_axi``. A write completed with DECERR by the source NI is answered after its last W beat. A read completed with an error returns ARLEN + 1 beats, every one with that response. A DECERR for an unreachable destination arrives within the DECERR bound of :doc:`architecture` at zero load.
+
+Timeouts and tag reuse
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every tag has a timer in the mesh clock. When a tag has been outstanding for NI_TIMEOUT cycles, the transaction completes with SLVERR and a response that arrives later is discarded. NI_TIMEOUT must be larger than the DECERR bound, or an unreachable destination will return SLVERR.
+
+A tag that completed with any error, or was outstanding at a reset, is held out of use for the drain bound. After a tile reset, new requests from the NI to every tile that had a transaction outstanding at the reset are held until the drain bound has passed. After a write times out, new requests to that write's tile are held the same way. These holds ensure that an old write from this NI has reached the target port or been discarded before a newer request from this NI reaches the same target.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+=============================================================  ==========================================================================================================================
+Case                                                           Outcome
+=============================================================  ==========================================================================================================================
+two initiators write one address                               order free, both complete with OKAY
+one initiator, two writes with different AWIDs to one address  order free (AXI4)
+one initiator, two writes with one AWID to one address         performed in issue order, the second waits for the first B
+one initiator, write then read with one ID to one address      order free, the read is not ordered after the write unless the master waits for B
+one initiator, two reads with one ARID to one tile             reach the target in issue order, responses in issue order
+one initiator, two reads with one ARID to different tiles      overlap in the network, responses in issue order
+reads with different ARIDs                                     responses in any order, each burst contiguous
+error notice and late response for one tag                     the first to arrive completes the tag, the other is discarded
+timeout and response for one tag in the same cycle             the response completes the tag
+mesh reset and response for one tag                            the tag completes once, with the response or with SLVERR
+exclusive access (AxLOCK = 1)                                  passed to the slave, see :doc:`known_issues`
+requests from several tiles to one target                      issued on ``m_axi`` in arrival order, arrival order free
+register write while packets are in flight                     a packet that switches to circuit mode after the write uses the new values, a probe in flight keeps the budgets it carries
+FAULT_SET and in-field death of one link in the same cycle     the link dies once, counted once in CNT_LINK_DEATH, one LINK_DIED event
+=============================================================  ==========================================================================================================================
+
+Stream build operation
+----------------------
+
+A channel is the pair of a sending tile and a TID. A message is the beats up to and including TLAST, and every beat of a message must carry the TDEST and TID of its first beat. A channel's TDEST can change only between messages and only once every credit of the channel has returned. At any time, at most one sending channel may use a given TID toward a given receiving tile.
+
+The sending NI cuts each message into segments of at most SEGMENT_FLITS flits, numbers them per channel, and sends a segment only while it holds an end-to-end credit for that channel. A channel has CHANNEL_SEGMENTS credits. A beat of a channel without credit holds ``s_axis`` for every channel. The receiving NI places segments by sequence number, so the network's reordering is undone, and delivers each message on ``m_axis`` in order within its channel, with TDATA, TKEEP and TLAST as sent, TID as sent and TDEST set to the sending tile. Beats of different channels interleave only at segment boundaries. TDATA bytes whose TKEEP bit is low are undefined at the receiver.
+
+The receiver returns credits as running totals in class 1 packets, so a lost return is repaired by the next one. While a channel has credits outstanding, the sender sends a sync packet every NI_TIMEOUT cycles in which it has sent no segment. A sync needs no credit and carries the channel's last sequence number. The receiver answers a sync with its running total. It also learns from the sync whether trailing segments are missing. A segment still missing one drain bound after the receiver knew of the gap is skipped, and its credit is returned. With these two rules neither a lost credit return nor a lost last segment can stop a channel.
+
+When a segment is skipped, the message that contained it is delivered with its surviving beats, and its last beat carries TUSER. If the skipped segment held the message's TLAST, the receiver ends the message before the next message's first segment with an added beat whose TKEEP is zero and TLAST and TUSER are set.
+
+An error notice for a segment (DECERR or SLVERR) is counted at the sender. While its channel's destination is unreachable, the sender accepts and drops that channel's beats up to each TLAST instead of holding ``s_axis``, and counts one DECERR per message.
+
+Resets
+------
+
+Each clock domain can be reset alone. No port accepts a transfer while the logic behind it is in reset. Every crossing between the tile and mesh domains is reset from both sides, and the ports on both sides stay not ready until both domains are out of reset and the crossing is empty. A request presented in the first cycle after a reset ends is accepted once the port is ready and is not lost.
+
+Mesh reset alone
+~~~~~~~~~~~~~~~~
+
+* Every router, link and NI mesh side returns to its reset state, and every packet in the network is lost. The registers return to their reset values and the fuses are sampled again.
+* Every tile port is not ready: AWREADY, WREADY and ARREADY (``s_axi``), TREADY (``s_axis``), BREADY and RREADY (``m_axi``) are low. No new VALID is raised on an output. A VALID that was already asserted stays asserted with its payload until it is accepted, as AXI requires, and a write burst already started on ``m_axi`` is finished with WSTRB zero on the beats whose data was lost.
+* APB accesses complete with PSLVERR.
+* Transactions outstanding at ``s_axi`` complete with SLVERR once the mesh side is back. A read burst of which some beats were already delivered is not cut, because the NI releases a burst only when the whole response is in its buffer.
+* After the reset, the target side accepts the responses of transactions it issued before the reset and discards them.
+
+Tile reset alone
+~~~~~~~~~~~~~~~~
+
+* The tile's AXI or stream side, its APB side and ``irq`` restart. The registers keep their values.
+* The NI's mesh side ends every partly injected packet with a poisoned tail before it accepts new flits, and sinks the rest of every partly ejected packet.
+* While the tile is in reset, the target side answers requests with SLVERR, and it answers the requests that were outstanding on ``m_axi`` at the reset with SLVERR.
+* Responses for transactions issued before the reset are dropped. The NI recognizes them by the 4-bit reset epoch that every tag carries, which advances at each tile reset.
+* Tags and destinations outstanding at the reset are held for the drain bound, as in `Timeouts and tag reuse`_.
+* In the stream build, the tile's sending channels restart at sequence number zero with full credits once the drain bound has passed, and its receiving channels discard partly received messages. A receiver resets its state for a sending channel when a segment or sync arrives with a new epoch of the sending tile.
+
+Registers
+---------
+
+Every tile has its own register block (``lnc_regs``), reached through the tile's APB slave port in the tile clock. The registers live in the mesh domain, and every access crosses to it by a request and acknowledge handshake, so PREADY is held low for a few cycles of both clocks on every access. A write has taken effect in the mesh domain when PREADY is asserted for it.
+
+The port is APB3 with PSLVERR. Addresses are 12-bit byte addresses of 32-bit registers.
+
+* An access with PADDR[1:0] not zero, or to an address not listed below, completes with PSLVERR. A read of it returns 0 and a write changes nothing.
+* While the mesh domain is in reset, every access completes with PSLVERR, answered from the tile side. An access that is waiting when the mesh reset is asserted completes with PSLVERR.
+* A write to a read-only register completes without error and changes nothing.
+* Reserved bits read as 0 and ignore writes.
+* A write that is refused (PSLVERR) changes no field of its register.
+* When the tile reset is asserted during an access, the write is either performed whole or not at all.
+
+The register values are reset by the mesh reset. A tile reset alone does not change them.
+
+Register map
+~~~~~~~~~~~~
+
+======  =================  ======  ======================================================
+Offset  Name               Access  Contents
+======  =================  ======  ======================================================
+0x000   ID                 RO      block identifier and version
+0x004   TILE_INFO          RO      tile coordinates, mesh size, build
+0x008   BUILD_INFO         RO      flit width, VC counts and depths
+0x010   ROUTE_CFG          RW      probe TTL, detour limit, K, backoff limit
+0x014   BIST_CFG           RW      buffer test period, retention delay, enable
+0x018   LINK_CFG           RW      heartbeat timeout, replay timeout, error threshold
+0x01C   ERROR_WINDOW       RW      link error window
+0x020   NI_TIMEOUT         RW      NI transaction timeout
+0x040   FAULT_MAP          RO      link and router fault state
+0x044   FAULT_SET          RW      links marked dead by software
+0x080   SLOT_STATUS0 to 4  RO      slot pool status of input port 0 to 4 (0x080 + 4p)
+0x0A0   VC_DEPTH_p_n       RO      current VC depths of input port p (0x0A0 + 0x10p + 4n)
+0x100   CNT_CRC_ERROR      RO      CRC errors
+0x104   CNT_REPLAY         RO      link replays
+0x108   CNT_CORRECTED      RO      corrected slot errors
+0x10C   CNT_POISONED       RO      poisoned flits
+0x110   CNT_LINK_DEATH     RO      link deaths
+0x114   CNT_DECERR         RO      DECERR completions
+0x118   CNT_SLVERR         RO      SLVERR completions
+0x11C   CNT_TIMEOUT        RO      NI timeouts
+0x120   CNT_CLEAR          W1C     counter clear
+0x124   CNT_THRESHOLD      RW      counter interrupt threshold
+0x140   INT_STATUS         W1C     interrupt status
+0x144   INT_ENABLE         RW      interrupt enable
+======  =================  ======  ======================================================
+
+Ports are numbered as in ``lnc_pkg::port_e`` (0 local, 1 north, 2 east, 3 south, 4 west). Fields with one bit per mesh port use the mesh index (bit 0 north, 1 east, 2 south, 3 west). North is the neighbor at y - 1.
+
+Identification
+~~~~~~~~~~~~~~
+
+**ID** (0x000, reset 0x4C4E_0001)
+
+=====  =====  ======  ======  ==================================
+Bits   Field  Access  Reset   Description
+=====  =====  ======  ======  ==================================
+31:16  BLOCK  RO      0x4C4E  block identifier
+15:8   MAJOR  RO      0x00    major version of this register map
+7:0    MINOR  RO      0x01    minor version of this register map
+=====  =====  ======  ======  ==================================
+
+**TILE_INFO** (0x004)
+
+=====  =========  ======  ==========  ============================================
+Bits   Field      Access  Reset       Description
+=====  =========  ======  ==========  ============================================
+31:17  reserved   RO      0
+16     STREAM     RO      build       1 in the stream build, 0 in the memory build
+15:12  MESH_Y_M1  RO      MESH_Y - 1  mesh height minus one
+11:8   MESH_X_M1  RO      MESH_X - 1  mesh width minus one
+7:4    Y          RO      tile y      this tile's y coordinate
+3:0    X          RO      tile x      this tile's x coordinate
+=====  =========  ======  ==========  ============================================
+
+**BUILD_INFO** (0x008, reset 0x0408_E100 with the default parameters)
+
+=====  =========  ======  =========  ==========================
+Bits   Field      Access  Reset      Description
+=====  =========  ======  =========  ==========================
+31:29  reserved   RO      0
+28:24  RVC_DEPTH  RO      RVC_DEPTH  slots per recovery VC
+23:21  reserved   RO      0
+20:16  VC_DEPTH   RO      VC_DEPTH   slots per normal VC
+15:14  NUM_RVC    RO      NUM_RVC    recovery VCs per class
+13:12  NUM_VC     RO      NUM_VC     normal VCs per class
+11:10  reserved   RO      0
+9:0    FLIT_W     RO      FLIT_W     flit payload width in bits
+=====  =========  ======  =========  ==========================
+
+Configuration
+~~~~~~~~~~~~~
+
+The reset values are those of ``lnc_pkg::MESH_CFG_RESET``. All times are in mesh clock cycles. The probe TTL, detour limit and backoff limit are applied by the router where a packet switches to circuit mode. K is applied at every hop of a circuit, so you must write the same K into every tile, and change it only while no probe is in flight.
+
+**ROUTE_CFG** (0x010, reset 0x0040_2680)
+
+=====  =============  ======  =====  ==================================================
+Bits   Field          Access  Reset  Description
+=====  =============  ======  =====  ==================================================
+31:24  reserved       RO      0
+23:16  BACKOFF_LIMIT  RW      64     largest backoff before a probe retry
+15     reserved       RO      0
+14:12  K              RW      2      hops between probe front and released data, 0 to 4
+11:8   DETOUR_LIMIT   RW      6      non-productive hops allowed per probe
+7:0    PROBE_TTL      RW      128    TTL budget of one packet over all its attempts
+=====  =============  ======  =====  ==================================================
+
+A write with K above 4 completes with PSLVERR and leaves the whole register unchanged.
+
+**BIST_CFG** (0x014, reset 0x0010_0400)
+
+=====  ==============  ======  =====  ===================================================
+Bits   Field           Access  Reset  Description
+=====  ==============  ======  =====  ===================================================
+31     BIST_ENABLE     RW      0      1 runs the in-field buffer test on every input port
+30:24  reserved        RO      0
+23:16  BIST_RETENTION  RW      16     retention delay between write and re-read
+15:0   BIST_PERIOD     RW      1024   cycles between the starts of two slot tests
+=====  ==============  ======  =====  ===================================================
+
+When a slot test takes longer than BIST_PERIOD, the next test starts as soon as it ends. Clearing BIST_ENABLE lets the test in progress finish and starts no new one.
+
+**LINK_CFG** (0x018, reset 0x0010_1840)
+
+=====  =================  ======  =====  ======================================================================
+Bits   Field              Access  Reset  Description
+=====  =================  ======  =====  ======================================================================
+31:24  reserved           RO      0
+23:16  ERROR_THRESHOLD    RW      16     a link dies when its CRC errors plus replays in one window exceed this
+15:8   REPLAY_TIMEOUT     RW      24     cycles the oldest unacknowledged word waits before a replay
+7:0    HEARTBEAT_TIMEOUT  RW      64     cycles without a good word before a link dies
+=====  =================  ======  =====  ======================================================================
+
+**ERROR_WINDOW** (0x01C, reset 0x0000_1000)
+
+=====  ============  ======  =====  ========================================
+Bits   Field         Access  Reset  Description
+=====  ============  ======  =====  ========================================
+31:16  reserved      RO      0
+15:0   ERROR_WINDOW  RW      4096   length of the window for ERROR_THRESHOLD
+=====  ============  ======  =====  ========================================
+
+**NI_TIMEOUT** (0x020, reset 0x0000_1000)
+
+=====  ==========  ======  =====  ===========================================================
+Bits   Field       Access  Reset  Description
+=====  ==========  ======  =====  ===========================================================
+31:16  reserved    RO      0
+15:0   NI_TIMEOUT  RW      4096   cycles a transaction tag may stay outstanding (0 acts as 1)
+=====  ==========  ======  =====  ===========================================================
+
+Values below the round-trip time of the network are accepted and make transactions time out. A HEARTBEAT_TIMEOUT below the replay timeout, or an ERROR_THRESHOLD of 0, will kill links that are healthy.
+
+Fault state
+~~~~~~~~~~~
+
+**FAULT_MAP** (0x040). Bits 23:0 hold the router's ``lnc_pkg::fault_map_t`` unchanged. A port at the edge of the mesh reads as a dead link, and a missing neighbor reads as a dead router with four dead links. The reset value follows the fuses (``fuse_tile_dead``, ``fuse_link_dead_h``, ``fuse_link_dead_v``) and the mesh edge.
+
+=====  ====================  ======  =====  =========================================================
+Bits   Field                 Access  Reset  Description
+=====  ====================  ======  =====  =========================================================
+31:25  reserved              RO      0
+24     ROUTER_DEAD           RO      fuse   this tile is fused dead
+23:20  OWN_DEAD              RO      fuses  own link dead, one bit per mesh port
+19:16  NEIGHBOR_ROUTER_DEAD  RO      fuses  the neighbor router at each mesh port is dead
+15:0   NEIGHBOR_DEAD         RO      fuses  bit 4p + q: link q of the neighbor at mesh port p is dead
+=====  ====================  ======  =====  =========================================================
+
+OWN_DEAD is the union of fuses, in-field detection (heartbeat, error threshold, failed slot pool), death reported by the neighbor and FAULT_SET. A bit that is set stays set until the mesh reset.
+
+**FAULT_SET** (0x044, reset 0x0000_0000)
+
+====  =========  ======  =====  ===========================================
+Bits  Field      Access  Reset  Description
+====  =========  ======  =====  ===========================================
+31:4  reserved   RO      0
+3:0   LINK_DEAD  RW      0      1 marks the own link at that mesh port dead
+====  =========  ======  =====  ===========================================
+
+Writing 1 kills the link exactly as an in-field detection does, with the link-death rules of :doc:`architecture` and a LINK_DIED interrupt. Writing 0 afterwards changes the read value only, because a dead link stays dead until the mesh reset.
+
+Slot pools and VC depths
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+**SLOT_STATUS0 to SLOT_STATUS4** (0x080 + 4p for input port p)
+
+=====  ===========  ======  =====  =============================================
+Bits   Field        Access  Reset  Description
+=====  ===========  ======  =====  =============================================
+31     PORT_FAILED  RO      0      the pool can no longer give every VC one slot
+30:16  reserved     RO      0
+15:8   RETIRED      RO      0      slots retired since the mesh reset
+7:3    reserved     RO      0
+2:0    SPARES_FREE  RO      2      spare slots not in use
+=====  ===========  ======  =====  =============================================
+
+SPARES_FREE drops while a slot test holds a spare, so it changes from period to period even without a fault.
+
+**VC_DEPTH_p_n** (0x0A0 + 0x10p + 4n, n = 0 to 2, for input port p)
+
+=====  ========  ======  =========  ==========================
+Bits   Field     Access  Reset      Description
+=====  ========  ======  =========  ==========================
+31:29  reserved  RO      0
+28:24  DEPTH3    RO      see below  current depth of VC 4n + 3
+23:21  reserved  RO      0
+20:16  DEPTH2    RO      see below  current depth of VC 4n + 2
+15:13  reserved  RO      0
+12:8   DEPTH1    RO      see below  current depth of VC 4n + 1
+7:5    reserved  RO      0
+4:0    DEPTH0    RO      see below  current depth of VC 4n
+=====  ========  ======  =========  ==========================
+
+VCs are numbered as in ``lnc_pkg::normal_vc`` and ``lnc_pkg::recovery_vc``. The depth is the number of logical entries the VC has in the port's pool. It resets to VC_DEPTH for a normal VC and RVC_DEPTH for a recovery VC, and reads 0 for a VC number above 2 * (NUM_VC + NUM_RVC) - 1 and for the recovery VCs of the local port (port 0), which have no slots. It is one lower while a slot test borrows a credit of that VC, and lower for good after a retirement with no spare left. With the default parameters the reset values are 0x0404_0808, 0x0408_0804 and 0x0000_0404 for a mesh port, and 0x0000_0808, 0x0008_0800 and 0x0000_0000 for the local port.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Every counter is 32 bits, counts up from 0 after the mesh reset and saturates at 0xFFFF_FFFF. Events of several ports in one cycle add together.
+
+==============  ======  =====  ================================================================
+Register        Access  Reset  Counts
+==============  ======  =====  ================================================================
+CNT_CRC_ERROR   RO      0      link words received with a CRC error, all mesh ports
+CNT_REPLAY      RO      0      replays started by the link transmitters, all mesh ports
+CNT_CORRECTED   RO      0      slot reads with a corrected single-bit error, all input ports
+CNT_POISONED    RO      0      flits poisoned by an uncorrectable slot error, all input ports
+CNT_LINK_DEATH  RO      0      own links that died in operation (fuse faults are not counted)
+CNT_DECERR      RO      0      transactions completed with DECERR at this tile's initiator port
+CNT_SLVERR      RO      0      transactions completed with SLVERR at this tile's initiator port
+CNT_TIMEOUT     RO      0      transaction tags that reached NI_TIMEOUT
+==============  ======  =====  ================================================================
+
+CNT_DECERR and CNT_SLVERR count one per transaction (one B, or one R burst), whatever the cause, including responses passed through from the target. In the stream build they count the error notices received by the sending NI, and CNT_TIMEOUT counts the segments the receiving NI skipped.
+
+**CNT_CLEAR** (0x120, reset 0x0000_0000)
+
+====  ========  ======  =====  ============================================================
+Bits  Field     Access  Reset  Description
+====  ========  ======  =====  ============================================================
+31:8  reserved  RO      0
+7:0   CLEAR     W1C     0      writing 1 to bit i clears counter i (0x100 + 4i), reads as 0
+====  ========  ======  =====  ============================================================
+
+An event in the cycle in which its counter is cleared is not counted.
+
+**CNT_THRESHOLD** (0x124, reset 0xFFFF_FFFF)
+
+====  =========  ======  ==========  =======================================
+Bits  Field      Access  Reset       Description
+====  =========  ======  ==========  =======================================
+31:0  THRESHOLD  RW      0xFFFFFFFF  counter value that raises COUNTER_LIMIT
+====  =========  ======  ==========  =======================================
+
+COUNTER_LIMIT is set in the cycle in which any event counter goes from below THRESHOLD to THRESHOLD or above. A THRESHOLD of 0 never raises it.
+
+Interrupts
+~~~~~~~~~~
+
+The tile's interrupt is ``irq = |(INT_STATUS & INT_ENABLE)``. It is formed in the mesh domain and synchronized to the tile clock, so ``irq[t]`` follows a change of either register after two to three tile clock cycles. It is low while either domain is in reset. A status bit is set by an event in operation, never by the fuses at reset. When an event and a write of 1 to its bit fall in the same cycle, the bit stays set.
+
+**INT_STATUS** (0x140, reset 0x0000_0000) and **INT_ENABLE** (0x144, reset 0x0000_0000)
+
+====  =============  ================  =====  ============================================================================
+Bits  Field          Access            Reset  Set when
+====  =============  ================  =====  ============================================================================
+31:5  reserved       RO                0
+4     NI_TIMEOUT     W1C (status), RW  0      a transaction tag reached NI_TIMEOUT, or a stream receiver skipped a segment
+3     COUNTER_LIMIT  W1C (status), RW  0      an event counter reached CNT_THRESHOLD
+2     SLOT_RETIRED   W1C (status), RW  0      a slot of any input pool was retired
+1     PORT_FAILED    W1C (status), RW  0      an input pool failed (PORT_FAILED in SLOT_STATUS)
+0     LINK_DIED      W1C (status), RW  0      an own link died in operation (any cause, FAULT_SET included)
+====  =============  ================  =====  ============================================================================
