@@ -1,0 +1,268 @@
+# Leticia-NoC build
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.SUFFIXES:
+MAKEFLAGS += --no-builtin-rules --no-print-directory
+
+BUILD := build
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+KNOWN_FAILURES := dv/known_failures.txt
+
+include tools/tools.mk
+include rtl/lint/tops.mk
+include $(sort $(wildcard dv/*/tests.mk))
+
+# Macros and their simulation models
+# Design file lists name no macro model, so that synthesis sees the macro as a cell.
+MACRO_MODULES := fakeregfile_64x64
+MACRO_MODELS := rtl/macros/fakeregfile_64x64.sv
+MACRO_FLIST := rtl/macros/macros_sim.f
+CLOCK_GATE_MODULES :=
+
+# Open tools
+VERILATOR := verilator
+SLANG := slang
+VERIBLE_LINT := verible-verilog-lint
+PYTHON := python3
+
+# Fail unless a tool is on PATH
+# $(1) executable, $(2) role
+require = command -v $(1) >/dev/null 2>&1 || { echo "ERROR: $(2) '$(1)' is not on PATH" >&2; exit 1; }
+
+# Fail unless a file exists
+# $(1) file, $(2) what it is
+require_file = test -f "$(1)" || { echo "ERROR: $(2) '$(1)' is missing" >&2; exit 1; }
+
+.PHONY: help
+help:
+	@echo "Targets:"
+	@echo "  ci                  lint, test, elab and mutants, as CI runs them"
+	@echo "  lint                Verilator -Wall and slang on every lint top"
+	@echo "  test [T=name]       every registered test and seed, or one test"
+	@echo "  test-verilator T=   one test built by Verilator"
+	@echo "  elab                synthesis reads each lint top and checks drivers, loops and latches"
+	@echo "  synth [TOP=name]    synthesis at the slow corner, reports in $(BUILD)/synth/<top>"
+	@echo "  mutants             mutants of the enabled units against their tests"
+	@echo "  mutants-draw N=     add N rows to the mutant table"
+	@echo "  model               protocol models"
+	@echo "  pnr coverage formal not yet provided"
+
+# ---------------------------------------------------------------- tests
+
+TEST_DIR := $(BUILD)/test
+SELECTED_TESTS := $(or $(T),$(TESTS))
+seeds_of = $(or $(SEED),$($(1)_SEEDS))
+timeout_of = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
+RUNS := $(foreach test,$(SELECTED_TESTS),$(addprefix $(test).,$(call seeds_of,$(test))))
+RUN_TARGETS := $(addprefix run-test/,$(RUNS))
+
+# Check the selection
+# $(1) selected tests
+define check_tests
+for test in $(1); do \
+  case " $(TESTS) " in *" $$test "*) ;; \
+    *) echo "ERROR: test '$$test' is not registered in any dv/*/tests.mk" >&2; exit 1 ;; \
+  esac; \
+done; \
+$(foreach test,$(1),test -n "$(call seeds_of,$(test))" || { echo "ERROR: test $(test) has no seeds" >&2; exit 1; };) \
+test -n "$(1)" || { echo "ERROR: no tests are registered" >&2; exit 1; }
+endef
+
+.PHONY: test $(RUN_TARGETS)
+test:
+	@$(call check_tests,$(SELECTED_TESTS))
+	@$(call require,$(SIM),simulator)
+	@mkdir -p $(TEST_DIR)
+	@rm -f $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(RUNS)))
+	@echo "test: $(words $(RUNS)) runs of $(words $(SELECTED_TESTS)) tests on $(JOBS) jobs"
+	@$(MAKE) -j$(JOBS) $(RUN_TARGETS) || true
+	@scripts/test_summary.sh $(TEST_DIR) $(KNOWN_FAILURES) $(RUNS)
+
+$(RUN_TARGETS): run-test/%:
+	@scripts/run_test.sh $* $($(basename $*)_TOP) $(TEST_DIR)/$*.log $(call timeout_of,$(basename $*)) -- \
+	  $(call sim_run,$($(basename $*)_FLIST),$($(basename $*)_TOP),$(patsubst .%,%,$(suffix $*)),$($(basename $*)_PLUSARGS),$($(basename $*)_RANDOM_INIT))
+
+# Compile one test without running it
+.PHONY: test-build list-tests
+test-build:
+	@test -n "$(T)" || { echo "ERROR: test-build needs T=<test>" >&2; exit 1; }
+	@$(call check_tests,$(T))
+	@$(call require,$(SIM),simulator)
+	@$(call require_file,$($(T)_FLIST),file list of $(T))
+	@echo "test-build: $(T)"
+	@$(call sim_build,$($(T)_FLIST),$($(T)_TOP))
+
+list-tests:
+	@echo $(TESTS)
+
+# Build and run one test in Verilator
+VERILATOR_DIR := $(BUILD)/verilator
+VERILATOR_FLAGS ?=
+VERILATOR_BIN := $(VERILATOR_DIR)/$(T)/obj/sim
+VERILATOR_RUNS := $(addprefix $(T).,$(call seeds_of,$(T)))
+
+.PHONY: test-verilator
+test-verilator:
+	@test -n "$(T)" || { echo "ERROR: test-verilator needs T=<test>" >&2; exit 1; }
+	@$(call check_tests,$(T))
+	@$(call require,$(VERILATOR),Verilator)
+	@$(call require_file,$($(T)_FLIST),file list of $(T))
+	@mkdir -p $(VERILATOR_DIR)/$(T)
+	@rm -f $(addprefix $(VERILATOR_DIR)/,$(addsuffix .result,$(VERILATOR_RUNS)))
+	@echo "test-verilator: building $(T) in $(VERILATOR_DIR)/$(T)"
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) \
+	  $(if $(strip $($(T)_RANDOM_INIT)),--x-assign unique --x-initial unique) \
+	  $(VERILATOR_FLAGS) $($(T)_VERILATOR_FLAGS) \
+	  -f $($(T)_FLIST) --top-module $($(T)_TOP) -Mdir $(VERILATOR_DIR)/$(T)/obj -o sim \
+	  >$(VERILATOR_DIR)/$(T)/build.log 2>&1 \
+	  || { tail -n 40 $(VERILATOR_DIR)/$(T)/build.log; echo "ERROR: Verilator build of $(T) failed" >&2; exit 1; }
+	@$(foreach seed,$(call seeds_of,$(T)),scripts/run_test.sh $(T).$(seed) $($(T)_TOP) $(VERILATOR_DIR)/$(T).$(seed).log $(call timeout_of,$(T)) -- \
+	  $(VERILATOR_BIN) +verilator+seed+$(seed) $(if $(strip $($(T)_RANDOM_INIT)),+verilator+rand+reset+2) $($(T)_PLUSARGS);)
+	@scripts/test_summary.sh $(VERILATOR_DIR) $(KNOWN_FAILURES) $(VERILATOR_RUNS)
+
+# ---------------------------------------------------------------- lint and elab
+
+ELAB_DIR := $(BUILD)/elab
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+SLANG_OPTIONS := rtl/lint/slang.f
+LINT_TARGETS := $(addprefix lint-top/,$(LINT_TOPS))
+ELAB_TARGETS := $(addprefix elab-top/,$(LINT_TOPS))
+module_of = $(or $($(1)_TOP),$(1))
+
+.PHONY: lint $(LINT_TARGETS)
+lint: $(LINT_TARGETS)
+	@test -n "$(LINT_TOPS)" || { echo "ERROR: rtl/lint/tops.mk lists no lint tops" >&2; exit 1; }
+	@echo "lint: $(words $(LINT_TOPS)) tops clean"
+
+$(LINT_TARGETS): lint-top/%:
+	@$(call require,$(VERILATOR),Verilator)
+	@$(call require,$(SLANG),slang)
+	@$(call require_file,$($*_FLIST),file list of lint top $*)
+	@echo "lint $*: Verilator -Wall"
+	@$(VERILATOR) --lint-only --quiet -Wall $(VERILATOR_WAIVERS) -f $($*_FLIST) -f $(MACRO_FLIST) \
+	  --top-module $(call module_of,$*) $(addprefix -G,$($*_PARAMS))
+	@echo "lint $*: slang"
+	@$(SLANG) -q -f $(SLANG_OPTIONS) -f $($*_FLIST) -f $(MACRO_FLIST) \
+	  --top $(call module_of,$*) $(addprefix -G ,$($*_PARAMS))
+
+.PHONY: elab $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS)
+	@test -n "$(LINT_TOPS)" || { echo "ERROR: rtl/lint/tops.mk lists no lint tops" >&2; exit 1; }
+	@echo "elab: $(words $(LINT_TOPS)) tops clean"
+
+$(ELAB_TARGETS): elab-top/%:
+	@$(call require,$(SYNTH),synthesis)
+	@$(call require_file,$($*_FLIST),file list of lint top $*)
+	@mkdir -p $(ELAB_DIR)
+	@echo "elab $*: latches, loops, undriven and multiply driven nets"
+	@$(call elab_check,$(call module_of,$*),$($*_FLIST),$($*_PARAMS),$(MACRO_MODELS),$(MACRO_MODULES) $(CLOCK_GATE_MODULES)) \
+	  >$(ELAB_DIR)/$*.log 2>&1 || { cat $(ELAB_DIR)/$*.log; echo "ERROR: elab of $* failed, log $(ELAB_DIR)/$*.log" >&2; exit 1; }
+	@grep -i '^warning' $(ELAB_DIR)/$*.log || true
+
+# ---------------------------------------------------------------- synthesis
+
+SYNTH_DIR := $(BUILD)/synth
+TOP ?= lnc_router
+SYNTH_FLIST := $(or $(FLIST),$($(TOP)_FLIST),rtl/$(TOP).f)
+SYNTH_SDC ?= syn/lnc.sdc
+SYNTH_STAGES ?= syn/$(TOP).stages
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SLOW_LIBS ?= $(addprefix $(PLATFORM_DIR)/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+TECH_LEF ?= $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef
+CELL_LEF ?= $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+MACRO_LIBS ?= $(foreach macro,$(MACRO_MODULES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+MACRO_LEFS ?= $(foreach macro,$(MACRO_MODULES),$(PLATFORM_DIR)/lef/$(macro).lef)
+DONT_USE_CELLS ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+.PHONY: synth
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set, so the ASAP7 platform cannot be found" >&2; exit 1; }
+	@$(call require,$(SYNTH),synthesis)
+	@$(call require_file,$(SYNTH_FLIST),file list of $(TOP))
+	@$(call require_file,$(SYNTH_SDC),constraints)
+	@$(foreach file,$(SLOW_LIBS) $(TECH_LEF) $(CELL_LEF) $(MACRO_LIBS) $(MACRO_LEFS),$(call require_file,$(file),ASAP7 file);)
+	@mkdir -p $(SYNTH_DIR)/$(TOP)
+	@echo "synth: $(TOP) at the slow corner into $(SYNTH_DIR)/$(TOP)"
+	@SYNTH_TOP=$(TOP) SYNTH_FLIST=$(SYNTH_FLIST) SYNTH_PARAMS="$(or $(PARAMS),$($(TOP)_PARAMS))" SYNTH_SDC=$(SYNTH_SDC) \
+	  SYNTH_OUT=$(SYNTH_DIR)/$(TOP) SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_MACRO_LIBS="$(MACRO_LIBS)" \
+	  SYNTH_TECH_LEF=$(TECH_LEF) SYNTH_CELL_LEF=$(CELL_LEF) SYNTH_MACRO_LEFS="$(MACRO_LEFS)" \
+	  SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+	  SYNTH_STAGES=$(wildcard $(SYNTH_STAGES)) SYNTH_THREADS=$(JOBS) \
+	  $(call synth_run,$(SYNTH_DIR)/$(TOP))
+
+# ---------------------------------------------------------------- mutants
+
+N ?= 30
+MUTANT_TIMEOUT ?=
+
+.PHONY: mutants mutants-draw mutants-prune
+mutants:
+	@$(call require,$(PYTHON),Python)
+	@$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT))
+
+mutants-draw:
+	@$(call require,$(PYTHON),Python)
+	@$(PYTHON) scripts/mutants.py draw $(N)
+
+mutants-prune:
+	@$(call require,$(PYTHON),Python)
+	@$(PYTHON) scripts/mutants.py prune
+
+# ---------------------------------------------------------------- models and later checks
+
+.PHONY: model pnr coverage formal
+model:
+	@$(call require_file,model/run.sh,model runner)
+	@bash model/run.sh
+
+pnr coverage formal:
+	@echo "ERROR: make $@ is not yet provided" >&2
+	@exit 1
+
+# ---------------------------------------------------------------- CI
+
+CI_STEPS := lint test elab mutants
+CI_DIR := $(BUILD)/ci
+
+# Check every tool that CI needs
+.PHONY: tools-check
+tools-check:
+	@$(call require,$(SIM),simulator)
+	@$(call require,$(SYNTH),synthesis)
+	@$(call require,$(VERILATOR),Verilator)
+	@$(call require,$(SLANG),slang)
+	@$(call require,$(VERIBLE_LINT),Verible)
+	@$(call require,$(PYTHON),Python)
+	@$(call require,shuf,shuf)
+	@$(call require,timeout,timeout)
+	@echo "tools-check: all tools found"
+
+# Run every step, then repeat the test count as the last line
+.PHONY: ci
+ci: tools-check
+	@mkdir -p $(CI_DIR)
+	@failed=""; times=""; \
+	for step in $(CI_STEPS); do \
+	  echo "==== ci: $$step"; \
+	  start=$$SECONDS; \
+	  $(MAKE) $$step 2>&1 | tee $(CI_DIR)/$$step.log || failed="$$failed $$step"; \
+	  times="$$times$$(printf '%-8s %5d s' $$step $$((SECONDS - start)))\n"; \
+	done; \
+	echo "==== ci: step times"; \
+	printf "$$times"; \
+	printf '%-8s %5d s\n' total $$SECONDS; \
+	if [ -n "$$failed" ]; then echo "ci: failed steps:$$failed"; else echo "ci: all steps passed"; fi; \
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CI_DIR)/test.log | tail -n 1 || echo "0 passed, 1 failed"; \
+	test -z "$$failed"
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,39 @@
+# Lint tops
+# Each top names its file list, and optionally its module (_TOP) and parameters (_PARAMS).
+
+# Common primitives
+LINT_TOPS += lnc_sync
+lnc_sync_FLIST := rtl/common/common.f
+
+LINT_TOPS += lnc_reset_sync
+lnc_reset_sync_FLIST := rtl/common/common.f
+
+LINT_TOPS += lnc_cdc_reset_ctrl
+lnc_cdc_reset_ctrl_FLIST := rtl/common/common.f
+
+LINT_TOPS += lnc_cdc_fifo
+lnc_cdc_fifo_FLIST := rtl/common/common.f
+
+LINT_TOPS += lnc_crc16
+lnc_crc16_FLIST := rtl/common/common.f
+
+LINT_TOPS += lnc_secded_enc
+lnc_secded_enc_FLIST := rtl/common/common.f
+
+LINT_TOPS += lnc_secded_dec
+lnc_secded_dec_FLIST := rtl/common/common.f
+
+LINT_TOPS += lnc_rr_arb
+lnc_rr_arb_FLIST := rtl/common/common.f
+
+LINT_TOPS += lnc_prio_rr_arb
+lnc_prio_rr_arb_FLIST := rtl/common/common.f
+
+LINT_TOPS += lnc_ram_1r1w
+lnc_ram_1r1w_FLIST := rtl/common/common.f
+
+# Slot pool size, so that the wrapper maps onto macros
+LINT_TOPS += lnc_ram_1r1w_macro
+lnc_ram_1r1w_macro_FLIST := rtl/common/common.f
+lnc_ram_1r1w_macro_TOP := lnc_ram_1r1w
+lnc_ram_1r1w_macro_PARAMS := WIDTH=280 DEPTH=58
