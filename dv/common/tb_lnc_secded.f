@@ -1,0 +1,4 @@
+rtl/common/lnc_secded_pkg.sv
+rtl/common/lnc_secded_enc.sv
+rtl/common/lnc_secded_dec.sv
+dv/common/tb_lnc_secded.sv

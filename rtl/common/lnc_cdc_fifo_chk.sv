@@ -1,0 +1,90 @@
+// Asynchronous FIFO checker
+
+module lnc_cdc_fifo_chk #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 8,
+    parameter int PTR_W = 4
+) (
+    input logic             wr_clk,
+    input logic             wr_rst_n,
+    input logic             wr_valid,
+    input logic             wr_ready,
+    input logic [WIDTH-1:0] wr_data,
+    input logic             wr_side_up,
+    input logic             wr_push,
+    input logic [PTR_W-1:0] wr_ptr,
+    input logic [PTR_W-1:0] rd_ptr_sync,
+    input logic             rd_clk,
+    input logic             rd_rst_n,
+    input logic             rd_valid,
+    input logic             rd_ready,
+    input logic [WIDTH-1:0] rd_data,
+    input logic             rd_side_up,
+    input logic             rd_pop,
+    input logic [PTR_W-1:0] rd_ptr,
+    input logic [PTR_W-1:0] wr_ptr_sync
+);
+
+  // Write side
+  a_wr_known :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) !$isunknown({wr_ready, wr_side_up}))
+  else $error("unknown write ready or side up");
+
+  a_wr_push_ready :
+  assert property (@(posedge wr_clk) wr_push |-> wr_ready)
+  else $error("write taken while not ready");
+
+  a_wr_ready_up :
+  assert property (@(posedge wr_clk) wr_ready |-> wr_side_up && wr_rst_n)
+  else $error("write ready while the write side is down");
+
+  a_wr_held :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+                   wr_valid && !wr_ready && wr_side_up |=> wr_valid && $stable(
+      wr_data
+  ) || !wr_side_up)
+  else $error("write valid or data changed before ready");
+
+  a_wr_no_overflow :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+                   wr_side_up |-> PTR_W'(wr_ptr - rd_ptr_sync) <= PTR_W'(DEPTH))
+  else $error("write pointer %0d ran past read pointer %0d", wr_ptr, rd_ptr_sync);
+
+  a_wr_up_empty :
+  assert property (@(posedge wr_clk) $rose(wr_side_up) |-> (wr_ptr == '0))
+  else $error("write side came up with pointer %0d", wr_ptr);
+
+  // Read side
+  a_rd_known :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !$isunknown({rd_valid, rd_side_up}))
+  else $error("unknown read valid or side up");
+
+  a_rd_pop_valid :
+  assert property (@(posedge rd_clk) rd_pop |-> rd_valid)
+  else $error("read taken while not valid");
+
+  a_rd_valid_up :
+  assert property (@(posedge rd_clk) rd_valid |-> rd_side_up && rd_rst_n)
+  else $error("read valid while the read side is down");
+
+  a_rd_held :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+                   rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_data
+  ) || !rd_side_up)
+  else $error("read valid or data changed before ready");
+
+  a_rd_data_known :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_valid |-> !$isunknown(rd_data))
+  else $error("unknown read data under valid");
+
+  a_rd_no_underflow :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+                   rd_side_up |-> PTR_W'(wr_ptr_sync - rd_ptr) <= PTR_W'(DEPTH))
+  else $error("read pointer %0d ran past write pointer %0d", rd_ptr, wr_ptr_sync);
+
+  a_rd_up_empty :
+  assert property (@(posedge rd_clk) $rose(rd_side_up) |-> (rd_ptr == '0))
+  else $error("read side came up with pointer %0d", rd_ptr);
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/macros/fakeregfile_64x64.sv
