@@ -1,0 +1,463 @@
+// Register block testbench
+
+module tb_lnc_regs;
+  import lnc_pkg::*;
+  import tb_lnc_regs_pkg::*;
+
+  timeunit 1ps; timeprecision 1ps;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int RANDOM_ACCESSES = 600;
+  localparam int EVENT_ROUNDS = 40;
+  localparam int RESET_ROUNDS = 40;
+
+  tb_lnc_regs_if vif ();
+  lnc_cfg_if cfg_bus ();
+
+  int tile_half = 1250;
+  int mesh_half = 938;
+  int tile_cycles = 0;
+  string test_name;
+  regs_env env;
+  logic [COUNTERS-1:0][31:0] counter_preset;
+
+  // Clocks
+  initial begin
+    vif.clk_tile = 1'b0;
+    forever #(tile_half) vif.clk_tile = !vif.clk_tile;
+  end
+
+  initial begin
+    vif.clk_mesh = 1'b0;
+    #(137);
+    forever #(mesh_half) vif.clk_mesh = !vif.clk_mesh;
+  end
+
+  // Watchdog
+  always @(posedge vif.clk_tile) begin
+    tile_cycles++;
+    if (tile_cycles > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: test %s still running after %0d tile cycles", test_name,
+             WATCHDOG_CYCLES);
+    end
+  end
+
+  assign cfg_bus.events = vif.router_events;
+  assign vif.cfg = cfg_bus.cfg;
+
+  lnc_regs #(
+      .MESH_X   (MESH_X),
+      .MESH_Y   (MESH_Y),
+      .FLIT_W   (FLIT_W),
+      .NUM_VC   (NUM_VC),
+      .NUM_RVC  (NUM_RVC),
+      .VC_DEPTH (VC_DEPTH),
+      .RVC_DEPTH(RVC_DEPTH)
+  ) u_dut (
+      .clk_tile        (vif.clk_tile),
+      .rst_tile_n      (vif.rst_tile_n),
+      .s_apb_psel      (vif.psel),
+      .s_apb_penable   (vif.penable),
+      .s_apb_pwrite    (vif.pwrite),
+      .s_apb_paddr     (vif.paddr),
+      .s_apb_pwdata    (vif.pwdata),
+      .s_apb_prdata    (vif.prdata),
+      .s_apb_pready    (vif.pready),
+      .s_apb_pslverr   (vif.pslverr),
+      .irq             (vif.irq),
+      .clk_mesh        (vif.clk_mesh),
+      .rst_mesh_n      (vif.rst_mesh_n),
+      .tile            (vif.tile),
+      .cfg_bus         (cfg_bus),
+      .ni_events       (vif.ni_events),
+      .fault_map       (vif.fault_map),
+      .router_dead     (vif.router_dead),
+      .soft_link_dead  (vif.soft_link_dead),
+      .slot_spares_free(vif.slot_spares_free),
+      .slot_retired    (vif.slot_retired),
+      .slot_port_failed(vif.slot_port_failed),
+      .vc_depths       (vif.vc_depths)
+  );
+
+  // PREADY and irq stay low in the tile reset
+  always @(posedge vif.clk_tile) begin
+    if (!vif.rst_tile_n && (vif.pready || vif.irq)) begin
+      env.fail("PREADY or irq high during the tile reset");
+    end
+  end
+
+  // Change clocks between phases
+  task automatic new_clocks();
+    int tile_next;
+    int mesh_next;
+    env.random_clocks(tile_next, mesh_next);
+    @(negedge vif.clk_tile);
+    tile_half = tile_next;
+    mesh_half = mesh_next;
+  endtask
+
+  // Hold a reset for a number of its own cycles
+  task automatic mesh_reset(int cycles);
+    @(negedge vif.clk_mesh);
+    vif.rst_mesh_n = 1'b0;
+    repeat (cycles) @(negedge vif.clk_mesh);
+    vif.rst_mesh_n = 1'b1;
+  endtask
+
+  task automatic tile_reset(int cycles);
+    @(negedge vif.clk_tile);
+    vif.rst_tile_n = 1'b0;
+    repeat (cycles) @(negedge vif.clk_tile);
+    vif.rst_tile_n = 1'b1;
+  endtask
+
+  // Wait until the crossing is up after a reset
+  task automatic settle();
+    repeat (12) @(posedge vif.clk_mesh);
+    repeat (12) @(posedge vif.clk_tile);
+  endtask
+
+  // Start both domains from reset
+  task automatic start();
+    vif.rst_tile_n = 1'b0;
+    vif.rst_mesh_n = 1'b0;
+    env.apb.idle();
+    vif.router_events = '0;
+    vif.ni_events = '0;
+    env.live_reset();
+    repeat (8) @(posedge vif.clk_tile);
+    repeat (8) @(posedge vif.clk_mesh);
+    env.model.reset();
+    if ($urandom_range(1)) begin
+      @(negedge vif.clk_mesh);
+      vif.rst_mesh_n = 1'b1;
+      repeat ($urandom_range(6)) @(negedge vif.clk_tile);
+      vif.rst_tile_n = 1'b1;
+    end else begin
+      @(negedge vif.clk_tile);
+      vif.rst_tile_n = 1'b1;
+      repeat ($urandom_range(6)) @(negedge vif.clk_mesh);
+      vif.rst_mesh_n = 1'b1;
+    end
+    settle();
+  endtask
+
+  // Register tests
+  task automatic test_access();
+    env.check_reset_values();
+    new_clocks();
+    env.check_access_types();
+    new_clocks();
+    env.check_errors();
+    for (int phase = 0; phase < 3; phase++) begin
+      new_clocks();
+      env.random_accesses(RANDOM_ACCESSES / 3);
+    end
+  endtask
+
+  // Set counters near their end
+  // Counters cannot reach saturation through events in a test, so their state
+  // is forced between two edges and released.
+  task automatic preset_counters(bit [31:0] base, int spread);
+    @(negedge vif.clk_mesh);
+    for (int i = 0; i < COUNTERS; i++) begin
+      counter_preset[i]  = base - 32'($urandom_range(spread));
+      env.model.count[i] = counter_preset[i];
+    end
+    force u_dut.u_file.count_q = counter_preset;
+    @(negedge vif.clk_mesh);
+    release u_dut.u_file.count_q;
+  endtask
+
+  task automatic read_counters_and_status();
+    for (int i = 0; i < COUNTERS; i++) env.read(CNT_BASE + 12'(4 * i));
+    env.read(INT_STATUS);
+  endtask
+
+  task automatic test_counters();
+    for (int round = 0; round < EVENT_ROUNDS; round++) begin
+      if (round % 10 == 0) new_clocks();
+      env.event_percent = $urandom_range(2, 60);
+      if ($urandom_range(3) == 0) env.write(CNT_THRESHOLD, $urandom_range(200));
+      if ($urandom_range(3) == 0) env.write(INT_ENABLE, $urandom);
+      env.event_burst($urandom_range(1, 120));
+      read_counters_and_status();
+      env.check_irq($sformatf("round %0d after events", round));
+      if ($urandom_range(1)) env.write(INT_STATUS, $urandom);
+      if ($urandom_range(2) == 0) env.write(CNT_CLEAR, $urandom);
+      env.check_irq($sformatf("round %0d after clears", round));
+      if (round % 10 == 9) $display("[%0t] %0d event rounds", $time, round + 1);
+    end
+
+    // Saturate every counter
+    env.write(INT_ENABLE, 32'h1F);
+    env.write(INT_STATUS, 32'h1F);
+    env.write(CNT_THRESHOLD, 32'hFFFF_FFF0);
+    preset_counters(32'hFFFF_FFFF, 40);
+    env.event_percent = 80;
+    env.event_burst(200);
+    read_counters_and_status();
+    for (int i = 0; i < COUNTERS; i++) begin
+      if (env.model.count[i] != 32'hFFFF_FFFF) begin
+        env.fail($sformatf("counter %0d did not reach saturation in the test", i));
+      end
+    end
+    env.check_irq("saturation");
+    $display("[%0t] saturation checked", $time);
+
+    // A threshold of 0 never raises COUNTER_LIMIT
+    env.write(CNT_CLEAR, 32'hFF);
+    env.write(INT_STATUS, 32'h1F);
+    env.write(CNT_THRESHOLD, 0);
+    env.event_percent = 50;
+    env.event_burst(100);
+    read_counters_and_status();
+    if (env.model.status[3]) env.fail("model raised COUNTER_LIMIT with threshold 0");
+
+    // Threshold crossed by a jump of several events
+    env.write(CNT_CLEAR, 32'hFF);
+    env.write(INT_STATUS, 32'h1F);
+    env.write(CNT_THRESHOLD, 3);
+    preset_counters(32'd2, 2);
+    env.event_burst(20);
+    read_counters_and_status();
+    env.check_irq("threshold");
+    $display("[%0t] threshold checked", $time);
+  endtask
+
+  // Read every read-write register
+  task automatic read_rw();
+    foreach (RW_ADDRS[i]) env.read(RW_ADDRS[i]);
+    env.read(INT_STATUS);
+  endtask
+
+  task automatic write_random_rw(output bit [11:0] addr, output bit [31:0] data);
+    addr = RW_ADDRS[$urandom_range($size(RW_ADDRS)-1)];
+    data = $urandom;
+    if (addr == ROUTE_CFG) data[14:12] = 3'($urandom_range(4));
+  endtask
+
+  // Mesh cycles that cover the reset handshake and a few accesses
+  function automatic int long_mesh_reset();
+    return 40 + 20 * (tile_half / mesh_half + 1);
+  endfunction
+
+  // Access during a long mesh reset
+  task automatic mesh_reset_access();
+    result_t result;
+    bit [11:0] addr;
+    bit [31:0] data;
+    fork
+      mesh_reset(long_mesh_reset() + $urandom_range(40));
+      begin
+        repeat (4) @(posedge vif.clk_mesh);
+        repeat (6) @(posedge vif.clk_tile);
+        write_random_rw(addr, data);
+        env.apb.access($urandom_range(1), addr, data, result);
+        if (!result.done || !result.error || result.rdata != 0) begin
+          env.fail($sformatf(
+                   "access during the mesh reset: done %b PSLVERR %b data %h",
+                   result.done,
+                   result.error,
+                   result.rdata
+                   ));
+        end
+        env.slverr_count += result.error;
+        if (result.cycles > 3) begin
+          env.fail($sformatf("access during the mesh reset waited %0d cycles", result.cycles));
+        end
+      end
+    join
+    env.model.reset();
+  endtask
+
+  // Mesh reset while an access waits
+  // With no delay the request cannot have reached the mesh side, so PSLVERR
+  // is required. Later, an answer from before the reset is also correct.
+  task automatic mesh_reset_in_access(int delay);
+    result_t result;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [31:0] expected;
+    bit expected_error;
+    bit write = $urandom_range(1);
+    write_random_rw(addr, data);
+    fork
+      env.apb.access(write, addr, data, result);
+      begin
+        @(posedge vif.clk_tile);
+        @(posedge vif.clk_tile);
+        #1;
+        repeat (delay) @(negedge vif.clk_tile);
+        mesh_reset($urandom_range(1, 30));
+      end
+    join
+    env.model.access(write, addr, data, env.live, expected, expected_error);
+    if (result.error) env.slverr_count++;
+    if (!result.done) env.fail("access at the mesh reset was not answered");
+    if (delay == 0 && !result.error) env.fail("access at the start of a mesh reset had no PSLVERR");
+    if (result.error && result.rdata != 0) env.fail("PSLVERR with read data");
+    if (!result.error && !write && result.rdata != expected) begin
+      env.fail($sformatf(
+               "read %h before the mesh reset: %h, expected %h", addr, result.rdata, expected));
+    end
+    env.model.reset();
+  endtask
+
+  // Access in the first tile cycle after the mesh reset
+  task automatic access_after_mesh_reset(bit late);
+    result_t result;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [31:0] expected;
+    bit expected_error;
+    regs_model prior = new();
+    write_random_rw(addr, data);
+    mesh_reset(long_mesh_reset() + $urandom_range(20));
+    env.model.reset();
+    if (late) begin
+      @(posedge vif.clk_mesh);
+      repeat (3) @(posedge vif.clk_tile);
+    end
+    prior.copy_from(env.model);
+    env.model.access(1, addr, data, env.live, expected, expected_error);
+    env.apb.access(1, addr, data, result);
+    if (result.error) env.slverr_count++;
+    if (!result.done) env.fail("access after the mesh reset was not answered");
+    if (result.error) begin
+      if (late) env.fail("access 1 mesh cycle and 4 tile cycles after the mesh reset had PSLVERR");
+      env.model.copy_from(prior);
+    end
+    env.check_outputs("after the mesh reset");
+  endtask
+
+  // Tile reset while a write waits
+  task automatic tile_reset_in_access(int delay);
+    result_t result;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [31:0] rdata;
+    bit [31:0] old_value;
+    bit [31:0] unused;
+    bit unused_error;
+    regs_model prior = new();
+    regs_model updated = new();
+    write_random_rw(addr, data);
+    if (addr == INT_ENABLE || addr == FAULT_SET) data = data ^ 32'h0000_001F;
+    prior.copy_from(env.model);
+    env.model.access(1, addr, data, env.live, unused, unused_error);
+    updated.copy_from(env.model);
+    old_value = prior.read_value(addr, env.live, unused_error);
+    fork
+      env.apb.access(1, addr, data, result);
+      begin
+        @(posedge vif.clk_tile);
+        #1;
+        repeat (delay) @(negedge vif.clk_tile);
+        tile_reset($urandom_range(1, 12));
+      end
+    join
+    if (result.done && result.error) env.fail("write before the tile reset had PSLVERR");
+    if (result.done && !result.error) old_value = updated.read_value(addr, env.live, unused_error);
+
+    // Read back in the first cycle after the reset
+    env.apb.access(0, addr, 0, result);
+    if (!result.done || result.error) begin
+      env.fail($sformatf(
+               "read in the first cycle after the tile reset: done %b PSLVERR %b",
+               result.done,
+               result.error
+               ));
+    end
+    rdata = result.rdata;
+    if (rdata == updated.read_value(addr, env.live, unused_error)) begin
+      env.model.copy_from(updated);
+    end else if (rdata == old_value) begin
+      env.model.copy_from(prior);
+    end else begin
+      env.fail($sformatf(
+               "register %h is %h after a tile reset in a write, old %h new %h",
+               addr,
+               rdata,
+               old_value,
+               updated.read_value(
+                   addr, env.live, unused_error
+               )
+               ));
+    end
+    env.check_outputs("after the tile reset");
+  endtask
+
+  task automatic test_reset();
+    for (int i = 0; i < 4; i++) begin
+      new_clocks();
+      mesh_reset_access();
+      settle();
+      read_rw();
+    end
+    $display("[%0t] accesses during the mesh reset checked", $time);
+
+    for (int round = 0; round < RESET_ROUNDS; round++) begin
+      if (round % 8 == 0) new_clocks();
+      mesh_reset_in_access(round % 4 == 0 ? 0 : $urandom_range(12));
+      settle();
+      read_rw();
+    end
+    $display("[%0t] mesh resets in an access checked", $time);
+
+    for (int round = 0; round < RESET_ROUNDS; round++) begin
+      if (round % 8 == 0) new_clocks();
+      access_after_mesh_reset(round % 2);
+      read_rw();
+    end
+    $display("[%0t] accesses after the mesh reset checked", $time);
+
+    for (int round = 0; round < RESET_ROUNDS; round++) begin
+      if (round % 8 == 0) new_clocks();
+      tile_reset_in_access($urandom_range(10));
+      read_rw();
+    end
+    $display("[%0t] tile resets in an access checked", $time);
+
+    // irq through resets
+    env.write(INT_ENABLE, 32'h1F);
+    env.event_percent = 50;
+    env.event_burst(50);
+    env.check_irq("before the tile reset");
+    tile_reset(5);
+    env.check_irq("after the tile reset");
+    read_rw();
+    mesh_reset(10);
+    env.model.reset();
+    settle();
+    env.check_irq("after the mesh reset");
+    read_rw();
+    $display("[%0t] irq through resets checked", $time);
+  endtask
+
+  initial begin
+    vif.rst_tile_n = 1'b0;
+    vif.rst_mesh_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "access";
+    env = new(vif);
+    env.apb.idle();
+    fork
+      env.run_events();
+    join_none
+    $display("[%0t] test %s starting", $time, test_name);
+    new_clocks();
+    start();
+    case (test_name)
+      "access": test_access();
+      "counters": test_counters();
+      "reset": test_reset();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    $display("[%0t] test %s: %0d accesses, %0d with PSLVERR, %0d errors", $time, test_name,
+             env.accesses, env.slverr_count, env.errors);
+    if (env.errors != 0) $fatal(1, "FAIL regs_%s", test_name);
+    $display("PASS regs_%s", test_name);
+    $finish;
+  end
+
+endmodule

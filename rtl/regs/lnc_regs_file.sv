@@ -1,0 +1,457 @@
+// Tile register file
+
+module lnc_regs_file
+  import lnc_pkg::*;
+#(
+    parameter int unsigned MESH_X = MESH_X_DEFAULT,
+    parameter int unsigned MESH_Y = MESH_Y_DEFAULT,
+    parameter int unsigned FLIT_W = FLIT_W_DEFAULT,
+    parameter int unsigned NUM_VC = NUM_VC_DEFAULT,
+    parameter int unsigned NUM_RVC = NUM_RVC_DEFAULT,
+    parameter int unsigned VC_DEPTH = VC_DEPTH_DEFAULT,
+    parameter int unsigned RVC_DEPTH = RVC_DEPTH_DEFAULT,
+    parameter bit STREAM = 1'b0,
+    parameter int unsigned SPARES_W = 3,
+    parameter int unsigned RETIRED_W = 8,
+    parameter int unsigned PORT_VCS = NUM_CLASSES * (NUM_VC + NUM_RVC)
+) (
+    input  logic                                                             clk,
+    input  logic                                                             rst_n,
+           lnc_reg_if.slave                                                  bus,
+           lnc_cfg_if.regs                                                   cfg_bus,
+    input  coord_t                                                           tile,
+    input  ni_events_t                                                       ni_events,
+    input  fault_map_t                                                       fault_map,
+    input  logic                                                             router_dead,
+    output logic            [NUM_MESH_PORTS-1:0]                             soft_link_dead,
+    input  logic            [     NUM_PORTS-1:0][ SPARES_W-1:0]              slot_spares_free,
+    input  logic            [     NUM_PORTS-1:0][RETIRED_W-1:0]              slot_retired,
+    input  logic            [     NUM_PORTS-1:0]                             slot_port_failed,
+    input  logic            [     NUM_PORTS-1:0][ PORT_VCS-1:0][DEPTH_W-1:0] vc_depths,
+    output logic                                                             irq
+);
+
+  localparam int unsigned ADDR_W = 12;
+  localparam int unsigned DATA_W = 32;
+  localparam int unsigned NUM_COUNTERS = 8;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned INCREMENT_W = 3;
+  localparam int unsigned NUM_INTERRUPTS = 5;
+  localparam int unsigned DEPTHS_PER_REG = 4;
+  localparam int unsigned DEPTH_REGS = 3;
+  localparam int unsigned DEPTH_FIELD_W = 8;
+  localparam int unsigned K_MAX = 4;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [DATA_W-1:0] data_t;
+  typedef logic [COUNTER_W-1:0] counter_t;
+
+  // Register offsets
+  localparam addr_t ADDR_ID = 12'h000;
+  localparam addr_t ADDR_TILE_INFO = 12'h004;
+  localparam addr_t ADDR_BUILD_INFO = 12'h008;
+  localparam addr_t ADDR_ROUTE_CFG = 12'h010;
+  localparam addr_t ADDR_BIST_CFG = 12'h014;
+  localparam addr_t ADDR_LINK_CFG = 12'h018;
+  localparam addr_t ADDR_ERROR_WINDOW = 12'h01C;
+  localparam addr_t ADDR_NI_TIMEOUT = 12'h020;
+  localparam addr_t ADDR_FAULT_MAP = 12'h040;
+  localparam addr_t ADDR_FAULT_SET = 12'h044;
+  localparam addr_t ADDR_SLOT_STATUS = 12'h080;
+  localparam addr_t ADDR_VC_DEPTH = 12'h0A0;
+  localparam addr_t ADDR_COUNTERS = 12'h100;
+  localparam addr_t ADDR_CNT_CLEAR = 12'h120;
+  localparam addr_t ADDR_CNT_THRESHOLD = 12'h124;
+  localparam addr_t ADDR_INT_STATUS = 12'h140;
+  localparam addr_t ADDR_INT_ENABLE = 12'h144;
+
+  localparam addr_t SLOT_STATUS_STRIDE = 12'h004;
+  localparam addr_t VC_DEPTH_PORT_STRIDE = 12'h010;
+  localparam addr_t COUNTER_STRIDE = 12'h004;
+
+  localparam data_t ID_VALUE = 32'h4C4E_0001;
+
+  // Counter indices
+  typedef enum int unsigned {
+    CNT_CRC_ERROR  = 0,
+    CNT_REPLAY     = 1,
+    CNT_CORRECTED  = 2,
+    CNT_POISONED   = 3,
+    CNT_LINK_DEATH = 4,
+    CNT_DECERR     = 5,
+    CNT_SLVERR     = 6,
+    CNT_TIMEOUT    = 7
+  } counter_e;
+
+  // Interrupt bits
+  typedef enum int unsigned {
+    INT_LINK_DIED     = 0,
+    INT_PORT_FAILED   = 1,
+    INT_SLOT_RETIRED  = 2,
+    INT_COUNTER_LIMIT = 3,
+    INT_NI_TIMEOUT    = 4
+  } interrupt_e;
+
+  // Register fields
+  typedef struct packed {
+    logic [7:0] reserved_high;
+    logic [7:0] backoff_limit;
+    logic       reserved_k;
+    logic [2:0] k_distance;
+    logic [3:0] detour_limit;
+    logic [7:0] probe_ttl;
+  } route_cfg_t;
+
+  typedef struct packed {
+    logic        bist_enable;
+    logic [6:0]  reserved;
+    logic [7:0]  bist_retention;
+    logic [15:0] bist_period;
+  } bist_cfg_t;
+
+  typedef struct packed {
+    logic [7:0] reserved;
+    logic [7:0] error_threshold;
+    logic [7:0] replay_timeout;
+    logic [7:0] heartbeat_timeout;
+  } link_cfg_t;
+
+  typedef struct packed {
+    logic        port_failed;
+    logic [14:0] reserved_high;
+    logic [7:0]  retired;
+    logic [4:0]  reserved_low;
+    logic [2:0]  spares_free;
+  } slot_status_t;
+
+  mesh_cfg_t cfg_q;
+  mesh_cfg_t cfg_next;
+  logic [NUM_MESH_PORTS-1:0] fault_set_q;
+  counter_t [NUM_COUNTERS-1:0] count_q;
+  counter_t [NUM_COUNTERS-1:0] count_next;
+  logic [NUM_COUNTERS-1:0][INCREMENT_W-1:0] increment;
+  logic [NUM_COUNTERS-1:0] count_clear;
+  logic [NUM_COUNTERS-1:0] limit_reached;
+  counter_t threshold_q;
+  logic [NUM_INTERRUPTS-1:0] status_q;
+  logic [NUM_INTERRUPTS-1:0] status_next;
+  logic [NUM_INTERRUPTS-1:0] status_set;
+  logic [NUM_INTERRUPTS-1:0] enable_q;
+  logic [NUM_INTERRUPTS-1:0] enable_next;
+
+  addr_t addr;
+  data_t wdata;
+  logic aligned;
+  logic mapped;
+  logic refused;
+  logic write_enable;
+  data_t read_data;
+  route_cfg_t route_write;
+  bist_cfg_t bist_write;
+  link_cfg_t link_write;
+  logic unused_fields;
+  slot_status_t [NUM_PORTS-1:0] slot_status;
+  data_t [NUM_PORTS-1:0][DEPTH_REGS-1:0] depth_status;
+  int unsigned vc_port;
+  int unsigned vc_register;
+  int unsigned slot_port;
+  int unsigned counter_index;
+
+  // Count set bits of an event vector
+  function automatic logic [INCREMENT_W-1:0] count_ones(logic [NUM_PORTS-1:0] bits);
+    logic [INCREMENT_W-1:0] total;
+    total = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      total = total + INCREMENT_W'(bits[i]);
+    end
+    return total;
+  endfunction
+
+  // Depth a VC can have in a port pool
+  // The local port has no recovery slots, and VC numbers past the last class
+  // read as zero.
+  function automatic logic [DEPTH_W-1:0] depth_field(int unsigned port, int unsigned vc,
+                                                     logic [DEPTH_W-1:0] depth);
+    if (vc >= PORT_VCS) begin
+      return '0;
+    end
+    if (port == int'(PORT_LOCAL) && vc_is_recovery(VC_W'(vc), NUM_VC, NUM_RVC)) begin
+      return '0;
+    end
+    return depth;
+  endfunction
+
+  // Arrange pool status as registers
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_status
+    always_comb begin
+      slot_status[p] = '0;
+      slot_status[p].port_failed = slot_port_failed[p];
+      slot_status[p].retired = slot_retired[p];
+      slot_status[p].spares_free = slot_spares_free[p];
+    end
+
+    for (genvar r = 0; r < DEPTH_REGS; r++) begin : g_register
+      for (genvar n = 0; n < DEPTHS_PER_REG; n++) begin : g_field
+        localparam int unsigned VC = r * DEPTHS_PER_REG + n;
+        assign depth_status[p][r][n*DEPTH_FIELD_W+:DEPTH_FIELD_W] =
+            (VC < PORT_VCS) ? DEPTH_FIELD_W'(depth_field(
+            p, VC, vc_depths[p][VC%PORT_VCS]
+        )) : '0;
+      end
+    end
+  end
+
+  // Decode the access
+  assign addr = bus.addr;
+  assign wdata = bus.wdata;
+  assign aligned = (addr[1:0] == 2'b00);
+  assign route_write = route_cfg_t'(wdata);
+  assign bist_write = bist_cfg_t'(wdata);
+  assign link_write = link_cfg_t'(wdata);
+  assign vc_port = int'(COORD_W'(addr[7:4] - ADDR_VC_DEPTH[7:4]));
+  assign vc_register = int'(addr[3:2]);
+  assign slot_port = int'(addr[4:2]);
+  assign counter_index = int'(addr[4:2]);
+
+  // Read the addressed register
+  always_comb begin
+    mapped = 1'b0;
+    read_data = '0;
+    if (aligned) begin
+      case (addr)
+        ADDR_ID: begin
+          mapped = 1'b1;
+          read_data = ID_VALUE;
+        end
+        ADDR_TILE_INFO: begin
+          mapped = 1'b1;
+          read_data[16] = STREAM;
+          read_data[15:12] = COORD_W'(MESH_Y - 1);
+          read_data[11:8] = COORD_W'(MESH_X - 1);
+          read_data[7:4] = tile.y;
+          read_data[3:0] = tile.x;
+        end
+        ADDR_BUILD_INFO: begin
+          mapped = 1'b1;
+          read_data[28:24] = 5'(RVC_DEPTH);
+          read_data[20:16] = 5'(VC_DEPTH);
+          read_data[15:14] = 2'(NUM_RVC);
+          read_data[13:12] = 2'(NUM_VC);
+          read_data[9:0] = 10'(FLIT_W);
+        end
+        ADDR_ROUTE_CFG: begin
+          mapped = 1'b1;
+          read_data[23:16] = cfg_q.backoff_limit;
+          read_data[14:12] = cfg_q.k_distance;
+          read_data[11:8] = cfg_q.detour_limit;
+          read_data[7:0] = cfg_q.probe_ttl;
+        end
+        ADDR_BIST_CFG: begin
+          mapped = 1'b1;
+          read_data[31] = cfg_q.bist_enable;
+          read_data[23:16] = cfg_q.bist_retention;
+          read_data[15:0] = cfg_q.bist_period;
+        end
+        ADDR_LINK_CFG: begin
+          mapped = 1'b1;
+          read_data[23:16] = cfg_q.error_threshold;
+          read_data[15:8] = cfg_q.replay_timeout;
+          read_data[7:0] = cfg_q.heartbeat_timeout;
+        end
+        ADDR_ERROR_WINDOW: begin
+          mapped = 1'b1;
+          read_data[15:0] = cfg_q.error_window;
+        end
+        ADDR_NI_TIMEOUT: begin
+          mapped = 1'b1;
+          read_data[15:0] = cfg_q.ni_timeout;
+        end
+        ADDR_FAULT_MAP: begin
+          mapped = 1'b1;
+          read_data[24] = router_dead;
+          read_data[23:0] = fault_map;
+        end
+        ADDR_FAULT_SET: begin
+          mapped = 1'b1;
+          read_data[3:0] = fault_set_q;
+        end
+        ADDR_CNT_CLEAR: begin
+          mapped = 1'b1;
+        end
+        ADDR_CNT_THRESHOLD: begin
+          mapped = 1'b1;
+          read_data = threshold_q;
+        end
+        ADDR_INT_STATUS: begin
+          mapped = 1'b1;
+          read_data[NUM_INTERRUPTS-1:0] = status_q;
+        end
+        ADDR_INT_ENABLE: begin
+          mapped = 1'b1;
+          read_data[NUM_INTERRUPTS-1:0] = enable_q;
+        end
+        default: begin
+          if (addr >= ADDR_SLOT_STATUS &&
+              addr < ADDR_SLOT_STATUS + addr_t'(NUM_PORTS) * SLOT_STATUS_STRIDE) begin
+            mapped = 1'b1;
+            read_data = slot_status[slot_port];
+          end else if (addr >= ADDR_VC_DEPTH &&
+                       addr < ADDR_VC_DEPTH + addr_t'(NUM_PORTS) * VC_DEPTH_PORT_STRIDE &&
+                       vc_register < DEPTH_REGS) begin
+            mapped = 1'b1;
+            read_data = depth_status[vc_port][vc_register];
+          end else if (addr >= ADDR_COUNTERS &&
+                       addr < ADDR_COUNTERS + addr_t'(NUM_COUNTERS) * COUNTER_STRIDE) begin
+            mapped = 1'b1;
+            read_data = count_q[counter_index];
+          end
+        end
+      endcase
+    end
+  end
+
+  // Drop reserved write bits
+  assign unused_fields = ^{
+    route_write.reserved_high,
+    route_write.reserved_k,
+    bist_write.reserved,
+    link_write.reserved,
+    ni_events.late_response
+  };
+
+  // Refuse K above its range
+  assign refused = bus.write && (addr == ADDR_ROUTE_CFG) && (route_write.k_distance > 3'(K_MAX));
+
+  assign write_enable = bus.valid && bus.write && mapped && !refused;
+
+  // Answer in the same cycle
+  assign bus.ready = 1'b1;
+  assign bus.error = !mapped || refused;
+  assign bus.rdata = (bus.write || !mapped) ? '0 : read_data;
+
+  // Update configuration
+  always_comb begin
+    cfg_next = cfg_q;
+    if (write_enable) begin
+      case (addr)
+        ADDR_ROUTE_CFG: begin
+          cfg_next.backoff_limit = route_write.backoff_limit;
+          cfg_next.k_distance = route_write.k_distance;
+          cfg_next.detour_limit = route_write.detour_limit;
+          cfg_next.probe_ttl = route_write.probe_ttl;
+        end
+        ADDR_BIST_CFG: begin
+          cfg_next.bist_enable = bist_write.bist_enable;
+          cfg_next.bist_retention = bist_write.bist_retention;
+          cfg_next.bist_period = bist_write.bist_period;
+        end
+        ADDR_LINK_CFG: begin
+          cfg_next.error_threshold = link_write.error_threshold;
+          cfg_next.replay_timeout = link_write.replay_timeout;
+          cfg_next.heartbeat_timeout = link_write.heartbeat_timeout;
+        end
+        ADDR_ERROR_WINDOW: begin
+          cfg_next.error_window = wdata[15:0];
+        end
+        ADDR_NI_TIMEOUT: begin
+          cfg_next.ni_timeout = wdata[15:0];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_q <= MESH_CFG_RESET;
+      fault_set_q <= '0;
+      threshold_q <= '1;
+    end else begin
+      cfg_q <= cfg_next;
+      if (write_enable && addr == ADDR_FAULT_SET) begin
+        fault_set_q <= wdata[NUM_MESH_PORTS-1:0];
+      end
+      if (write_enable && addr == ADDR_CNT_THRESHOLD) begin
+        threshold_q <= wdata;
+      end
+    end
+  end
+
+  assign cfg_bus.cfg = cfg_q;
+  assign soft_link_dead = fault_set_q;
+
+  // Gather event increments
+  assign increment[CNT_CRC_ERROR] = count_ones(NUM_PORTS'(cfg_bus.events.crc_error));
+  assign increment[CNT_REPLAY] = count_ones(NUM_PORTS'(cfg_bus.events.replay));
+  assign increment[CNT_CORRECTED] = count_ones(cfg_bus.events.corrected);
+  assign increment[CNT_POISONED] = count_ones(cfg_bus.events.poisoned);
+  assign increment[CNT_LINK_DEATH] = count_ones(NUM_PORTS'(cfg_bus.events.link_died));
+  assign increment[CNT_DECERR] = INCREMENT_W'(ni_events.decerr);
+  assign increment[CNT_SLVERR] = INCREMENT_W'(ni_events.slverr);
+  assign increment[CNT_TIMEOUT] = INCREMENT_W'(ni_events.timeout);
+
+  assign count_clear = (write_enable && addr == ADDR_CNT_CLEAR) ? wdata[NUM_COUNTERS-1:0] : '0;
+
+  // Step the saturating counters
+  // The limit compares the old and new value of each counter, so a threshold
+  // written below a count already reached raises nothing.
+  always_comb begin
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      logic [COUNTER_W:0] sum;
+      sum = {1'b0, count_q[i]} + (COUNTER_W + 1)'(increment[i]);
+      if (count_clear[i]) begin
+        count_next[i] = '0;
+      end else if (sum[COUNTER_W]) begin
+        count_next[i] = '1;
+      end else begin
+        count_next[i] = sum[COUNTER_W-1:0];
+      end
+      limit_reached[i] = !count_clear[i] && (count_q[i] < threshold_q) &&
+          (count_next[i] >= threshold_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_next;
+    end
+  end
+
+  // Set and clear interrupt status
+  // An event wins over a write of 1 to its bit in the same cycle.
+  assign status_set[INT_LINK_DIED] = |cfg_bus.events.link_died;
+  assign status_set[INT_PORT_FAILED] = |cfg_bus.events.port_failed;
+  assign status_set[INT_SLOT_RETIRED] = |cfg_bus.events.slot_retired;
+  assign status_set[INT_COUNTER_LIMIT] = |limit_reached;
+  assign status_set[INT_NI_TIMEOUT] = ni_events.timeout;
+
+  always_comb begin
+    status_next = status_q | status_set;
+    enable_next = enable_q;
+    if (write_enable && addr == ADDR_INT_STATUS) begin
+      status_next = (status_q & ~wdata[NUM_INTERRUPTS-1:0]) | status_set;
+    end
+    if (write_enable && addr == ADDR_INT_ENABLE) begin
+      enable_next = wdata[NUM_INTERRUPTS-1:0];
+    end
+  end
+
+  // Register the interrupt from next-state values
+  // This keeps the line a flop output for the tile synchronizer without adding
+  // a mesh cycle of delay.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status_q <= '0;
+      enable_q <= '0;
+      irq <= 1'b0;
+    end else begin
+      status_q <= status_next;
+      enable_q <= enable_next;
+      irq <= |(status_next & enable_next);
+    end
+  end
+
+endmodule
