@@ -1,0 +1,798 @@
+// Link testbench classes
+
+package lnc_link_tb_pkg;
+  import lnc_pkg::*;
+
+`ifdef LNC_LINK_TB_FLIT_W
+  localparam int unsigned TB_FLIT_W = `LNC_LINK_TB_FLIT_W;
+`else
+  localparam int unsigned TB_FLIT_W = FLIT_W_DEFAULT;
+`endif
+  localparam int unsigned TB_LINK_W = link_word_w(TB_FLIT_W);
+  localparam int unsigned TB_VCS = 1 << VC_W;
+  localparam int unsigned CREDITS_PER_VC = 8;
+  localparam int unsigned CHANGES_PER_VC = 2;
+
+  function automatic bit coin();
+    return $urandom_range(1) == 1;
+  endfunction
+
+  typedef virtual lnc_link_tb_if #(.FLIT_W(TB_FLIT_W)) side_vif_t;
+
+  typedef struct {
+    flit_sb_t             sb;
+    logic [TB_FLIT_W-1:0] data;
+    longint               cycle;
+  } flit_rec_t;
+
+  // Shared cycle count
+  class link_clock;
+    static longint cycle = 0;
+  endclass
+
+  // Expected traffic of one direction
+  class link_scoreboard;
+    string name;
+    flit_rec_t flits[$];
+    credit_op_e credits[TB_VCS][$];
+    circ_msg_t circs[$];
+    bit check_latency = 0;
+    longint flits_sent = 0;
+    longint flits_received = 0;
+    longint credits_received = 0;
+    longint circs_received = 0;
+    longint latency_max = 0;
+    int errors = 0;
+
+    function new(string name);
+      this.name = name;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("%s: %s", name, text);
+    endfunction
+
+    function int changes_waiting(int vc);
+      int count = 0;
+      for (int i = 0; i < credits[vc].size(); i++) begin
+        if (credits[vc][i] != CREDIT_RETURN) count++;
+      end
+      return count;
+    endfunction
+
+    function bit empty();
+      if (flits.size() != 0 || circs.size() != 0) return 0;
+      for (int v = 0; v < TB_VCS; v++) begin
+        if (credits[v].size() != 0) return 0;
+      end
+      return 1;
+    endfunction
+
+    function void flush();
+      flits.delete();
+      circs.delete();
+      for (int v = 0; v < TB_VCS; v++) credits[v].delete();
+    endfunction
+
+    function int credits_waiting();
+      int count = 0;
+      for (int v = 0; v < TB_VCS; v++) count += credits[v].size();
+      return count;
+    endfunction
+
+    // Compare deliveries with the oldest expected item
+    function void got_flit(flit_sb_t sb, logic [TB_FLIT_W-1:0] data);
+      flit_rec_t expected;
+      longint latency;
+      if (flits.size() == 0) begin
+        fail($sformatf("flit delivered with none outstanding (vc %0d)", sb.vc));
+        return;
+      end
+      expected = flits.pop_front();
+      if (expected.sb !== sb || expected.data !== data) begin
+        fail($sformatf(
+             "flit %0d mismatch: got vc %0d kind %0d data %h, expected vc %0d kind %0d data %h",
+             flits_received,
+             sb.vc,
+             sb.kind,
+             data[31:0],
+             expected.sb.vc,
+             expected.sb.kind,
+             expected.data[31:0]
+             ));
+      end
+      latency = link_clock::cycle - expected.cycle;
+      if (latency > latency_max) latency_max = latency;
+      if (check_latency && latency != 1) begin
+        fail($sformatf(
+             "flit %0d took %0d cycles from transmitter to receiver, expected 1",
+             flits_received,
+             latency
+             ));
+      end
+      flits_received++;
+    endfunction
+
+    function void got_credit(credit_msg_t msg);
+      credit_op_e expected;
+      if (credits[msg.vc].size() == 0) begin
+        fail($sformatf("credit %s for vc %0d with none outstanding", msg.op.name(), msg.vc));
+        return;
+      end
+      expected = credits[msg.vc].pop_front();
+      if (expected != msg.op) begin
+        fail($sformatf(
+             "vc %0d credit %s delivered, expected %s", msg.vc, msg.op.name(), expected.name()));
+      end
+      credits_received++;
+    endfunction
+
+    function void got_circ(circ_msg_t msg);
+      circ_msg_t expected;
+      if (circs.size() == 0) begin
+        fail($sformatf("circuit message %s with none outstanding", msg.op.name()));
+        return;
+      end
+      expected = circs.pop_front();
+      if (expected != msg) begin
+        fail($sformatf("circuit message %h delivered, expected %h", msg, expected));
+      end
+      circs_received++;
+    endfunction
+  endclass
+
+  // Traffic source of one side
+  // Flits are granted only while tx_ready is high and reach the link two
+  // cycles after the grant, as from the crossbar output register.
+  class link_source;
+    side_vif_t vif;
+    link_scoreboard scoreboard;
+    bit enabled = 0;
+    int flit_percent = 0;
+    int credit_percent = 0;
+    int change_percent = 10;
+    int circ_percent = 0;
+    bit granted[2];
+    flit_rec_t granted_flit[2];
+    bit circ_holding = 0;
+    circ_msg_t circ_held;
+    longint ready_low_cycles = 0;
+
+    function new(side_vif_t vif, link_scoreboard scoreboard);
+      this.vif = vif;
+      this.scoreboard = scoreboard;
+      granted[0] = 0;
+      granted[1] = 0;
+    endfunction
+
+    // Drop grants in flight, as the crossbar output register does in reset
+    function void flush();
+      granted[0] = 0;
+      granted[1] = 0;
+    endfunction
+
+    function bit busy();
+      return granted[0] || granted[1] || circ_holding;
+    endfunction
+
+    function flit_rec_t random_flit();
+      flit_rec_t flit;
+      flit.sb.kind = flit_kind_e'($urandom_range(3));
+      flit.sb.vc = VC_W'($urandom_range(TB_VCS - 1));
+      flit.sb.poison = ($urandom_range(15) == 0);
+      for (int i = 0; i < TB_FLIT_W; i += 32) begin
+        flit.data[i+:32] = $urandom();
+      end
+      return flit;
+    endfunction
+
+    function void idle();
+      vif.tx_flit_valid = 1'b0;
+      vif.tx_flit_sb = '0;
+      vif.tx_flit_data = '0;
+      vif.tx_credit_msg = '0;
+      vif.tx_circ_msg = '0;
+      vif.force_dead = 1'b0;
+    endfunction
+
+    // Drive one cycle, called at the falling edge
+    function void step();
+      flit_rec_t   flit;
+      credit_msg_t credit;
+
+      // Flit granted two cycles ago
+      if (granted[1]) begin
+        flit = granted_flit[1];
+        flit.cycle = link_clock::cycle;
+        vif.tx_flit_valid = 1'b1;
+        vif.tx_flit_sb = flit.sb;
+        vif.tx_flit_data = flit.data;
+        scoreboard.flits.push_back(flit);
+        scoreboard.flits_sent++;
+      end else begin
+        vif.tx_flit_valid = 1'b0;
+        vif.tx_flit_sb = '0;
+        vif.tx_flit_data = '0;
+      end
+      granted[1] = granted[0];
+      granted_flit[1] = granted_flit[0];
+      granted[0] = 0;
+      if (enabled && !vif.tx_ready) ready_low_cycles++;
+      if (enabled && vif.tx_ready && ($urandom_range(99) < flit_percent)) begin
+        granted[0] = 1;
+        granted_flit[0] = random_flit();
+      end
+
+      // Credit within the VC's budget
+      credit = '0;
+      if (enabled && ($urandom_range(99) < credit_percent)) begin
+        credit.vc = VC_W'($urandom_range(TB_VCS - 1));
+        if ($urandom_range(99) < change_percent) begin
+          credit.op = coin() ? CREDIT_SHRINK : CREDIT_GROW;
+          if (scoreboard.changes_waiting(credit.vc) >= CHANGES_PER_VC) credit.op = CREDIT_NONE;
+        end else begin
+          credit.op = CREDIT_RETURN;
+        end
+        if (scoreboard.credits[credit.vc].size() >= CREDITS_PER_VC) credit.op = CREDIT_NONE;
+        if (credit.op != CREDIT_NONE) scoreboard.credits[credit.vc].push_back(credit.op);
+      end
+      vif.tx_credit_msg = (credit.op == CREDIT_NONE) ? '0 : credit;
+
+      // Circuit message held until taken
+      if (!circ_holding && enabled && ($urandom_range(99) < circ_percent)) begin
+        circ_held.op = circ_op_e'($urandom_range(6, 1));
+        circ_held.vc = VC_W'($urandom_range(TB_VCS - 1));
+        circ_held.cause = cause_t'($urandom_range(15));
+        circ_held.cut = coin();
+        circ_held.info = CIRC_INFO_W'($urandom());
+        circ_holding = 1;
+      end
+      vif.tx_circ_msg = circ_holding ? circ_held : '0;
+      if (circ_holding && vif.tx_circ_ready) begin
+        scoreboard.circs.push_back(circ_held);
+        circ_holding = 0;
+      end
+    endfunction
+  endclass
+
+  // Receiver monitor of one side
+  class link_monitor;
+    side_vif_t vif;
+    link_scoreboard scoreboard;
+    string name;
+    longint dead_cycle = -1;
+    longint crc_errors = 0;
+    longint replays = 0;
+    longint replay_cycles[$];
+
+    function new(string name, side_vif_t vif, link_scoreboard scoreboard);
+      this.name = name;
+      this.vif = vif;
+      this.scoreboard = scoreboard;
+    endfunction
+
+    // Sample one cycle, called at the falling edge
+    function void step();
+      if (vif.rx_flit_valid) scoreboard.got_flit(vif.rx_flit_sb, vif.rx_flit_data);
+      if (vif.rx_credit_msg.op != CREDIT_NONE) scoreboard.got_credit(vif.rx_credit_msg);
+      if (vif.rx_circ_msg.op != CIRC_NONE) scoreboard.got_circ(vif.rx_circ_msg);
+      if (vif.crc_error) crc_errors++;
+      if (vif.replay) begin
+        replays++;
+        replay_cycles.push_back(link_clock::cycle);
+      end
+      if (vif.dead && dead_cycle < 0) begin
+        dead_cycle = link_clock::cycle;
+        $display("[%0d] side %s reports its link dead", link_clock::cycle, name);
+      end
+    endfunction
+  endclass
+
+  // Faulty wire leaving one side
+  class link_channel;
+    side_vif_t vif;
+    string name;
+    int flip_permille = 0;
+    int drop_permille = 0;
+    int drop_heartbeat_permille = 0;
+    bit cut = 0;
+    longint words = 0;
+    longint flipped = 0;
+    longint dropped = 0;
+    longint replay_requests = 0;
+
+    function new(string name, side_vif_t vif);
+      this.name = name;
+      this.vif  = vif;
+    endfunction
+
+    function void clear();
+      flip_permille = 0;
+      drop_permille = 0;
+      drop_heartbeat_permille = 0;
+      cut = 0;
+    endfunction
+
+    // Decide the fault of this cycle's word, called after the transmitter settles
+    function void step();
+      link_ctl_t ctl;
+      logic [TB_LINK_W-1:0] mask;
+      bit drop;
+      int bits;
+      mask = '0;
+      drop = 0;
+      ctl  = link_ctl_t'(vif.wire_word[TB_LINK_W-1-:LINK_CTL_W]);
+      if (vif.wire_valid && !cut) begin
+        words++;
+        if (ctl.replay_req) replay_requests++;
+        if ($urandom_range(999) < drop_permille) drop = 1;
+        if (ctl.heartbeat && ($urandom_range(999) < drop_heartbeat_permille)) drop = 1;
+        if (!drop && ($urandom_range(999) < flip_permille)) begin
+          bits = $urandom_range(3, 1);
+          for (int i = 0; i < bits; i++) mask[$urandom_range(TB_LINK_W-1)] = 1'b1;
+          flipped++;
+        end
+        if (drop) dropped++;
+      end
+      vif.flip_mask = mask;
+      vif.drop = drop;
+      vif.cut = cut;
+    endfunction
+  endclass
+
+  // Two links back to back
+  class link_env;
+    side_vif_t side_a;
+    side_vif_t side_b;
+    link_scoreboard to_b;
+    link_scoreboard to_a;
+    link_source source_a;
+    link_source source_b;
+    link_monitor monitor_a;
+    link_monitor monitor_b;
+    link_channel wire_ab;
+    link_channel wire_ba;
+    mesh_cfg_t cfg;
+    string test_name;
+
+    function new(side_vif_t side_a, side_vif_t side_b);
+      this.side_a = side_a;
+      this.side_b = side_b;
+      to_b = new("a->b");
+      to_a = new("b->a");
+      source_a = new(side_a, to_b);
+      source_b = new(side_b, to_a);
+      monitor_a = new("a", side_a, to_a);
+      monitor_b = new("b", side_b, to_b);
+      wire_ab = new("a->b", side_a);
+      wire_ba = new("b->a", side_b);
+      cfg = MESH_CFG_RESET;
+    endfunction
+
+    function int errors();
+      return to_a.errors + to_b.errors;
+    endfunction
+
+    // Run every cycle in a fixed order
+    // Sources drive at the falling edge, monitors sample the receivers, and the
+    // channels judge each word once the transmitters have settled.
+    task automatic cycle_loop();
+      forever begin
+        @(negedge side_a.clk);
+        monitor_a.step();
+        monitor_b.step();
+        source_a.step();
+        source_b.step();
+        #1;
+        wire_ab.step();
+        wire_ba.step();
+      end
+    endtask
+
+    task automatic count_cycles();
+      forever begin
+        @(posedge side_a.clk);
+        link_clock::cycle++;
+        if (link_clock::cycle % 5000 == 0) report("progress");
+      end
+    endtask
+
+    function void report(string label);
+      $display("[%0d] %s: a->b %0d/%0d flits, b->a %0d/%0d flits, credits %0d/%0d, circuit %0d/%0d",
+               link_clock::cycle, label, to_b.flits_received, to_b.flits_sent, to_a.flits_received,
+               to_a.flits_sent, to_b.credits_received, to_a.credits_received, to_b.circs_received,
+               to_a.circs_received);
+      $display(
+          "[%0d] %s: replays a %0d b %0d, crc errors a %0d b %0d, flipped %0d/%0d, dropped %0d/%0d",
+          link_clock::cycle, label, monitor_a.replays, monitor_b.replays, monitor_a.crc_errors,
+          monitor_b.crc_errors, wire_ab.flipped, wire_ba.flipped, wire_ab.dropped, wire_ba.dropped);
+    endfunction
+
+    task automatic wait_cycles(int count);
+      repeat (count) @(negedge side_a.clk);
+    endtask
+
+    task automatic reset();
+      side_a.cfg   = cfg;
+      side_b.cfg   = cfg;
+      side_a.rst_n = 1'b0;
+      side_b.rst_n = 1'b0;
+      source_a.idle();
+      source_b.idle();
+      side_a.flip_mask = '0;
+      side_b.flip_mask = '0;
+      side_a.drop = 1'b0;
+      side_b.drop = 1'b0;
+      side_a.cut = 1'b0;
+      side_b.cut = 1'b0;
+      wait_cycles(4);
+      side_a.rst_n = 1'b1;
+      side_b.rst_n = 1'b1;
+      $display("[%0d] reset released", link_clock::cycle);
+    endtask
+
+    function void set_traffic(link_source source, int flit_percent, int credit_percent,
+                              int circ_percent);
+      source.flit_percent = flit_percent;
+      source.credit_percent = credit_percent;
+      source.circ_percent = circ_percent;
+      source.enabled = 1;
+    endfunction
+
+    function bit settled();
+      return to_a.empty() && to_b.empty() && !source_a.busy() && !source_b.busy();
+    endfunction
+
+    // Stop the sources and wait for every expected item
+    task automatic drain(int limit);
+      int waited = 0;
+      source_a.enabled = 0;
+      source_b.enabled = 0;
+      wire_ab.clear();
+      wire_ba.clear();
+      while (waited < limit && !settled()) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (!(to_a.empty() && to_b.empty())) begin
+        to_b.fail($sformatf(
+                  "not drained after %0d cycles: %0d flits, %0d credits, %0d circuit messages left",
+                  limit,
+                  to_b.flits.size(),
+                  to_b.credits_waiting(),
+                  to_b.circs.size()
+                  ));
+        to_a.fail($sformatf(
+                  "not drained after %0d cycles: %0d flits, %0d credits, %0d circuit messages left",
+                  limit,
+                  to_a.flits.size(),
+                  to_a.credits_waiting(),
+                  to_a.circs.size()
+                  ));
+      end else begin
+        $display("[%0d] drained in %0d cycles", link_clock::cycle, waited);
+      end
+    endtask
+
+    function void expect_alive();
+      if (side_a.dead || side_b.dead) begin
+        to_b.fail(
+            $sformatf(
+            "link died (a %0b, b %0b) in a test that must keep it alive", side_a.dead, side_b.dead
+            ));
+      end
+    endfunction
+
+    function void expect_true(bit condition, string text);
+      if (!condition) to_b.fail(text);
+    endfunction
+
+    // Error-free, full rate both ways
+    task automatic test_throughput();
+      localparam int WARMUP = 200;
+      localparam int WINDOW = 4000;
+      longint start_b;
+      longint start_a;
+      longint delivered_b;
+      longint delivered_a;
+      reset();
+      to_a.check_latency = 1;
+      to_b.check_latency = 1;
+      set_traffic(source_a, 100, 60, 30);
+      set_traffic(source_b, 100, 60, 30);
+      wait_cycles(WARMUP);
+      start_b = to_b.flits_received;
+      start_a = to_a.flits_received;
+      source_a.ready_low_cycles = 0;
+      source_b.ready_low_cycles = 0;
+      wait_cycles(WINDOW);
+      delivered_b = to_b.flits_received - start_b;
+      delivered_a = to_a.flits_received - start_a;
+      $display("[%0d] throughput a->b %0d flits in %0d cycles, b->a %0d flits in %0d cycles",
+               link_clock::cycle, delivered_b, WINDOW, delivered_a, WINDOW);
+      expect_true(delivered_b == WINDOW, "a->b did not sustain one flit per cycle");
+      expect_true(delivered_a == WINDOW, "b->a did not sustain one flit per cycle");
+      expect_true(source_a.ready_low_cycles == 0 && source_b.ready_low_cycles == 0, $sformatf(
+                  "tx_ready dropped without errors (a %0d, b %0d cycles)",
+                  source_a.ready_low_cycles,
+                  source_b.ready_low_cycles
+                  ));
+      drain(200);
+      expect_true(monitor_a.replays == 0 && monitor_b.replays == 0, "replay without errors");
+      expect_true(monitor_a.crc_errors == 0 && monitor_b.crc_errors == 0,
+                  "CRC error without errors");
+      expect_alive();
+    endtask
+
+    // Random traffic and faults in phases
+    task automatic test_random();
+      localparam int PHASES = 10;
+      localparam int PHASE_CYCLES = 2000;
+      int rates [5] = '{0, 20, 50, 80, 100};
+      int faults[4] = '{0, 2, 10, 20};
+      cfg.error_threshold = 8'd255;
+      cfg.error_window = 16'd1024;
+      reset();
+      for (int phase = 0; phase < PHASES; phase++) begin
+        set_traffic(source_a, rates[$urandom_range(4)], $urandom_range(100), $urandom_range(60));
+        set_traffic(source_b, rates[$urandom_range(4)], $urandom_range(100), $urandom_range(60));
+        wire_ab.flip_permille = faults[$urandom_range(3)];
+        wire_ab.drop_permille = faults[$urandom_range(3)];
+        wire_ba.flip_permille = faults[$urandom_range(3)];
+        wire_ba.drop_permille = faults[$urandom_range(3)];
+        wire_ab.drop_heartbeat_permille = coin() ? 0 : 100;
+        wire_ba.drop_heartbeat_permille = coin() ? 0 : 100;
+        $display("[%0d] phase %0d: flits %0d%%/%0d%%, flips %0d/%0d, drops %0d/%0d per mille",
+                 link_clock::cycle, phase, source_a.flit_percent, source_b.flit_percent,
+                 wire_ab.flip_permille, wire_ba.flip_permille, wire_ab.drop_permille,
+                 wire_ba.drop_permille);
+        wait_cycles(PHASE_CYCLES);
+      end
+      drain(2000);
+      expect_true(monitor_a.replays > 0 && monitor_b.replays > 0, "random faults caused no replay");
+      expect_alive();
+
+      // Keep an idle link alive on heartbeats alone
+      wait_cycles(8 * cfg.heartbeat_timeout);
+      $display("[%0d] idle for %0d cycles", link_clock::cycle, 8 * cfg.heartbeat_timeout);
+      expect_alive();
+    endtask
+
+    // Acknowledgments lost in both directions
+    task automatic test_ack_loss();
+      localparam int BURSTS = 60;
+      cfg.error_threshold = 8'd255;
+      reset();
+      wire_ab.drop_heartbeat_permille = 500;
+      wire_ba.drop_heartbeat_permille = 500;
+      for (int burst = 0; burst < BURSTS; burst++) begin
+        set_traffic(source_a, 100, 30, 10);
+        set_traffic(source_b, 100, 30, 10);
+        wait_cycles($urandom_range(30, 5));
+        source_a.flit_percent = 0;
+        source_b.flit_percent = 0;
+        wait_cycles($urandom_range(60, 20));
+        if (burst % 4 == 1) begin
+          wire_ab.cut = 1;
+          wait_cycles($urandom_range(20, 8));
+          wire_ab.cut = 0;
+        end else if (burst % 4 == 3) begin
+          wire_ba.cut = 1;
+          wait_cycles($urandom_range(20, 8));
+          wire_ba.cut = 0;
+        end
+      end
+      drain(1000);
+      expect_true(monitor_a.replays > 0 && monitor_b.replays > 0,
+                  "lost acknowledgments caused no replay");
+      expect_alive();
+    endtask
+
+    // Replays from the timeout alone
+    task automatic test_replay_timeout();
+      localparam int OUTAGES = 12;
+      cfg.replay_timeout  = 8'd12;
+      cfg.error_threshold = 8'd255;
+      reset();
+      set_traffic(source_a, 100, 40, 20);
+      for (int outage = 0; outage < OUTAGES; outage++) begin
+        longint start;
+        longint first;
+        wait_cycles($urandom_range(150, 50));
+        monitor_a.replay_cycles.delete();
+        wire_ba.cut = 1;
+        start = link_clock::cycle;
+        wait_cycles(30);
+        wire_ba.cut = 0;
+        first = (monitor_a.replay_cycles.size() != 0) ? monitor_a.replay_cycles[0] - start : -1;
+        $display("[%0d] outage %0d: first replay %0d cycles after the acknowledgments stopped",
+                 link_clock::cycle, outage, first);
+        expect_true(
+            first >= longint'(cfg.replay_timeout) && first <= longint'(cfg.replay_timeout) + 6,
+            $sformatf(
+            "timeout replay %0d cycles after the outage began, expected %0d to %0d",
+            first,
+            cfg.replay_timeout,
+            cfg.replay_timeout + 6
+            ));
+      end
+      drain(500);
+      expect_true(monitor_a.replays >= OUTAGES, $sformatf(
+                  "only %0d timeout replays for %0d outages", monitor_a.replays, OUTAGES));
+      expect_true(wire_ba.replay_requests == 0, "receiver asked for a replay on a clean line");
+      expect_true(monitor_b.crc_errors == 0, "CRC error on a clean line");
+      expect_alive();
+    endtask
+
+    // CRC errors in one direction, recovered by replay requests
+    task automatic test_crc_replay();
+      localparam int CYCLES = 6000;
+      longint start;
+      longint delivered;
+      cfg.replay_timeout  = 8'd100;
+      cfg.error_threshold = 8'd255;
+      reset();
+      set_traffic(source_a, 100, 40, 20);
+      set_traffic(source_b, 30, 20, 10);
+      wire_ab.flip_permille = 10;
+      wait_cycles(100);
+      start = to_b.flits_received;
+      wait_cycles(CYCLES);
+      delivered = to_b.flits_received - start;
+      $display(
+          "[%0d] a->b %0d flits in %0d cycles with %0d corrupted words and %0d replay requests",
+          link_clock::cycle, delivered, CYCLES, wire_ab.flipped, wire_ba.replay_requests);
+      drain(500);
+      expect_true(wire_ba.replay_requests > 0, "no replay request for CRC errors");
+      expect_true(
+          monitor_b.crc_errors == wire_ab.flipped, $sformatf(
+          "%0d CRC errors reported for %0d corrupted words", monitor_b.crc_errors, wire_ab.flipped
+          ));
+      expect_true(delivered * 10 >= CYCLES * 8,
+                  "replay requests did not keep 80% of the flit rate");
+      expect_alive();
+    endtask
+
+    // Reset both sides in mid-traffic
+    // Everything in flight is lost. Nothing may be accepted or sent while reset
+    // is asserted, and traffic offered in the first cycle after it must arrive.
+    task automatic test_mid_reset();
+      localparam int RESETS = 5;
+      cfg.error_threshold = 8'd255;
+      reset();
+      for (int round = 0; round < RESETS; round++) begin
+        set_traffic(source_a, 80, 50, 40);
+        set_traffic(source_b, 80, 50, 40);
+        wire_ab.flip_permille = 5;
+        wire_ba.drop_permille = 5;
+        wait_cycles($urandom_range(800, 200));
+        side_a.rst_n = 1'b0;
+        side_b.rst_n = 1'b0;
+        source_a.flush();
+        source_b.flush();
+        $display("[%0d] reset %0d asserted with %0d and %0d flits in flight", link_clock::cycle,
+                 round, to_b.flits.size(), to_a.flits.size());
+        for (int held = 0; held < 4; held++) begin
+          wait_cycles(1);
+          to_b.flush();
+          to_a.flush();
+          expect_true(!side_a.tx_ready && !side_b.tx_ready, "tx_ready high in reset");
+          expect_true(!side_a.tx_circ_ready && !side_b.tx_circ_ready,
+                      "tx_circ.ready high in reset");
+          expect_true(!side_a.wire_valid && !side_b.wire_valid, "word sent in reset");
+        end
+        side_a.rst_n = 1'b1;
+        side_b.rst_n = 1'b1;
+        wait_cycles(300);
+      end
+      drain(1000);
+      expect_alive();
+    endtask
+
+    // Check that both sides die within the bound
+    function void check_symmetric_death(longint start, longint first_bound);
+      longint first;
+      longint second;
+      expect_true(
+          monitor_a.dead_cycle >= 0 && monitor_b.dead_cycle >= 0, $sformatf(
+          "death not symmetric: a at %0d, b at %0d", monitor_a.dead_cycle, monitor_b.dead_cycle));
+      if (monitor_a.dead_cycle < 0 || monitor_b.dead_cycle < 0) return;
+      first  = monitor_a.dead_cycle;
+      second = monitor_b.dead_cycle;
+      if (second < first) begin
+        first  = monitor_b.dead_cycle;
+        second = monitor_a.dead_cycle;
+      end
+      $display("[%0d] first side dead %0d cycles after the fault, second %0d cycles later",
+               link_clock::cycle, first - start, second - first);
+      expect_true(first >= start, "link died before the fault");
+      expect_true(first - start <= first_bound, $sformatf(
+                  "first death %0d cycles after the fault, bound %0d", first - start, first_bound));
+      expect_true(second - first <= longint'(cfg.heartbeat_timeout) + 4, $sformatf(
+                  "second death %0d cycles after the first, bound %0d",
+                  second - first,
+                  cfg.heartbeat_timeout + 4
+                  ));
+    endfunction
+
+    // Wire cut in one direction
+    task automatic test_heartbeat_death();
+      longint start;
+      cfg.heartbeat_timeout = 8'd40;
+      reset();
+      set_traffic(source_a, 60, 40, 20);
+      set_traffic(source_b, 60, 40, 20);
+      wait_cycles($urandom_range(1500, 500));
+      expect_alive();
+      start = link_clock::cycle;
+      if (coin()) wire_ab.cut = 1;
+      else wire_ba.cut = 1;
+      $display("[%0d] wire %s cut", link_clock::cycle, wire_ab.cut ? "a->b" : "b->a");
+      wait_cycles(4 * cfg.heartbeat_timeout);
+      check_symmetric_death(start, longint'(cfg.heartbeat_timeout) + 4);
+      wait_cycles(200);
+    endtask
+
+    // CRC errors above the threshold
+    task automatic test_error_death();
+      longint start;
+      cfg.error_threshold = 8'd12;
+      cfg.error_window = 16'd256;
+      reset();
+      set_traffic(source_a, 100, 40, 20);
+      set_traffic(source_b, 100, 40, 20);
+      wait_cycles($urandom_range(1500, 500));
+      expect_alive();
+      start = link_clock::cycle;
+      if (coin()) wire_ab.flip_permille = 100;
+      else wire_ba.flip_permille = 100;
+      $display("[%0d] errors on wire %s", link_clock::cycle,
+               wire_ab.flip_permille != 0 ? "a->b" : "b->a");
+      wait_cycles(4 * cfg.error_window);
+      check_symmetric_death(start, 2 * longint'(cfg.error_window) + 4);
+      wait_cycles(200);
+    endtask
+
+    // Death on request
+    task automatic test_force_dead();
+      longint start;
+      link_source target;
+      reset();
+      set_traffic(source_a, 80, 40, 20);
+      set_traffic(source_b, 80, 40, 20);
+      wait_cycles($urandom_range(1500, 500));
+      expect_alive();
+      target = coin() ? source_a : source_b;
+      start = link_clock::cycle;
+      target.vif.force_dead = 1'b1;
+      wait_cycles(1);
+      target.vif.force_dead = 1'b0;
+      wait_cycles(4 * cfg.heartbeat_timeout);
+      check_symmetric_death(start, 2);
+      wait_cycles(200);
+    endtask
+
+    task automatic run(string name);
+      test_name = name;
+      fork
+        cycle_loop();
+        count_cycles();
+      join_none
+      case (name)
+        "throughput": test_throughput();
+        "random": test_random();
+        "ack_loss": test_ack_loss();
+        "replay_timeout": test_replay_timeout();
+        "crc_replay": test_crc_replay();
+        "mid_reset": test_mid_reset();
+        "heartbeat_death": test_heartbeat_death();
+        "error_death": test_error_death();
+        "force_dead": test_force_dead();
+        default: $fatal(1, "unknown test '%s'", name);
+      endcase
+      report("end");
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,2 @@
++define+LNC_LINK_TB_FLIT_W=64
+-f dv/link/tb_lnc_link.f

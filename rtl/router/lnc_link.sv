@@ -1,0 +1,203 @@
+// Link layer of one mesh port
+
+module lnc_link #(
+    parameter int unsigned FLIT_W = lnc_pkg::FLIT_W_DEFAULT,
+    parameter int unsigned NVC = 1 << lnc_pkg::VC_W,
+    localparam int unsigned LINK_W = lnc_pkg::link_word_w(FLIT_W)
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // Only the link fields of the configuration are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lnc_pkg::mesh_cfg_t               cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                             tx_valid,
+    output logic                [LINK_W-1:0] tx_word,
+    input  logic                             rx_valid,
+    input  logic                [LINK_W-1:0] rx_word,
+           lnc_flit_if.rx                    tx_flit,
+           lnc_credit_if.rx                  tx_credit,
+           lnc_circ_if.rx                    tx_circ,
+           lnc_flit_if.tx                    rx_flit,
+           lnc_credit_if.tx                  rx_credit,
+           lnc_circ_if.tx                    rx_circ,
+           lnc_link_ctl_if.link              ctl
+);
+  import lnc_pkg::*;
+
+  localparam int unsigned ERROR_W = 8;
+  localparam int unsigned WINDOW_W = 16;
+  localparam int unsigned TIMER_W = 8;
+
+  logic dead;
+  logic word_sent;
+  logic own_ack_valid;
+  logic [SEQ_W-1:0] own_ack;
+  logic ack_due;
+  logic replay_due;
+  logic far_ack_valid;
+  logic [SEQ_W-1:0] far_ack;
+  logic far_replay_req;
+  logic good_word;
+  logic crc_error;
+  logic replay_start;
+  logic credit_valid;
+  credit_msg_t credit_msg;
+  logic credit_taken;
+  logic tx_ready;
+  logic [7:0] heartbeat_interval;
+
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic accepted;
+  logic [SEQ_W-1:0] accepted_seq;
+  logic new_word;
+  logic [SEQ_W-1:0] next_seq;
+  logic [SEQ_W-1:0] base_seq;
+  logic [SEQ_W-1:0] send_seq;
+  logic skid_overflow;
+  logic credit_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [TIMER_W-1:0] silence_timer;
+  logic silence_expired;
+  logic [WINDOW_W-1:0] window_timer;
+  logic window_end;
+  logic [ERROR_W-1:0] error_count;
+  logic [ERROR_W:0] error_sum;
+  logic errors_exceeded;
+
+  // Send a heartbeat four times per timeout
+  assign heartbeat_interval = cfg.heartbeat_timeout >> 2;
+
+  lnc_link_rx #(
+      .FLIT_W(FLIT_W)
+  ) u_rx (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dead          (dead),
+      .rx_valid      (rx_valid),
+      .rx_word       (rx_word),
+      .rx_flit       (rx_flit),
+      .rx_credit     (rx_credit),
+      .rx_circ       (rx_circ),
+      .word_sent     (word_sent),
+      .own_ack_valid (own_ack_valid),
+      .own_ack       (own_ack),
+      .ack_due       (ack_due),
+      .replay_due    (replay_due),
+      .far_ack_valid (far_ack_valid),
+      .far_ack       (far_ack),
+      .far_replay_req(far_replay_req),
+      .good_word     (good_word),
+      .crc_error     (crc_error),
+      .accepted      (accepted),
+      .accepted_seq  (accepted_seq)
+  );
+
+  lnc_link_credit #(
+      .NVC(NVC)
+  ) u_credit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dead        (dead),
+      .in_msg      (tx_credit.msg),
+      .staged_valid(credit_valid),
+      .staged_msg  (credit_msg),
+      .staged_taken(credit_taken),
+      .overflow    (credit_overflow)
+  );
+
+  lnc_link_tx #(
+      .FLIT_W(FLIT_W)
+  ) u_tx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dead              (dead),
+      .replay_timeout    (cfg.replay_timeout),
+      .heartbeat_interval(heartbeat_interval),
+      .tx_valid          (tx_valid),
+      .tx_word           (tx_word),
+      .tx_flit           (tx_flit),
+      .tx_circ           (tx_circ),
+      .credit_valid      (credit_valid),
+      .credit_msg        (credit_msg),
+      .credit_taken      (credit_taken),
+      .own_ack_valid     (own_ack_valid),
+      .own_ack           (own_ack),
+      .ack_due           (ack_due),
+      .replay_due        (replay_due),
+      .far_ack_valid     (far_ack_valid),
+      .far_ack           (far_ack),
+      .far_replay_req    (far_replay_req),
+      .word_sent         (word_sent),
+      .tx_ready          (tx_ready),
+      .replay_start      (replay_start),
+      .new_word          (new_word),
+      .next_seq          (next_seq),
+      .base_seq          (base_seq),
+      .send_seq          (send_seq),
+      .skid_overflow     (skid_overflow)
+  );
+
+  // Detect silence
+  assign silence_expired = !good_word
+      && (({1'b0, silence_timer} + 1'b1) >= {1'b0, cfg.heartbeat_timeout});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || good_word) begin
+      silence_timer <= '0;
+    end else if (silence_timer != '1) begin
+      silence_timer <= silence_timer + 1'b1;
+    end
+  end
+
+  // Count errors in fixed windows
+  // The window restarts at its end instead of sliding, so a burst split by a
+  // window edge can reach twice the threshold before the link is declared dead.
+  assign window_end = ({1'b0, window_timer} + 1'b1) >= {1'b0, cfg.error_window};
+  assign error_sum = {1'b0, error_count} + (ERROR_W + 1)'(crc_error) + (ERROR_W + 1)'(replay_start);
+  assign errors_exceeded = error_count > cfg.error_threshold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || window_end) begin
+      window_timer <= '0;
+    end else begin
+      window_timer <= window_timer + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || window_end) begin
+      error_count <= '0;
+    end else if (error_sum[ERROR_W]) begin
+      error_count <= '1;
+    end else begin
+      error_count <= error_sum[ERROR_W-1:0];
+    end
+  end
+
+  // Declare the link dead until reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dead <= 1'b0;
+    end else if (ctl.force_dead || silence_expired || errors_exceeded) begin
+      dead <= 1'b1;
+    end
+  end
+
+  // Report status and events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctl.crc_error <= 1'b0;
+      ctl.replay <= 1'b0;
+    end else begin
+      ctl.crc_error <= crc_error;
+      ctl.replay <= replay_start;
+    end
+  end
+
+  assign ctl.dead = dead;
+  assign ctl.tx_ready = tx_ready;
+
+endmodule
