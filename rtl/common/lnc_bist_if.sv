@@ -2,47 +2,46 @@
 
 interface lnc_bist_if #(
     parameter int unsigned SLOT_AW = 6,
-    parameter int unsigned WORD_W  = 300
+    parameter int unsigned WORD_W  = 273,
+    parameter int unsigned NVC     = 10
 );
   import lnc_pkg::*;
 
   // Raw slot access in idle RAM cycles
-  logic               access_valid;
-  logic               access_write;
-  logic [SLOT_AW-1:0] access_slot;
-  logic [ WORD_W-1:0] access_wdata;
-  logic               access_ready;
-  logic               rdata_valid;
-  logic [ WORD_W-1:0] rdata;
+  logic                            access_valid;
+  logic                            access_write;
+  logic [SLOT_AW-1:0]              access_slot;
+  logic [ WORD_W-1:0]              access_wdata;
+  logic                            access_ready;
+  logic                            rdata_valid;
+  logic [ WORD_W-1:0]              rdata;
 
-  // Service changes
-  logic               take_valid;
-  logic [SLOT_AW-1:0] take_slot;
-  logic               take_done;
-  logic               return_valid;
-  logic [SLOT_AW-1:0] return_slot;
-  logic               retire_valid;
-  logic [SLOT_AW-1:0] retire_slot;
-
-  // Depth changes
-  logic               shrink_valid;
-  logic [   VC_W-1:0] shrink_vc;
-  logic               grow_valid;
-  logic [   VC_W-1:0] grow_vc;
+  // Service changes, each held until its done pulse
+  logic                            take_valid;
+  logic [SLOT_AW-1:0]              take_slot;
+  logic                            take_done;
+  logic                            return_valid;
+  logic [SLOT_AW-1:0]              return_slot;
+  logic                            return_done;
+  logic                            retire_valid;
+  logic [SLOT_AW-1:0]              retire_slot;
+  logic                            retire_done;
 
   // Flag check of one VC
-  logic [   VC_W-1:0] check_vc;
-  logic               check_full;
-  logic               check_empty;
-  logic [DEPTH_W-1:0] check_count;
-  logic [DEPTH_W-1:0] check_count_shadow;
-  logic [DEPTH_W-1:0] check_depth;
+  logic [   VC_W-1:0]              check_vc;
+  logic                            check_full;
+  logic                            check_empty;
+  logic [DEPTH_W-1:0]              check_count;
+  logic [DEPTH_W-1:0]              check_depth;
+  logic [DEPTH_W-1:0]              check_advertised;
 
   // Pool status
-  logic [  SLOT_AW:0] spares_free;
-  logic               corrected_valid;
-  logic [SLOT_AW-1:0] corrected_slot;
-  logic               port_failed;
+  logic [  SLOT_AW:0]              spares_free;
+  logic                            corrected_valid;
+  logic [SLOT_AW-1:0]              corrected_slot;
+  logic                            port_failed;
+  logic [  SLOT_AW:0]              retired;
+  logic [    NVC-1:0][DEPTH_W-1:0] depths;
 
   modport engine(
       output access_valid,
@@ -57,22 +56,22 @@ interface lnc_bist_if #(
       input take_done,
       output return_valid,
       output return_slot,
+      input return_done,
       output retire_valid,
       output retire_slot,
-      output shrink_valid,
-      output shrink_vc,
-      output grow_valid,
-      output grow_vc,
+      input retire_done,
       output check_vc,
       input check_full,
       input check_empty,
       input check_count,
-      input check_count_shadow,
       input check_depth,
+      input check_advertised,
       input spares_free,
       input corrected_valid,
       input corrected_slot,
-      input port_failed
+      input port_failed,
+      input retired,
+      input depths
   );
 
   modport pool(
@@ -88,21 +87,52 @@ interface lnc_bist_if #(
       output take_done,
       input return_valid,
       input return_slot,
+      output return_done,
       input retire_valid,
       input retire_slot,
-      input shrink_valid,
-      input shrink_vc,
-      input grow_valid,
-      input grow_vc,
+      output retire_done,
       input check_vc,
       output check_full,
       output check_empty,
       output check_count,
-      output check_count_shadow,
       output check_depth,
+      output check_advertised,
       output spares_free,
       output corrected_valid,
       output corrected_slot,
-      output port_failed
+      output port_failed,
+      output retired,
+      output depths
+  );
+
+  modport mon(
+      input access_valid,
+      input access_write,
+      input access_slot,
+      input access_wdata,
+      input access_ready,
+      input rdata_valid,
+      input rdata,
+      input take_valid,
+      input take_slot,
+      input take_done,
+      input return_valid,
+      input return_slot,
+      input return_done,
+      input retire_valid,
+      input retire_slot,
+      input retire_done,
+      input check_vc,
+      input check_full,
+      input check_empty,
+      input check_count,
+      input check_depth,
+      input check_advertised,
+      input spares_free,
+      input corrected_valid,
+      input corrected_slot,
+      input port_failed,
+      input retired,
+      input depths
   );
 endinterface

@@ -1,0 +1,451 @@
+// Slot pool testbench
+
+module tb_lnc_ibuf;
+
+  import lnc_pkg::*;
+  import lnc_ibuf_pkg::*;
+  import tb_lnc_ibuf_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 600000;
+  localparam int FORCED_SLOT = 2;
+  localparam int FORCED_BIT_A = 5;
+  localparam int FORCED_BIT_B = 40;
+  localparam int KIND_BIT = TB_FLIT_W + 1 + slot_check_w(TB_FLIT_W);
+  localparam int MACRO_BITS = 64;
+
+  logic clk;
+
+  tb_lnc_ibuf_if tb_if (.clk(clk));
+  lnc_flit_if #(.FLIT_W(TB_FLIT_W)) in_if ();
+  lnc_flit_if #(.FLIT_W(TB_FLIT_W)) out_if ();
+  lnc_ivc_if #(.NVC(TB_NVC)) ivc_if ();
+  lnc_credit_if credit_if ();
+  lnc_bist_if #(
+      .SLOT_AW(TB_SLOT_AW),
+      .WORD_W (TB_WORD_W),
+      .NVC    (TB_NVC)
+  ) bist_if ();
+
+  lnc_ibuf #(
+      .FLIT_W   (TB_FLIT_W),
+      .NUM_VC   (TB_NUM_VC),
+      .NUM_RVC  (TB_NUM_RVC),
+      .VC_DEPTH (TB_VC_DEPTH),
+      .RVC_DEPTH(TB_RVC_DEPTH),
+      .LOCAL    (TB_LOCAL)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (tb_if.rst_n),
+      .in             (in_if),
+      .in_route_port  (tb_if.route_port),
+      .in_route_switch(tb_if.route_switch),
+      .ivc            (ivc_if),
+      .out            (out_if),
+      .credit         (credit_if),
+      .bist           (bist_if),
+      .event_corrected(tb_if.event_corrected),
+      .event_poisoned (tb_if.event_poisoned),
+      .port_failed    (tb_if.port_failed)
+  );
+
+  tb_ibuf_env env;
+  string test_name;
+  string full_name;
+  int swap_with_write;
+  int swap_onto_write;
+
+  // Generate the clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Stop a hung test
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, WATCHDOG_CYCLES);
+  end
+
+  // Count swaps that meet a write on the same VC
+  always @(posedge clk) begin
+    if (tb_if.rst_n && dut.ring_op == RING_SWAP && in_if.valid && in_if.sb.vc == dut.ring_vc) begin
+      swap_with_write++;
+      if (dut.ring_vc == '0 &&
+          dut.g_vc[0].g_ring.u_vc.next_q[dut.write_index[0]] == dut.ring_index) begin
+        swap_onto_write++;
+      end
+    end
+  end
+
+  // Force and release stuck bits in one slot word
+  // The head bit of the first kind copy is also stuck at one, which the majority
+  // must outvote on every body and tail flit.
+  task automatic force_bits(int bits);
+`ifdef IBUF_TB_FLOPS
+    force dut.u_ram.g_flops.memory[FORCED_SLOT][KIND_BIT] = 1'b1;
+    force dut.u_ram.g_flops.memory[FORCED_SLOT][FORCED_BIT_A] = 1'b1;
+    if (bits == 2) force dut.u_ram.g_flops.memory[FORCED_SLOT][FORCED_BIT_B] = 1'b0;
+`else
+    force dut.u_ram.g_macros.g_bank[0].g_slice[KIND_BIT/MACRO_BITS].u_macro.memory[FORCED_SLOT][KIND_BIT%MACRO_BITS] = 1'b1;
+    force dut.u_ram.g_macros.g_bank[0].g_slice[0].u_macro.memory[FORCED_SLOT][FORCED_BIT_A] = 1'b1;
+    if (bits == 2) begin
+      force dut.u_ram.g_macros.g_bank[0].g_slice[0].u_macro.memory[FORCED_SLOT][FORCED_BIT_B] = 1'b0;
+    end
+`endif
+    env.forced_slot = FORCED_SLOT;
+    env.forced_bits.delete();
+    env.forced_value.delete();
+    env.forced_bits.push_back(FORCED_BIT_A);
+    env.forced_value.push_back(1'b1);
+    if (bits == 2) begin
+      env.forced_bits.push_back(FORCED_BIT_B);
+      env.forced_value.push_back(1'b0);
+    end
+  endtask
+
+  task automatic release_bits();
+`ifdef IBUF_TB_FLOPS
+    release dut.u_ram.g_flops.memory[FORCED_SLOT][KIND_BIT];
+    release dut.u_ram.g_flops.memory[FORCED_SLOT][FORCED_BIT_A];
+    release dut.u_ram.g_flops.memory[FORCED_SLOT][FORCED_BIT_B];
+`else
+    release dut.u_ram.g_macros.g_bank[0].g_slice[KIND_BIT/MACRO_BITS].u_macro.memory[FORCED_SLOT][KIND_BIT%MACRO_BITS];
+    release dut.u_ram.g_macros.g_bank[0].g_slice[0].u_macro.memory[FORCED_SLOT][FORCED_BIT_A];
+    release dut.u_ram.g_macros.g_bank[0].g_slice[0].u_macro.memory[FORCED_SLOT][FORCED_BIT_B];
+`endif
+    env.forced_slot = -1;
+  endtask
+
+  // Wait until the queued commands are done
+  task automatic settle(int limit);
+    int waited;
+    waited = 0;
+    while (env.busy() && waited < limit) begin
+      env.step();
+      waited++;
+    end
+    if (env.busy()) env.fail("service commands did not finish");
+  endtask
+
+  // Random traffic with random service commands
+  task automatic test_random(int rounds);
+    int slot;
+    int retired;
+    retired = 0;
+    for (int round = 0; round < rounds; round++) begin
+      env.write_percent = $urandom_range(90, 20);
+      env.read_percent = $urandom_range(90, 20);
+      env.max_packet = $urandom_range(6, 1);
+      env.run($urandom_range(300, 50));
+      unique case ($urandom_range(
+          5, 0
+      ))
+        0, 1: begin
+          slot = env.random_used_slot($urandom_range(TB_NVC - 1, 0));
+          if (slot >= 0) begin
+            env.queue_command(COMMAND_TAKE, slot);
+            env.queue_raw(1'b1, slot);
+            env.queue_raw(1'b0, slot);
+          end
+        end
+        2: begin
+          slot = env.random_slot_in(SLOT_SPARE);
+          if (slot >= 0) env.queue_command(COMMAND_TAKE, slot);
+        end
+        3, 4: begin
+          slot = env.random_slot_in(SLOT_OUT);
+          if (slot >= 0) env.queue_command(COMMAND_RETURN, slot);
+        end
+        default: begin
+          slot = env.random_slot_in(SLOT_OUT);
+          if (slot >= 0 && retired < 4) begin
+            env.queue_command(COMMAND_RETIRE, slot);
+            retired++;
+          end
+        end
+      endcase
+      if (round % 20 == 19) env.report($sformatf("round %0d", round + 1));
+    end
+    settle(40000);
+    env.drain(4000);
+  endtask
+
+  // Back-to-back short packets with changing routes on every VC
+  task automatic test_routes(int cycles);
+    env.max_packet = 2;
+    env.write_percent = 100;
+    env.read_percent = 70;
+    env.switch_percent = 30;
+    for (int chunk = 0; chunk < cycles / 1000; chunk++) begin
+      env.run(1000);
+      env.report($sformatf("chunk %0d", chunk + 1));
+    end
+    env.drain(4000);
+  endtask
+
+  // Line a write up with the swap of the entry it is about to use
+  task automatic test_swap_race();
+    int entries;
+    int target;
+    entries = nominal_entries(0);
+    for (int offset = 0; offset < 4; offset++) begin
+      for (int delay = 0; delay < 4; delay++) begin
+        env.reset_dut(3);
+        for (int v = 0; v < TB_NVC; v++) begin
+          env.write_enable[v] = (v == 0);
+          env.read_enable[v]  = (v == 0);
+        end
+        env.max_packet = 3;
+        env.read_percent = 100;
+        env.write_percent = 100;
+        while (env.writes_per_vc[0] < offset + delay) env.step();
+        env.read_percent  = 0;
+        env.write_percent = 0;
+        env.run(2);
+        target = first_slot(0) + (env.writes_per_vc[0] + offset) % entries;
+        env.queue_command(COMMAND_TAKE, target);
+        env.run(delay);
+        env.write_percent = 100;
+        env.read_percent  = 100;
+        settle(200);
+        env.run(20);
+        env.drain(200);
+        env.queue_command(COMMAND_RETURN, target);
+        settle(200);
+        env.report($sformatf("offset %0d delay %0d", offset, delay));
+      end
+    end
+    if (swap_onto_write == 0) env.fail("no swap met a write moving onto the swapped entry");
+    $display("swaps with a write on the VC %0d, onto the write entry %0d", swap_with_write,
+             swap_onto_write);
+  endtask
+
+  // Take the entry an idle VC is parked on, with and without a spare
+  task automatic test_parked();
+    int entries;
+    int target;
+    entries = nominal_entries(0);
+    for (int writes = 0; writes < 2 * entries; writes++) begin
+      env.reset_dut(3);
+      for (int v = 0; v < TB_NVC; v++) begin
+        env.write_enable[v] = (v == 0);
+      end
+      env.write_percent = 100;
+      env.read_percent  = 100;
+      while (env.writes_per_vc[0] < writes) env.step();
+      env.drain(100);
+      env.write_percent = 0;
+      env.read_percent  = 0;
+      if (writes % 2 == 1) begin
+        env.queue_command(COMMAND_TAKE, TB_SLOTS - 2);
+        env.queue_command(COMMAND_TAKE, TB_SLOTS - 1);
+        settle(20);
+        env.write_percent = 100;
+        env.max_packet = 1;
+        while (env.fifo[0].size() < 1) env.step();
+        env.write_percent = 0;
+      end
+      target = first_slot(0) + env.writes_per_vc[0] % entries;
+      env.queue_command(COMMAND_TAKE, target);
+      env.run(4);
+      env.read_percent = 100;
+      settle(12);
+      env.queue_command(COMMAND_RETURN, target);
+      settle(12);
+      env.report($sformatf(
+                 "parked after %0d writes, %s", writes, (writes % 2 == 1) ? "no spare" : "spare"));
+    end
+  endtask
+
+  // Swap the last slot of a VC while writes arrive at random
+  task automatic test_alone(int rounds);
+    int slot;
+    env.favored_vc = 0;
+    env.favored_percent = 50;
+    env.write_percent = 0;
+    env.queue_command(COMMAND_TAKE, TB_SLOTS - 2);
+    env.queue_command(COMMAND_TAKE, TB_SLOTS - 1);
+    settle(100);
+    env.write_percent = 60;
+    env.read_percent = 100;
+    env.max_packet = 2;
+    while (env.ring_size(
+        0
+    ) > 1) begin
+      env.queue_command(COMMAND_TAKE, env.random_used_slot(0));
+      settle(2000);
+    end
+    for (int round = 0; round < rounds; round++) begin
+      slot = env.random_used_slot(0);
+      env.queue_command(COMMAND_TAKE, slot);
+      settle(2000);
+      env.queue_command(COMMAND_RETURN, slot);
+      settle(2000);
+      env.queue_command(COMMAND_TAKE, env.random_used_slot(0));
+      settle(2000);
+      if (round % 8 == 7) env.report($sformatf("round %0d", round + 1));
+    end
+    env.drain(2000);
+  endtask
+
+  // Withhold a credit at every occupancy, then grow again
+  task automatic test_shrink();
+    int slot;
+    int vcs  [2];
+    vcs[0] = 0;
+    vcs[1] = TB_LOCAL ? 1 : TB_NUM_VC;
+    for (int pass = 0; pass < 2; pass++) begin
+      env.reset_dut(3);
+      env.write_percent = 0;
+      env.queue_command(COMMAND_TAKE, TB_SLOTS - 2);
+      env.queue_command(COMMAND_TAKE, TB_SLOTS - 1);
+      settle(100);
+      for (int occupancy = 0; occupancy <= nominal_entries(vcs[pass]); occupancy++) begin
+        for (int v = 0; v < TB_NVC; v++) begin
+          env.write_enable[v] = (v == vcs[pass]) && nominal_entries(v) > 0;
+          env.read_enable[v]  = 1'b0;
+        end
+        env.read_percent  = 100;
+        env.write_percent = 100;
+        while (env.fifo[vcs[pass]].size() < occupancy) env.step();
+        env.write_percent = 0;
+        slot = env.random_used_slot(vcs[pass]);
+        env.queue_command(COMMAND_TAKE, slot);
+        env.run(6);
+        env.read_enable[vcs[pass]] = 1'b1;
+        env.read_percent = 30;
+        env.write_percent = 30;
+        settle(2000);
+        env.queue_command(COMMAND_RETURN, slot);
+        settle(2000);
+        env.close_packets(200);
+        env.drain(400);
+        env.report($sformatf("VC %0d occupancy %0d", vcs[pass], occupancy));
+      end
+    end
+    if (env.count_shrinks == 0 || env.count_grows == 0) env.fail("no SHRINK or GROW seen");
+  endtask
+
+  // Retire slots under traffic until the port gives up
+  task automatic test_retire();
+    int slot;
+    int vc;
+    int retired;
+    retired = 0;
+    env.write_percent = 70;
+    env.read_percent = 60;
+    while (!env.port_failed_expected && retired < TB_SLOTS) begin
+      do begin
+        vc   = $urandom_range(TB_NVC - 1, 0);
+        slot = env.random_used_slot(vc);
+      end while (slot < 0);
+      env.queue_command(COMMAND_TAKE, slot);
+      env.queue_raw(1'b1, slot);
+      env.queue_raw(1'b0, slot);
+      settle(20000);
+      if (env.port_failed_expected) break;
+      if ($urandom_range(7, 0) == 0) begin
+        env.queue_command(COMMAND_RETURN, slot);
+        settle(20000);
+        slot = env.random_used_slot(vc);
+        env.queue_command(COMMAND_TAKE, slot);
+        settle(20000);
+        if (env.port_failed_expected) break;
+      end
+      env.queue_command(COMMAND_RETIRE, slot);
+      settle(200);
+      retired++;
+      if (retired % 8 == 0) env.report($sformatf("%0d retired", retired));
+    end
+    env.run(50);
+    if (!env.port_failed_expected) env.fail("port never gave up");
+    env.report("port failed");
+    env.drain(20000);
+  endtask
+
+  // Reset in mid-traffic with commands running
+  task automatic test_reset(int rounds);
+    int slot;
+    for (int round = 0; round < rounds; round++) begin
+      env.write_percent = $urandom_range(100, 50);
+      env.read_percent  = $urandom_range(80, 10);
+      env.run($urandom_range(60, 5));
+      slot = env.random_used_slot($urandom_range(TB_NVC - 1, 0));
+      if (slot >= 0) env.queue_command(COMMAND_TAKE, slot);
+      env.queue_raw(1'b1, TB_SLOTS - 1);
+      env.run($urandom_range(8, 0));
+      env.report($sformatf("reset %0d", round + 1));
+      env.reset_dut($urandom_range(3, 1));
+    end
+    env.run(200);
+    settle(4000);
+    env.drain(2000);
+  endtask
+
+  // Break the count of one VC and expect the port to fail
+  task automatic test_flag_fault();
+    logic [DEPTH_W-1:0] wrong_count;
+    env.run(200);
+    $assertoff(0, dut.u_chk);
+    wrong_count = (dut.g_vc[0].g_ring.u_vc.count_q == '0) ? DEPTH_W'(1) : '0;
+    force dut.g_vc[0].g_ring.u_vc.count_q = wrong_count;
+    repeat (2) @(posedge clk);
+    release dut.g_vc[0].g_ring.u_vc.count_q;
+    repeat (2) @(posedge clk);
+    if (tb_if.port_failed !== 1'b1 || bist_if.port_failed !== 1'b1) begin
+      env.fail("flag mismatch did not fail the port");
+    end
+    env.report("port failed on a flag mismatch");
+  endtask
+
+  // Stuck bits in one slot word
+  task automatic test_ecc(int bits);
+    force_bits(bits);
+    for (int v = 0; v < TB_NVC; v++) begin
+      env.write_enable[v] = (v <= 1);
+    end
+    env.max_packet = 4;
+    env.write_percent = 50;
+    env.read_percent = 50;
+    for (int chunk = 0; chunk < 4; chunk++) begin
+      env.run(1000);
+      env.report($sformatf("chunk %0d", chunk + 1));
+    end
+    env.drain(2000);
+    release_bits();
+    if (bits == 2 && env.count_poisoned == 0) env.fail("no flit came out poisoned");
+    if (bits == 1 && env.count_corrected == 0) env.fail("no flit came out corrected");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    full_name = {"ibuf_", TB_CONFIG, test_name};
+    swap_with_write = 0;
+    swap_onto_write = 0;
+    env = new(in_if, out_if, ivc_if, credit_if, bist_if, tb_if);
+    $display("test %s: %0d VCs, %0d slots, word %0d bits", test_name, TB_NVC, TB_SLOTS, TB_WORD_W);
+    env.reset_dut(4);
+    unique case (test_name)
+      "random": test_random(120);
+      "routes": test_routes(6000);
+      "swap_race": test_swap_race();
+      "parked": test_parked();
+      "alone": test_alone(32);
+      "reset": test_reset(12);
+      "flag_fault": test_flag_fault();
+      "shrink": test_shrink();
+      "retire": test_retire();
+      "ecc_double": test_ecc(2);
+      "ecc_single": test_ecc(1);
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    env.report("end");
+    if (dut.u_chk.failures != 0) begin
+      $fatal(1, "FAIL %s: %0d assertion failures", full_name, dut.u_chk.failures);
+    end
+    if (env.errors != 0) $fatal(1, "FAIL %s: %0d errors", full_name, env.errors);
+    $display("PASS %s", full_name);
+    $finish;
+  end
+
+endmodule

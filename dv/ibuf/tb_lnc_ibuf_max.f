@@ -1,0 +1,2 @@
++define+IBUF_TB_MAX
+-f dv/ibuf/tb_lnc_ibuf.f

@@ -1,0 +1,4 @@
+rtl/router/lnc_ibuf_pkg.sv
+rtl/router/lnc_ibuf_vc.sv
+rtl/router/lnc_ibuf_pool.sv
+rtl/router/lnc_ibuf.sv

@@ -1,0 +1,340 @@
+// Input buffer slot pool
+
+module lnc_ibuf
+  import lnc_pkg::*;
+  import lnc_ibuf_pkg::*;
+#(
+    parameter int unsigned FLIT_W = FLIT_W_DEFAULT,
+    parameter int unsigned NUM_VC = NUM_VC_DEFAULT,
+    parameter int unsigned NUM_RVC = NUM_RVC_DEFAULT,
+    parameter int unsigned VC_DEPTH = VC_DEPTH_DEFAULT,
+    parameter int unsigned RVC_DEPTH = RVC_DEPTH_DEFAULT,
+    parameter bit LOCAL = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+          lnc_flit_if.rx in,
+    input port_e         in_route_port,
+    input logic          in_route_switch,
+
+    lnc_ivc_if.input_unit ivc,
+    lnc_flit_if.tx        out,
+    lnc_credit_if.tx      credit,
+    lnc_bist_if.pool      bist,
+
+    output logic event_corrected,
+    output logic event_poisoned,
+    output logic port_failed
+);
+
+  localparam int unsigned NVC = NUM_CLASSES * (NUM_VC + NUM_RVC);
+  localparam int unsigned SLOTS = pool_slot_count(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
+  localparam int unsigned SLOT_AW = slot_addr_w(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
+  localparam int unsigned CHECK_W = slot_check_w(FLIT_W);
+  localparam int unsigned PROTECTED_W = FLIT_W + 1;
+  localparam int unsigned WORD_W = slot_word_w(FLIT_W);
+
+  typedef struct packed {
+    logic [KIND_COPIES-1:0][KIND_W-1:0] kind;
+    logic [CHECK_W-1:0] check;
+    logic poison;
+    logic [FLIT_W-1:0] data;
+  } slot_word_t;
+
+  // VC state
+  logic [NVC-1:0] write_valid;
+  logic [NVC-1:0][SLOT_AW-1:0] write_slot;
+  logic [NVC-1:0] read_valid;
+  logic [NVC-1:0][SLOT_AW-1:0] front_slot;
+  ring_op_e [NVC-1:0] vc_ring_request;
+  ring_op_e [NVC-1:0] vc_ring_op;
+  logic [NVC-1:0][DEPTH_MAX-1:0] entry_on;
+  logic [NVC-1:0][DEPTH_MAX-1:0] entry_free;
+  logic [NVC-1:0][DEPTH_MAX-1:0][SLOT_AW-1:0] entry_slot;
+  logic [NVC-1:0][INDEX_W-1:0] read_index;
+  logic [NVC-1:0][INDEX_W-1:0] write_index;
+  logic [NVC-1:0] pointer_empty;
+  logic [NVC-1:0] pointer_full;
+  logic [NVC-1:0][DEPTH_W-1:0] count;
+  logic [NVC-1:0][DEPTH_W-1:0] ring_size;
+  logic [NVC-1:0][DEPTH_W-1:0] depth;
+  logic [NVC-1:0] flag_error;
+
+  // Pool state
+  ring_op_e ring_request;
+  ring_op_e ring_op;
+  logic [VC_W-1:0] ring_vc;
+  logic [INDEX_W-1:0] ring_index;
+  logic [SLOT_AW-1:0] ring_slot;
+  logic [NVC-1:0] vc_ring_applied;
+  logic ring_applied;
+  slot_state_e [SLOTS-1:0] slot_state;
+  logic [SLOTS-1:0][VC_W-1:0] owner_vc;
+  logic [SLOTS-1:0][INDEX_W-1:0] owner_index;
+  logic slots_exhausted;
+  credit_msg_t credit_msg;
+
+  // Write path
+  head_t in_head;
+  logic [CHECK_W-1:0] write_check;
+  slot_word_t write_word;
+  logic access_write_go;
+
+  // RAM ports
+  logic ram_write_en;
+  logic [SLOT_AW-1:0] ram_write_slot;
+  logic [WORD_W-1:0] ram_write_data;
+  logic ram_read_en;
+  logic [SLOT_AW-1:0] ram_read_slot;
+  logic [WORD_W-1:0] ram_read_data;
+  logic access_read_go;
+
+  // Read path
+  logic read_q;
+  logic [VC_W-1:0] read_vc_q;
+  logic [SLOT_AW-1:0] read_slot_q;
+  logic access_read_q;
+  slot_word_t read_word;
+  logic [FLIT_W:0] corrected;
+  logic single_error;
+  logic double_error;
+  logic failed_q;
+
+  // Decode writes and read grants
+  assign in_head = head_t'(in.data[HEAD_W-1:0]);
+
+  always_comb begin
+    for (int unsigned v = 0; v < NVC; v++) begin
+      write_valid[v] = in.valid && (in.sb.vc == VC_W'(v));
+      read_valid[v] = ivc.read_valid && (ivc.read_vc == VC_W'(v));
+      vc_ring_request[v] = (ring_vc == VC_W'(v)) ? ring_request : RING_NONE;
+    end
+  end
+
+  // Place one ring per VC
+  for (genvar v = 0; v < NVC; v++) begin : g_vc
+    localparam int unsigned ENTRIES = vc_entries(
+        VC_W'(v), NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL
+    );
+    localparam int unsigned FIRST_SLOT = vc_first_slot(
+        v, NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL
+    );
+
+    if (ENTRIES > 0) begin : g_ring
+      lnc_ibuf_vc #(
+          .ENTRIES   (ENTRIES),
+          .SLOT_AW   (SLOT_AW),
+          .FIRST_SLOT(FIRST_SLOT)
+      ) u_vc (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .write_valid  (write_valid[v]),
+          .write_kind   (in.sb.kind),
+          .write_port   (in_route_port),
+          .write_switch (in_route_switch),
+          .write_qos    (in_head.qos),
+          .write_age    (in_head.age),
+          .write_slot   (write_slot[v]),
+          .read_valid   (read_valid[v]),
+          .front_valid  (ivc.front_valid[v]),
+          .front_kind   (ivc.front_kind[v]),
+          .front_port   (ivc.front_port[v]),
+          .front_prio   (ivc.front_prio[v]),
+          .front_switch (ivc.front_switch[v]),
+          .front_slot   (front_slot[v]),
+          .ring_request (vc_ring_request[v]),
+          .ring_index   (ring_index),
+          .ring_slot    (ring_slot),
+          .ring_op      (vc_ring_op[v]),
+          .ring_applied (vc_ring_applied[v]),
+          .entry_on     (entry_on[v]),
+          .entry_free   (entry_free[v]),
+          .entry_slot   (entry_slot[v]),
+          .read_index   (read_index[v]),
+          .write_index  (write_index[v]),
+          .pointer_empty(pointer_empty[v]),
+          .pointer_full (pointer_full[v]),
+          .count        (count[v]),
+          .ring_size    (ring_size[v]),
+          .flag_error   (flag_error[v])
+      );
+    end else begin : g_no_ring
+      assign write_slot[v] = '0;
+      assign vc_ring_op[v] = RING_NONE;
+      assign vc_ring_applied[v] = 1'b1;
+      assign ivc.front_valid[v] = 1'b0;
+      assign ivc.front_kind[v] = FLIT_BODY;
+      assign ivc.front_port[v] = PORT_LOCAL;
+      assign ivc.front_prio[v] = '0;
+      assign ivc.front_switch[v] = 1'b0;
+      assign front_slot[v] = '0;
+      assign entry_on[v] = '0;
+      assign entry_free[v] = '0;
+      assign entry_slot[v] = '0;
+      assign read_index[v] = '0;
+      assign write_index[v] = '0;
+      assign pointer_empty[v] = 1'b1;
+      assign pointer_full[v] = 1'b1;
+      assign count[v] = '0;
+      assign ring_size[v] = '0;
+      assign flag_error[v] = 1'b0;
+    end
+  end
+
+  // Serve the test engine and return credits
+  lnc_ibuf_pool #(
+      .NUM_VC   (NUM_VC),
+      .NUM_RVC  (NUM_RVC),
+      .VC_DEPTH (VC_DEPTH),
+      .RVC_DEPTH(RVC_DEPTH),
+      .LOCAL    (LOCAL)
+  ) u_pool (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .entry_on       (entry_on),
+      .entry_slot     (entry_slot),
+      .ring_size      (ring_size),
+      .ring_request   (ring_request),
+      .ring_vc        (ring_vc),
+      .ring_index     (ring_index),
+      .ring_slot      (ring_slot),
+      .ring_applied   (ring_applied),
+      .read_valid     (ivc.read_valid),
+      .read_vc        (ivc.read_vc),
+      .credit_msg     (credit_msg),
+      .depth          (depth),
+      .take_valid     (bist.take_valid),
+      .take_slot      (bist.take_slot),
+      .take_done      (bist.take_done),
+      .return_valid   (bist.return_valid),
+      .return_slot    (bist.return_slot),
+      .return_done    (bist.return_done),
+      .retire_valid   (bist.retire_valid),
+      .retire_slot    (bist.retire_slot),
+      .retire_done    (bist.retire_done),
+      .spares_free    (bist.spares_free),
+      .retired        (bist.retired),
+      .slots_exhausted(slots_exhausted),
+      .slot_state     (slot_state),
+      .owner_vc       (owner_vc),
+      .owner_index    (owner_index)
+  );
+
+  assign ring_op = vc_ring_op[ring_vc];
+  assign ring_applied = vc_ring_applied[ring_vc];
+  assign credit.msg = credit_msg;
+
+  // Encode the written flit
+  lnc_secded_enc #(
+      .DATA_W(PROTECTED_W)
+  ) u_encode (
+      .data ({in.sb.poison, in.data}),
+      .check(write_check)
+  );
+
+  always_comb begin
+    write_word.kind   = {KIND_COPIES{in.sb.kind}};
+    write_word.check  = write_check;
+    write_word.poison = in.sb.poison;
+    write_word.data   = in.data;
+  end
+
+  // Share the RAM ports with raw test access
+  // Test access takes a port only in a cycle the datapath leaves it idle.
+  assign bist.access_ready = bist.access_write ? !in.valid : !ivc.read_valid;
+  assign access_write_go = bist.access_valid && bist.access_write && !in.valid;
+  assign access_read_go = bist.access_valid && !bist.access_write && !ivc.read_valid;
+
+  assign ram_write_en = in.valid || access_write_go;
+  assign ram_write_slot = in.valid ? write_slot[in.sb.vc] : bist.access_slot;
+  assign ram_write_data = in.valid ? WORD_W'(write_word) : bist.access_wdata;
+  assign ram_read_en = ivc.read_valid || access_read_go;
+  assign ram_read_slot = ivc.read_valid ? front_slot[ivc.read_vc] : bist.access_slot;
+
+  lnc_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(SLOTS)
+  ) u_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (ram_write_en),
+      .wr_addr(ram_write_slot),
+      .wr_data(ram_write_data),
+      .rd_en  (ram_read_en),
+      .rd_addr(ram_read_slot),
+      .rd_data(ram_read_data)
+  );
+
+  // Register the read for the data stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+      read_vc_q <= '0;
+      read_slot_q <= '0;
+      access_read_q <= 1'b0;
+    end else begin
+      read_q <= ivc.read_valid;
+      read_vc_q <= ivc.read_vc;
+      read_slot_q <= ram_read_slot;
+      access_read_q <= access_read_go;
+    end
+  end
+
+  // Correct the read word
+  assign read_word = slot_word_t'(ram_read_data);
+
+  lnc_secded_dec #(
+      .DATA_W(PROTECTED_W)
+  ) u_decode (
+      .data_in     ({read_word.poison, read_word.data}),
+      .check_in    (read_word.check),
+      .data_out    (corrected),
+      .single_error(single_error),
+      .double_error(double_error)
+  );
+
+  // Vote the flit kind
+  always_comb begin
+    for (int unsigned b = 0; b < KIND_W; b++) begin
+      out.sb.kind[b] = (read_word.kind[0][b] & read_word.kind[1][b]) |
+          (read_word.kind[0][b] & read_word.kind[2][b]) |
+          (read_word.kind[1][b] & read_word.kind[2][b]);
+    end
+  end
+
+  assign out.valid = read_q;
+  assign out.data = corrected[FLIT_W-1:0];
+  assign out.sb.vc = read_vc_q;
+  assign out.sb.poison = corrected[FLIT_W] || double_error;
+
+  assign event_corrected = read_q && single_error;
+  assign event_poisoned = read_q && double_error;
+
+  // Report raw reads and corrected slots
+  assign bist.rdata_valid = access_read_q;
+  assign bist.rdata = ram_read_data;
+  assign bist.corrected_valid = event_corrected;
+  assign bist.corrected_slot = read_slot_q;
+
+  // Report the flag check of one VC
+  assign bist.check_full = pointer_full[bist.check_vc];
+  assign bist.check_empty = pointer_empty[bist.check_vc];
+  assign bist.check_count = count[bist.check_vc];
+  assign bist.check_depth = ring_size[bist.check_vc];
+  assign bist.check_advertised = depth[bist.check_vc];
+  assign bist.depths = depth;
+
+  // Hold a port failure
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      failed_q <= 1'b0;
+    end else if ((|flag_error) || slots_exhausted) begin
+      failed_q <= 1'b1;
+    end
+  end
+
+  assign port_failed = failed_q;
+  assign bist.port_failed = failed_q;
+
+endmodule

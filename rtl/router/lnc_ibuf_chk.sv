@@ -1,0 +1,375 @@
+// Slot pool assertions
+
+module lnc_ibuf_chk
+  import lnc_pkg::*;
+  import lnc_ibuf_pkg::*;
+#(
+    parameter int unsigned NUM_VC = NUM_VC_DEFAULT,
+    parameter int unsigned NUM_RVC = NUM_RVC_DEFAULT,
+    parameter int unsigned VC_DEPTH = VC_DEPTH_DEFAULT,
+    parameter int unsigned RVC_DEPTH = RVC_DEPTH_DEFAULT,
+    parameter bit LOCAL = 1'b0,
+    localparam int unsigned NVC = NUM_CLASSES * (NUM_VC + NUM_RVC),
+    localparam int unsigned SLOTS = pool_slot_count(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL),
+    localparam int unsigned SLOT_AW = slot_addr_w(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                               in_valid,
+    input logic       [VC_W-1:0]              in_vc,
+    input logic       [ NVC-1:0]              write_valid,
+    input logic                               read_grant,
+    input logic       [VC_W-1:0]              read_vc,
+    input logic       [ NVC-1:0]              read_valid,
+    input logic       [ NVC-1:0]              front_valid,
+    input flit_kind_e [ NVC-1:0]              front_kind,
+    input port_e      [ NVC-1:0]              front_port,
+    input logic       [ NVC-1:0]              front_switch,
+    input logic       [ NVC-1:0][SLOT_AW-1:0] front_slot,
+
+    input logic [NVC-1:0][DEPTH_MAX-1:0]              entry_on,
+    input logic [NVC-1:0][DEPTH_MAX-1:0]              entry_free,
+    input logic [NVC-1:0][DEPTH_MAX-1:0][SLOT_AW-1:0] entry_slot,
+    input logic [NVC-1:0][  INDEX_W-1:0]              read_index,
+    input logic [NVC-1:0][  INDEX_W-1:0]              write_index,
+    input logic [NVC-1:0]                             pointer_empty,
+    input logic [NVC-1:0][  DEPTH_W-1:0]              count,
+    input logic [NVC-1:0][  DEPTH_W-1:0]              ring_size,
+    input logic [NVC-1:0][  DEPTH_W-1:0]              depth,
+    input logic [NVC-1:0]                             flag_error,
+
+    input ring_op_e               ring_op,
+    input logic     [   VC_W-1:0] ring_vc,
+    input logic     [INDEX_W-1:0] ring_index,
+    input logic                   ring_applied,
+
+    input slot_state_e [SLOTS-1:0]              slot_state,
+    input logic        [SLOTS-1:0][   VC_W-1:0] owner_vc,
+    input logic        [SLOTS-1:0][INDEX_W-1:0] owner_index,
+
+    input credit_msg_t               credit_msg,
+    input logic        [SLOT_AW-1:0] ram_write_slot,
+    input logic                      ram_read_en,
+    input logic        [SLOT_AW-1:0] ram_read_slot,
+
+    input logic               take_valid,
+    input logic [SLOT_AW-1:0] take_slot,
+    input logic               take_done,
+    input logic               return_valid,
+    input logic [SLOT_AW-1:0] return_slot,
+    input logic               return_done,
+    input logic               retire_valid,
+    input logic [SLOT_AW-1:0] retire_slot,
+    input logic               retire_done,
+    input logic               access_valid,
+    input logic               access_write,
+    input logic [SLOT_AW-1:0] access_slot,
+    input logic               access_ready
+);
+
+  typedef logic [NVC-1:0][DEPTH_W-1:0] depths_t;
+
+  function automatic depths_t nominal_depths();
+    depths_t depths;
+    for (int unsigned v = 0; v < NVC; v++) begin
+      depths[v] = DEPTH_W'(vc_entries(VC_W'(v), NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL));
+    end
+    return depths;
+  endfunction
+
+  localparam depths_t NOMINAL = nominal_depths();
+
+  // Count failures for the testbench summary
+  int unsigned failures;
+
+  initial failures = 0;
+
+  // Model the upstream credit counter and advertised depth
+  logic [NVC-1:0][DEPTH_W:0] sender_q;
+  logic [NVC-1:0][DEPTH_W:0] advertised_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned v = 0; v < NVC; v++) begin
+        sender_q[v] <= (DEPTH_W + 1)'(NOMINAL[v]);
+        advertised_q[v] <= (DEPTH_W + 1)'(NOMINAL[v]);
+      end
+    end else begin
+      for (int unsigned v = 0; v < NVC; v++) begin
+        if (credit_msg.vc == VC_W'(v)) begin
+          case (credit_msg.op)
+            CREDIT_RETURN: sender_q[v] <= sender_q[v] + 1'b1 - (DEPTH_W + 1)'(write_valid[v]);
+            CREDIT_GROW: begin
+              sender_q[v] <= sender_q[v] + 1'b1 - (DEPTH_W + 1)'(write_valid[v]);
+              advertised_q[v] <= advertised_q[v] + 1'b1;
+            end
+            CREDIT_SHRINK: begin
+              sender_q[v] <= sender_q[v] - (DEPTH_W + 1)'(write_valid[v]);
+              advertised_q[v] <= advertised_q[v] - 1'b1;
+            end
+            default: sender_q[v] <= sender_q[v] - (DEPTH_W + 1)'(write_valid[v]);
+          endcase
+        end else begin
+          sender_q[v] <= sender_q[v] - (DEPTH_W + 1)'(write_valid[v]);
+        end
+      end
+    end
+  end
+
+  // Check every VC
+  for (genvar v = 0; v < NVC; v++) begin : g_vc
+    logic message_here;
+    logic freed_in_flight;
+    assign message_here = (credit_msg.vc == VC_W'(v));
+    assign freed_in_flight = message_here &&
+        ((credit_msg.op == CREDIT_RETURN) || (credit_msg.op == CREDIT_SHRINK));
+
+    a_credit_invariant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sender_q[v] + (DEPTH_W + 1)'(count[v]) + (DEPTH_W + 1)'(freed_in_flight) == advertised_q[v])
+    else begin
+      failures++;
+      $error("credit invariant broken on VC %0d", v);
+    end
+
+    a_depth_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        advertised_q[v] == (DEPTH_W + 1)'(depth[v])
+          + (DEPTH_W + 1)'(message_here && (credit_msg.op == CREDIT_SHRINK))
+          - (DEPTH_W + 1)'(message_here && (credit_msg.op == CREDIT_GROW)))
+    else begin
+      failures++;
+      $error("advertised depth of VC %0d differs from its messages", v);
+    end
+
+    a_write_with_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) write_valid[v] |-> sender_q[v] != '0)
+    else begin
+      failures++;
+      $error("write to VC %0d without a credit", v);
+    end
+
+    a_depth_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        depth[v] <= ring_size[v] && ring_size[v] <= NOMINAL[v] && count[v] <= ring_size[v])
+    else begin
+      failures++;
+      $error("depth, ring and count out of order on VC %0d", v);
+    end
+
+    a_flags_agree :
+    assert property (@(posedge clk) disable iff (!rst_n) !flag_error[v])
+    else begin
+      failures++;
+      $error("full or empty flag mismatch on VC %0d", v);
+    end
+
+    a_read_valid_front :
+    assert property (@(posedge clk) disable iff (!rst_n) read_valid[v] |-> front_valid[v])
+    else begin
+      failures++;
+      $error("read grant on VC %0d without a front flit", v);
+    end
+
+    a_front_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        front_valid[v] |-> front_slot[v] == entry_slot[v][read_index[v]])
+    else begin
+      failures++;
+      $error("front slot of VC %0d is not the read entry's slot", v);
+    end
+
+    // Route state may change only when a head is at the front
+    a_route_at_head :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && (front_port[v] != $past(
+        front_port[v]
+    ) || front_switch[v] != $past(
+        front_switch[v]
+    )) |-> front_valid[v] && front_kind[v][0])
+    else begin
+      failures++;
+      $error("route state of VC %0d changed without a head at the front", v);
+    end
+
+    if (NOMINAL[v] > 0) begin : g_ring
+      a_depth_positive :
+      assert property (@(posedge clk) disable iff (!rst_n) depth[v] != '0)
+      else begin
+        failures++;
+        $error("VC %0d lost its last slot", v);
+      end
+
+      // One-to-one map from entries to used slots
+      for (genvar i = 0; i < NOMINAL[v]; i++) begin : g_entry
+        a_entry_maps_used_slot :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            entry_on[v][i] |-> slot_state[entry_slot[v][i]] == SLOT_USED
+              && owner_vc[entry_slot[v][i]] == VC_W'(v)
+              && owner_index[entry_slot[v][i]] == INDEX_W'(i))
+        else begin
+          failures++;
+          $error("entry %0d of VC %0d maps to a slot it does not own", i, v);
+        end
+      end
+    end else begin : g_no_ring
+      a_no_write :
+      assert property (@(posedge clk) disable iff (!rst_n) !write_valid[v])
+      else begin
+        failures++;
+        $error("write to VC %0d, which has no slots", v);
+      end
+    end
+  end
+
+  // Check every slot
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    a_used_slot_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_state[s] == SLOT_USED |-> entry_on[owner_vc[s]][owner_index[s]]
+          && entry_slot[owner_vc[s]][owner_index[s]] == SLOT_AW'(s))
+    else begin
+      failures++;
+      $error("used slot %0d is not mapped by its owner entry", s);
+    end
+  end
+
+  // Keep the datapath on used slots
+  a_write_used_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> slot_state[ram_write_slot] == SLOT_USED)
+  else begin
+    failures++;
+    $error("datapath write to slot %0d, which is not in service", ram_write_slot);
+  end
+
+  a_read_used_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_grant |-> slot_state[ram_read_slot] == SLOT_USED)
+  else begin
+    failures++;
+    $error("datapath read of slot %0d, which is not in service", ram_read_slot);
+  end
+
+  a_write_not_on_changed_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && ring_applied && (ring_op == RING_SWAP || ring_op == RING_REMOVE)
+        |-> ram_write_slot != entry_slot[ring_vc][ring_index])
+  else begin
+    failures++;
+    $error("write lands on slot %0d while it is taken out", ram_write_slot);
+  end
+
+  // Change only entries that hold no flit
+  a_ring_remove_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_op == RING_REMOVE |-> entry_free[ring_vc][ring_index] && ring_size[ring_vc] > 1)
+  else begin
+    failures++;
+    $error("ring remove of an entry in use");
+  end
+
+  a_ring_swap_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_op == RING_SWAP |-> entry_free[ring_vc][ring_index]
+        || (pointer_empty[ring_vc] && ring_size[ring_vc] == DEPTH_W'(1)
+          && entry_on[ring_vc][ring_index]))
+  else begin
+    failures++;
+    $error("ring swap of an entry in use");
+  end
+
+  a_ring_insert_missing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_op == RING_INSERT |-> !entry_on[ring_vc][ring_index]
+        && (int'(ring_index) < int'(NOMINAL[ring_vc])))
+  else begin
+    failures++;
+    $error("ring insert of an entry already in service");
+  end
+
+  a_ring_skip_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_op == RING_SKIP |-> pointer_empty[ring_vc] && write_index[ring_vc] == ring_index)
+  else begin
+    failures++;
+    $error("ring skip on a VC that is not parked on the entry");
+  end
+
+  // Check inputs
+  a_in_vc_range :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_vc < VC_W'(NVC))
+  else begin
+    failures++;
+    $error("write to VC %0d out of range", in_vc);
+  end
+
+  a_read_vc_range :
+  assert property (@(posedge clk) disable iff (!rst_n) read_grant |-> read_vc < VC_W'(NVC))
+  else begin
+    failures++;
+    $error("read grant of VC %0d out of range", read_vc);
+  end
+
+  a_take_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_valid && !take_done |=> (take_valid && $stable(
+      take_slot
+  )) || take_done)
+  else begin
+    failures++;
+    $error("take request dropped before done");
+  end
+
+  a_return_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_valid && !return_done |=> (return_valid && $stable(
+      return_slot
+  )) || return_done)
+  else begin
+    failures++;
+    $error("return request dropped before done");
+  end
+
+  a_retire_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid && !retire_done |=> (retire_valid && $stable(
+      retire_slot
+  )) || retire_done)
+  else begin
+    failures++;
+    $error("retire request dropped before done");
+  end
+
+  a_access_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_valid && !access_ready |=> access_valid && $stable(
+      access_write
+  ) && $stable(
+      access_slot
+  ))
+  else begin
+    failures++;
+    $error("raw access dropped before ready");
+  end
+
+  a_access_out_of_service :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_valid && access_ready |-> slot_state[access_slot] != SLOT_USED)
+  else begin
+    failures++;
+    $error("raw access to slot %0d, which is in service", access_slot);
+  end
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {take_done, return_done, retire_done}
+  ))
+  else begin
+    failures++;
+    $error("two service commands done at once");
+  end
+
+endmodule

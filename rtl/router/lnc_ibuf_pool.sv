@@ -1,0 +1,505 @@
+// Slot pool service and credits
+
+module lnc_ibuf_pool
+  import lnc_pkg::*;
+  import lnc_ibuf_pkg::*;
+#(
+    parameter int unsigned NUM_VC = NUM_VC_DEFAULT,
+    parameter int unsigned NUM_RVC = NUM_RVC_DEFAULT,
+    parameter int unsigned VC_DEPTH = VC_DEPTH_DEFAULT,
+    parameter int unsigned RVC_DEPTH = RVC_DEPTH_DEFAULT,
+    parameter bit LOCAL = 1'b0,
+    localparam int unsigned NVC = NUM_CLASSES * (NUM_VC + NUM_RVC),
+    localparam int unsigned SLOTS = pool_slot_count(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL),
+    localparam int unsigned SLOT_AW = slot_addr_w(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NVC-1:0][DEPTH_MAX-1:0]              entry_on,
+    input logic [NVC-1:0][DEPTH_MAX-1:0][SLOT_AW-1:0] entry_slot,
+    input logic [NVC-1:0][  DEPTH_W-1:0]              ring_size,
+
+    output ring_op_e               ring_request,
+    output logic     [   VC_W-1:0] ring_vc,
+    output logic     [INDEX_W-1:0] ring_index,
+    output logic     [SLOT_AW-1:0] ring_slot,
+    input  logic                   ring_applied,
+
+    input  logic                                read_valid,
+    input  logic        [VC_W-1:0]              read_vc,
+    output credit_msg_t                         credit_msg,
+    output logic        [ NVC-1:0][DEPTH_W-1:0] depth,
+
+    input  logic               take_valid,
+    input  logic [SLOT_AW-1:0] take_slot,
+    output logic               take_done,
+    input  logic               return_valid,
+    input  logic [SLOT_AW-1:0] return_slot,
+    output logic               return_done,
+    input  logic               retire_valid,
+    input  logic [SLOT_AW-1:0] retire_slot,
+    output logic               retire_done,
+    output logic [  SLOT_AW:0] spares_free,
+    output logic [  SLOT_AW:0] retired,
+    output logic               slots_exhausted,
+
+    output slot_state_e [SLOTS-1:0]              slot_state,
+    output logic        [SLOTS-1:0][   VC_W-1:0] owner_vc,
+    output logic        [SLOTS-1:0][INDEX_W-1:0] owner_index
+);
+
+  localparam int unsigned ENTRIES_TOTAL = pool_entries(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
+  localparam int unsigned TREE_LEAVES = 1 << $clog2(NVC);
+
+  typedef enum logic [2:0] {
+    SEQ_IDLE,
+    SEQ_DECIDE,
+    SEQ_SWAP,
+    SEQ_SHRINK,
+    SEQ_REMOVE,
+    SEQ_INSERT,
+    SEQ_GROW,
+    SEQ_DONE
+  } seq_state_e;
+
+  typedef struct packed {
+    logic               valid;
+    logic [VC_W-1:0]    vc;
+    logic [DEPTH_W-1:0] depth;
+  } candidate_t;
+
+  typedef logic [NVC-1:0][DEPTH_W-1:0] depths_t;
+  typedef logic [NVC-1:0][VC_W-1:0] owners_t;
+
+  // Reset owner of every slot
+  function automatic logic [SLOTS-1:0][VC_W-1:0] reset_owner_vc();
+    logic [SLOTS-1:0][VC_W-1:0] owners;
+    int unsigned first;
+    int unsigned entries;
+    owners = '0;
+    for (int unsigned v = 0; v < NVC; v++) begin
+      first   = vc_first_slot(v, NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
+      entries = vc_entries(VC_W'(v), NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
+      for (int unsigned i = 0; i < entries; i++) begin
+        owners[first+i] = VC_W'(v);
+      end
+    end
+    return owners;
+  endfunction
+
+  function automatic logic [SLOTS-1:0][INDEX_W-1:0] reset_owner_index();
+    logic [SLOTS-1:0][INDEX_W-1:0] indices;
+    int unsigned first;
+    int unsigned entries;
+    indices = '0;
+    for (int unsigned v = 0; v < NVC; v++) begin
+      first   = vc_first_slot(v, NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
+      entries = vc_entries(VC_W'(v), NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
+      for (int unsigned i = 0; i < entries; i++) begin
+        indices[first+i] = INDEX_W'(i);
+      end
+    end
+    return indices;
+  endfunction
+
+  function automatic depths_t nominal_depths();
+    depths_t depths;
+    for (int unsigned v = 0; v < NVC; v++) begin
+      depths[v] = DEPTH_W'(vc_entries(VC_W'(v), NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL));
+    end
+    return depths;
+  endfunction
+
+  localparam logic [SLOTS-1:0][VC_W-1:0] OWNER_VC_RESET = reset_owner_vc();
+  localparam logic [SLOTS-1:0][INDEX_W-1:0] OWNER_INDEX_RESET = reset_owner_index();
+  localparam depths_t NOMINAL = nominal_depths();
+
+  // Pick the better of two candidates; the lower VC wins a tie
+  function automatic candidate_t pick_deeper(candidate_t low, candidate_t high);
+    if (!high.valid) return low;
+    if (!low.valid) return high;
+    return (high.depth > low.depth) ? high : low;
+  endfunction
+
+  function automatic candidate_t pick_shallower(candidate_t low, candidate_t high);
+    if (!high.valid) return low;
+    if (!low.valid) return high;
+    return (high.depth < low.depth) ? high : low;
+  endfunction
+
+  // Reduce candidates as a tree
+  function automatic candidate_t deepest_tree(candidate_t [TREE_LEAVES-1:0] leaves);
+    candidate_t [TREE_LEAVES-1:0] level;
+    level = leaves;
+    for (int unsigned width = TREE_LEAVES / 2; width >= 1; width /= 2) begin
+      for (int unsigned k = 0; k < width; k++) begin
+        level[k] = pick_deeper(level[2*k], level[2*k+1]);
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic candidate_t shallowest_tree(candidate_t [TREE_LEAVES-1:0] leaves);
+    candidate_t [TREE_LEAVES-1:0] level;
+    level = leaves;
+    for (int unsigned width = TREE_LEAVES / 2; width >= 1; width /= 2) begin
+      for (int unsigned k = 0; k < width; k++) begin
+        level[k] = pick_shallower(level[2*k], level[2*k+1]);
+      end
+    end
+    return level[0];
+  endfunction
+
+  // Slot table
+  slot_state_e [SLOTS-1:0] state_q;
+  logic [SLOTS-1:0][VC_W-1:0] owner_vc_q;
+  logic [SLOTS-1:0][INDEX_W-1:0] owner_index_q;
+
+  // Spare list
+  logic [SPARE_SLOTS-1:0] spare_valid_q;
+  logic [SPARE_SLOTS-1:0][SLOT_AW-1:0] spare_slot_q;
+  logic spare_any;
+  logic [SLOT_AW-1:0] spare_lowest;
+
+  // Sequencer
+  seq_state_e seq_q;
+  command_e command_q;
+  logic [SLOT_AW-1:0] command_slot_q;
+  logic [VC_W-1:0] target_vc_q;
+  logic [INDEX_W-1:0] target_index_q;
+  logic [SLOT_AW-1:0] target_slot_q;
+  logic lending_q;
+  logic exhausted_q;
+  logic [SLOT_AW:0] retired_q;
+
+  // Credits and depths
+  depths_t depth_q;
+  logic [NVC-1:0] shrink_pending_q;
+  logic grow_pending_q;
+  logic [VC_W-1:0] grow_vc_q;
+  credit_msg_t credit_q;
+  credit_msg_t credit_d;
+
+  // Decision inputs
+  slot_state_e command_state;
+  logic [VC_W-1:0] command_vc;
+  logic [INDEX_W-1:0] command_index;
+  candidate_t [TREE_LEAVES-1:0] donor_leaves;
+  candidate_t [TREE_LEAVES-1:0] grow_leaves;
+  candidate_t donor;
+  candidate_t donor_q;
+  candidate_t grow_q;
+  logic [INDEX_W-1:0] grow_index_q;
+  candidate_t grow;
+  logic [INDEX_W-1:0] grow_index;
+  logic [INDEX_W-1:0] donor_index;
+  logic [SLOT_AW-1:0] target_entry_slot;
+
+  // Find the lowest free spare
+  always_comb begin
+    spare_any = |spare_valid_q;
+    if (spare_valid_q[0] && spare_valid_q[1]) begin
+      spare_lowest = (spare_slot_q[1] < spare_slot_q[0]) ? spare_slot_q[1] : spare_slot_q[0];
+    end else begin
+      spare_lowest = spare_valid_q[1] ? spare_slot_q[1] : spare_slot_q[0];
+    end
+    spares_free = (SLOT_AW + 1)'(spare_valid_q[0]) + (SLOT_AW + 1)'(spare_valid_q[1]);
+  end
+
+  // Look up the command slot
+  assign command_state = state_q[command_slot_q];
+  assign command_vc = owner_vc_q[command_slot_q];
+  assign command_index = owner_index_q[command_slot_q];
+
+  // Find a donor VC and a VC to grow
+  always_comb begin
+    for (int unsigned v = 0; v < TREE_LEAVES; v++) begin
+      donor_leaves[v] = '0;
+      grow_leaves[v]  = '0;
+      if (v < NVC) begin
+        donor_leaves[v].valid = (depth_q[v] >= DEPTH_W'(2));
+        donor_leaves[v].vc = VC_W'(v);
+        donor_leaves[v].depth = depth_q[v];
+        grow_leaves[v].valid = (ring_size[v] < NOMINAL[v]);
+        grow_leaves[v].vc = VC_W'(v);
+        grow_leaves[v].depth = ring_size[v];
+      end
+    end
+    donor = deepest_tree(donor_leaves);
+    grow  = shallowest_tree(grow_leaves);
+  end
+
+  // Pick the lowest missing entry of the VC to grow
+  always_comb begin
+    grow_index = '0;
+    for (int i = DEPTH_MAX - 1; i >= 0; i--) begin
+      if (!entry_on[grow.vc][i] && (i < int'(NOMINAL[grow.vc]))) begin
+        grow_index = INDEX_W'(i);
+      end
+    end
+  end
+
+  // Register the candidates
+  // Only the sequencer's own steps change depths and rings, and it decides at
+  // least one cycle after its last step, so a candidate one cycle old is exact.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      donor_q <= '0;
+      grow_q <= '0;
+      grow_index_q <= '0;
+    end else begin
+      donor_q <= donor;
+      grow_q <= grow;
+      grow_index_q <= grow_index;
+    end
+  end
+
+  // Pick the highest entry of the donor VC
+  always_comb begin
+    donor_index = '0;
+    for (int unsigned i = 0; i < DEPTH_MAX; i++) begin
+      if (entry_on[target_vc_q][i]) begin
+        donor_index = INDEX_W'(i);
+      end
+    end
+  end
+
+  // Request the ring change of the current step
+  // The VC applies it in a cycle its entry allows and reports when it did.
+  assign target_entry_slot = entry_slot[target_vc_q][target_index_q];
+
+  always_comb begin
+    ring_request = RING_NONE;
+    ring_vc = target_vc_q;
+    ring_index = target_index_q;
+    ring_slot = target_slot_q;
+    case (seq_q)
+      SEQ_SWAP: ring_request = RING_SWAP;
+      SEQ_REMOVE: ring_request = RING_REMOVE;
+      SEQ_INSERT: ring_request = RING_INSERT;
+      default: ;
+    endcase
+  end
+
+  // Run service commands
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_q <= SEQ_IDLE;
+      command_q <= COMMAND_TAKE;
+      command_slot_q <= '0;
+      target_vc_q <= '0;
+      target_index_q <= '0;
+      target_slot_q <= '0;
+      lending_q <= 1'b0;
+      exhausted_q <= 1'b0;
+      retired_q <= '0;
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        state_q[s] <= (s < ENTRIES_TOTAL) ? SLOT_USED : SLOT_SPARE;
+      end
+      owner_vc_q <= OWNER_VC_RESET;
+      owner_index_q <= OWNER_INDEX_RESET;
+      spare_valid_q <= '1;
+      for (int unsigned k = 0; k < SPARE_SLOTS; k++) begin
+        spare_slot_q[k] <= SLOT_AW'(ENTRIES_TOTAL + k);
+      end
+      shrink_pending_q <= '0;
+      grow_pending_q <= 1'b0;
+      grow_vc_q <= '0;
+    end else begin
+      case (seq_q)
+        SEQ_IDLE: begin
+          if (retire_valid) begin
+            command_q <= COMMAND_RETIRE;
+            command_slot_q <= retire_slot;
+            seq_q <= SEQ_DECIDE;
+          end else if (return_valid) begin
+            command_q <= COMMAND_RETURN;
+            command_slot_q <= return_slot;
+            seq_q <= SEQ_DECIDE;
+          end else if (take_valid) begin
+            command_q <= COMMAND_TAKE;
+            command_slot_q <= take_slot;
+            seq_q <= SEQ_DECIDE;
+          end
+        end
+
+        SEQ_DECIDE: begin
+          seq_q <= SEQ_DONE;
+          case (command_q)
+            COMMAND_TAKE: begin
+              if (command_state == SLOT_SPARE) begin
+                state_q[command_slot_q] <= SLOT_OUT;
+                for (int unsigned k = 0; k < SPARE_SLOTS; k++) begin
+                  if (spare_valid_q[k] && (spare_slot_q[k] == command_slot_q)) begin
+                    spare_valid_q[k] <= 1'b0;
+                  end
+                end
+              end else if (command_state == SLOT_USED) begin
+                target_vc_q <= command_vc;
+                target_index_q <= command_index;
+                lending_q <= 1'b0;
+                if (spare_any) begin
+                  target_slot_q <= spare_lowest;
+                  seq_q <= SEQ_SWAP;
+                end else if (depth_q[command_vc] >= DEPTH_W'(2)) begin
+                  shrink_pending_q[command_vc] <= 1'b1;
+                  seq_q <= SEQ_SHRINK;
+                end else if (donor_q.valid) begin
+                  shrink_pending_q[donor_q.vc] <= 1'b1;
+                  target_vc_q <= donor_q.vc;
+                  lending_q <= 1'b1;
+                  seq_q <= SEQ_SHRINK;
+                end else begin
+                  exhausted_q <= 1'b1;
+                end
+              end
+            end
+            COMMAND_RETURN: begin
+              if (command_state == SLOT_OUT) begin
+                if (grow_q.valid) begin
+                  target_vc_q <= grow_q.vc;
+                  target_index_q <= grow_index_q;
+                  target_slot_q <= command_slot_q;
+                  seq_q <= SEQ_INSERT;
+                end else begin
+                  state_q[command_slot_q] <= SLOT_SPARE;
+                  if (!spare_valid_q[0]) begin
+                    spare_valid_q[0] <= 1'b1;
+                    spare_slot_q[0]  <= command_slot_q;
+                  end else begin
+                    spare_valid_q[1] <= 1'b1;
+                    spare_slot_q[1]  <= command_slot_q;
+                  end
+                end
+              end
+            end
+            COMMAND_RETIRE: begin
+              if ((command_state == SLOT_OUT) || (command_state == SLOT_SPARE)) begin
+                state_q[command_slot_q] <= SLOT_RETIRED;
+                retired_q <= retired_q + 1'b1;
+                for (int unsigned k = 0; k < SPARE_SLOTS; k++) begin
+                  if (spare_valid_q[k] && (spare_slot_q[k] == command_slot_q)) begin
+                    spare_valid_q[k] <= 1'b0;
+                  end
+                end
+              end
+            end
+            default: ;
+          endcase
+        end
+
+        SEQ_SHRINK: begin
+          if (!shrink_pending_q[target_vc_q]) begin
+            if (lending_q) begin
+              target_index_q <= donor_index;
+            end
+            seq_q <= SEQ_REMOVE;
+          end
+        end
+
+        // Free the removed entry's slot, as a spare when it comes from a donor VC
+        SEQ_REMOVE: begin
+          if (ring_applied) begin
+            if (lending_q) begin
+              state_q[target_entry_slot] <= SLOT_SPARE;
+              spare_valid_q[0] <= 1'b1;
+              spare_slot_q[0] <= target_entry_slot;
+              seq_q <= SEQ_DECIDE;
+            end else begin
+              state_q[target_entry_slot] <= SLOT_OUT;
+              seq_q <= SEQ_DONE;
+            end
+          end
+        end
+
+        SEQ_SWAP: begin
+          if (ring_applied) begin
+            state_q[target_slot_q] <= SLOT_USED;
+            owner_vc_q[target_slot_q] <= target_vc_q;
+            owner_index_q[target_slot_q] <= target_index_q;
+            state_q[command_slot_q] <= SLOT_OUT;
+            for (int unsigned k = 0; k < SPARE_SLOTS; k++) begin
+              if (spare_valid_q[k] && (spare_slot_q[k] == target_slot_q)) begin
+                spare_valid_q[k] <= 1'b0;
+              end
+            end
+            seq_q <= SEQ_DONE;
+          end
+        end
+
+        SEQ_INSERT: begin
+          state_q[target_slot_q] <= SLOT_USED;
+          owner_vc_q[target_slot_q] <= target_vc_q;
+          owner_index_q[target_slot_q] <= target_index_q;
+          grow_pending_q <= 1'b1;
+          grow_vc_q <= target_vc_q;
+          seq_q <= SEQ_GROW;
+        end
+
+        SEQ_GROW: begin
+          if (!grow_pending_q) begin
+            seq_q <= SEQ_DONE;
+          end
+        end
+
+        SEQ_DONE: begin
+          seq_q <= SEQ_IDLE;
+        end
+
+        default: begin
+          seq_q <= SEQ_IDLE;
+        end
+      endcase
+
+      // Settle credit side effects
+      if (credit_d.op == CREDIT_SHRINK) begin
+        shrink_pending_q[credit_d.vc] <= 1'b0;
+      end
+      if (credit_d.op == CREDIT_GROW) begin
+        grow_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Form the credit message of a freed slot or a grown VC
+  // A read always wins the channel, so a GROW waits for a cycle without one.
+  always_comb begin
+    credit_d.op = CREDIT_NONE;
+    credit_d.vc = '0;
+    if (read_valid) begin
+      credit_d.op = shrink_pending_q[read_vc] ? CREDIT_SHRINK : CREDIT_RETURN;
+      credit_d.vc = read_vc;
+    end else if (grow_pending_q) begin
+      credit_d.op = CREDIT_GROW;
+      credit_d.vc = grow_vc_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_q <= '{op: CREDIT_NONE, vc: '0};
+      depth_q  <= NOMINAL;
+    end else begin
+      credit_q <= credit_d;
+      if (credit_d.op == CREDIT_SHRINK) begin
+        depth_q[credit_d.vc] <= depth_q[credit_d.vc] - 1'b1;
+      end else if (credit_d.op == CREDIT_GROW) begin
+        depth_q[credit_d.vc] <= depth_q[credit_d.vc] + 1'b1;
+      end
+    end
+  end
+
+  // Drive outputs
+  assign credit_msg = credit_q;
+  assign depth = depth_q;
+  assign take_done = (seq_q == SEQ_DONE) && (command_q == COMMAND_TAKE);
+  assign return_done = (seq_q == SEQ_DONE) && (command_q == COMMAND_RETURN);
+  assign retire_done = (seq_q == SEQ_DONE) && (command_q == COMMAND_RETIRE);
+  assign slots_exhausted = exhausted_q;
+  assign retired = retired_q;
+  assign slot_state = state_q;
+  assign owner_vc = owner_vc_q;
+  assign owner_index = owner_index_q;
+
+endmodule

@@ -1,0 +1,360 @@
+// Input VC ring and front state
+
+module lnc_ibuf_vc
+  import lnc_pkg::*;
+  import lnc_ibuf_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 8,
+    parameter int unsigned SLOT_AW = 6,
+    parameter int unsigned FIRST_SLOT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                     write_valid,
+    input  flit_kind_e               write_kind,
+    input  port_e                    write_port,
+    input  logic                     write_switch,
+    input  logic                     write_qos,
+    input  logic       [  AGE_W-1:0] write_age,
+    output logic       [SLOT_AW-1:0] write_slot,
+
+    input logic read_valid,
+
+    output logic                     front_valid,
+    output flit_kind_e               front_kind,
+    output port_e                    front_port,
+    output logic       [        1:0] front_prio,
+    output logic                     front_switch,
+    output logic       [SLOT_AW-1:0] front_slot,
+
+    input  ring_op_e               ring_request,
+    input  logic     [INDEX_W-1:0] ring_index,
+    input  logic     [SLOT_AW-1:0] ring_slot,
+    output ring_op_e               ring_op,
+    output logic                   ring_applied,
+
+    output logic [DEPTH_MAX-1:0]              entry_on,
+    output logic [DEPTH_MAX-1:0]              entry_free,
+    output logic [DEPTH_MAX-1:0][SLOT_AW-1:0] entry_slot,
+    output logic [  INDEX_W-1:0]              read_index,
+    output logic [  INDEX_W-1:0]              write_index,
+    output logic                              pointer_empty,
+    output logic                              pointer_full,
+    output logic [  DEPTH_W-1:0]              count,
+    output logic [  DEPTH_W-1:0]              ring_size,
+    output logic                              flag_error
+);
+
+  localparam int unsigned ENTRY_AW = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+
+  typedef logic [ENTRY_AW-1:0] index_t;
+
+  // Ring state
+  index_t next_q[ENTRIES];
+  index_t prev_q[ENTRIES];
+  index_t next_d[ENTRIES];
+  index_t prev_d[ENTRIES];
+  logic [ENTRIES-1:0] on_q;
+  logic [ENTRIES-1:0] on_d;
+  logic [ENTRIES-1:0] occupied_q;
+  logic [ENTRIES-1:0] occupied_d;
+  logic [SLOT_AW-1:0] map_q[ENTRIES];
+  logic [SLOT_AW-1:0] map_d[ENTRIES];
+
+  // Pointers and counts
+  index_t read_q;
+  index_t write_q;
+  index_t read_d;
+  index_t write_d;
+  logic full_q;
+  logic full_d;
+  logic [DEPTH_W-1:0] count_q;
+  logic [DEPTH_W-1:0] count_d;
+  logic [DEPTH_W-1:0] ring_size_q;
+  logic [DEPTH_W-1:0] ring_size_d;
+  index_t insert_after;
+  index_t insert_before;
+  logic skip;
+  index_t op_index;
+  logic target_free;
+  logic target_parked;
+  logic target_alone;
+
+  // Entry sideband
+  flit_kind_e sideband_kind[ENTRIES];
+  port_e sideband_port[ENTRIES];
+  logic sideband_switch[ENTRIES];
+  logic sideband_qos[ENTRIES];
+  logic [AGE_W-1:0] sideband_age[ENTRIES];
+
+  // Front state
+  logic front_valid_q;
+  flit_kind_e front_kind_q;
+  logic [SLOT_AW-1:0] front_slot_q;
+  port_e route_port_q;
+  logic route_switch_q;
+  logic route_qos_q;
+  logic [AGE_W-1:0] age_q;
+  logic [WAIT_W-1:0] wait_q;
+  logic [1:0] prio_q;
+  logic front_from_input;
+  logic front_from_ring;
+  index_t ring_front;
+  flit_kind_e new_kind;
+  port_e new_port;
+  logic new_switch;
+  logic new_qos;
+  logic [AGE_W-1:0] new_age;
+  logic [SLOT_AW-1:0] new_slot;
+  logic route_load;
+  logic age_step;
+  logic qos_d;
+  logic [AGE_W-1:0] age_d;
+
+  // Decide the ring change
+  // An entry may change only while it holds no flit and is not the write entry.
+  // An empty VC parked on the entry is stepped past it first. A VC with one entry
+  // is always parked on it, so its swap waits only for a cycle without a write.
+  assign op_index = index_t'(ring_index);
+  assign target_free = on_q[op_index] && !occupied_q[op_index] && (write_q != op_index);
+  assign target_parked = pointer_empty && (write_q == op_index);
+  assign target_alone = pointer_empty && (ring_size_q == DEPTH_W'(1));
+
+  always_comb begin
+    ring_op = RING_NONE;
+    case (ring_request)
+      RING_SWAP: begin
+        if (target_free || (target_alone && !write_valid)) begin
+          ring_op = RING_SWAP;
+        end else if (target_parked && !write_valid) begin
+          ring_op = RING_SKIP;
+        end
+      end
+      RING_REMOVE: begin
+        if (target_free) begin
+          ring_op = RING_REMOVE;
+        end else if (target_parked && !write_valid) begin
+          ring_op = RING_SKIP;
+        end
+      end
+      RING_INSERT: begin
+        ring_op = RING_INSERT;
+      end
+      default: ;
+    endcase
+  end
+
+  assign ring_applied = (ring_op == ring_request);
+
+  // Update ring links
+  always_comb begin
+    next_d = next_q;
+    prev_d = prev_q;
+    on_d = on_q;
+    map_d = map_q;
+    insert_after = write_valid ? write_q : prev_q[write_q];
+    insert_before = write_valid ? next_q[write_q] : write_q;
+    ring_size_d = ring_size_q;
+    case (ring_op)
+      RING_SWAP: begin
+        map_d[op_index] = ring_slot;
+      end
+      RING_REMOVE: begin
+        next_d[prev_q[op_index]] = next_q[op_index];
+        prev_d[next_q[op_index]] = prev_q[op_index];
+        on_d[op_index] = 1'b0;
+        ring_size_d = ring_size_q - 1'b1;
+      end
+      // Link the new entry in as the write entry, so it is never inside the occupied run
+      RING_INSERT: begin
+        next_d[insert_after] = op_index;
+        prev_d[op_index] = insert_after;
+        next_d[op_index] = insert_before;
+        prev_d[insert_before] = op_index;
+        on_d[op_index] = 1'b1;
+        map_d[op_index] = ring_slot;
+        ring_size_d = ring_size_q + 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // Step pointers
+  assign skip = (ring_op == RING_SKIP);
+
+  always_comb begin
+    read_d  = read_q;
+    write_d = write_q;
+    if (skip) begin
+      read_d  = next_q[read_q];
+      write_d = next_q[write_q];
+    end
+    if (read_valid) begin
+      read_d = next_d[read_q];
+    end
+    if (write_valid) begin
+      write_d = next_d[write_q];
+    end
+    if (ring_op == RING_INSERT) begin
+      write_d = op_index;
+      if (pointer_empty && !write_valid) begin
+        read_d = op_index;
+      end
+    end
+  end
+
+  // Track full, occupancy and count
+  always_comb begin
+    if (ring_op == RING_INSERT) begin
+      full_d = 1'b0;
+    end else if (write_valid && !read_valid) begin
+      full_d = (write_d == read_q);
+    end else if (read_valid && !write_valid) begin
+      full_d = 1'b0;
+    end else begin
+      full_d = full_q;
+    end
+
+    occupied_d = occupied_q;
+    if (read_valid) begin
+      occupied_d[read_q] = 1'b0;
+    end
+    if (write_valid) begin
+      occupied_d[write_q] = 1'b1;
+    end
+
+    count_d = count_q + DEPTH_W'(write_valid) - DEPTH_W'(read_valid);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        next_q[i] <= index_t'((i + 1) % ENTRIES);
+        prev_q[i] <= index_t'((i + ENTRIES - 1) % ENTRIES);
+        map_q[i]  <= SLOT_AW'(FIRST_SLOT + i);
+      end
+      on_q <= '1;
+      occupied_q <= '0;
+      read_q <= '0;
+      write_q <= '0;
+      full_q <= 1'b0;
+      count_q <= '0;
+      ring_size_q <= DEPTH_W'(ENTRIES);
+    end else begin
+      next_q <= next_d;
+      prev_q <= prev_d;
+      map_q <= map_d;
+      on_q <= on_d;
+      occupied_q <= occupied_d;
+      read_q <= read_d;
+      write_q <= write_d;
+      full_q <= full_d;
+      count_q <= count_d;
+      ring_size_q <= ring_size_d;
+    end
+  end
+
+  // Store sideband of the written flit
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      sideband_kind[write_q] <= write_kind;
+      sideband_port[write_q] <= write_port;
+      sideband_switch[write_q] <= write_switch;
+      sideband_qos[write_q] <= write_qos;
+      sideband_age[write_q] <= write_age;
+    end
+  end
+
+  // Select the next front flit
+  // The written flit becomes the front when the VC is empty after this edge's read.
+  assign front_from_input = write_valid && ((count_q == '0) || ((count_q == DEPTH_W'(1)) && read_valid));
+  assign front_from_ring = read_valid && (count_q > DEPTH_W'(1));
+  assign ring_front = next_q[read_q];
+
+  always_comb begin
+    if (front_from_input) begin
+      new_kind = write_kind;
+      new_port = write_port;
+      new_switch = write_switch;
+      new_qos = write_qos;
+      new_age = write_age;
+      new_slot = map_q[write_q];
+    end else begin
+      new_kind = sideband_kind[ring_front];
+      new_port = sideband_port[ring_front];
+      new_switch = sideband_switch[ring_front];
+      new_qos = sideband_qos[ring_front];
+      new_age = sideband_age[ring_front];
+      new_slot = map_q[ring_front];
+    end
+  end
+
+  // Load route state at a head reaching the front
+  assign route_load = (front_from_input || front_from_ring) && new_kind[0];
+  assign age_step = front_valid_q && front_kind_q[0] && (wait_q == '1) && (age_q != '1);
+  assign qos_d = route_load ? new_qos : route_qos_q;
+  assign age_d = route_load ? new_age : age_q + AGE_W'(age_step);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      front_valid_q <= 1'b0;
+      front_kind_q <= FLIT_BODY;
+      front_slot_q <= SLOT_AW'(FIRST_SLOT);
+      route_port_q <= PORT_LOCAL;
+      route_switch_q <= 1'b0;
+      route_qos_q <= 1'b0;
+      age_q <= '0;
+      wait_q <= '0;
+      prio_q <= '0;
+    end else begin
+      front_valid_q <= (count_d != '0);
+      if (front_from_input || front_from_ring) begin
+        front_kind_q <= new_kind;
+        front_slot_q <= new_slot;
+      end
+      if (route_load) begin
+        route_port_q <= new_port;
+        route_switch_q <= new_switch;
+        wait_q <= '0;
+      end else if (front_valid_q && front_kind_q[0]) begin
+        wait_q <= wait_q + 1'b1;
+      end
+      route_qos_q <= qos_d;
+      age_q <= age_d;
+      prio_q <= prio_class(qos_d, age_d);
+    end
+  end
+
+  // Drive front outputs
+  assign front_valid  = front_valid_q;
+  assign front_kind   = front_kind_q;
+  assign front_port   = route_port_q;
+  assign front_prio   = prio_q;
+  assign front_switch = route_switch_q;
+  assign front_slot   = front_slot_q;
+  assign write_slot   = map_q[write_q];
+
+  // Drive entry status
+  always_comb begin
+    entry_on   = '0;
+    entry_free = '0;
+    entry_slot = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      entry_on[i]   = on_q[i];
+      entry_free[i] = on_q[i] && !occupied_q[i] && (write_q != index_t'(i));
+      entry_slot[i] = map_q[i];
+    end
+  end
+
+  // Compare pointer flags with the count
+  assign pointer_empty = (read_q == write_q) && !full_q;
+  assign pointer_full = (read_q == write_q) && full_q;
+  assign flag_error = (pointer_empty != (count_q == '0)) || (pointer_full != (count_q == ring_size_q));
+
+  assign read_index = INDEX_W'(read_q);
+  assign write_index = INDEX_W'(write_q);
+  assign count = count_q;
+  assign ring_size = ring_size_q;
+
+endmodule
