@@ -1,0 +1,429 @@
+// Allocator testbench classes
+
+package tb_lnc_alloc_pkg;
+  import lnc_pkg::*;
+
+  localparam int unsigned NUM_VC = NUM_VC_DEFAULT;
+  localparam int unsigned NUM_RVC = NUM_RVC_DEFAULT;
+  localparam int unsigned NVC = NUM_CLASSES * (NUM_VC + NUM_RVC);
+  localparam int unsigned VC_DEPTH = VC_DEPTH_DEFAULT;
+  localparam int unsigned RVC_DEPTH = RVC_DEPTH_DEFAULT;
+  localparam int unsigned PRIO_W = 2;
+  localparam int PRIO_TOP = 3;
+  localparam int QUEUE_LIMIT = 12;
+  localparam int AGE_LIMIT = 48;
+  localparam int STARVE_BOUND = 400;
+
+  // Signals driven into the allocator for one cycle
+  typedef struct packed {
+    logic [NUM_PORTS-1:0][NVC-1:0]             front_valid;
+    flit_kind_e [NUM_PORTS-1:0][NVC-1:0]       front_kind;
+    port_e [NUM_PORTS-1:0][NVC-1:0]            front_port;
+    logic [NUM_PORTS-1:0][NVC-1:0][PRIO_W-1:0] front_prio;
+    logic [NUM_PORTS-1:0][NVC-1:0]             front_switch;
+    logic [NUM_PORTS-1:0][NVC-1:0]             vc_free;
+    logic [NUM_PORTS-1:0][NVC-1:0]             credit_ok;
+    logic [NUM_PORTS-1:0]                      port_ready;
+  } drive_t;
+
+  // Grants sampled from the allocator in one cycle
+  typedef struct packed {
+    logic [NUM_PORTS-1:0]           read_valid;
+    logic [NUM_PORTS-1:0][VC_W-1:0] read_vc;
+    logic [NUM_PORTS-1:0]           va_valid;
+    logic [NUM_PORTS-1:0][VC_W-1:0] va_vc;
+    logic [NUM_PORTS-1:0]           st_valid;
+    port_e [NUM_PORTS-1:0]          st_in_port;
+    logic [NUM_PORTS-1:0][VC_W-1:0] st_vc;
+    logic [NUM_PORTS-1:0]           st_tail;
+  } sample_t;
+
+  // One flit waiting in an input VC
+  class alloc_flit;
+    flit_kind_e kind;
+    port_e port;
+    int prio;
+    int switch_hold;
+    int packet;
+  endclass
+
+  // Test knobs
+  class alloc_knobs;
+    int inject_percent = 50;
+    int ready_percent = 90;
+    int credit_delay_min = 2;
+    int credit_delay_max = 12;
+    int switch_percent = 3;
+    int max_length = 5;
+    bit random_prio = 1'b1;
+    int age_limit = AGE_LIMIT;
+    int starve_bound = STARVE_BOUND;
+    bit inject = 1'b1;
+  endclass
+
+  // Input fronts, output units and the checks between them
+  class alloc_env;
+    alloc_knobs knobs;
+    alloc_flit queue[NUM_PORTS][NVC][$];
+    int wait_cycles[NUM_PORTS][NVC];
+    int link_busy[NUM_PORTS];
+    bit active[NUM_PORTS][NVC];
+    int active_port[NUM_PORTS][NVC];
+    int active_vc[NUM_PORTS][NVC];
+    bit allocated[NUM_PORTS][NVC];
+    int counter[NUM_PORTS][NVC];
+    int depth[NUM_PORTS][NVC];
+    int pending[NUM_PORTS][$];
+    int return_due[$];
+    int return_port[$];
+    int return_vc[$];
+    drive_t current;
+    int cycle;
+    int errors;
+    int next_packet;
+    int flits_in;
+    int flits_out;
+    int spec_grants;
+    int va_grants;
+    int normal_reuse;
+    int recovery_reuse;
+    int switch_blocked;
+    int max_wait;
+    int tail_order[$];
+
+    function new(alloc_knobs knobs);
+      this.knobs = knobs;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        for (int w = 0; w < NVC; w++) begin
+          depth[o][w]   = is_recovery(w) ? RVC_DEPTH : VC_DEPTH;
+          counter[o][w] = depth[o][w];
+        end
+      end
+      current = '0;
+      current = next_drive();
+    endfunction
+
+    static function bit is_recovery(int vc);
+      return vc_is_recovery(VC_W'(vc), NUM_VC, NUM_RVC);
+    endfunction
+
+    static function int group_of(int vc);
+      return 2 * int'(vc_class(VC_W'(vc), NUM_VC, NUM_RVC)) + int'(is_recovery(vc));
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("cycle %0d: %s", cycle, text);
+    endfunction
+
+    // Queue one packet on an input VC
+    function void add_packet(int in_port, int vc, int length, port_e route, int prio);
+      for (int k = 0; k < length; k++) begin
+        alloc_flit flit = new();
+        if (length == 1) flit.kind = FLIT_SINGLE;
+        else if (k == 0) flit.kind = FLIT_HEAD;
+        else if (k == length - 1) flit.kind = FLIT_TAIL;
+        else flit.kind = FLIT_BODY;
+        flit.port = route;
+        flit.prio = prio;
+        flit.switch_hold = 0;
+        if (k == 0 && ($urandom_range(99) < knobs.switch_percent)) begin
+          flit.switch_hold = $urandom_range(40, 5);
+        end
+        flit.packet = next_packet;
+        queue[in_port][vc].push_back(flit);
+      end
+      next_packet++;
+      flits_in += length;
+    endfunction
+
+    // Inject random packets at no more than one flit per cycle and port
+    function void inject_random();
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        int v;
+        int length;
+        port_e route;
+        if (link_busy[i] != 0) begin
+          link_busy[i]--;
+          continue;
+        end
+        if ($urandom_range(99) >= knobs.inject_percent) continue;
+        v = $urandom_range(NVC - 1);
+        if (i == int'(PORT_LOCAL) && is_recovery(v)) continue;
+        if (queue[i][v].size() > QUEUE_LIMIT) continue;
+        do route = port_e'($urandom_range(NUM_PORTS - 1)); while (int'(route) == i);
+        length = $urandom_range(knobs.max_length, 1);
+        add_packet(i, v, length, route, knobs.random_prio ? $urandom_range(PRIO_TOP) : 0);
+        link_busy[i] = length - 1;
+      end
+    endfunction
+
+    // Fronts and output state for the next cycle
+    function drive_t next_drive();
+      drive_t d;
+      d = '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NVC; v++) begin
+          if (queue[i][v].size() != 0) begin
+            alloc_flit flit = queue[i][v][0];
+            d.front_valid[i][v] = 1'b1;
+            d.front_kind[i][v] = flit.kind;
+            d.front_port[i][v] = flit.port;
+            d.front_prio[i][v] = (wait_cycles[i][v] >= knobs.age_limit) ? PRIO_W'(PRIO_TOP)
+                                                                  : PRIO_W'(flit.prio);
+            d.front_switch[i][v] = flit.kind[0] && (flit.switch_hold != 0);
+          end else begin
+            d.front_kind[i][v] = FLIT_BODY;
+            d.front_port[i][v] = PORT_LOCAL;
+          end
+        end
+      end
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        d.port_ready[o] = $urandom_range(99) < knobs.ready_percent;
+        for (int w = 0; w < NVC; w++) begin
+          d.vc_free[o][w]   = !allocated[o][w] && (!is_recovery(w) || counter[o][w] == depth[o][w]);
+          d.credit_ok[o][w] = counter[o][w] > 0;
+        end
+      end
+      return d;
+    endfunction
+
+    // Non-speculative requests at one output that the model can see
+    function bit nonspec_request(int o);
+      if (!current.port_ready[o]) return 1'b0;
+      foreach (pending[o][k]) begin
+        if (current.credit_ok[o][pending[o][k]]) return 1'b1;
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NVC; v++) begin
+          if (current.front_valid[i][v] && active[i][v] && active_port[i][v] == o
+              && current.credit_ok[o][active_vc[i][v]]) begin
+            return 1'b1;
+          end
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Check that no fully known input port of a higher class lost
+    function void check_priority(sample_t s, int o, int granted_port, int granted_prio);
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        bit known = 1'b1;
+        bit all_above = 1'b1;
+        int requests = 0;
+        if (j == granted_port) continue;
+        for (int v = 0; v < NVC; v++) begin
+          if (!current.front_valid[j][v]) continue;
+          if (!active[j][v]) begin
+            known = 1'b0;
+          end else if (current.credit_ok[active_port[j][v]][active_vc[j][v]]) begin
+            requests++;
+            if (active_port[j][v] != o || int'(current.front_prio[j][v]) <= granted_prio) begin
+              all_above = 1'b0;
+            end
+          end
+        end
+        if (known && requests != 0 && all_above) begin
+          fail($sformatf(
+               "output %0d granted class %0d while port %0d asked only above it", o, granted_prio, j
+               ));
+        end
+      end
+    endfunction
+
+    // Check one cycle of grants and advance the model
+    function void step(sample_t s);
+      bit in_granted[NUM_PORTS];
+      bit popped[NUM_PORTS][NVC];
+      bit nonspec_at[NUM_PORTS];
+      int heads_before[NUM_PORTS][4];
+      int heads_read[NUM_PORTS][4];
+
+      for (int o = 0; o < NUM_PORTS; o++) nonspec_at[o] = nonspec_request(o);
+
+      // Count unread heads waiting for each output and group
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NVC; v++) begin
+          if (current.front_valid[i][v] && current.front_kind[i][v][0] && !active[i][v]
+              && !current.front_switch[i][v]) begin
+            heads_before[current.front_port[i][v]][group_of(v)]++;
+          end
+        end
+      end
+
+      // Check switch grants
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        int i;
+        int v;
+        int w;
+        alloc_flit flit;
+        if (!s.st_valid[o]) continue;
+        i = int'(s.st_in_port[o]);
+        w = int'(s.st_vc[o]);
+        if (i >= NUM_PORTS || w >= NVC) begin
+          fail($sformatf("output %0d grant names port %0d vc %0d", o, i, w));
+          continue;
+        end
+        if (in_granted[i]) fail($sformatf("input %0d granted twice", i));
+        in_granted[i] = 1'b1;
+        if (!s.read_valid[i]) begin
+          fail($sformatf("output %0d granted input %0d without a read", o, i));
+          continue;
+        end
+        v = int'(s.read_vc[i]);
+        if (v >= NVC || !current.front_valid[i][v]) begin
+          fail($sformatf("input %0d read empty vc %0d", i, v));
+          continue;
+        end
+        flit = queue[i][v][0];
+        if (!current.credit_ok[o][w])
+          fail($sformatf("output %0d vc %0d granted without credit", o, w));
+        if (!current.port_ready[o]) fail($sformatf("output %0d granted while not ready", o));
+        if (s.st_tail[o] != flit.kind[1]) fail($sformatf("output %0d tail mark wrong", o));
+        check_priority(s, o, i, int'(current.front_prio[i][v]));
+        if (flit.kind[0]) begin
+          bit spec = s.va_valid[o] && int'(s.va_vc[o]) == w;
+          if (current.front_switch[i][v]) fail($sformatf("switching head %0d.%0d granted", i, v));
+          if (active[i][v]) fail($sformatf("head of active vc %0d.%0d", i, v));
+          if (flit.port != port_e'(o)) fail($sformatf("head %0d.%0d sent to %0d", i, v, o));
+          if (group_of(w) != group_of(v)) fail($sformatf("vc %0d.%0d got output vc %0d", i, v, w));
+          heads_read[o][group_of(v)]++;
+          if (spec) begin
+            spec_grants++;
+            if (nonspec_at[o]) fail($sformatf("speculative grant at %0d beside a request", o));
+          end else begin
+            int found[$] = pending[o].find_first_index(x) with (x == w);
+            if (found.size() == 0)
+              fail($sformatf("head %0d.%0d used vc %0d it was not given", i, v, w));
+            else pending[o].delete(found[0]);
+          end
+          if (!flit.kind[1]) begin
+            active[i][v] = 1'b1;
+            active_port[i][v] = o;
+            active_vc[i][v] = w;
+          end
+        end else begin
+          if (!active[i][v] || active_port[i][v] != o || active_vc[i][v] != w) begin
+            fail($sformatf("body of %0d.%0d left on %0d vc %0d", i, v, o, w));
+          end
+          if (flit.kind[1]) active[i][v] = 1'b0;
+        end
+        if (flit.kind[1]) tail_order.push_back(i);
+        popped[i][v] = 1'b1;
+        flits_out++;
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (s.read_valid[i] && !in_granted[i]) fail($sformatf("input %0d read without a grant", i));
+      end
+
+      // Check VC allocations
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        int w;
+        if (!s.va_valid[o]) continue;
+        w = int'(s.va_vc[o]);
+        va_grants++;
+        if (w >= NVC || !current.vc_free[o][w]) begin
+          fail($sformatf("output %0d handed out vc %0d that is not free", o, w));
+          continue;
+        end
+        if (!is_recovery(w) && counter[o][w] != depth[o][w]) normal_reuse++;
+        if (is_recovery(w)) recovery_reuse++;
+        if (!(s.st_valid[o] && int'(s.st_vc[o]) == w && popped[s.st_in_port[o]][s.read_vc[s.st_in_port[o]]]
+              && queue[s.st_in_port[o]][s.read_vc[s.st_in_port[o]]][0].kind[0])) begin
+          pending[o].push_back(w);
+        end
+      end
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        for (int g = 0; g < 4; g++) begin
+          int given = 0;
+          foreach (pending[o][k]) given += int'(group_of(pending[o][k]) == g);
+          if (given > heads_before[o][g] - heads_read[o][g]) begin
+            fail($sformatf(
+                 "output %0d group %0d holds %0d VCs for %0d heads",
+                 o,
+                 g,
+                 given,
+                 heads_before[o][g] - heads_read[o][g]
+                 ));
+          end
+        end
+      end
+
+      // Update output units
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (s.va_valid[o] && s.va_vc[o] < NVC) allocated[o][s.va_vc[o]] = 1'b1;
+        if (s.st_valid[o] && s.st_vc[o] < NVC) begin
+          int w = int'(s.st_vc[o]);
+          counter[o][w]--;
+          if (counter[o][w] < 0) fail($sformatf("output %0d vc %0d credit below zero", o, w));
+          return_due.push_back(cycle + $urandom_range(knobs.credit_delay_max, knobs.credit_delay_min
+                               ));
+          return_port.push_back(o);
+          return_vc.push_back(w);
+          if (s.st_tail[o]) allocated[o][w] = 1'b0;
+        end
+      end
+      for (int k = return_due.size() - 1; k >= 0; k--) begin
+        if (return_due[k] <= cycle) begin
+          counter[return_port[k]][return_vc[k]]++;
+          return_due.delete(k);
+          return_port.delete(k);
+          return_vc.delete(k);
+        end
+      end
+
+      // Update input fronts
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NVC; v++) begin
+          if (popped[i][v]) begin
+            void'(queue[i][v].pop_front());
+            wait_cycles[i][v] = 0;
+          end else if (queue[i][v].size() != 0) begin
+            if (queue[i][v][0].switch_hold != 0) begin
+              queue[i][v][0].switch_hold--;
+              switch_blocked++;
+            end else begin
+              wait_cycles[i][v]++;
+              if (wait_cycles[i][v] > max_wait) max_wait = wait_cycles[i][v];
+              if (wait_cycles[i][v] == knobs.starve_bound) begin
+                fail($sformatf("vc %0d.%0d starved for %0d cycles", i, v, knobs.starve_bound));
+              end
+            end
+          end
+        end
+      end
+      if (knobs.inject) inject_random();
+
+      cycle++;
+      current = next_drive();
+    endfunction
+
+    function bit drained();
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NVC; v++) begin
+          if (queue[i][v].size() != 0) return 1'b0;
+        end
+      end
+      return return_due.size() == 0;
+    endfunction
+
+    // Check that every VC came back
+    function void check_idle();
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (pending[o].size() != 0)
+          fail($sformatf("output %0d kept %0d VCs", o, pending[o].size()));
+        for (int w = 0; w < NVC; w++) begin
+          if (allocated[o][w]) fail($sformatf("output %0d vc %0d still allocated", o, w));
+          if (counter[o][w] != depth[o][w]) fail($sformatf("output %0d vc %0d credits lost", o, w));
+        end
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NVC; v++) begin
+          if (active[i][v]) fail($sformatf("input vc %0d.%0d still active", i, v));
+        end
+      end
+      if (flits_in != flits_out) fail($sformatf("%0d flits in, %0d out", flits_in, flits_out));
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,130 @@
+// VC and switch allocator
+
+module lnc_alloc #(
+    parameter int unsigned NUM_VC = lnc_pkg::NUM_VC_DEFAULT,
+    parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
+    localparam int unsigned NVC = lnc_pkg::NUM_CLASSES * (NUM_VC + NUM_RVC)
+) (
+    input logic clk,
+    input logic rst_n,
+    lnc_ivc_if.allocator ivc[lnc_pkg::NUM_PORTS],
+    lnc_ovc_if.allocator ovc[lnc_pkg::NUM_PORTS]
+);
+  import lnc_pkg::*;
+
+  localparam int unsigned GROUPS = 4;
+  localparam int unsigned PRIO_W = 2;
+
+  // Output unit state
+  logic [NUM_PORTS-1:0][NVC-1:0] credit_ok;
+  logic [NUM_PORTS-1:0][GROUPS-1:0] cand_valid;
+  logic [NUM_PORTS-1:0][GROUPS-1:0] cand_credit;
+  logic [NUM_PORTS-1:0][VC_W-1:0] va_vc;
+
+  // Requests by input port
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GROUPS-1:0] va_valid;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GROUPS-1:0][PRIO_W-1:0] va_prio;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GROUPS-1:0] va_granted;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] sa_req_to;
+  logic [NUM_PORTS-1:0][PRIO_W-1:0] sa_prio;
+  logic [NUM_PORTS-1:0] sa_spec;
+  logic [NUM_PORTS-1:0] sa_tail;
+  logic [NUM_PORTS-1:0][VC_W-1:0] sa_vc;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GROUPS-1:0] same_winner;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] nonspec_any;
+  logic [NUM_PORTS-1:0] sa_granted;
+
+  // Requests and grants by output port
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GROUPS-1:0] va_req_at;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GROUPS-1:0][PRIO_W-1:0] va_prio_at;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GROUPS-1:0] same_winner_at;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] sa_req_at;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GROUPS-1:0] va_grant_at;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] st_grant_at;
+  logic [NUM_PORTS-1:0] nonspec_at;
+
+  // Input stages
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+    lnc_alloc_in #(
+        .NUM_VC (NUM_VC),
+        .NUM_RVC(NUM_RVC)
+    ) u_in (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .ivc          (ivc[i]),
+        .credit_ok    (credit_ok),
+        .cand_valid   (cand_valid),
+        .cand_credit  (cand_credit),
+        .va_valid     (va_valid[i]),
+        .va_prio      (va_prio[i]),
+        .va_granted   (va_granted[i]),
+        .va_granted_vc(va_vc),
+        .sa_req_to    (sa_req_to[i]),
+        .sa_prio      (sa_prio[i]),
+        .sa_spec      (sa_spec[i]),
+        .sa_tail      (sa_tail[i]),
+        .sa_vc        (sa_vc[i]),
+        .same_winner  (same_winner[i]),
+        .nonspec_any  (nonspec_any[i]),
+        .sa_granted   (sa_granted[i])
+    );
+  end
+
+  // Route requests to their output ports
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_route
+    logic [NUM_PORTS-1:0] nonspec_from;
+
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_from
+      assign va_req_at[o][i] = va_valid[i][o];
+      assign va_prio_at[o][i] = va_prio[i][o];
+      assign same_winner_at[o][i] = same_winner[i][o];
+      assign sa_req_at[o][i] = sa_req_to[i][o];
+      assign nonspec_from[i] = nonspec_any[i][o];
+    end
+
+    assign nonspec_at[o] = nonspec_from != '0;
+  end
+
+  // Output stages
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+    assign credit_ok[o] = ovc[o].credit_ok;
+    assign va_vc[o] = ovc[o].va_vc;
+
+    lnc_alloc_out #(
+        .NUM_VC (NUM_VC),
+        .NUM_RVC(NUM_RVC)
+    ) u_out (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .ovc        (ovc[o]),
+        .cand_valid (cand_valid[o]),
+        .cand_credit(cand_credit[o]),
+        .va_req     (va_req_at[o]),
+        .va_prio    (va_prio_at[o]),
+        .va_grant   (va_grant_at[o]),
+        .sa_req     (sa_req_at[o]),
+        .sa_prio    (sa_prio),
+        .sa_spec    (sa_spec),
+        .sa_tail    (sa_tail),
+        .sa_vc      (sa_vc),
+        .same_winner(same_winner_at[o]),
+        .nonspec_any(nonspec_at[o]),
+        .st_grant   (st_grant_at[o])
+    );
+  end
+
+  // Return grants to the input ports
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_grant
+    logic [NUM_PORTS-1:0][GROUPS-1:0] va_by;
+    logic [NUM_PORTS-1:0] st_by;
+
+    for (genvar o = 0; o < NUM_PORTS; o++) begin : g_by
+      assign va_by[o] = va_grant_at[o][i];
+      assign st_by[o] = st_grant_at[o][i];
+    end
+
+    assign va_granted[i] = va_by;
+    assign sa_granted[i] = st_by != '0;
+  end
+
+endmodule

@@ -1,0 +1,44 @@
+// Allocator checker binds
+
+bind lnc_alloc lnc_alloc_chk #(
+    .NUM_PORTS(lnc_pkg::NUM_PORTS)
+) u_alloc_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .va_grant_at(va_grant_at),
+    .st_grant_at(st_grant_at),
+    .sa_granted (sa_granted)
+);
+
+bind lnc_alloc_in lnc_alloc_in_chk #(
+    .NVC(NVC)
+) u_alloc_in_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .front_valid (ivc.front_valid),
+    .front_kind  (ivc.front_kind),
+    .front_switch(ivc.front_switch),
+    .read_valid  (ivc.read_valid),
+    .read_vc     (ivc.read_vc),
+    .active      (active),
+    .out_port_hot(out_port_hot),
+    .out_vc      (out_vc),
+    .va_won      (va_won)
+);
+
+bind lnc_alloc_out lnc_alloc_out_chk #(
+    .NVC(NVC)
+) u_alloc_out_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .vc_free    (ovc.vc_free),
+    .credit_ok  (ovc.credit_ok),
+    .port_ready (ovc.port_ready),
+    .va_valid   (ovc.va_valid),
+    .va_vc      (ovc.va_vc),
+    .st_valid   (ovc.st_valid),
+    .st_vc      (ovc.st_vc),
+    .st_grant   (st_grant),
+    .sa_spec    (sa_spec),
+    .nonspec_any(nonspec_any)
+);

@@ -1,0 +1,19 @@
+// Crossbar checker binds
+
+bind lnc_xbar_out lnc_xbar_out_chk #(
+    .NVC(NVC)
+) u_xbar_out_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .st_valid_q  (st_valid_q),
+    .st_in_port_q(st_in_port_q),
+    .st_valid    (ovc.st_valid),
+    .st_vc       (ovc.st_vc),
+    .va_valid    (ovc.va_valid),
+    .va_vc       (ovc.va_vc),
+    .credit_msg  (credit.msg),
+    .allocated   (allocated),
+    .counter     (counter),
+    .depth       (depth)
+);

@@ -1,0 +1,156 @@
+// Crossbar output unit
+
+module lnc_xbar_out #(
+    parameter int unsigned FLIT_W = lnc_pkg::FLIT_W_DEFAULT,
+    parameter int unsigned NUM_VC = lnc_pkg::NUM_VC_DEFAULT,
+    parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
+    parameter int unsigned VC_DEPTH = lnc_pkg::VC_DEPTH_DEFAULT,
+    parameter int unsigned RVC_DEPTH = lnc_pkg::RVC_DEPTH_DEFAULT,
+    localparam int unsigned NVC = lnc_pkg::NUM_CLASSES * (NUM_VC + NUM_RVC)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Flits read from the input ports in stage 3
+    input logic [lnc_pkg::NUM_PORTS-1:0] in_valid,
+    input lnc_pkg::flit_sb_t [lnc_pkg::NUM_PORTS-1:0] in_sb,
+    input logic [lnc_pkg::NUM_PORTS-1:0][FLIT_W-1:0] in_data,
+
+    // Allocation, credits and readiness of the port
+    lnc_ovc_if.output_unit ovc,
+    lnc_credit_if.rx credit,
+    input logic ready,
+
+    // Output register
+    lnc_flit_if.tx out
+);
+  import lnc_pkg::*;
+
+  // Switch grant for stage 3
+  logic st_valid_q;
+  port_e st_in_port_q;
+  logic [VC_W-1:0] st_vc_q;
+
+  // Downstream VC state
+  logic [NVC-1:0] allocated;
+  logic [NVC-1:0][DEPTH_W-1:0] counter;
+  logic [NVC-1:0][DEPTH_W-1:0] depth;
+  logic [NVC-1:0] vc_free_q;
+  logic [NVC-1:0] credit_ok_q;
+
+  // Output register
+  logic out_valid_q;
+  flit_sb_t out_sb_q;
+  logic [FLIT_W-1:0] out_data_q;
+
+  // Register the switch grant
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      st_valid_q <= 1'b0;
+      st_in_port_q <= PORT_LOCAL;
+      st_vc_q <= '0;
+    end else begin
+      st_valid_q <= ovc.st_valid;
+      if (ovc.st_valid) begin
+        st_in_port_q <= ovc.st_in_port;
+        st_vc_q <= ovc.st_vc;
+      end
+    end
+  end
+
+  // Update credits, depth and ownership of every VC
+  // Grants arrive late in the cycle, so every next state is prepared from the
+  // registers for both outcomes and the grant only selects between them.
+  for (genvar w = 0; w < NVC; w++) begin : g_vc
+    localparam logic [VC_W-1:0] VC = VC_W'(w);
+    localparam bit RECOVERY = vc_is_recovery(VC, NUM_VC, NUM_RVC);
+    localparam logic [DEPTH_W-1:0] RESET_DEPTH = DEPTH_W'(RECOVERY ? RVC_DEPTH : VC_DEPTH);
+
+    logic granted;
+    logic returned;
+    logic shrink;
+    logic grow;
+    logic gained;
+    logic lost;
+    logic [DEPTH_W-1:0] headroom;
+    logic [DEPTH_W-1:0] counter_next;
+    logic [DEPTH_W-1:0] depth_next;
+    logic credit_ok_next;
+    logic full_next;
+    logic allocated_next;
+
+    // Decode the grant and the credit message
+    assign granted = ovc.st_valid && ovc.st_vc == VC;
+    assign returned = credit.msg.op == CREDIT_RETURN && credit.msg.vc == VC;
+    assign shrink = credit.msg.op == CREDIT_SHRINK && credit.msg.vc == VC;
+    assign grow = credit.msg.op == CREDIT_GROW && credit.msg.vc == VC;
+    assign gained = returned || grow;
+    assign lost = returned || shrink;
+
+    // Count credits and the advertised depth
+    always_comb begin
+      case ({
+        granted, gained
+      })
+        2'b10:   counter_next = counter[w] - 1'b1;
+        2'b01:   counter_next = counter[w] + 1'b1;
+        default: counter_next = counter[w];
+      endcase
+    end
+
+    assign depth_next = depth[w] - DEPTH_W'(shrink) + DEPTH_W'(grow);
+    assign credit_ok_next = gained || (granted ? counter[w] > DEPTH_W'(1) : counter[w] != '0);
+
+    // A recovery VC is free again only with every credit back
+    assign headroom = depth[w] - counter[w];
+    assign full_next = (headroom == '0 && granted == lost)
+        || (headroom == DEPTH_W'(1) && !granted && lost);
+
+    // A single-flit packet takes and frees its VC in the same cycle.
+    assign allocated_next = (allocated[w] || (ovc.va_valid && ovc.va_vc == VC))
+        && !(granted && ovc.st_tail);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        allocated[w] <= 1'b0;
+        counter[w] <= RESET_DEPTH;
+        depth[w] <= RESET_DEPTH;
+        vc_free_q[w] <= 1'b1;
+        credit_ok_q[w] <= 1'b1;
+      end else begin
+        allocated[w] <= allocated_next;
+        counter[w] <= counter_next;
+        depth[w] <= depth_next;
+        credit_ok_q[w] <= credit_ok_next;
+        vc_free_q[w] <= !allocated_next && (!RECOVERY || full_next);
+      end
+    end
+  end
+
+  assign ovc.vc_free = vc_free_q;
+  assign ovc.credit_ok = credit_ok_q;
+  assign ovc.port_ready = ready;
+
+  // Select the granted input and rewrite the VC
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= st_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (st_valid_q) begin
+      out_sb_q.kind <= in_sb[st_in_port_q].kind;
+      out_sb_q.poison <= in_sb[st_in_port_q].poison;
+      out_sb_q.vc <= st_vc_q;
+      out_data_q <= in_data[st_in_port_q];
+    end
+  end
+
+  assign out.valid = out_valid_q;
+  assign out.sb = out_sb_q;
+  assign out.data = out_data_q;
+
+endmodule
