@@ -37,3 +37,11 @@ LINT_TOPS += lnc_ram_1r1w_macro
 lnc_ram_1r1w_macro_FLIST := rtl/common/common.f
 lnc_ram_1r1w_macro_TOP := lnc_ram_1r1w
 lnc_ram_1r1w_macro_PARAMS := WIDTH=280 DEPTH=58
+
+# Router, through its flat synthesis wrapper
+LINT_TOPS += lnc_router_syn
+lnc_router_syn_FLIST := syn/lnc_router_syn.f
+
+# Register block
+LINT_TOPS += lnc_regs
+lnc_regs_FLIST := rtl/regs/regs_lint.f

@@ -2,3 +2,44 @@
 
 // Waivers, each with its reason, go below as lint_off lines limited by -file
 // and -match.
+
+// Package constants document the parameter ranges and reset values; a build
+// uses only some of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/lnc_pkg.sv"
+
+// The buffer test engine and the circuit unit are not built yet, so the
+// signals they drive or read on these interfaces have one side only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lnc_bist_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lnc_fault_if.sv" -match "*'changed'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lnc_circ_if.sv" -match "*'ready'*"
+
+// Clock and reset are kept on the route unit for its reroute cache.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_route.sv" -match "*'clk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_route.sv" -match "*'rst_n'*"
+
+// Read only by the bound checkers.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'entry_free'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'read_index'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'write_index'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'ring_op'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'slot_state'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'owner_vc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'owner_index'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_xbar_out.sv" -match "*'in_valid'*"
+
+// Per-VC decode vectors span every VC number, and the local port's recovery
+// VCs have no slots, so their bits are never read there.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'write_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'read_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'vc_ring_request'*"
+
+// The pool reads only the fields of the head it stores in flops.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'in_head'*"
+
+// The ring index port has the width of the deepest VC, and a shallower VC
+// uses only its low bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf_vc.sv" -match "*'ring_index'*"
+
+// The depth of a donor or grow candidate only picks it, before the register.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf_pool.sv" -match "*'donor_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf_pool.sv" -match "*'grow_q'*"

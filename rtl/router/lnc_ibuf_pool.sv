@@ -78,11 +78,11 @@ module lnc_ibuf_pool
     int unsigned first;
     int unsigned entries;
     owners = '0;
-    for (int unsigned v = 0; v < NVC; v++) begin
-      first   = vc_first_slot(v, NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
-      entries = vc_entries(VC_W'(v), NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
+    for (int unsigned vc = 0; vc < NVC; vc++) begin
+      first   = vc_first_slot(vc, NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
+      entries = vc_entries(VC_W'(vc), NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
       for (int unsigned i = 0; i < entries; i++) begin
-        owners[first+i] = VC_W'(v);
+        owners[first+i] = VC_W'(vc);
       end
     end
     return owners;
