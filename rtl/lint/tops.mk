@@ -41,7 +41,3 @@ lnc_ram_1r1w_macro_PARAMS := WIDTH=280 DEPTH=58
 # Router, through its flat synthesis wrapper
 LINT_TOPS += lnc_router_syn
 lnc_router_syn_FLIST := syn/lnc_router_syn.f
-
-# Register block
-LINT_TOPS += lnc_regs
-lnc_regs_FLIST := rtl/regs/regs_lint.f

@@ -1,0 +1,2 @@
+-f rtl/router/router.f
+syn/lnc_router_syn.sv
