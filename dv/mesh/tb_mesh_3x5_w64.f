@@ -1,0 +1,8 @@
++define+TB_MESH_X=3
++define+TB_MESH_Y=5
++define+TB_MESH_FLIT_W=64
++define+TB_MESH_NUM_VC=1
++define+TB_MESH_NUM_RVC=1
++define+TB_MESH_VC_DEPTH=4
++define+TB_MESH_RVC_DEPTH=4
+-f dv/mesh/tb_mesh.f
