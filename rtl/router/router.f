@@ -1,12 +1,4 @@
-rtl/common/lnc_pkg.sv
-rtl/common/lnc_flit_if.sv
-rtl/common/lnc_credit_if.sv
-rtl/common/lnc_circ_if.sv
-rtl/common/lnc_link_ctl_if.sv
-rtl/common/lnc_ivc_if.sv
-rtl/common/lnc_ovc_if.sv
-rtl/common/lnc_fault_if.sv
-rtl/common/lnc_bist_if.sv
+-f rtl/common/defs.f
 -f rtl/common/common.f
 -f rtl/router/ibuf.f
 -f rtl/router/link.f

@@ -1,0 +1,116 @@
+NI packet formats
+=================
+
+The AXI network interface (``lnc_axi_ni``) turns every AXI transaction into one request packet and one response packet. Its tile side holds the initiator (``s_axi``) and the target (``m_axi``) and runs in the tile clock. Its mesh side injects into and ejects from the router's local port and runs in the mesh clock. Five asynchronous FIFOs join the two sides: read requests, write requests and target responses go toward the mesh, and requests for the target and responses for the initiator come back. Requests travel in message class 0 and responses in class 1.
+
+This page gives the layout of every packet the NI sends or accepts, and the rules the NI keeps internally. The behavior at the ports is specified in :doc:`interface`.
+
+Flit layout
+-----------
+
+A flit of ``FLIT_W`` bits is seen as ``C = FLIT_W / 64`` chunks of 64 bits, chunk ``i`` at bits ``64 i + 63`` to ``64 i``. The routing header (``lnc_pkg::head_t``) is chunk 0 of the first flit of every packet. The NI fills the head as follows.
+
+==============  ==============================================================================
+Field           Value
+==============  ==============================================================================
+dst, src        destination and source tile
+mclass          0 for requests, 1 for responses and notices
+qos             AxQOS[3] of the request, copied into its response
+age             0
+la_port         XY output port at the source router, set by the mesh side at injection
+ptype           ``PKT_DATA``, or ``PKT_NOTICE`` for a timeout notice
+ret             write bit, initiator tag and the initiator's reset epoch
+msg             ``MSG_READ_REQ``, ``MSG_WRITE_REQ``, ``MSG_READ_RESP`` or ``MSG_WRITE_RESP``
+resp            OKAY in requests, the response in write responses, refusals and notices
+probe fields    0 (ttl, detour, uncommitted, hold, fault_ahead, reserved)
+==============  ==============================================================================
+
+A response packet carries the request's ``ret`` handle unchanged, so the initiator finds its tag and epoch in it. The write bit of ``ret`` tells write and read responses apart, also in notices that a router builds.
+
+Requests
+--------
+
+A request starts with three header chunks: the head, the address and the attributes. They are placed in order from chunk 0 of the first flit, so the header takes one flit when ``C`` is 4 or more, two flits at 128 bits and three flits at 64 bits. Unused chunks of the last header flit are zero.
+
+===============  ======  ===========================================
+Attribute chunk  Bits    Content
+===============  ======  ===========================================
+len              24:17   AxLEN
+size             16:14   AxSIZE
+burst            13:12   AxBURST
+lock             11      AxLOCK
+cache            10:7    AxCACHE
+prot             6:4     AxPROT
+qos              3:0     AxQOS
+reserved         63:25   0
+===============  ======  ===========================================
+
+The address chunk holds the whole AXI address, zero-extended to 64 bits, and the target passes it to ``m_axi`` unchanged. A read request is the header alone, and its last header flit is the tail.
+
+A write request continues with its data in units. A unit is one flit that holds a sideband chunk in chunk 0 and ``G = C - 1`` beats in chunks 1 to ``G``. Byte ``j`` of the sideband chunk is the write strobe of the beat in chunk ``j + 1``. At 64 bits, where a flit holds one chunk, a unit is two flits: a sideband flit with the strobe in byte 0, then the data flit. Units start in the flit after the header. The last unit is the tail and may be partly filled, and the target counts beats from AxLEN.
+
+Responses
+---------
+
+A write response, a refusal and a notice are a single flit that holds only the head. A refusal has ``resp`` SLVERR and answers a request that the target could not perform. A timeout notice is built by the initiator's own mesh side and never enters the network.
+
+A read response is a head flit followed by data units laid out as in a write request. The sideband byte of each beat holds the beat's response in bits 1:0 and a valid flag in bit 7, so a partly filled last unit marks its empty places. A read response whose head carries a response other than OKAY has no data, and the initiator returns that response on every beat.
+
+Packet lengths
+--------------
+
+=========  ======  =============  ===============  ===========================
+FLIT_W     C       Header flits   Beats per unit   Longest packet (256 beats)
+=========  ======  =============  ===============  ===========================
+64         1       3              1 (two flits)    515
+128        2       2              1                258
+256        4       1              3                87
+512        8       1              7                38
+=========  ======  =============  ===============  ===========================
+
+The longest packet enters the NI's drain period below.
+
+Poison
+------
+
+A poisoned flit anywhere after the head makes the whole packet poisoned. The target answers a poisoned request with a refusal and does not issue it, and the initiator completes a poisoned response with SLVERR. A packet whose head flit is poisoned cannot be trusted to name its source or tag, so the mesh side sinks it without an answer and the initiator's timeout completes the transaction.
+
+Internal rules
+--------------
+
+Tags and epochs
+~~~~~~~~~~~~~~~
+
+The initiator gives every transaction one of 64 tags, reads from the lowest free tag and writes from the highest. The mesh side stamps its current reset epoch into the ``ret`` handle of every request it injects and records the tag as open, with its start time and destination. A response is accepted only while its tag is open, with the same write bit and the current epoch, and accepting it closes the tag, so a tag completes once. Every tile reset advances the epoch by one and closes every open tag.
+
+A scanner reads one tag per mesh cycle, so a tag that has been open for NI_TIMEOUT cycles is closed within 64 more cycles, and a timeout notice with SLVERR is passed to the initiator. A response that arrives in the same cycle as the scan wins.
+
+Holds
+~~~~~
+
+The drain period is ``4 (MESH_X + MESH_Y - 2) + PROBE_TTL (BACKOFF_LIMIT + 12) + F_MAX`` mesh cycles, with F_MAX from the table above. Holds are kept in generations that move on at the end of every drain period.
+
+* A tag that completed with an error (a notice, a timeout, a poisoned response, a refusal, a slave error or a mesh reset) is not reused for two to three drain periods. Two are needed because a timed-out request can spend one drain period in the network and its response another.
+* After a tile reset, the mesh side reads every tag that was open and holds its destination for one to two drain periods. It injects no request head until this sweep of 64 cycles is over.
+* After a write times out, its destination is held for one to two drain periods.
+* A request head for a held destination waits at the mesh side. Reads and writes queue separately, so a held write does not stop reads.
+
+After a tile reset, tag numbers are reused at once, because the new epoch keeps old responses out.
+
+Target slots
+~~~~~~~~~~~~
+
+The mesh side gives every request it passes to the target one of 64 slots and keeps the request's source, ``ret`` handle, QoS bit and arrival time there. The slot number travels to the target in the head's ``ttl`` field and is also the ID on ``m_axi``. The target answers with the slot number in the same field, and the mesh side rebuilds the response head from the slot, clears the field and frees the slot when the head is injected. A response older than NI_TIMEOUT is dropped there instead. While the tile is in reset, the mesh side answers new requests itself, and after a tile reset it sends a refusal for every slot still open. A slot is not reused while the target still uses its ID, which covers slave responses that are still due after a mesh reset.
+
+Resets between the domains
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each side treats the other domain as down once all five crossings report it down, and as up again once any crossing is up. No producer therefore drops a valid that a crossing could still take. On a mesh reset, the initiator drops queued request commands, and every open transaction completes with SLVERR when the mesh side is back. The target drops requests not yet issued, finishes write bursts already started and discards the responses of transactions issued before the reset.
+
+Limits
+------
+
+* A write costs its header flits on top of its data, so single-beat writes enter the network at one every two cycles at 256 bits.
+* At 64 bits every beat takes two flits, so W and R sustain about half a beat per tile cycle.
+* The 4-bit epoch wraps after 16 tile resets. Sixteen resets within one drain period could let a very late response complete a new transaction.
+* Slot arrival times are 17 bits, so a slave that answers after more than 131,071 mesh cycles may be taken as on time.

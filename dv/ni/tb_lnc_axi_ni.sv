@@ -1,0 +1,669 @@
+// NI unit testbench
+
+module tb_lnc_axi_ni;
+  import lnc_pkg::*;
+  import lnc_ni_pkg::*;
+  import tb_ni_pkg::*;
+
+  localparam int MESH_PERIOD_PS = 1876;
+  localparam longint WATCHDOG_CYCLES = 400000;
+
+  logic clk_mesh = 1'b0;
+  logic [NT-1:0] clk_tile = '0;
+  logic rst_mesh_request_n = 1'b1;
+  logic [NT-1:0] rst_tile_request_n = '1;
+  logic rst_mesh_n;
+  logic [NT-1:0] rst_tile_n;
+  logic [NT-1:0] tile_dead = '0;
+  mesh_cfg_t cfg;
+  ni_events_t events[NT];
+  longint mesh_cycle = 0;
+  string test_name;
+  string report_name;
+  int count;
+
+  ini_vif_t ini_vifs[NT];
+  tgt_vif_t tgt_vifs[NT];
+  scoreboard board;
+  axi_master masters[NT];
+  axi_slave slaves[NT];
+  net_model net;
+
+  // Clocks
+  always #(MESH_PERIOD_PS / 2) clk_mesh = ~clk_mesh;
+
+  for (genvar t = 0; t < NT; t++) begin : g_clock
+    initial begin
+      #(137 * t + 50);
+      forever #(1250 + 3 * t) clk_tile[t] = ~clk_tile[t];
+    end
+  end
+
+  // Reset synchronizers, as the tile top has them
+  lnc_reset_sync u_mesh_reset (
+      .clk     (clk_mesh),
+      .rst_in_n(rst_mesh_request_n),
+      .rst_n   (rst_mesh_n)
+  );
+
+  // Stop a hung run
+  always @(posedge clk_mesh) begin
+    mesh_cycle++;
+    if (mesh_cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog expired after %0d mesh cycles", mesh_cycle);
+    end
+    if (net != null) begin
+      net.drive(!rst_mesh_n);
+    end
+    if (mesh_cycle % 20000 == 0 && board != null) begin
+      report("progress");
+    end
+  end
+
+  always @(negedge clk_mesh) begin
+    if (net != null) begin
+      net.sample(!rst_mesh_n);
+    end
+  end
+
+  // Tiles
+  for (genvar t = 0; t < NT; t++) begin : g_tile
+    tb_ni_axi_if #(
+        .ID_W  (8),
+        .ADDR_W(ADDR_W)
+    ) ini (
+        .clk(clk_tile[t])
+    );
+    tb_ni_axi_if #(
+        .ID_W  (6),
+        .ADDR_W(ADDR_W)
+    ) tgt (
+        .clk(clk_tile[t])
+    );
+    lnc_flit_if #(.FLIT_W(FLIT_W)) inject ();
+    lnc_flit_if #(.FLIT_W(FLIT_W)) eject ();
+    lnc_credit_if inject_credit ();
+    lnc_credit_if eject_credit ();
+
+    lnc_reset_sync u_tile_reset (
+        .clk     (clk_tile[t]),
+        .rst_in_n(rst_tile_request_n[t]),
+        .rst_n   (rst_tile_n[t])
+    );
+
+    assign ini.rst_n = rst_tile_n[t];
+    assign tgt.rst_n = rst_tile_n[t];
+
+    lnc_axi_ni #(
+        .FLIT_W   (FLIT_W),
+        .MESH_X   (MESH_X),
+        .MESH_Y   (MESH_Y),
+        .NUM_VC   (NUM_VC),
+        .NUM_RVC  (NUM_RVC),
+        .VC_DEPTH (VC_DEPTH),
+        .RVC_DEPTH(RVC_DEPTH),
+        .ADDR_W   (ADDR_W),
+        .TILE_LSB (TILE_LSB)
+    ) u_ni (
+        .clk_mesh     (clk_mesh),
+        .rst_mesh_n   (rst_mesh_n),
+        .clk_tile     (clk_tile[t]),
+        .rst_tile_n   (rst_tile_n[t]),
+        .tile         (coord_t'{y: 4'(t / MESH_X), x: 4'(t % MESH_X)}),
+        .tile_dead    (tile_dead[t]),
+        .cfg          (cfg),
+        .events       (events[t]),
+        .s_axi_awid   (ini.awid),
+        .s_axi_awaddr (ini.awaddr),
+        .s_axi_awlen  (ini.awlen),
+        .s_axi_awsize (ini.awsize),
+        .s_axi_awburst(ini.awburst),
+        .s_axi_awlock (ini.awlock),
+        .s_axi_awcache(ini.awcache),
+        .s_axi_awprot (ini.awprot),
+        .s_axi_awqos  (ini.awqos),
+        .s_axi_awvalid(ini.awvalid),
+        .s_axi_awready(ini.awready),
+        .s_axi_wdata  (ini.wdata),
+        .s_axi_wstrb  (ini.wstrb),
+        .s_axi_wlast  (ini.wlast),
+        .s_axi_wvalid (ini.wvalid),
+        .s_axi_wready (ini.wready),
+        .s_axi_bid    (ini.bid),
+        .s_axi_bresp  (ini.bresp),
+        .s_axi_bvalid (ini.bvalid),
+        .s_axi_bready (ini.bready),
+        .s_axi_arid   (ini.arid),
+        .s_axi_araddr (ini.araddr),
+        .s_axi_arlen  (ini.arlen),
+        .s_axi_arsize (ini.arsize),
+        .s_axi_arburst(ini.arburst),
+        .s_axi_arlock (ini.arlock),
+        .s_axi_arcache(ini.arcache),
+        .s_axi_arprot (ini.arprot),
+        .s_axi_arqos  (ini.arqos),
+        .s_axi_arvalid(ini.arvalid),
+        .s_axi_arready(ini.arready),
+        .s_axi_rid    (ini.rid),
+        .s_axi_rdata  (ini.rdata),
+        .s_axi_rresp  (ini.rresp),
+        .s_axi_rlast  (ini.rlast),
+        .s_axi_rvalid (ini.rvalid),
+        .s_axi_rready (ini.rready),
+        .m_axi_awid   (tgt.awid),
+        .m_axi_awaddr (tgt.awaddr),
+        .m_axi_awlen  (tgt.awlen),
+        .m_axi_awsize (tgt.awsize),
+        .m_axi_awburst(tgt.awburst),
+        .m_axi_awlock (tgt.awlock),
+        .m_axi_awcache(tgt.awcache),
+        .m_axi_awprot (tgt.awprot),
+        .m_axi_awqos  (tgt.awqos),
+        .m_axi_awvalid(tgt.awvalid),
+        .m_axi_awready(tgt.awready),
+        .m_axi_wdata  (tgt.wdata),
+        .m_axi_wstrb  (tgt.wstrb),
+        .m_axi_wlast  (tgt.wlast),
+        .m_axi_wvalid (tgt.wvalid),
+        .m_axi_wready (tgt.wready),
+        .m_axi_bid    (tgt.bid),
+        .m_axi_bresp  (tgt.bresp),
+        .m_axi_bvalid (tgt.bvalid),
+        .m_axi_bready (tgt.bready),
+        .m_axi_arid   (tgt.arid),
+        .m_axi_araddr (tgt.araddr),
+        .m_axi_arlen  (tgt.arlen),
+        .m_axi_arsize (tgt.arsize),
+        .m_axi_arburst(tgt.arburst),
+        .m_axi_arlock (tgt.arlock),
+        .m_axi_arcache(tgt.arcache),
+        .m_axi_arprot (tgt.arprot),
+        .m_axi_arqos  (tgt.arqos),
+        .m_axi_arvalid(tgt.arvalid),
+        .m_axi_arready(tgt.arready),
+        .m_axi_rid    (tgt.rid),
+        .m_axi_rdata  (tgt.rdata),
+        .m_axi_rresp  (tgt.rresp),
+        .m_axi_rlast  (tgt.rlast),
+        .m_axi_rvalid (tgt.rvalid),
+        .m_axi_rready (tgt.rready),
+        .inject       (inject),
+        .inject_credit(inject_credit),
+        .eject        (eject),
+        .eject_credit (eject_credit)
+    );
+
+    initial begin
+      ini_vifs[t] = ini;
+      tgt_vifs[t] = tgt;
+      wait (net != null);
+      net.inject[t] = inject;
+      net.inject_credit[t] = inject_credit;
+      net.eject[t] = eject;
+      net.eject_credit[t] = eject_credit;
+    end
+
+    // Present armed requests in the first cycle after the reset
+    always @(posedge rst_tile_n[t]) begin
+      if (masters[t] != null && masters[t].armed) begin
+        masters[t].present_now();
+      end
+    end
+
+    always @(negedge clk_tile[t]) begin
+      if (masters[t] != null) begin
+        masters[t].sample();
+      end
+      if (slaves[t] != null) begin
+        slaves[t].sample();
+      end
+    end
+
+    always @(posedge clk_tile[t]) begin
+      if (masters[t] != null) begin
+        masters[t].drive();
+      end
+      if (slaves[t] != null) begin
+        slaves[t].drive();
+      end
+    end
+  end
+
+  // Build a random transaction, or none if no line is free
+  function automatic ni_txn make_txn(int master, bit write, int outside_pct, int len_max);
+    ni_txn txn;
+    int dst;
+    txn = new();
+    txn.write = write;
+    txn.master = master;
+    txn.id = ($urandom_range(3) == 0) ? 8'($urandom) : 8'($urandom_range(3));
+    dst = $urandom_range(NT - 1);
+    txn.dst = dst;
+    if ($urandom_range(99) < outside_pct) begin
+      txn.outside = 1'b1;
+      txn.line = -1;
+      txn.addr = line_addr(dst % MESH_X, dst / MESH_X, master, $urandom_range(LINES - 1));
+      case ($urandom_range(
+          2
+      ))
+        0: txn.addr[TILE_LSB+:4] = 4'($urandom_range(15, MESH_X));
+        1: txn.addr[TILE_LSB+4+:4] = 4'($urandom_range(15, MESH_Y));
+        default: txn.addr[ADDR_W-1-$urandom_range(ADDR_W-TILE_LSB-9)] = 1'b1;
+      endcase
+      txn.allowed = ALLOW_DECERR;
+    end else begin
+      txn.line = board.claim_line(master, dst, 1'b1);
+      if (txn.line < 0) begin
+        return null;
+      end
+      txn.addr = line_addr(dst % MESH_X, dst / MESH_X, master, txn.line);
+      txn.allowed = (txn.line == ERROR_LINE) ? ALLOW_SLVERR : ALLOW_OKAY;
+    end
+    case ($urandom_range(
+        9
+    ))
+      0, 1, 2, 3: txn.len = 8'd0;
+      4, 5, 6: txn.len = 8'($urandom_range(7));
+      7, 8: txn.len = 8'($urandom_range(31));
+      default: txn.len = 8'($urandom_range(len_max));
+    endcase
+    if (write) begin
+      for (int beat = 0; beat <= txn.len; beat++) begin
+        txn.data.push_back({$urandom, $urandom});
+        txn.strb.push_back(($urandom_range(3) == 0) ? 8'($urandom) : 8'hFF);
+      end
+    end
+    return txn;
+  endfunction
+
+  // Issue random traffic from one master
+  task automatic master_traffic(int master, int per_master, int outside_pct, int len_max,
+                                int window);
+    int sent;
+    ni_txn txn;
+    sent = 0;
+    while (sent < per_master) begin
+      @(posedge clk_mesh);
+      if (rst_tile_n[master] && masters[master].outstanding() < window) begin
+        txn = make_txn(master, 1'($urandom_range(1)), outside_pct, len_max);
+        if (txn != null) begin
+          masters[master].issue(txn);
+          sent++;
+        end
+      end
+    end
+  endtask
+
+  // Issue random traffic from every master and wait for it to finish
+  task automatic run_traffic(int per_master, int outside_pct, int len_max, int window);
+    for (int m = 0; m < NT; m++) begin
+      automatic int master = m;
+      fork
+        master_traffic(master, per_master, outside_pct, len_max, window);
+      join_none
+    end
+    wait fork;
+  endtask
+
+  task automatic wait_idle(longint limit);
+    longint start;
+    start = mesh_cycle;
+    while (board.open.size() != 0) begin
+      @(posedge clk_mesh);
+      if (mesh_cycle - start > limit) begin
+        foreach (board.open[i]) begin
+          $display("open: master %0d serial %0d write %0d id %0h addr %h len %0d",
+                   board.open[i].master, board.open[i].serial, board.open[i].write,
+                   board.open[i].id, board.open[i].addr, board.open[i].len);
+        end
+        $fatal(1, "%0d transactions still open after %0d cycles", board.open.size(), limit);
+      end
+    end
+  endtask
+
+  task automatic report(string phase);
+    $display(
+        "[%0d] %s: %0d completed, %0d error responses, %0d beats checked, %0d packets, %0d faults",
+        mesh_cycle, phase, board.completed, board.error_responses, board.checked_beats,
+        net.packets, net.faults);
+  endtask
+
+  // Build a transaction to a chosen line
+  function automatic ni_txn fixed_txn(int master, bit write, int dst, int line, bit [7:0] id,
+                                      bit [7:0] len);
+    ni_txn txn;
+    txn = new();
+    txn.write = write;
+    txn.master = master;
+    txn.dst = dst;
+    txn.line = line;
+    txn.id = id;
+    txn.len = len;
+    txn.addr = line_addr(dst % MESH_X, dst / MESH_X, master, line);
+    txn.allowed = ALLOW_OKAY;
+    board.line_busy[board.line_key(master, dst, line)] = 1'b1;
+    if (write) begin
+      for (int beat = 0; beat <= len; beat++) begin
+        txn.data.push_back({$urandom, $urandom});
+        txn.strb.push_back(8'hFF);
+      end
+    end
+    return txn;
+  endfunction
+
+  // Reset one tile, optionally presenting requests in its first cycle
+  task automatic tile_reset(int t, int cycles, bit first_cycle);
+    $display("[%0d] tile %0d reset for %0d cycles%s", mesh_cycle, t, cycles,
+             first_cycle ? ", requests in the first cycle after it" : "");
+    board.target_resetting[t] = 1'b1;
+    board.allow_slverr(t);
+    rst_tile_request_n[t] = 1'b0;
+    repeat (cycles + 1) @(posedge clk_mesh);
+    if (first_cycle) begin
+      ni_txn txn;
+      masters[t].armed = 1'b1;
+      for (int w = 0; w < 2; w++) begin
+        txn = make_txn(t, 1'(w), 0, 7);
+        if (txn != null) begin
+          masters[t].issue(txn);
+        end
+      end
+    end
+    rst_tile_request_n[t] = 1'b1;
+    fork
+      begin
+        repeat (100) @(posedge clk_mesh);
+        board.target_resetting[t] = 1'b0;
+      end
+    join_none
+  endtask
+
+  // Reset the mesh domain alone
+  task automatic mesh_reset(int cycles);
+    $display("[%0d] mesh reset for %0d cycles", mesh_cycle, cycles);
+    board.mesh_resetting = 1'b1;
+    board.allow_slverr(-1);
+    rst_mesh_request_n = 1'b0;
+    repeat (cycles) @(posedge clk_mesh);
+    rst_mesh_request_n = 1'b1;
+    repeat (100) @(posedge clk_mesh);
+    board.mesh_resetting = 1'b0;
+  endtask
+
+  // Wait for one transaction to finish
+  task automatic wait_txn(ni_txn txn, longint limit);
+    longint start;
+    start = mesh_cycle;
+    while (!txn.done) begin
+      @(posedge clk_mesh);
+      if (mesh_cycle - start > limit) begin
+        $fatal(1, "transaction %0d still open after %0d cycles", txn.serial, limit);
+      end
+    end
+  endtask
+
+  // Fault the next packet that matches
+  function automatic void add_rule(int src, int dst, int mclass, int write, fault_e fault,
+                                   int delay);
+    fault_rule rule;
+    rule = new(src, dst, mclass, write, fault, delay);
+    net.rules.push_back(rule);
+  endfunction
+
+  // Short timeout and drain bound for fault tests
+  task automatic set_fault_config();
+    // Keep every fault delay below the drain bound (1,311 cycles here) and
+    // above the timeout, as the network guarantees the first
+    cfg.probe_ttl = 8'd16;
+    cfg.backoff_limit = 8'd64;
+    cfg.ni_timeout = 16'd900;
+    net.timeout = 900;
+    net.delay_cycles = 1150;
+  endtask
+
+  // Reset both domains and start the models
+  task automatic start();
+    rst_mesh_request_n = 1'b0;
+    rst_tile_request_n = '0;
+    cfg = MESH_CFG_RESET;
+    cfg.probe_ttl = 8'd4;
+    cfg.backoff_limit = 8'd4;
+    cfg.ni_timeout = 16'd4096;
+    board = new();
+    net = new(board);
+    net.timeout = cfg.ni_timeout;
+    #1;
+    for (int t = 0; t < NT; t++) begin
+      masters[t] = new(ini_vifs[t], board, t);
+      slaves[t]  = new(tgt_vifs[t], t);
+    end
+    repeat (5) @(posedge clk_mesh);
+    rst_mesh_request_n = 1'b1;
+    rst_tile_request_n = '1;
+    repeat (40) @(posedge clk_mesh);
+  endtask
+
+  task automatic finish();
+    repeat (100) @(posedge clk_mesh);
+    foreach (masters[t]) begin
+      if (masters[t].outstanding() != 0) begin
+        board.fail($sformatf("master %0d still has %0d transactions", t, masters[t].outstanding()));
+      end
+    end
+    report("end");
+    if (board.errors != 0) begin
+      $fatal(1, "%0d errors", board.errors);
+    end
+    $display("PASS %s", report_name);
+    $finish;
+  endtask
+
+  // Tests
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "loopback";
+    end
+    if (!$value$plusargs("name=%s", report_name)) begin
+      report_name = {"ni_", test_name};
+    end
+    if (!$value$plusargs("count=%d", count)) begin
+      count = 300;
+    end
+    $display("test %s, FLIT_W %0d", test_name, FLIT_W);
+    start();
+    case (test_name)
+      "loopback": begin
+        run_traffic(count, 0, 63, 12);
+        wait_idle(100000);
+        report("traffic");
+      end
+      "decerr": begin
+        run_traffic(200, 25, 31, 12);
+        wait_idle(100000);
+        report("traffic");
+      end
+      "timeout": begin
+        set_fault_config();
+        net.drop_pct  = 20;
+        net.delay_pct = 20;
+        run_traffic(count / 2, 0, 31, 12);
+        wait_idle(100000);
+        report("traffic");
+      end
+      "poison": begin
+        set_fault_config();
+        net.poison_pct   = 25;
+        net.truncate_pct = 25;
+        run_traffic(count / 2, 0, 31, 12);
+        wait_idle(100000);
+        report("traffic");
+      end
+      "faults": begin
+        set_fault_config();
+        net.drop_pct = 10;
+        net.poison_pct = 10;
+        net.truncate_pct = 10;
+        net.delay_pct = 10;
+        net.notice_pct = 10;
+        run_traffic(count / 2, 10, 31, 12);
+        wait_idle(100000);
+        report("traffic");
+      end
+      "tile_reset": begin
+        fork
+          run_traffic(count / 2, 5, 31, 12);
+          begin
+            for (int i = 0; i < 6; i++) begin
+              repeat ($urandom_range(1500, 300)) @(posedge clk_mesh);
+              tile_reset($urandom_range(NT - 1), $urandom_range(30, 2), 1'($urandom_range(1)));
+            end
+          end
+        join
+        wait_idle(100000);
+        report("traffic");
+      end
+      "double_tile_reset": begin
+        fork
+          run_traffic(count / 2, 5, 31, 12);
+          begin
+            for (int i = 0; i < 4; i++) begin
+              int t;
+              t = $urandom_range(NT - 1);
+              repeat ($urandom_range(1500, 300)) @(posedge clk_mesh);
+              tile_reset(t, $urandom_range(8, 2), 1'b1);
+              repeat ($urandom_range(6, 1)) @(posedge clk_mesh);
+              tile_reset(t, $urandom_range(8, 2), 1'b1);
+            end
+          end
+        join
+        wait_idle(100000);
+        report("traffic");
+      end
+      "mesh_reset": begin
+        fork
+          run_traffic(count / 2, 5, 31, 12);
+          begin
+            for (int i = 0; i < 4; i++) begin
+              repeat ($urandom_range(1500, 300)) @(posedge clk_mesh);
+              mesh_reset($urandom_range(20, 1));
+            end
+          end
+        join
+        wait_idle(100000);
+        report("traffic");
+      end
+      "reset_first_cycle": begin
+        for (int t = 0; t < NT; t++) begin
+          tile_reset(t, 4 + t, 1'b1);
+          wait_idle(20000);
+        end
+        report("tile resets");
+        board.mesh_resetting = 1'b0;
+        rst_mesh_request_n   = 1'b0;
+        repeat (3) @(posedge clk_mesh);
+        for (int t = 0; t < NT; t++) begin
+          masters[t].issue(make_txn(t, 1'b1, 0, 7));
+          masters[t].issue(make_txn(t, 1'b0, 0, 7));
+        end
+        repeat (10) @(posedge clk_mesh);
+        rst_mesh_request_n = 1'b1;
+        wait_idle(20000);
+        report("mesh reset");
+      end
+      "same_id_read": begin
+        ni_txn reads[$];
+        int order[$];
+        net.latency_max = 300;
+        for (int i = 0; i < 8; i++) begin
+          reads.push_back(fixed_txn(0, 1'b0, 1, i, 8'h07, 8'($urandom_range(3))));
+          masters[0].issue(reads[i]);
+        end
+        for (int i = 0; i < 8; i++) begin
+          masters[2].issue(fixed_txn(2, 1'b0, (i % 2 == 0) ? 1 : 3, 8 + i / 2, 8'h07, 8'd1));
+        end
+        wait_idle(50000);
+        foreach (slaves[1].ar_log[i]) begin
+          if (int'(slaves[1].ar_log[i][MASTER_LSB+:8]) == 0) begin
+            order.push_back(int'(slaves[1].ar_log[i][LINE_LSB+:8]));
+          end
+        end
+        foreach (order[i]) begin
+          if (order[i] != i) begin
+            board.fail($sformatf("reads with one ARID reached tile 1 out of order: %p", order));
+            break;
+          end
+        end
+        report("same ID reads");
+      end
+      "fused_tile": begin
+        ni_txn txn;
+        int sent;
+        tile_dead[1] = 1'b1;
+        rst_mesh_request_n = 1'b0;
+        repeat (5) @(posedge clk_mesh);
+        rst_mesh_request_n = 1'b1;
+        repeat (40) @(posedge clk_mesh);
+        sent = 0;
+        while (sent < count / 4) begin
+          @(posedge clk_mesh);
+          if (masters[1].outstanding() < 12) begin
+            txn = make_txn(1, 1'($urandom_range(1)), 10, 31);
+            if (txn != null) begin
+              txn.allowed = ALLOW_DECERR;
+              masters[1].issue(txn);
+              sent++;
+            end
+          end
+        end
+        wait_idle(50000);
+        if (net.packets != 0) begin
+          board.fail($sformatf("a fused-off tile sent %0d packets", net.packets));
+        end
+        report("fused-off tile");
+      end
+      "old_write": begin
+        ni_txn txn;
+        set_fault_config();
+        // Tile reset while an old write is in the network
+        add_rule(0, 1, 0, 1, FAULT_DELAY, 400);
+        txn = fixed_txn(0, 1'b1, 1, 3, 8'h01, 8'd3);
+        masters[0].issue(txn);
+        repeat (60) @(posedge clk_mesh);
+        board.line_busy.delete(board.line_key(0, 1, 3));
+        rst_tile_request_n[0] = 1'b0;
+        repeat (5) @(posedge clk_mesh);
+        masters[0].armed = 1'b1;
+        txn = fixed_txn(0, 1'b1, 1, 3, 8'h02, 8'd3);
+        masters[0].issue(txn);
+        rst_tile_request_n[0] = 1'b1;
+        wait_txn(txn, 20000);
+        // Read once the old write has surely left the network
+        repeat (1400) @(posedge clk_mesh);
+        txn = fixed_txn(0, 1'b0, 1, 3, 8'h03, 8'd3);
+        masters[0].issue(txn);
+        wait_txn(txn, 20000);
+        report("write after a tile reset");
+        // Timed-out write followed by a new write to the same line
+        add_rule(0, 1, 0, 1, FAULT_DELAY, 1150);
+        txn = fixed_txn(0, 1'b1, 1, 5, 8'h01, 8'd3);
+        txn.allowed = ALLOW_SLVERR;
+        masters[0].issue(txn);
+        wait_txn(txn, 20000);
+        txn = fixed_txn(0, 1'b1, 1, 5, 8'h01, 8'd3);
+        masters[0].issue(txn);
+        wait_txn(txn, 20000);
+        repeat (1400) @(posedge clk_mesh);
+        txn = fixed_txn(0, 1'b0, 1, 5, 8'h03, 8'd3);
+        masters[0].issue(txn);
+        wait_txn(txn, 20000);
+        wait_idle(20000);
+        report("write after a timed-out write");
+      end
+      default: begin
+        $fatal(1, "unknown test %s", test_name);
+      end
+    endcase
+    finish();
+  end
+
+endmodule

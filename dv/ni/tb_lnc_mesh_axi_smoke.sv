@@ -1,0 +1,461 @@
+// Memory build smoke testbench
+
+module tb_lnc_mesh_axi_smoke;
+  import lnc_pkg::*;
+  import lnc_ni_pkg::*;
+  import tb_ni_pkg::*;
+
+  localparam int MESH_PERIOD_PS = 1876;
+  localparam longint WATCHDOG_CYCLES = 400000;
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_NI_TIMEOUT = 12'h020;
+  localparam logic [31:0] ID_VALUE = 32'h4C4E_0001;
+
+  logic clk_mesh = 1'b0;
+  logic [NT-1:0] clk_tile = '0;
+  logic rst_mesh_n = 1'b1;
+  logic [NT-1:0] rst_tile_n = '1;
+  longint mesh_cycle = 0;
+  int count;
+  int apb_errors = 0;
+
+  logic [NT-1:0][7:0] s_axi_awid;
+  logic [NT-1:0][ADDR_W-1:0] s_axi_awaddr;
+  logic [NT-1:0][7:0] s_axi_awlen;
+  logic [NT-1:0][2:0] s_axi_awsize;
+  logic [NT-1:0][1:0] s_axi_awburst;
+  logic [NT-1:0] s_axi_awlock;
+  logic [NT-1:0][3:0] s_axi_awcache;
+  logic [NT-1:0][2:0] s_axi_awprot;
+  logic [NT-1:0][3:0] s_axi_awqos;
+  logic [NT-1:0] s_axi_awvalid;
+  logic [NT-1:0][63:0] s_axi_wdata;
+  logic [NT-1:0][7:0] s_axi_wstrb;
+  logic [NT-1:0] s_axi_wlast;
+  logic [NT-1:0] s_axi_wvalid;
+  logic [NT-1:0] s_axi_bready;
+  logic [NT-1:0][7:0] s_axi_arid;
+  logic [NT-1:0][ADDR_W-1:0] s_axi_araddr;
+  logic [NT-1:0][7:0] s_axi_arlen;
+  logic [NT-1:0][2:0] s_axi_arsize;
+  logic [NT-1:0][1:0] s_axi_arburst;
+  logic [NT-1:0] s_axi_arlock;
+  logic [NT-1:0][3:0] s_axi_arcache;
+  logic [NT-1:0][2:0] s_axi_arprot;
+  logic [NT-1:0][3:0] s_axi_arqos;
+  logic [NT-1:0] s_axi_arvalid;
+  logic [NT-1:0] s_axi_rready;
+  logic [NT-1:0] s_axi_awready;
+  logic [NT-1:0] s_axi_wready;
+  logic [NT-1:0][7:0] s_axi_bid;
+  logic [NT-1:0][1:0] s_axi_bresp;
+  logic [NT-1:0] s_axi_bvalid;
+  logic [NT-1:0] s_axi_arready;
+  logic [NT-1:0][7:0] s_axi_rid;
+  logic [NT-1:0][63:0] s_axi_rdata;
+  logic [NT-1:0][1:0] s_axi_rresp;
+  logic [NT-1:0] s_axi_rlast;
+  logic [NT-1:0] s_axi_rvalid;
+  logic [NT-1:0][5:0] m_axi_awid;
+  logic [NT-1:0][ADDR_W-1:0] m_axi_awaddr;
+  logic [NT-1:0][7:0] m_axi_awlen;
+  logic [NT-1:0][2:0] m_axi_awsize;
+  logic [NT-1:0][1:0] m_axi_awburst;
+  logic [NT-1:0] m_axi_awlock;
+  logic [NT-1:0][3:0] m_axi_awcache;
+  logic [NT-1:0][2:0] m_axi_awprot;
+  logic [NT-1:0][3:0] m_axi_awqos;
+  logic [NT-1:0] m_axi_awvalid;
+  logic [NT-1:0][63:0] m_axi_wdata;
+  logic [NT-1:0][7:0] m_axi_wstrb;
+  logic [NT-1:0] m_axi_wlast;
+  logic [NT-1:0] m_axi_wvalid;
+  logic [NT-1:0] m_axi_bready;
+  logic [NT-1:0][5:0] m_axi_arid;
+  logic [NT-1:0][ADDR_W-1:0] m_axi_araddr;
+  logic [NT-1:0][7:0] m_axi_arlen;
+  logic [NT-1:0][2:0] m_axi_arsize;
+  logic [NT-1:0][1:0] m_axi_arburst;
+  logic [NT-1:0] m_axi_arlock;
+  logic [NT-1:0][3:0] m_axi_arcache;
+  logic [NT-1:0][2:0] m_axi_arprot;
+  logic [NT-1:0][3:0] m_axi_arqos;
+  logic [NT-1:0] m_axi_arvalid;
+  logic [NT-1:0] m_axi_rready;
+  logic [NT-1:0] m_axi_awready;
+  logic [NT-1:0] m_axi_wready;
+  logic [NT-1:0][5:0] m_axi_bid;
+  logic [NT-1:0][1:0] m_axi_bresp;
+  logic [NT-1:0] m_axi_bvalid;
+  logic [NT-1:0] m_axi_arready;
+  logic [NT-1:0][5:0] m_axi_rid;
+  logic [NT-1:0][63:0] m_axi_rdata;
+  logic [NT-1:0][1:0] m_axi_rresp;
+  logic [NT-1:0] m_axi_rlast;
+  logic [NT-1:0] m_axi_rvalid;
+  logic [NT-1:0] s_apb_psel;
+  logic [NT-1:0] s_apb_penable;
+  logic [NT-1:0] s_apb_pwrite;
+  logic [NT-1:0][11:0] s_apb_paddr;
+  logic [NT-1:0][31:0] s_apb_pwdata;
+  logic [NT-1:0][31:0] s_apb_prdata;
+  logic [NT-1:0] s_apb_pready;
+  logic [NT-1:0] s_apb_pslverr;
+  logic [NT-1:0] irq;
+
+  ini_vif_t ini_vifs[NT];
+  tgt_vif_t tgt_vifs[NT];
+  scoreboard board;
+  axi_master masters[NT];
+  axi_slave slaves[NT];
+  apb_vif_t apb_vifs[NT];
+  apb_driver apbs[NT];
+
+  // Clocks
+  always #(MESH_PERIOD_PS / 2) clk_mesh = ~clk_mesh;
+
+  for (genvar t = 0; t < NT; t++) begin : g_clock
+    initial begin
+      #(211 * t + 90);
+      forever #(1250 + 5 * t) clk_tile[t] = ~clk_tile[t];
+    end
+  end
+
+  // Stop a hung run
+  always @(posedge clk_mesh) begin
+    mesh_cycle++;
+    if (mesh_cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog expired after %0d mesh cycles", mesh_cycle);
+    end
+    if (mesh_cycle % 10000 == 0 && board != null) begin
+      $display("[%0d] progress: %0d completed, %0d beats checked", mesh_cycle, board.completed,
+               board.checked_beats);
+    end
+  end
+
+  lnc_mesh_axi #(
+      .MESH_X  (MESH_X),
+      .MESH_Y  (MESH_Y),
+      .FLIT_W  (FLIT_W),
+      .ADDR_W  (ADDR_W),
+      .TILE_LSB(TILE_LSB)
+  ) u_mesh (
+      .clk_mesh(clk_mesh),
+      .rst_mesh_n(rst_mesh_n),
+      .clk_tile(clk_tile),
+      .rst_tile_n(rst_tile_n),
+      .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock(s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot(s_axi_awprot),
+      .s_axi_awqos(s_axi_awqos),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(s_axi_wlast),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_bready(s_axi_bready),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock(s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot(s_axi_arprot),
+      .s_axi_arqos(s_axi_arqos),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_rready(s_axi_rready),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_rvalid(s_axi_rvalid),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock(m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awqos(m_axi_awqos),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arqos(m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .irq(irq),
+      .fuse_tile_dead('0),
+      .fuse_link_dead_h('0),
+      .fuse_link_dead_v('0)
+  );
+
+  for (genvar t = 0; t < NT; t++) begin : g_tile
+    tb_ni_axi_if #(
+        .ID_W  (8),
+        .ADDR_W(ADDR_W)
+    ) ini (
+        .clk(clk_tile[t])
+    );
+    tb_ni_axi_if #(
+        .ID_W  (6),
+        .ADDR_W(ADDR_W)
+    ) tgt (
+        .clk(clk_tile[t])
+    );
+
+    tb_ni_apb_if apb (.clk(clk_tile[t]));
+
+    assign s_apb_psel[t] = apb.psel;
+    assign s_apb_penable[t] = apb.penable;
+    assign s_apb_pwrite[t] = apb.pwrite;
+    assign s_apb_paddr[t] = apb.paddr;
+    assign s_apb_pwdata[t] = apb.pwdata;
+    assign apb.prdata = s_apb_prdata[t];
+    assign apb.pready = s_apb_pready[t];
+    assign apb.pslverr = s_apb_pslverr[t];
+    assign ini.rst_n = rst_tile_n[t];
+    assign tgt.rst_n = rst_tile_n[t];
+    assign s_axi_awid[t] = ini.awid;
+    assign s_axi_awaddr[t] = ini.awaddr;
+    assign s_axi_awlen[t] = ini.awlen;
+    assign s_axi_awsize[t] = ini.awsize;
+    assign s_axi_awburst[t] = ini.awburst;
+    assign s_axi_awlock[t] = ini.awlock;
+    assign s_axi_awcache[t] = ini.awcache;
+    assign s_axi_awprot[t] = ini.awprot;
+    assign s_axi_awqos[t] = ini.awqos;
+    assign s_axi_awvalid[t] = ini.awvalid;
+    assign s_axi_wdata[t] = ini.wdata;
+    assign s_axi_wstrb[t] = ini.wstrb;
+    assign s_axi_wlast[t] = ini.wlast;
+    assign s_axi_wvalid[t] = ini.wvalid;
+    assign s_axi_bready[t] = ini.bready;
+    assign s_axi_arid[t] = ini.arid;
+    assign s_axi_araddr[t] = ini.araddr;
+    assign s_axi_arlen[t] = ini.arlen;
+    assign s_axi_arsize[t] = ini.arsize;
+    assign s_axi_arburst[t] = ini.arburst;
+    assign s_axi_arlock[t] = ini.arlock;
+    assign s_axi_arcache[t] = ini.arcache;
+    assign s_axi_arprot[t] = ini.arprot;
+    assign s_axi_arqos[t] = ini.arqos;
+    assign s_axi_arvalid[t] = ini.arvalid;
+    assign s_axi_rready[t] = ini.rready;
+    assign ini.awready = s_axi_awready[t];
+    assign ini.wready = s_axi_wready[t];
+    assign ini.bid = s_axi_bid[t];
+    assign ini.bresp = s_axi_bresp[t];
+    assign ini.bvalid = s_axi_bvalid[t];
+    assign ini.arready = s_axi_arready[t];
+    assign ini.rid = s_axi_rid[t];
+    assign ini.rdata = s_axi_rdata[t];
+    assign ini.rresp = s_axi_rresp[t];
+    assign ini.rlast = s_axi_rlast[t];
+    assign ini.rvalid = s_axi_rvalid[t];
+    assign tgt.awid = m_axi_awid[t];
+    assign tgt.awaddr = m_axi_awaddr[t];
+    assign tgt.awlen = m_axi_awlen[t];
+    assign tgt.awsize = m_axi_awsize[t];
+    assign tgt.awburst = m_axi_awburst[t];
+    assign tgt.awlock = m_axi_awlock[t];
+    assign tgt.awcache = m_axi_awcache[t];
+    assign tgt.awprot = m_axi_awprot[t];
+    assign tgt.awqos = m_axi_awqos[t];
+    assign tgt.awvalid = m_axi_awvalid[t];
+    assign tgt.wdata = m_axi_wdata[t];
+    assign tgt.wstrb = m_axi_wstrb[t];
+    assign tgt.wlast = m_axi_wlast[t];
+    assign tgt.wvalid = m_axi_wvalid[t];
+    assign tgt.bready = m_axi_bready[t];
+    assign tgt.arid = m_axi_arid[t];
+    assign tgt.araddr = m_axi_araddr[t];
+    assign tgt.arlen = m_axi_arlen[t];
+    assign tgt.arsize = m_axi_arsize[t];
+    assign tgt.arburst = m_axi_arburst[t];
+    assign tgt.arlock = m_axi_arlock[t];
+    assign tgt.arcache = m_axi_arcache[t];
+    assign tgt.arprot = m_axi_arprot[t];
+    assign tgt.arqos = m_axi_arqos[t];
+    assign tgt.arvalid = m_axi_arvalid[t];
+    assign tgt.rready = m_axi_rready[t];
+    assign m_axi_awready[t] = tgt.awready;
+    assign m_axi_wready[t] = tgt.wready;
+    assign m_axi_bid[t] = tgt.bid;
+    assign m_axi_bresp[t] = tgt.bresp;
+    assign m_axi_bvalid[t] = tgt.bvalid;
+    assign m_axi_arready[t] = tgt.arready;
+    assign m_axi_rid[t] = tgt.rid;
+    assign m_axi_rdata[t] = tgt.rdata;
+    assign m_axi_rresp[t] = tgt.rresp;
+    assign m_axi_rlast[t] = tgt.rlast;
+    assign m_axi_rvalid[t] = tgt.rvalid;
+
+    initial begin
+      ini_vifs[t] = ini;
+      tgt_vifs[t] = tgt;
+      apb_vifs[t] = apb;
+    end
+
+    always @(negedge clk_tile[t]) begin
+      if (masters[t] != null) begin
+        masters[t].sample();
+      end
+      if (slaves[t] != null) begin
+        slaves[t].sample();
+      end
+    end
+
+    always @(posedge clk_tile[t]) begin
+      if (masters[t] != null) begin
+        masters[t].drive();
+      end
+      if (slaves[t] != null) begin
+        slaves[t].drive();
+      end
+    end
+  end
+
+  task automatic check_apb(int t, bit write, logic [11:0] addr, logic [31:0] wdata,
+                           logic [31:0] expected, bit expect_error);
+    bit [31:0] rdata;
+    bit error;
+    apbs[t].access(write, addr, wdata, rdata, error);
+    if (error !== expect_error || (!write && !expect_error && rdata !== expected)) begin
+      apb_errors++;
+      $error("tile %0d APB %s %h: data %h error %0d, expected %h error %0d", t,
+             write ? "write" : "read", addr, rdata, error, expected, expect_error);
+    end
+  endtask
+
+  // Issue random traffic from one master
+  task automatic master_traffic(int master, int per_master);
+    int sent;
+    ni_txn txn;
+    sent = 0;
+    while (sent < per_master) begin
+      @(posedge clk_mesh);
+      if (masters[master].outstanding() < 8) begin
+        txn = new();
+        txn.write = 1'($urandom_range(1));
+        txn.master = master;
+        txn.id = 8'($urandom_range(3));
+        txn.dst = $urandom_range(NT - 1);
+        txn.line = board.claim_line(master, txn.dst, 1'b0);
+        if (txn.line >= 0) begin
+          txn.addr = line_addr(txn.dst % MESH_X, txn.dst / MESH_X, master, txn.line);
+          txn.allowed = ALLOW_OKAY;
+          txn.len = 8'($urandom_range(7));
+          if (txn.write) begin
+            for (int beat = 0; beat <= txn.len; beat++) begin
+              txn.data.push_back({$urandom, $urandom});
+              txn.strb.push_back(8'hFF);
+            end
+          end
+          masters[master].issue(txn);
+          sent++;
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    longint start;
+    if (!$value$plusargs("count=%d", count)) begin
+      count = 100;
+    end
+    $display("test smoke, FLIT_W %0d, %0d x %0d mesh", FLIT_W, MESH_X, MESH_Y);
+    board = new();
+    #1;
+    rst_mesh_n = 1'b0;
+    rst_tile_n = '0;
+    for (int t = 0; t < NT; t++) begin
+      masters[t] = new(ini_vifs[t], board, t);
+      slaves[t]  = new(tgt_vifs[t], t);
+      apbs[t]    = new(apb_vifs[t]);
+    end
+
+    // Check PSLVERR while the mesh domain is in reset
+    repeat (10) @(posedge clk_mesh);
+    rst_tile_n = '1;
+    repeat (20) @(posedge clk_mesh);
+    check_apb(0, 1'b0, ADDR_ID, '0, '0, 1'b1);
+    $display("[%0d] APB during the mesh reset answered with PSLVERR", mesh_cycle);
+    rst_mesh_n = 1'b1;
+    repeat (40) @(posedge clk_mesh);
+
+    // Read and write registers of every tile
+    for (int t = 0; t < NT; t++) begin
+      check_apb(t, 1'b0, ADDR_ID, '0, ID_VALUE, 1'b0);
+      check_apb(t, 1'b1, ADDR_NI_TIMEOUT, 32'd3000, '0, 1'b0);
+      check_apb(t, 1'b0, ADDR_NI_TIMEOUT, '0, 32'd3000, 1'b0);
+    end
+    $display("[%0d] registers of %0d tiles checked", mesh_cycle, NT);
+
+    // Run traffic through the routers
+    for (int m = 0; m < NT; m++) begin
+      automatic int master = m;
+      fork
+        master_traffic(master, count);
+      join_none
+    end
+    wait fork;
+    start = mesh_cycle;
+    while (board.open.size() != 0) begin
+      @(posedge clk_mesh);
+      if (mesh_cycle - start > 50000) begin
+        $fatal(1, "%0d transactions still open", board.open.size());
+      end
+    end
+    $display("[%0d] traffic: %0d completed, %0d beats checked", mesh_cycle, board.completed,
+             board.checked_beats);
+    if (board.errors != 0 || apb_errors != 0) begin
+      $fatal(1, "%0d errors", board.errors + apb_errors);
+    end
+    $display("PASS ni_mesh_smoke");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,525 @@
+// AXI NI initiator side
+
+module lnc_axi_ni_initiator #(
+    parameter int FLIT_W = 256,
+    parameter int MESH_X = 4,
+    parameter int MESH_Y = 4,
+    parameter int ADDR_W = 40,
+    parameter int TILE_LSB = 32,
+    parameter int ROB_BEATS = 512,
+    localparam int ID_W = lnc_ni_pkg::ID_W,
+    localparam int DATA_W = lnc_ni_pkg::DATA_W,
+    localparam int STRB_W = lnc_ni_pkg::STRB_W
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input lnc_pkg::coord_t tile,
+    input logic            tile_dead,
+    input logic            mesh_up,
+    input logic            drain_tick,
+
+    // AXI4 slave
+    input  logic [  ID_W-1:0] s_axi_awid,
+    input  logic [ADDR_W-1:0] s_axi_awaddr,
+    input  logic [       7:0] s_axi_awlen,
+    input  logic [       2:0] s_axi_awsize,
+    input  logic [       1:0] s_axi_awburst,
+    input  logic              s_axi_awlock,
+    input  logic [       3:0] s_axi_awcache,
+    input  logic [       2:0] s_axi_awprot,
+    input  logic [       3:0] s_axi_awqos,
+    input  logic              s_axi_awvalid,
+    output logic              s_axi_awready,
+    input  logic [DATA_W-1:0] s_axi_wdata,
+    input  logic [STRB_W-1:0] s_axi_wstrb,
+    input  logic              s_axi_wlast,
+    input  logic              s_axi_wvalid,
+    output logic              s_axi_wready,
+    output logic [  ID_W-1:0] s_axi_bid,
+    output logic [       1:0] s_axi_bresp,
+    output logic              s_axi_bvalid,
+    input  logic              s_axi_bready,
+    input  logic [  ID_W-1:0] s_axi_arid,
+    input  logic [ADDR_W-1:0] s_axi_araddr,
+    input  logic [       7:0] s_axi_arlen,
+    input  logic [       2:0] s_axi_arsize,
+    input  logic [       1:0] s_axi_arburst,
+    input  logic              s_axi_arlock,
+    input  logic [       3:0] s_axi_arcache,
+    input  logic [       2:0] s_axi_arprot,
+    input  logic [       3:0] s_axi_arqos,
+    input  logic              s_axi_arvalid,
+    output logic              s_axi_arready,
+    output logic [  ID_W-1:0] s_axi_rid,
+    output logic [DATA_W-1:0] s_axi_rdata,
+    output logic [       1:0] s_axi_rresp,
+    output logic              s_axi_rlast,
+    output logic              s_axi_rvalid,
+    input  logic              s_axi_rready,
+
+    // Request flits
+    output logic                             rd_flit_valid,
+    input  logic                             rd_flit_ready,
+    output lnc_pkg::flit_kind_e              rd_flit_kind,
+    output logic                [FLIT_W-1:0] rd_flit_data,
+    output logic                             wr_flit_valid,
+    input  logic                             wr_flit_ready,
+    output lnc_pkg::flit_kind_e              wr_flit_kind,
+    output logic                [FLIT_W-1:0] wr_flit_data,
+
+    // Response flits
+    input  logic                             resp_flit_valid,
+    output logic                             resp_flit_ready,
+    input  lnc_pkg::flit_kind_e              resp_flit_kind,
+    input  logic                             resp_flit_poison,
+    input  logic                [FLIT_W-1:0] resp_flit_data,
+
+    // Completions with an error
+    output logic [1:0] decerr_events,
+    output logic [1:0] slverr_events
+);
+
+  import lnc_pkg::*;
+  import lnc_ni_pkg::*;
+
+  localparam int ROB_AW = $clog2(ROB_BEATS);
+  localparam int REGION_W = 6;
+  localparam int GEN_W = 2;
+  localparam int ROB_W = DATA_W + 2;
+  localparam int TILE_FIELD_END = TILE_LSB + 8;
+
+  typedef struct packed {
+    logic [ID_W-1:0]   id;
+    logic [ADDR_W-1:0] addr;
+    attr_t             attr;
+  } request_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]  tag;
+    coord_t            dst;
+    logic              local_error;
+    logic [ADDR_W-1:0] addr;
+    attr_t             attr;
+    logic [GEN_W-1:0]  gen;
+  } command_t;
+
+  logic mesh_up_q;
+  logic [GEN_W-1:0] gen;
+
+  request_t ar_in;
+  request_t aw_in;
+  request_t ar;
+  request_t aw;
+  logic ar_valid;
+  logic aw_valid;
+  logic ar_take;
+  logic aw_take;
+  logic ar_fifo_ready;
+  logic aw_fifo_ready;
+  coord_t ar_dst;
+  coord_t aw_dst;
+  logic ar_local;
+  logic aw_local;
+
+  command_t rd_cmd_in;
+  command_t wr_cmd_in;
+  command_t rd_cmd;
+  command_t wr_cmd;
+  logic rd_cmd_push;
+  logic rd_cmd_ready;
+  logic rd_cmd_valid;
+  logic rd_cmd_pop;
+  logic wr_cmd_ready;
+  logic wr_cmd_valid;
+  logic wr_cmd_pop;
+
+  logic rd_tag_ok;
+  logic [TAG_W-1:0] rd_tag;
+  logic rd_same_pending;
+  logic wr_tag_ok;
+  logic [TAG_W-1:0] wr_tag;
+  logic wr_same_busy;
+  logic rob_reserve_ok;
+  logic [ROB_AW-1:0] rob_reserve_base;
+  logic [REGION_W-1:0] rob_reserve_region;
+
+  logic cpl_valid;
+  logic [TAG_W-1:0] cpl_tag;
+  resp_e cpl_resp;
+  logic cpl_error;
+  logic cpl_hold;
+  logic wdone_valid;
+  logic [TAG_W-1:0] wdone_tag;
+  logic [TAG_W-1:0] lookup_tag;
+  logic [ROB_AW-1:0] lookup_rob_base;
+  logic rob_wr_en;
+  logic [ROB_AW-1:0] rob_wr_addr;
+  logic [ROB_W-1:0] rob_wr_data;
+  logic rob_rd_en;
+  logic [ROB_AW-1:0] rob_rd_addr;
+  logic [ROB_W-1:0] rob_rd_data;
+
+  logic [NUM_TAGS-1:0] r_ready;
+  logic [NUM_TAGS-1:0] b_ready;
+  logic [TAG_W-1:0] r_info_tag;
+  logic [ID_W-1:0] r_info_id;
+  logic [LEN_W-1:0] r_info_len;
+  logic [ROB_AW-1:0] r_info_rob_base;
+  logic [REGION_W-1:0] r_info_rob_region;
+  logic r_info_local;
+  logic r_info_error;
+  resp_e r_info_resp;
+  logic [TAG_W-1:0] b_info_tag;
+  logic [ID_W-1:0] b_info_id;
+  resp_e b_info_resp;
+  logic r_free_valid;
+  logic [TAG_W-1:0] r_free_tag;
+  logic b_free_valid;
+  logic rob_free_valid;
+  logic [REGION_W-1:0] rob_free_region;
+
+  // Count mesh resets so queued commands can be dropped
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mesh_up_q <= 1'b0;
+      gen <= '0;
+    end else begin
+      mesh_up_q <= mesh_up;
+      if (mesh_up_q && !mesh_up) begin
+        gen <= gen + GEN_W'(1);
+      end
+    end
+  end
+
+  // Take read and write addresses
+  assign ar_in = '{
+          id: s_axi_arid,
+          addr: s_axi_araddr,
+          attr: '{
+              reserved: '0,
+              len: s_axi_arlen,
+              size: s_axi_arsize,
+              burst: s_axi_arburst,
+              lock: s_axi_arlock,
+              cache: s_axi_arcache,
+              prot: s_axi_arprot,
+              qos: s_axi_arqos
+          }
+      };
+  assign aw_in = '{
+          id: s_axi_awid,
+          addr: s_axi_awaddr,
+          attr: '{
+              reserved: '0,
+              len: s_axi_awlen,
+              size: s_axi_awsize,
+              burst: s_axi_awburst,
+              lock: s_axi_awlock,
+              cache: s_axi_awcache,
+              prot: s_axi_awprot,
+              qos: s_axi_awqos
+          }
+      };
+  assign s_axi_arready = ar_fifo_ready && mesh_up;
+  assign s_axi_awready = aw_fifo_ready && mesh_up;
+
+  lnc_axi_ni_fifo #(
+      .WIDTH($bits(request_t)),
+      .DEPTH(2)
+  ) u_ar_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (s_axi_arvalid && mesh_up),
+      .in_ready (ar_fifo_ready),
+      .in_data  (ar_in),
+      .out_valid(ar_valid),
+      .out_ready(ar_take),
+      .out_data (ar),
+      .count    ()
+  );
+
+  lnc_axi_ni_fifo #(
+      .WIDTH($bits(request_t)),
+      .DEPTH(2)
+  ) u_aw_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (s_axi_awvalid && mesh_up),
+      .in_ready (aw_fifo_ready),
+      .in_data  (aw_in),
+      .out_valid(aw_valid),
+      .out_ready(aw_take),
+      .out_data (aw),
+      .count    ()
+  );
+
+  // Decode the destination tile
+  function automatic logic outside_mesh(logic [ADDR_W-1:0] addr);
+    coord_t dst;
+    logic   outside;
+    dst = coord_t'(addr[TILE_LSB+:8]);
+    outside = (int'(dst.x) >= MESH_X) || (int'(dst.y) >= MESH_Y);
+    if (ADDR_W > TILE_FIELD_END) begin
+      outside = outside || ((addr >> TILE_FIELD_END) != '0);
+    end
+    return outside;
+  endfunction
+
+  assign ar_dst = coord_t'(ar.addr[TILE_LSB+:8]);
+  assign aw_dst = coord_t'(aw.addr[TILE_LSB+:8]);
+  assign ar_local = tile_dead || outside_mesh(ar.addr);
+  assign aw_local = tile_dead || outside_mesh(aw.addr);
+
+  // Issue a read once tag, order and buffer space allow
+  assign ar_take = ar_valid && mesh_up && rd_tag_ok &&
+                   (ar_local || (!rd_same_pending && rob_reserve_ok && rd_cmd_ready));
+  assign rd_cmd_push = ar_take && !ar_local;
+  assign rd_cmd_in = '{
+          tag: rd_tag,
+          dst: ar_dst,
+          local_error: 1'b0,
+          addr: ar.addr,
+          attr: ar.attr,
+          gen: gen
+      };
+
+  // Issue a write once no write with its ID is outstanding
+  assign aw_take = aw_valid && mesh_up && wr_tag_ok && !wr_same_busy && wr_cmd_ready;
+  assign wr_cmd_in = '{
+          tag: wr_tag,
+          dst: aw_dst,
+          local_error: aw_local,
+          addr: aw.addr,
+          attr: aw.attr,
+          gen: gen
+      };
+
+  lnc_axi_ni_fifo #(
+      .WIDTH($bits(command_t)),
+      .DEPTH(2)
+  ) u_rd_cmd_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (rd_cmd_push),
+      .in_ready (rd_cmd_ready),
+      .in_data  (rd_cmd_in),
+      .out_valid(rd_cmd_valid),
+      .out_ready(rd_cmd_pop),
+      .out_data (rd_cmd),
+      .count    ()
+  );
+
+  lnc_axi_ni_fifo #(
+      .WIDTH($bits(command_t)),
+      .DEPTH(2)
+  ) u_wr_cmd_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (aw_take),
+      .in_ready (wr_cmd_ready),
+      .in_data  (wr_cmd_in),
+      .out_valid(wr_cmd_valid),
+      .out_ready(wr_cmd_pop),
+      .out_data (wr_cmd),
+      .count    ()
+  );
+
+  // Tags
+  lnc_axi_ni_tags #(
+      .ROB_AW  (ROB_AW),
+      .REGION_W(REGION_W)
+  ) u_tags (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mesh_up          (mesh_up),
+      .drain_tick       (drain_tick),
+      .rd_alloc_fire    (ar_take),
+      .rd_id            (ar.id),
+      .rd_dst           (ar_dst),
+      .rd_len           (ar.attr.len),
+      .rd_local         (ar_local),
+      .rd_rob_base      (rob_reserve_base),
+      .rd_rob_region    (rob_reserve_region),
+      .rd_tag_ok        (rd_tag_ok),
+      .rd_tag           (rd_tag),
+      .rd_same_pending  (rd_same_pending),
+      .wr_alloc_fire    (aw_take),
+      .wr_id            (aw.id),
+      .wr_local         (aw_local),
+      .wr_tag_ok        (wr_tag_ok),
+      .wr_tag           (wr_tag),
+      .wr_same_busy     (wr_same_busy),
+      .cpl_valid        (cpl_valid),
+      .cpl_tag          (cpl_tag),
+      .cpl_resp         (cpl_resp),
+      .cpl_error        (cpl_error),
+      .cpl_hold         (cpl_hold),
+      .wdone_valid      (wdone_valid),
+      .wdone_tag        (wdone_tag),
+      .lookup_tag       (lookup_tag),
+      .lookup_rob_base  (lookup_rob_base),
+      .r_ready          (r_ready),
+      .b_ready          (b_ready),
+      .r_info_tag       (r_info_tag),
+      .r_info_id        (r_info_id),
+      .r_info_len       (r_info_len),
+      .r_info_rob_base  (r_info_rob_base),
+      .r_info_rob_region(r_info_rob_region),
+      .r_info_local     (r_info_local),
+      .r_info_error     (r_info_error),
+      .r_info_resp      (r_info_resp),
+      .b_info_tag       (b_info_tag),
+      .b_info_id        (b_info_id),
+      .b_info_resp      (b_info_resp),
+      .r_free_valid     (r_free_valid),
+      .r_free_tag       (r_free_tag),
+      .b_free_valid     (b_free_valid),
+      .b_free_tag       (b_info_tag)
+  );
+
+  // Reorder buffer
+  lnc_axi_ni_rob #(
+      .WIDTH  (ROB_W),
+      .DEPTH  (ROB_BEATS),
+      .REGIONS(1 << REGION_W)
+  ) u_rob (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reserve_beats (BEAT_COUNT_W'(ar.attr.len) + BEAT_COUNT_W'(1)),
+      .reserve_ok    (rob_reserve_ok),
+      .reserve_fire  (rd_cmd_push),
+      .reserve_base  (rob_reserve_base),
+      .reserve_region(rob_reserve_region),
+      .free_valid    (rob_free_valid),
+      .free_region   (rob_free_region),
+      .wr_en         (rob_wr_en),
+      .wr_addr       (rob_wr_addr),
+      .wr_data       (rob_wr_data),
+      .rd_en         (rob_rd_en),
+      .rd_addr       (rob_rd_addr),
+      .rd_data       (rob_rd_data)
+  );
+
+  // Packetize requests
+  lnc_axi_ni_rd_pack #(
+      .FLIT_W(FLIT_W),
+      .ADDR_W(ADDR_W)
+  ) u_rd_pack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tile     (tile),
+      .gen      (gen),
+      .cmd_valid(rd_cmd_valid),
+      .cmd_ready(rd_cmd_pop),
+      .cmd_tag  (rd_cmd.tag),
+      .cmd_dst  (rd_cmd.dst),
+      .cmd_addr (rd_cmd.addr),
+      .cmd_attr (rd_cmd.attr),
+      .cmd_gen  (rd_cmd.gen),
+      .out_valid(rd_flit_valid),
+      .out_ready(rd_flit_ready),
+      .out_kind (rd_flit_kind),
+      .out_data (rd_flit_data)
+  );
+
+  lnc_axi_ni_wr_pack #(
+      .FLIT_W(FLIT_W),
+      .ADDR_W(ADDR_W)
+  ) u_wr_pack (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tile       (tile),
+      .gen        (gen),
+      .mesh_up    (mesh_up),
+      .cmd_valid  (wr_cmd_valid),
+      .cmd_ready  (wr_cmd_pop),
+      .cmd_tag    (wr_cmd.tag),
+      .cmd_dst    (wr_cmd.dst),
+      .cmd_local  (wr_cmd.local_error),
+      .cmd_addr   (wr_cmd.addr),
+      .cmd_attr   (wr_cmd.attr),
+      .cmd_gen    (wr_cmd.gen),
+      .w_valid    (s_axi_wvalid),
+      .w_ready    (s_axi_wready),
+      .w_data     (s_axi_wdata),
+      .w_strb     (s_axi_wstrb),
+      .w_last     (s_axi_wlast),
+      .out_valid  (wr_flit_valid),
+      .out_ready  (wr_flit_ready),
+      .out_kind   (wr_flit_kind),
+      .out_data   (wr_flit_data),
+      .wdone_valid(wdone_valid),
+      .wdone_tag  (wdone_tag)
+  );
+
+  // Unpack responses
+  lnc_axi_ni_resp_unpack #(
+      .FLIT_W(FLIT_W),
+      .ROB_AW(ROB_AW)
+  ) u_resp_unpack (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mesh_up        (mesh_up),
+      .in_valid       (resp_flit_valid),
+      .in_ready       (resp_flit_ready),
+      .in_kind        (resp_flit_kind),
+      .in_poison      (resp_flit_poison),
+      .in_data        (resp_flit_data),
+      .cpl_valid      (cpl_valid),
+      .cpl_tag        (cpl_tag),
+      .cpl_resp       (cpl_resp),
+      .cpl_error      (cpl_error),
+      .cpl_hold       (cpl_hold),
+      .lookup_tag     (lookup_tag),
+      .lookup_rob_base(lookup_rob_base),
+      .rob_wr_en      (rob_wr_en),
+      .rob_wr_addr    (rob_wr_addr),
+      .rob_wr_data    (rob_wr_data)
+  );
+
+  lnc_axi_ni_release #(
+      .ROB_AW  (ROB_AW),
+      .REGION_W(REGION_W)
+  ) u_release (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .r_ready          (r_ready),
+      .b_ready          (b_ready),
+      .r_info_tag       (r_info_tag),
+      .r_info_id        (r_info_id),
+      .r_info_len       (r_info_len),
+      .r_info_rob_base  (r_info_rob_base),
+      .r_info_rob_region(r_info_rob_region),
+      .r_info_local     (r_info_local),
+      .r_info_error     (r_info_error),
+      .r_info_resp      (r_info_resp),
+      .b_info_tag       (b_info_tag),
+      .b_info_id        (b_info_id),
+      .b_info_resp      (b_info_resp),
+      .r_free_valid     (r_free_valid),
+      .r_free_tag       (r_free_tag),
+      .b_free_valid     (b_free_valid),
+      .rob_free_valid   (rob_free_valid),
+      .rob_free_region  (rob_free_region),
+      .rob_rd_en        (rob_rd_en),
+      .rob_rd_addr      (rob_rd_addr),
+      .rob_rd_data      (rob_rd_data),
+      .s_axi_bid        (s_axi_bid),
+      .s_axi_bresp      (s_axi_bresp),
+      .s_axi_bvalid     (s_axi_bvalid),
+      .s_axi_bready     (s_axi_bready),
+      .s_axi_rid        (s_axi_rid),
+      .s_axi_rdata      (s_axi_rdata),
+      .s_axi_rresp      (s_axi_rresp),
+      .s_axi_rlast      (s_axi_rlast),
+      .s_axi_rvalid     (s_axi_rvalid),
+      .s_axi_rready     (s_axi_rready),
+      .decerr_events    (decerr_events),
+      .slverr_events    (slverr_events)
+  );
+
+endmodule

@@ -1,0 +1,550 @@
+// AXI NI mesh side
+
+module lnc_axi_ni_mesh #(
+    parameter int FLIT_W = 256,
+    parameter int MESH_X = 4,
+    parameter int MESH_Y = 4,
+    parameter int NUM_VC = 2,
+    parameter int NUM_RVC = 3,
+    parameter int VC_DEPTH = 8,
+    parameter int RVC_DEPTH = 4,
+    localparam int NUM_SLOTS = lnc_ni_pkg::NUM_SLOTS
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input lnc_pkg::coord_t                    tile,
+    input lnc_pkg::mesh_cfg_t                 cfg,
+    input logic                               tile_up,
+    input logic               [NUM_SLOTS-1:0] tile_busy,
+
+    // Read and write requests from the initiator
+    input  logic                             rdq_valid,
+    output logic                             rdq_ready,
+    input  lnc_pkg::flit_kind_e              rdq_kind,
+    input  logic                [FLIT_W-1:0] rdq_data,
+    input  logic                             wrq_valid,
+    output logic                             wrq_ready,
+    input  lnc_pkg::flit_kind_e              wrq_kind,
+    input  logic                [FLIT_W-1:0] wrq_data,
+
+    // Responses from the target
+    input  logic                             rsp_valid,
+    output logic                             rsp_ready,
+    input  lnc_pkg::flit_kind_e              rsp_kind,
+    input  logic                [FLIT_W-1:0] rsp_data,
+
+    // Requests to the target
+    output logic                             tgt_valid,
+    input  logic                             tgt_ready,
+    output lnc_pkg::flit_kind_e              tgt_kind,
+    output logic                             tgt_poison,
+    output logic                [FLIT_W-1:0] tgt_data,
+
+    // Responses to the initiator
+    output logic                             ini_valid,
+    input  logic                             ini_ready,
+    output lnc_pkg::flit_kind_e              ini_kind,
+    output logic                             ini_poison,
+    output logic                [FLIT_W-1:0] ini_data,
+
+    // Router local port
+    lnc_flit_if.tx   inject,
+    lnc_credit_if.rx inject_credit,
+    lnc_flit_if.rx   eject,
+    lnc_credit_if.tx eject_credit,
+
+    output logic drain_toggle,
+    output logic timeout_event,
+    output logic late_event
+);
+
+  import lnc_pkg::*;
+  import lnc_ni_pkg::*;
+
+  localparam int SOURCES = 4;
+  localparam int SOURCE_READ = 0;
+  localparam int SOURCE_WRITE = 1;
+  localparam int SOURCE_TARGET = 2;
+  localparam int SOURCE_REFUSAL = 3;
+  localparam logic [SOURCES-1:0] SOURCE_CLASS = 4'b1100;
+  localparam int NT = MESH_X * MESH_Y;
+  localparam int SLOT_W = TARGET_ID_W;
+
+  typedef enum logic [1:0] {
+    DELIVER_IDLE,
+    DELIVER_FORWARD,
+    DELIVER_DROP
+  } deliver_state_e;
+
+  typedef struct packed {
+    coord_t      dst;
+    ret_handle_t ret;
+    logic        qos;
+  } refusal_t;
+
+  logic [TIME_W-1:0] now;
+
+  logic [SOURCES-1:0] src_valid;
+  flit_kind_e [SOURCES-1:0] src_kind;
+  logic [SOURCES-1:0][FLIT_W-1:0] src_data;
+  logic [SOURCES-1:0] src_abort;
+  logic [SOURCES-1:0] src_take;
+  logic [SOURCES-1:0] src_active;
+
+  head_t rdq_head;
+  head_t wrq_head;
+  head_t rsp_head;
+  head_t rdq_patched;
+  head_t wrq_patched;
+  head_t rsp_patched;
+  logic [NT-1:0] held;
+  logic sweeping;
+  logic [EPOCH_W-1:0] epoch;
+  logic rdq_blocked;
+  logic wrq_blocked;
+  logic rsp_dropping;
+  logic rsp_drop_head;
+  logic [SLOT_W-1:0] rsp_slot;
+  logic lookup_valid;
+  logic lookup_late;
+  coord_t lookup_src;
+  ret_handle_t lookup_ret;
+  logic lookup_qos;
+
+  refusal_t refusal_in;
+  refusal_t refusal;
+  logic refusal_push;
+  logic refusal_push_ready;
+  logic refusal_valid;
+  logic walk_valid;
+  logic walk_ready;
+  coord_t walk_src;
+  ret_handle_t walk_ret;
+  logic walk_qos;
+  head_t refusal_head;
+
+  logic [NUM_CLASSES-1:0] class_valid;
+  logic [NUM_CLASSES-1:0] class_ready;
+  flit_kind_e [NUM_CLASSES-1:0] class_kind;
+  logic [NUM_CLASSES-1:0] class_poison;
+  logic [NUM_CLASSES-1:0][FLIT_W-1:0] class_data;
+
+  deliver_state_e request_state;
+  deliver_state_e response_state;
+  head_t request_head;
+  head_t request_patched;
+  head_t response_head;
+  logic response_is_head;
+  logic alloc_ok;
+  logic [SLOT_W-1:0] alloc_slot;
+  logic alloc_fire;
+  logic refuse_now;
+  logic check_match;
+  logic accept;
+  logic notice_valid;
+  logic notice_ready;
+  logic [TAG_W-1:0] notice_tag;
+  logic notice_write;
+  head_t notice_head;
+  logic send_notice;
+
+  // Count mesh cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + TIME_W'(1);
+    end
+  end
+
+  // Tile number of a coordinate
+  function automatic int unsigned tile_number(coord_t where);
+    return int'(where.y) * MESH_X + int'(where.x);
+  endfunction
+
+  // Replace the head of a flit
+  function automatic logic [FLIT_W-1:0] with_head(logic [FLIT_W-1:0] data, head_t head);
+    logic [FLIT_W-1:0] result;
+    result = data;
+    result[HEAD_W-1:0] = head;
+    return result;
+  endfunction
+
+  // Stamp request heads with the epoch and the first output port
+  assign rdq_head = head_t'(rdq_data[HEAD_W-1:0]);
+  assign wrq_head = head_t'(wrq_data[HEAD_W-1:0]);
+
+  always_comb begin
+    rdq_patched = rdq_head;
+    rdq_patched.ret.epoch = epoch;
+    rdq_patched.la_port = xy_port(tile, rdq_head.dst);
+    wrq_patched = wrq_head;
+    wrq_patched.ret.epoch = epoch;
+    wrq_patched.la_port = xy_port(tile, wrq_head.dst);
+  end
+
+  // Hold heads to destinations that may still see old packets
+  assign rdq_blocked = is_head(
+      rdq_kind
+  ) && (sweeping || held[tile_number(
+      rdq_head.dst
+  )] || !tile_up);
+  assign wrq_blocked = is_head(
+      wrq_kind
+  ) && (sweeping || held[tile_number(
+      wrq_head.dst
+  )] || !tile_up);
+
+  assign src_valid[SOURCE_READ] = rdq_valid && !rdq_blocked;
+  assign src_kind[SOURCE_READ] = rdq_kind;
+  assign src_data[SOURCE_READ] = is_head(rdq_kind) ? with_head(rdq_data, rdq_patched) : rdq_data;
+  assign rdq_ready = src_take[SOURCE_READ];
+
+  assign src_valid[SOURCE_WRITE] = wrq_valid && !wrq_blocked;
+  assign src_kind[SOURCE_WRITE] = wrq_kind;
+  assign src_data[SOURCE_WRITE] = is_head(wrq_kind) ? with_head(wrq_data, wrq_patched) : wrq_data;
+  assign wrq_ready = src_take[SOURCE_WRITE];
+
+  // Track tags of requests entering the network
+  lnc_axi_ni_tracker #(
+      .FLIT_W(FLIT_W),
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y)
+  ) u_tracker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tile_up(tile_up),
+      .cfg(cfg),
+      .now(now),
+      .register_valid(src_take[SOURCE_READ] && is_head(
+          rdq_kind
+      ) || src_take[SOURCE_WRITE] && is_head(
+          wrq_kind
+      )),
+      .register_tag(src_take[SOURCE_READ] ? rdq_head.ret.tag : wrq_head.ret.tag),
+      .register_write(!src_take[SOURCE_READ]),
+      .register_dst(src_take[SOURCE_READ] ? rdq_head.dst : wrq_head.dst),
+      .check_tag_valid(response_state == DELIVER_IDLE && class_valid[1] && response_is_head),
+      .check_tag(response_head.ret.tag),
+      .check_write(response_head.ret.write),
+      .check_epoch(response_head.ret.epoch),
+      .check_match(check_match),
+      .accept(accept),
+      .held(held),
+      .sweeping(sweeping),
+      .epoch(epoch),
+      .notice_valid(notice_valid),
+      .notice_ready(notice_ready),
+      .notice_tag(notice_tag),
+      .notice_write(notice_write),
+      .drain_toggle(drain_toggle),
+      .timeout_event(timeout_event)
+  );
+
+  // Rebuild target responses from the slot table
+  assign rsp_head = head_t'(rsp_data[HEAD_W-1:0]);
+  assign rsp_slot = SLOT_W'(rsp_head.ttl);
+
+  always_comb begin
+    rsp_patched = '0;
+    rsp_patched.dst = lookup_src;
+    rsp_patched.src = tile;
+    rsp_patched.mclass = 1'b1;
+    rsp_patched.qos = lookup_qos;
+    rsp_patched.la_port = xy_port(tile, lookup_src);
+    rsp_patched.ptype = PKT_DATA;
+    rsp_patched.ret = lookup_ret;
+    rsp_patched.msg = rsp_head.msg;
+    rsp_patched.resp = rsp_head.resp;
+  end
+
+  // Drop a response whose request is gone or older than the timeout
+  assign rsp_drop_head = rsp_valid && is_head(
+      rsp_kind
+  ) && !rsp_dropping && tile_up && !src_active[SOURCE_TARGET] && (!lookup_valid || lookup_late);
+  assign src_valid[SOURCE_TARGET] = rsp_valid && !rsp_dropping && !rsp_drop_head;
+  assign src_kind[SOURCE_TARGET] = rsp_kind;
+  assign src_data[SOURCE_TARGET] = is_head(rsp_kind) ? with_head(rsp_data, rsp_patched) : rsp_data;
+  assign rsp_ready = src_take[SOURCE_TARGET] || rsp_drop_head || (rsp_dropping && rsp_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !tile_up) begin
+      rsp_dropping <= 1'b0;
+    end else if (rsp_drop_head && !is_tail(rsp_kind)) begin
+      rsp_dropping <= 1'b1;
+    end else if (rsp_dropping && rsp_valid && is_tail(rsp_kind)) begin
+      rsp_dropping <= 1'b0;
+    end
+  end
+
+  lnc_axi_ni_slots u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tile_up(tile_up),
+      .tile_busy(tile_busy),
+      .cfg(cfg),
+      .now(now),
+      .alloc_ok(alloc_ok),
+      .alloc_slot(alloc_slot),
+      .alloc_fire(alloc_fire),
+      .alloc_src(request_head.src),
+      .alloc_ret(request_head.ret),
+      .alloc_qos(request_head.qos),
+      .lookup_slot(rsp_slot),
+      .lookup_valid(lookup_valid),
+      .lookup_late(lookup_late),
+      .lookup_src(lookup_src),
+      .lookup_ret(lookup_ret),
+      .lookup_qos(lookup_qos),
+      .free_fire((src_take[SOURCE_TARGET] || rsp_drop_head) && is_head(rsp_kind) && lookup_valid),
+      .walk_valid(walk_valid),
+      .walk_ready(walk_ready),
+      .walk_src(walk_src),
+      .walk_ret(walk_ret),
+      .walk_qos(walk_qos)
+  );
+
+  // Answer refused requests with SLVERR
+  assign refusal_push = refuse_now || walk_valid;
+  assign walk_ready = !refuse_now && refusal_push_ready;
+  assign refusal_in = refuse_now ?
+      '{dst: request_head.src, ret: request_head.ret, qos: request_head.qos} :
+      '{dst: walk_src, ret: walk_ret, qos: walk_qos};
+
+  lnc_axi_ni_fifo #(
+      .WIDTH($bits(refusal_t)),
+      .DEPTH(4)
+  ) u_refusal_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (refusal_push),
+      .in_ready (refusal_push_ready),
+      .in_data  (refusal_in),
+      .out_valid(refusal_valid),
+      .out_ready(src_take[SOURCE_REFUSAL]),
+      .out_data (refusal),
+      .count    ()
+  );
+
+  always_comb begin
+    refusal_head = '0;
+    refusal_head.dst = refusal.dst;
+    refusal_head.src = tile;
+    refusal_head.mclass = 1'b1;
+    refusal_head.qos = refusal.qos;
+    refusal_head.la_port = xy_port(tile, refusal.dst);
+    refusal_head.ptype = PKT_DATA;
+    refusal_head.ret = refusal.ret;
+    refusal_head.msg = refusal.ret.write ? MSG_WRITE_RESP : MSG_READ_RESP;
+    refusal_head.resp = RESP_SLVERR;
+  end
+
+  assign src_valid[SOURCE_REFUSAL] = refusal_valid;
+  assign src_kind[SOURCE_REFUSAL] = FLIT_SINGLE;
+  assign src_data[SOURCE_REFUSAL] = FLIT_W'(refusal_head);
+
+  // End packets cut by a tile reset with a poisoned tail
+  assign src_abort = {1'b0, {3{!tile_up}}};
+
+  lnc_axi_ni_inject #(
+      .FLIT_W      (FLIT_W),
+      .NUM_VC      (NUM_VC),
+      .NUM_RVC     (NUM_RVC),
+      .VC_DEPTH    (VC_DEPTH),
+      .SOURCES     (SOURCES),
+      .SOURCE_CLASS(SOURCE_CLASS)
+  ) u_inject (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .src_valid    (src_valid),
+      .src_kind     (src_kind),
+      .src_data     (src_data),
+      .src_abort    (src_abort),
+      .src_take     (src_take),
+      .src_active   (src_active),
+      .inject       (inject),
+      .inject_credit(inject_credit)
+  );
+
+  lnc_axi_ni_eject #(
+      .FLIT_W   (FLIT_W),
+      .NUM_VC   (NUM_VC),
+      .NUM_RVC  (NUM_RVC),
+      .VC_DEPTH (VC_DEPTH),
+      .RVC_DEPTH(RVC_DEPTH)
+  ) u_eject (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .eject       (eject),
+      .eject_credit(eject_credit),
+      .out_valid   (class_valid),
+      .out_ready   (class_ready),
+      .out_kind    (class_kind),
+      .out_poison  (class_poison),
+      .out_data    (class_data)
+  );
+
+  // Deliver requests to the target, or refuse them while the tile is in reset
+  assign request_head = head_t'(class_data[0][HEAD_W-1:0]);
+
+  always_comb begin
+    request_patched = request_head;
+    request_patched.ttl = TTL_W'(alloc_slot);
+    request_patched.detour = '0;
+    request_patched.uncommitted = '0;
+    request_patched.hold = 1'b0;
+  end
+
+  always_comb begin
+    tgt_valid = 1'b0;
+    tgt_kind = class_kind[0];
+    tgt_poison = class_poison[0];
+    tgt_data = class_data[0];
+    class_ready[0] = 1'b0;
+    alloc_fire = 1'b0;
+    refuse_now = 1'b0;
+    case (request_state)
+      DELIVER_IDLE: begin
+        tgt_data = with_head(class_data[0], request_patched);
+        if (class_valid[0]) begin
+          if (class_poison[0] || (request_head.ptype != PKT_DATA)) begin
+            class_ready[0] = 1'b1;
+          end else if (tile_up) begin
+            tgt_valid = alloc_ok && tgt_ready;
+            class_ready[0] = tgt_valid;
+            alloc_fire = tgt_valid;
+          end else begin
+            refuse_now = refusal_push_ready;
+            class_ready[0] = refuse_now;
+          end
+        end
+      end
+      DELIVER_FORWARD: begin
+        tgt_valid = class_valid[0] && tile_up && tgt_ready;
+        class_ready[0] = tgt_valid || (class_valid[0] && !tile_up);
+      end
+      default: begin
+        class_ready[0] = class_valid[0];
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_state <= DELIVER_IDLE;
+    end else begin
+      case (request_state)
+        DELIVER_IDLE: begin
+          if (class_valid[0] && class_ready[0] && !is_tail(class_kind[0])) begin
+            request_state <= alloc_fire ? DELIVER_FORWARD : DELIVER_DROP;
+          end
+        end
+        DELIVER_FORWARD: begin
+          if (class_valid[0] && class_ready[0]) begin
+            if (is_tail(class_kind[0])) begin
+              request_state <= DELIVER_IDLE;
+            end else if (!tile_up) begin
+              request_state <= DELIVER_DROP;
+            end
+          end else if (!tile_up) begin
+            request_state <= DELIVER_DROP;
+          end
+        end
+        default: begin
+          if (class_valid[0] && is_tail(class_kind[0])) begin
+            request_state <= DELIVER_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Deliver responses that match an open tag, and timeout notices
+  assign response_head = head_t'(class_data[1][HEAD_W-1:0]);
+  assign response_is_head = is_head(class_kind[1]);
+
+  always_comb begin
+    notice_head = '0;
+    notice_head.dst = tile;
+    notice_head.src = tile;
+    notice_head.mclass = 1'b1;
+    notice_head.ptype = PKT_NOTICE;
+    notice_head.ret.write = notice_write;
+    notice_head.ret.tag = notice_tag;
+    notice_head.ret.epoch = epoch;
+    notice_head.msg = notice_write ? MSG_WRITE_RESP : MSG_READ_RESP;
+    notice_head.resp = RESP_SLVERR;
+  end
+
+  assign send_notice  = (response_state == DELIVER_IDLE) && notice_valid;
+  assign notice_ready = send_notice && (!tile_up || ini_ready);
+
+  always_comb begin
+    ini_valid = 1'b0;
+    ini_kind = class_kind[1];
+    ini_poison = class_poison[1];
+    ini_data = class_data[1];
+    class_ready[1] = 1'b0;
+    accept = 1'b0;
+    late_event = 1'b0;
+    case (response_state)
+      DELIVER_IDLE: begin
+        if (send_notice) begin
+          ini_valid  = tile_up && ini_ready;
+          ini_kind   = FLIT_SINGLE;
+          ini_poison = 1'b0;
+          ini_data   = FLIT_W'(notice_head);
+        end else if (class_valid[1]) begin
+          if (tile_up && !class_poison[1] && check_match &&
+              (response_head.ptype != PKT_PROBE)) begin
+            ini_valid = ini_ready;
+            accept = ini_ready;
+            class_ready[1] = ini_ready;
+          end else begin
+            class_ready[1] = 1'b1;
+            late_event = tile_up;
+          end
+        end
+      end
+      DELIVER_FORWARD: begin
+        ini_valid = class_valid[1] && tile_up && ini_ready;
+        class_ready[1] = ini_valid || (class_valid[1] && !tile_up);
+      end
+      default: begin
+        class_ready[1] = class_valid[1];
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_state <= DELIVER_IDLE;
+    end else begin
+      case (response_state)
+        DELIVER_IDLE: begin
+          if (!send_notice && class_valid[1] && class_ready[1] && !is_tail(class_kind[1])) begin
+            response_state <= accept ? DELIVER_FORWARD : DELIVER_DROP;
+          end
+        end
+        DELIVER_FORWARD: begin
+          if (class_valid[1] && class_ready[1]) begin
+            if (is_tail(class_kind[1])) begin
+              response_state <= DELIVER_IDLE;
+            end else if (!tile_up) begin
+              response_state <= DELIVER_DROP;
+            end
+          end else if (!tile_up) begin
+            response_state <= DELIVER_DROP;
+          end
+        end
+        default: begin
+          if (class_valid[1] && is_tail(class_kind[1])) begin
+            response_state <= DELIVER_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,131 @@
+// Mesh-side target slot table
+
+module lnc_axi_ni_slots #(
+    localparam int SLOT_W = lnc_ni_pkg::TARGET_ID_W,
+    localparam int NUM_SLOTS = lnc_ni_pkg::NUM_SLOTS,
+    localparam int TIME_W = lnc_ni_pkg::TIME_W
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               tile_up,
+    input logic               [NUM_SLOTS-1:0] tile_busy,
+    input lnc_pkg::mesh_cfg_t                 cfg,
+    input logic               [   TIME_W-1:0] now,
+
+    // Allocate for a request sent to the target
+    output logic                              alloc_ok,
+    output logic                 [SLOT_W-1:0] alloc_slot,
+    input  logic                              alloc_fire,
+    input  lnc_pkg::coord_t                   alloc_src,
+    input  lnc_pkg::ret_handle_t              alloc_ret,
+    input  logic                              alloc_qos,
+
+    // Look up a response from the target
+    input  logic                 [SLOT_W-1:0] lookup_slot,
+    output logic                              lookup_valid,
+    output logic                              lookup_late,
+    output lnc_pkg::coord_t                   lookup_src,
+    output lnc_pkg::ret_handle_t              lookup_ret,
+    output logic                              lookup_qos,
+    input  logic                              free_fire,
+
+    // Answer every open request once the tile resets
+    output logic                 walk_valid,
+    input  logic                 walk_ready,
+    output lnc_pkg::coord_t      walk_src,
+    output lnc_pkg::ret_handle_t walk_ret,
+    output logic                 walk_qos
+);
+
+  import lnc_pkg::*;
+
+  typedef struct packed {
+    coord_t            src;
+    ret_handle_t       ret;
+    logic              qos;
+    logic [TIME_W-1:0] arrival;
+  } slot_t;
+
+  logic [NUM_SLOTS-1:0] valid;
+  logic [NUM_SLOTS-1:0] walk_pending;
+  logic [NUM_SLOTS-1:0] free_slots;
+  logic [NUM_SLOTS-1:0] alloc_onehot;
+  logic [NUM_SLOTS-1:0] walk_onehot;
+  logic [SLOT_W-1:0] walk_slot;
+  slot_t entry[NUM_SLOTS];
+  logic [TIME_W-1:0] lookup_age;
+  logic [15:0] timeout;
+  logic tile_up_q;
+  logic tile_down;
+
+  function automatic logic [SLOT_W-1:0] encode(logic [NUM_SLOTS-1:0] onehot);
+    logic [SLOT_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      if (onehot[i]) begin
+        index = index | SLOT_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_up_q <= 1'b0;
+    end else begin
+      tile_up_q <= tile_up;
+    end
+  end
+
+  assign tile_down = tile_up_q && !tile_up;
+
+  // Pick a slot that neither side uses
+  assign free_slots = ~valid & ~tile_busy;
+  assign alloc_onehot = free_slots & (~free_slots + NUM_SLOTS'(1));
+  assign alloc_ok = (free_slots != '0);
+  assign alloc_slot = encode(alloc_onehot);
+
+  // Look up a response
+  assign timeout = (cfg.ni_timeout == '0) ? 16'd1 : cfg.ni_timeout;
+  assign lookup_valid = valid[lookup_slot];
+  assign lookup_age = now - entry[lookup_slot].arrival;
+  assign lookup_late = (lookup_age > TIME_W'(timeout));
+  assign lookup_src = entry[lookup_slot].src;
+  assign lookup_ret = entry[lookup_slot].ret;
+  assign lookup_qos = entry[lookup_slot].qos;
+
+  // Walk the slots open at a tile reset
+  assign walk_onehot = walk_pending & (~walk_pending + NUM_SLOTS'(1));
+  assign walk_slot = encode(walk_onehot);
+  assign walk_valid = (walk_pending != '0);
+  assign walk_src = entry[walk_slot].src;
+  assign walk_ret = entry[walk_slot].ret;
+  assign walk_qos = entry[walk_slot].qos;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+      walk_pending <= '0;
+    end else begin
+      if (tile_down) begin
+        walk_pending <= walk_pending | valid;
+      end else if (walk_valid && walk_ready) begin
+        walk_pending[walk_slot] <= 1'b0;
+        valid[walk_slot] <= 1'b0;
+      end
+      if (free_fire) begin
+        valid[lookup_slot] <= 1'b0;
+      end
+      if (alloc_fire) begin
+        valid[alloc_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_fire) begin
+      entry[alloc_slot] <= '{src: alloc_src, ret: alloc_ret, qos: alloc_qos, arrival: now};
+    end
+  end
+
+endmodule

@@ -1,0 +1,86 @@
+// AXI NI payload formats
+
+package lnc_ni_pkg;
+  import lnc_pkg::*;
+
+  // AXI side
+  localparam int unsigned DATA_W = 64;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned ID_W = 8;
+  localparam int unsigned TARGET_ID_W = 6;
+  localparam int unsigned LEN_W = 8;
+  localparam int unsigned BEATS_MAX = 256;
+  localparam int unsigned BEAT_COUNT_W = 9;
+
+  // Tags, target slots and time
+  localparam int unsigned NUM_TAGS = 1 << TAG_W;
+  localparam int unsigned NUM_SLOTS = 1 << TARGET_ID_W;
+  localparam int unsigned TIME_W = 17;
+  localparam int unsigned DRAIN_W = 18;
+
+  // Payload chunks
+  localparam int unsigned CHUNK_W = 64;
+  localparam int unsigned HEADER_CHUNKS = 3;
+  localparam int unsigned SB_W = 8;
+
+  // Request attributes, chunk 2 of a request
+  typedef struct packed {
+    logic [38:0]      reserved;
+    logic [LEN_W-1:0] len;
+    logic [2:0]       size;
+    logic [1:0]       burst;
+    logic             lock;
+    logic [3:0]       cache;
+    logic [2:0]       prot;
+    logic [3:0]       qos;
+  } attr_t;
+
+  // Read beat sideband byte
+  typedef struct packed {
+    logic       valid;
+    logic [4:0] reserved;
+    resp_e      resp;
+  } rbeat_sb_t;
+
+  // Flit layout for a given width
+  function automatic int unsigned chunks_per_flit(int unsigned flit_w);
+    return flit_w / CHUNK_W;
+  endfunction
+
+  function automatic int unsigned beats_per_unit(int unsigned flit_w);
+    return (flit_w / CHUNK_W > 1) ? flit_w / CHUNK_W - 1 : 1;
+  endfunction
+
+  function automatic int unsigned flits_per_unit(int unsigned flit_w);
+    return (flit_w / CHUNK_W > 1) ? 1 : 2;
+  endfunction
+
+  function automatic int unsigned header_flits(int unsigned flit_w);
+    return (HEADER_CHUNKS + flit_w / CHUNK_W - 1) / (flit_w / CHUNK_W);
+  endfunction
+
+  // Longest packet, a write of BEATS_MAX beats
+  function automatic int unsigned packet_flits_max(int unsigned flit_w);
+    return header_flits(flit_w) + flits_per_unit(flit_w) *
+        ((BEATS_MAX + beats_per_unit(flit_w) - 1) / beats_per_unit(flit_w));
+  endfunction
+
+  // Head flit kinds
+  function automatic logic is_head(flit_kind_e kind);
+    return kind[0];
+  endfunction
+
+  function automatic logic is_tail(flit_kind_e kind);
+    return kind[1];
+  endfunction
+
+  function automatic flit_kind_e flit_kind(logic head, logic tail);
+    return flit_kind_e'({tail, head});
+  endfunction
+
+  // Tile number of a coordinate
+  function automatic int unsigned tile_index(coord_t tile, int unsigned mesh_x);
+    return int'(tile.y) * mesh_x + int'(tile.x);
+  endfunction
+
+endpackage

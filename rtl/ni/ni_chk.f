@@ -1,0 +1,5 @@
+rtl/ni/lnc_axi_ni_chk.sv
+rtl/ni/lnc_axi_ni_tags_chk.sv
+rtl/ni/lnc_axi_ni_fifo_chk.sv
+rtl/ni/lnc_axi_ni_mesh_chk.sv
+rtl/ni/lnc_axi_ni_bind.sv
