@@ -1,0 +1,341 @@
+Protocol models
+===============
+
+The probe protocol, the link replay and the probe pipeline of ``lnc_probe`` are
+checked in Murphi before their RTL is written. Each model is small enough to be
+searched exhaustively, and a message that a state does not expect stops the
+search with an error trace. The rules that the models settled are listed at the
+end of this document, and the RTL and the specification must follow them.
+
+Running the models
+------------------
+
+You need the Debian package ``rumur`` and gcc. ``model/run.sh`` installs
+nothing. It fails at once if either tool is missing, then generates, compiles
+(``gcc -O2 -mcx16``) and runs every configuration in ``build/model/``. Every
+run has a limit of five minutes, and a run that times out or ends without a
+verdict counts as a failure. The script prints a summary and exits non-zero if
+any run failed. ``make model`` calls it.
+
+Some runs switch a model back to a rule that it replaced and must find the
+counterexample again. They show that the model still catches the fault that
+changed the rule.
+
+The model constants can be changed in a copy of the model. Set
+``MODEL_PROBE_K`` to run fewer values of K and ``MODEL_TIME_LIMIT`` to change
+the limit.
+
+Probe protocol (``model/probe.m``)
+----------------------------------
+
+The model is a 3 x 3 mesh with one recovery VC per mesh port and one local
+recovery VC per tile, all of one class. Two packets meet faults at their switch
+routers and set up circuits at the same time, so they compete for recovery VCs.
+The packet with the lower number is the older one. Each link direction is a FIFO
+that carries flits, PROBE and ABORT forward and ACK, NACK, COMPLETE and KILL for
+the opposite direction, in the order sent. A router handles one message as one
+step. The search tries productive ports first, then other ports while the detour
+budget lasts, and always in the order E, W, N, S within a group.
+
+The model checks the following.
+
+* Exclusive ownership. A probe may only take a free output VC, and a PROBE that
+  arrives on a VC whose record is still held is an error.
+* Circuit messages. ACK, NACK, COMPLETE and KILL must find the hop's owner and
+  its record. ABORT must find a killed record or a completed one.
+* Commitment. No flit enters an uncommitted hop, a NACK never arrives for a
+  committed hop, and the u carried by a NACK equals the receiver's own count.
+* Completion. Every packet completes once. DECERR is given only when the
+  destination is unreachable on the fault map, and SLVERR, a poisoned delivery
+  or the initiator's time-out only when a link died under a committed hop after
+  COMPLETE or after a flit had crossed it. A packet whose destination is
+  reachable and that no link death cut is delivered.
+* Order. Delivered flits arrive in order and once.
+* Draining. A state in which no rule is enabled must have every VC, record and
+  claim free and both packets finished. The retry count of a packet stays within
+  a bound.
+
+Scenarios
+~~~~~~~~~
+
+All scenarios use a TTL of 12 and a detour limit of 2. Tiles are given as
+(x, y).
+
+========  ============================================  ====================================================
+Scenario  Faults                                        Packets
+========  ============================================  ====================================================
+1         link (0,0)-(1,0)                              both at (0,0) to (2,0), 2 flits and 1 flit
+2         router (1,1)                                  (0,1) to (2,1) with 2 flits, (1,0) to (1,2) with 1
+3         links (2,1)-(2,2) and (1,2)-(2,2)             (2,1) to (2,2) and (1,2) to (2,2), both unreachable
+4         as scenario 3                                 (2,1) to (2,2) unreachable, (1,2) to (2,1) reachable
+5         link (0,0)-(1,0), then any link at any step   one packet, (0,0) to (2,0), 2 flits
+========  ============================================  ====================================================
+
+Results
+~~~~~~~
+
+The model has about 1,400 lines and a state vector of about 9,500 bits. The
+table gives the states that ``model/run.sh`` explored on this machine (8 cores,
+24 GiB) for every scenario and value of K.
+
+=========  =========  =========  =========  =========  =========
+Scenario   K = 0      K = 1      K = 2      K = 3      K = 4
+=========  =========  =========  =========  =========  =========
+1          214,701    143,518    215,063    151,759    80,191
+2          56,066     41,631     17,820     4,984      1,010
+3          508,478    1,108,971  499,298    274,265    186,337
+4          6,878      2,521      1,743      1,071      611
+5          85,285     60,782     86,351     40,689     15,664
+=========  =========  =========  =========  =========  =========
+
+Every run passes, and the longest (scenario 3 at K = 1) checks in 14 s. Each
+configuration takes longer to compile than to check. The three runs with
+replaced rules find their counterexamples within 50,000 states.
+
+What the probe model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A link death together with a competing packet. Scenario 5 has one packet, and
+  the combined run passed five minutes.
+* More than two packets, both message classes, more than one recovery VC per
+  port, and recovery VCs deeper than one flit.
+* Credits in flight. A credit returns at once, so the upstream end of a hop is
+  freed in the step in which its last condition is met.
+* The reroute cache. The model always tries candidates in one order, which is
+  one of the orders the cache can produce.
+* Causes other than busy. NACK carries only the busy bit because dead and
+  budget refusals do not change any decision.
+* Time. Backoff, the claim timeout and the replay timeout are rules, so the
+  model checks the retry bound only under the backoff rule given below.
+* A probe that passes through a dead router's neighbor before the fault map
+  reaches it. Every router sees every dead link at once.
+
+Link replay (``model/link.m``)
+------------------------------
+
+The model has two link ends with 4-bit sequence numbers and 8-entry replay
+buffers. Side A sends 18 sequenced words, so the sequence number wraps, and
+side B sends one. A word carries the cumulative acknowledgment (the next
+expected sequence number) and may carry a replay request. Words in each
+direction travel in a two-word FIFO. Up to two faults are injected at any time,
+each a CRC error (the receiver drops the whole word and counts the error) or a
+lost word, and the wire can break once. A side counts CRC errors and replays
+and declares the link dead past two. A dead side stops transmitting, and the
+other side's heartbeat times out once its input has drained.
+
+The model checks that every accepted word is the next one in order and was not
+accepted before, that the window stays within the replay buffer, that nothing is
+acknowledged before it arrived, and that from every state the link can reach a
+state in which every word is delivered and acknowledged with both sides alive,
+or both sides are dead. A second run with a 16-entry replay buffer must find a
+word accepted twice.
+
+The model has about 300 lines.
+
+=====================  ==========  ========
+Run                    States      Time (s)
+=====================  ==========  ========
+link                   5,736,603   32
+link_window_too_deep   2,637,110   5
+=====================  ==========  ========
+
+What the link model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The error window. Errors count from reset, so the threshold stands for the
+  worst window.
+* Early timeouts. The replay timeout is longer than the acknowledgment loop, so
+  it fires only once nothing of the window is on the wires.
+* The difference between flits and control messages, which share one sequence
+  space and are handled alike.
+* More than 18 words in one direction and more than two faults.
+
+Probe pipeline (``model/probe_pipe.m``)
+---------------------------------------
+
+The model is one router's probe pipeline, cycle by cycle. One circuit message
+per cycle wins stage 1 from the input queues of the four ports, or the cycle
+has a bubble. Stage 1 reads the circuit record of the message's circuit and the
+output VC table. Stage 2 makes the decision of the message-level model on what
+stage 1 read, and its write lands at the end of the cycle. Two circuits enter
+on W and on S and try overlapping output ports. The neighbors answer what the
+router sent: a probe is answered with NACK, with ACK(1) then NACK, with ACK(0)
+then COMPLETE, or with KILL, and a KILL sent upstream is answered with ABORT.
+
+A reference copy of the tables is updated by the message-level rules in the
+order that messages leave stage 2. After every cycle the router's tables and
+the messages it sent must equal those of the reference, and every output VC
+must have one owner. The design's rule passes. Two more runs must fail: one
+with no stall and no bypass, and one that only stalls a message of the circuit
+in stage 2.
+
+The model has about 400 lines.
+
+======================  ======  ========================================
+Run                     States  Result
+======================  ======  ========================================
+probe_pipe              9,140   passes in under a second
+probe_pipe_no_bypass    156     finds a stale read of a freed output VC
+probe_pipe_stall_only   145     finds one output VC taken twice
+======================  ======  ========================================
+
+What the pipeline model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Flits, credits and the switch allocator. Only circuit messages use the
+  pipeline.
+* More than two circuits and link deaths.
+* The path through the switch router's own record, which uses the same stages.
+
+Rules settled by the models
+---------------------------
+
+The specification and ``lnc_probe`` must follow these rules. Each was needed to
+make a model pass or was a choice that the plan left open.
+
+Messages and ordering
+~~~~~~~~~~~~~~~~~~~~~
+
+1. PROBE is a single flit on a recovery VC. ACK, NACK, COMPLETE and KILL travel
+   as link control messages on the reverse link and name the hop by its
+   recovery VC. ABORT travels forward as a link control message.
+2. Flits and control messages of one link direction share one sequence space,
+   so a circuit's messages on one hop arrive in the order sent. When one step
+   sends ACK and then NACK or KILL on the same hop, ACK goes first.
+3. A circuit record holds the owner (source tile, tag and attempt number), the
+   output port, the ports tried, its own detour budget, u, the TTL, the busy
+   flag, hold mode, and the flags for COMPLETE passed, killed and input link
+   dead. The output VC state holds the owner, the attempt number, committed,
+   COMPLETE received, flit sent and tail sent.
+
+Commitment and backtracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+4. A router accepting a probe on hop m computes u + 1. Outside hold mode, if
+   that exceeds K it sends ACK(K) back and keeps u = K.
+5. ACK(0) commits the receiver's output hop. ACK(d) with d above zero lowers
+   the receiver's u by one and goes back as ACK(d - 1). An ACK with d above
+   zero at the switch router is an error.
+6. A router backtracks only with u of at least one and a TTL of at least one,
+   sending NACK with u - 1, and frees its record as it sends it. Otherwise it
+   sends KILL with cause stuck or TTL and keeps its record, killed, until the
+   ABORT arrives. The u in a NACK must equal the receiver's u.
+7. A candidate is refused as dead (link or neighbor dead), budget, loop (held
+   by the same attempt of the same packet, counted like dead) or busy (held by
+   another circuit, by an earlier attempt of the same packet, or claimed by an
+   older packet). A busy refusal sets the busy flag, which PROBE, NACK and KILL
+   carry back to the switch router.
+8. At the destination router the local recovery VC is the only candidate and
+   costs no TTL. COMPLETE is sent when it is reserved.
+
+Release of hops (case a)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+9. A router frees the record of an input recovery VC only when the tail has
+   left it and COMPLETE has passed back through it, or when it sends NACK, or
+   when the ABORT that follows its KILL arrives. The upstream router frees the
+   output VC only when it has sent the tail, received COMPLETE and got every
+   credit back, or at once after NACK, or after sending ABORT on a KILL.
+10. No message goes backward on a hop after COMPLETE has passed it. If the hop's
+    link dies later, the upstream router drops the rest of the packet without a
+    message, and the initiator's timeout answers. The switch router never sends
+    a SLVERR notice.
+
+With rule 9 a hop is held from the probe's arrival until both the tail and
+COMPLETE have passed. Take 4 cycles per hop for the probe and the flits, 2
+cycles per hop for a control message going back, and F flits per packet. Hop 1
+of an n-hop circuit is then held for about max(6K + F + 9, 6n) cycles. The
+second term is new. At 0.05 circuits per cycle on a port beside a dead link,
+six-hop circuits at K = 4 and F = 4 raise the load from about 1.65 to 1.85
+circuits, and the refusal rate of three recovery VCs from about 16% to 19%.
+Eight-hop circuits give about 27%. Refusals are retried (rule 11), so the
+default of three recovery VCs stands, and the use case 1 run must report the
+refusal rate.
+
+Outcomes and retries (case b)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+11. A search that returns to the switch router with no candidate left, or runs
+    out of TTL in hold mode, ends with DECERR only if it saw no busy refusal.
+    DECERR therefore comes only from a search that no busy VC affected. Every
+    other attempt that ends before COMPLETE is retried in hold mode, and a
+    connected packet is never dropped for lack of a free VC.
+12. The TTL is a budget for one attempt and is reloaded at every retry. It
+    bounds the walk of each search.
+13. The backoff doubles after each busy failure. After two retries it must
+    exceed the longest hop hold time (rule 9) plus the claim timeout, so that
+    the retry finds every circuit and claim of the competitor gone or finds the
+    older packet first.
+14. Age priority uses claims. A probe refused busy at a port claims that
+    recovery VC for its packet unless an older packet holds the claim. A free
+    VC with a claim is granted only to the claimant or an older packet, and the
+    grant clears the claim. A probe refused by its own packet's circuit sets no
+    claim. A claim times out after the claim timeout, which must exceed the
+    claimant's longest retry interval, so a claim left by a cut-off fragment
+    cannot block others for good.
+15. A KILL marked cut makes the switch router drop the rest of the packet
+    without a notice. A KILL not marked cut before COMPLETE makes it retry from
+    its held copies.
+
+Link death
+~~~~~~~~~~
+
+16. Upstream of a dead link, a router treats an uncommitted hop as NACK(dead)
+    and goes on searching. It sends KILL(dead) for a committed hop that COMPLETE
+    has not passed, marked cut if any flit was sent on it. After COMPLETE it
+    applies rule 10.
+17. Downstream of a dead link, a router frees a killed record. If it had
+    received a flit, it closes the packet with a poisoned tail, absorbs the
+    COMPLETE that can no longer go back, and frees the record when the tail has
+    left and COMPLETE has arrived. If it had received no flit and COMPLETE had
+    passed, it sends ABORT forward and frees the record. Otherwise the record
+    waits for the hop's last message from downstream. It frees the record on
+    NACK, sends ABORT forward on COMPLETE or KILL, and absorbs ACKs.
+18. ABORT frees a killed record. Any other record that receives ABORT must have
+    seen COMPLETE, and it passes ABORT on and frees itself.
+
+19. A link direction can have several circuit messages waiting at once (ACKs
+    passing back, KILL, ABORT and a new PROBE). The model needed room for
+    seven in scenario 3 at K = 1 and 2, so the control-message queue of
+    ``lnc_link`` must either hold that many or hold back the sender.
+
+Probe pipeline
+~~~~~~~~~~~~~~
+
+20. The record and output VC writes of stage 2 are bypassed to the stage 1 read
+    of the same cycle. No stall is needed. A stall of same-circuit messages
+    alone is not enough, because two circuits can take one output VC in
+    back-to-back cycles.
+
+Link replay
+~~~~~~~~~~~
+
+21. Every word carries the receiver's next expected sequence number as a
+    cumulative acknowledgment. The transmitter accepts it only if it lies
+    between its oldest unacknowledged word and its newest word.
+22. The receiver accepts only the next expected word. A word up to 7 ahead
+    makes it request a replay from the first missing word, once per gap, and
+    any other word is an old duplicate that it acknowledges again. The replay
+    buffer must therefore hold at most 8 words for 4-bit sequence numbers.
+23. CRC errors at the receiver and replays at the transmitter count toward the
+    error threshold. A side that declares the link dead stops transmitting.
+
+Directed test cases
+-------------------
+
+Every counterexample found by the models is kept as a directed test in
+``dv/tests/cases/model_*.txt`` for the testbenches of ``lnc_probe`` and
+``lnc_link``. A case is plain text with these entries.
+
+==================  =============================================================
+Entry               Content
+==================  =============================================================
+title line          a ``#`` and what the case shows
+topology or unit    the mesh (tiles as (x,y)) or the unit under test
+faults              links or routers dead at reset or during the run
+k, ttl, limits      the values of K, TTL and detour limit where they matter
+hazard rule         the pipeline stall or bypass under test
+packets, circuits   switch router, destination, flits, class and age
+events              numbered steps that the testbench forces in order
+expected            the outcome under the rules above, and how the old rule fails
+==================  =============================================================

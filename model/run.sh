@@ -1,0 +1,146 @@
+#!/usr/bin/env bash
+# Model checks of the probe protocol, the link replay and the probe pipeline
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=${MODEL_BUILD_DIR:-$root/build/model}
+limit=${MODEL_TIME_LIMIT:-300}
+probe_k=${MODEL_PROBE_K:-"0 1 2 3 4"}
+
+# Check the tools
+for tool in rumur gcc timeout; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "model: $tool not found, install it first (Debian package rumur for rumur)" >&2
+    exit 1
+  fi
+done
+mkdir -p "$work"
+
+failures=0
+summary=()
+names=()
+declare -A source expect settings
+
+# Copy a model with some constants replaced
+configure() {
+  local src=$1 dst=$2
+  shift 2
+  cp "$src" "$dst"
+  local setting name value
+  for setting in "$@"; do
+    name=${setting%%=*}
+    value=${setting#*=}
+    if ! grep -q "^  $name: .*;" "$dst"; then
+      echo "model: $src has no constant $name" >&2
+      return 1
+    fi
+    sed -i "s/^  $name: .*;/  $name: $value;/" "$dst"
+  done
+}
+
+# Record one configuration; expect is "pass" or the failure the run must report
+add() {
+  local name=$1
+  names+=("$name")
+  source[$name]=$2
+  expect[$name]=$3
+  shift 3
+  settings[$name]="$*"
+}
+
+# Generate and compile one configuration
+build() {
+  local name=$1 base=$work/$1
+  # shellcheck disable=SC2086
+  configure "$root/model/${source[$name]}" "$base.m" ${settings[$name]} \
+    && rumur --deadlock-detection stuck --output "$base.c" "$base.m" >"$base.gen.log" 2>&1 \
+    && gcc -O2 -mcx16 -o "$base" "$base.c" -lpthread >"$base.cc.log" 2>&1
+}
+
+# Run one compiled configuration
+check() {
+  local name=$1 base=$work/$1
+  if [ ! -x "$base" ]; then
+    echo "model: $name: FAIL generation or compilation, see $base.gen.log and $base.cc.log"
+    summary+=("$name FAIL build")
+    failures=$((failures + 1))
+    return
+  fi
+
+  echo "model: $name: checking"
+  local start end status states verdict
+  start=$(date +%s)
+  timeout "$limit" "$base" >"$base.log" 2>&1
+  status=$?
+  end=$(date +%s)
+  states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$base.log" | tail -1 | cut -d' ' -f1)
+  states=${states:-?}
+
+  if [ "$status" -eq 124 ]; then
+    verdict="FAIL time-out after ${limit} s"
+  elif [ "${expect[$name]}" = pass ]; then
+    if [ "$status" -eq 0 ] && grep -q 'No error found' "$base.log"; then
+      verdict=pass
+    else
+      verdict="FAIL $(grep -m1 -E 'Assertion failed|invariant .* failed|deadlock|read of undefined|liveness' "$base.log" | sed 's/^[[:space:]]*//')"
+    fi
+  elif grep -qF "${expect[$name]}" "$base.log"; then
+    verdict="pass (finds: ${expect[$name]})"
+  else
+    verdict="FAIL did not find: ${expect[$name]}"
+  fi
+  case $verdict in
+    FAIL*) failures=$((failures + 1)) ;;
+  esac
+  echo "model: $name: $verdict, $states states, $((end - start)) s"
+  summary+=("$name ${verdict%% *} $states states $((end - start)) s")
+  rm -f "$base" "$base.c"
+}
+
+# Probe protocol, every scenario at every K
+for scenario in 1 2 3 4 5; do
+  for k in $probe_k; do
+    add "probe_s${scenario}_k$k" probe.m pass SCENARIO=$scenario K=$k
+  done
+done
+
+# Replaced rules must still be caught
+add probe_tail_frees_hop probe.m "COMPLETE finds no circuit record" \
+  SCENARIO=1 K=0 TAIL_FREES_HOP=true
+add probe_shared_ttl_unreachable probe.m "SLVERR for a packet that no link death cut" \
+  SCENARIO=3 K=0 SHARED_TTL=true CLAIMS=false
+add probe_shared_ttl_reachable probe.m "SLVERR for a packet that no link death cut" \
+  SCENARIO=1 K=0 SHARED_TTL=true CLAIMS=false
+
+# Link replay
+add link link.m pass
+add link_window_too_deep link.m "word accepted out of order or twice" REPLAY_DEPTH=16
+
+# Probe pipeline
+add probe_pipe probe_pipe.m pass
+add probe_pipe_no_bypass probe_pipe.m "the message-level model" HAZARD_RULE=0
+add probe_pipe_stall_only probe_pipe.m "the message-level model" HAZARD_RULE=1
+
+# Build every configuration in parallel, then check them one at a time
+jobs_max=$(nproc)
+echo "model: building ${#names[@]} configurations, $jobs_max at a time"
+for name in "${names[@]}"; do
+  rm -f "$work/$name"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+    wait -n
+  done
+  build "$name" &
+done
+wait
+
+for name in "${names[@]}"; do
+  check "$name"
+done
+
+echo
+echo "model: summary"
+for line in "${summary[@]}"; do
+  echo "  $line"
+done
+echo "model: $((${#summary[@]} - failures)) passed, $failures failed"
+[ "$failures" -eq 0 ]
