@@ -111,6 +111,7 @@ synthesize
 
 # Write reports
 report_results > $out/results.txt
+report_estimate -path_count 5 > $out/estimate.txt
 report_cell_usage > $out/cells.txt
 report_design_area > $out/area.txt
 report_checks -path_count 10 > $out/worst_paths.txt
@@ -120,12 +121,30 @@ write_netlist $out/$top.v
 check_report $out/results.txt {(?i)slack} "slack"
 check_report $out/cells.txt {(?i)area} "cell area"
 check_report $out/area.txt {[0-9]} "area figure"
+check_report $out/estimate.txt {(?i)slack} "estimated path"
 check_report $out/worst_paths.txt {(?i)slack} "worst path"
 check_report $out/endpoints.txt {(?i)slack} "endpoint list"
 
+# Find the timing objects of stage patterns
+# A pattern names cells, else pins, else ports. One that names nothing fails
+# the run, because the stage would be reported on fewer paths than it lists.
+proc stage_objects {stage patterns} {
+  set objects {}
+  foreach pattern $patterns {
+    set found [get_cells -quiet $pattern]
+    if {[llength $found] == 0} { set found [get_pins -quiet $pattern] }
+    if {[llength $found] == 0} { set found [get_ports -quiet $pattern] }
+    if {[llength $found] == 0} {
+      fail "stage $stage: $pattern matches no cell, pin or port"
+    }
+    lappend objects {*}$found
+  }
+  return $objects
+}
+
 # Report each pipeline stage
-# A stage file line holds a stage name and the patterns of the registers
-# that end the stage.
+# A stage file line holds a stage name and the patterns where the stage ends.
+# Patterns before a lone -> name where the stage starts.
 set stage_file [setting SYNTH_STAGES none]
 file delete {*}[glob -nocomplain $out/stage_*.txt]
 if {$stage_file ne "none"} {
@@ -137,16 +156,22 @@ if {$stage_file ne "none"} {
     set words [regexp -all -inline {\S+} $line]
     if {[llength $words] < 2} { continue }
     set stage [lindex $words 0]
-    set ends {}
-    foreach pattern [lrange $words 1 end] {
-      lappend ends {*}[get_cells -quiet $pattern]
+    set split [lsearch -exact $words ->]
+    set options {}
+    if {$split < 0} {
+      set end_patterns [lrange $words 1 end]
+    } else {
+      set start_patterns [lrange $words 1 [expr {$split - 1}]]
+      set end_patterns [lrange $words [expr {$split + 1}] end]
+      if {[llength $start_patterns] == 0 || [llength $end_patterns] == 0} {
+        fail "stage $stage: -> needs patterns on both sides"
+      }
+      lappend options -from [stage_objects $stage $start_patterns]
     }
-    if {[llength $ends] == 0} {
-      fail "stage $stage: no register matches [lrange $words 1 end]"
-    }
-    report_checks -to $ends > $out/stage_$stage.txt
+    set ends [stage_objects $stage $end_patterns]
+    report_checks {*}$options -to $ends > $out/stage_$stage.txt
     check_report $out/stage_$stage.txt {(?i)slack} "worst path of stage $stage"
-    puts "synth: stage $stage: [llength $ends] registers, report $out/stage_$stage.txt"
+    puts "synth: stage $stage: [llength $ends] ends, report $out/stage_$stage.txt"
   }
 }
 
