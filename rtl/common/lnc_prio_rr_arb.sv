@@ -13,15 +13,19 @@ module lnc_prio_rr_arb #(
 );
 
   localparam int CLASSES = 1 << CLASS_W;
+  localparam int SEGMENTS = 2 * CLASSES;
 
   logic [CLASSES-1:0] class_present;
   logic [CLASSES-1:0] top_class;
-  logic [N-1:0] eligible;
   logic [N-1:0] above_last[CLASSES];
-  logic [N-1:0] pointer_mask;
-  logic [N-1:0] masked_req;
-  logic [N-1:0] masked_grant;
-  logic [N-1:0] plain_grant;
+  logic [CLASSES-1:0][N-1:0] class_member;
+  logic [SEGMENTS-1:0][N-1:0] ordered;
+  logic [SEGMENTS-1:0][N-1:0] first;
+
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N-1:0] eligible;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Mark bits above the lowest set bit
   // The prefix OR doubles its span each step, so the depth grows with log N
@@ -35,9 +39,14 @@ module lnc_prio_rr_arb #(
     return result;
   endfunction
 
-  // Pick lowest set bit
-  function automatic logic [N-1:0] lowest_one(logic [N-1:0] vector);
-    return vector & ~ones_above_lowest(vector);
+  // Pick lowest set bit of all segments
+  function automatic logic [SEGMENTS*N-1:0] lowest_one(logic [SEGMENTS*N-1:0] vector);
+    logic [SEGMENTS*N-1:0] above;
+    above = vector << 1;
+    for (int span = 1; span < SEGMENTS * N; span *= 2) begin
+      above |= above << span;
+    end
+    return vector & ~above;
   endfunction
 
   // Pick highest set bit
@@ -65,24 +74,38 @@ module lnc_prio_rr_arb #(
 
   assign top_class = highest_one(class_present);
 
-  // Mask lower classes
+  // Mark the requests of the top class
   for (genvar i = 0; i < N; i++) begin : g_eligible
     assign eligible[i] = req[i] && top_class[req_class[i]];
   end
 
-  // Select pointer of the top class
+  // Order requests by class, then by pointer
+  // Each class has a segment above its last winner and a segment of all its
+  // requests, highest class first. One search over the segments finds the
+  // grant, so the top class need not be known before the pointer is applied.
   always_comb begin
-    pointer_mask = '0;
     for (int c = 0; c < CLASSES; c++) begin
-      pointer_mask |= top_class[c] ? above_last[c] : '0;
+      for (int i = 0; i < N; i++) begin
+        class_member[c][i] = req_class[i] == CLASS_W'(c);
+      end
     end
   end
 
-  // Prefer requests above the last winner
-  assign masked_req = eligible & pointer_mask;
-  assign masked_grant = lowest_one(masked_req);
-  assign plain_grant = lowest_one(eligible);
-  assign grant = (masked_req != '0) ? masked_grant : plain_grant;
+  for (genvar c = 0; c < CLASSES; c++) begin : g_segment
+    localparam int MASKED = 2 * (CLASSES - 1 - c);
+    assign ordered[MASKED]   = req & class_member[c] & above_last[c];
+    assign ordered[MASKED+1] = req & class_member[c];
+  end
+
+  // Grant first request in order
+  assign first = lowest_one(ordered);
+
+  always_comb begin
+    grant = '0;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      grant |= first[s];
+    end
+  end
 
   // Move pointer of the winning class
   // Each class keeps its own pointer, because wins of a higher class would

@@ -98,19 +98,24 @@ module lnc_ibuf_vc
   logic [AGE_W-1:0] age_q;
   logic [WAIT_W-1:0] wait_q;
   logic [1:0] prio_q;
-  logic front_from_input;
-  logic front_from_ring;
   index_t ring_front;
-  flit_kind_e new_kind;
-  port_e new_port;
-  logic new_switch;
-  logic new_qos;
-  logic [AGE_W-1:0] new_age;
-  logic [SLOT_AW-1:0] new_slot;
-  logic route_load;
   logic age_step;
-  logic qos_d;
-  logic [AGE_W-1:0] age_d;
+
+  // Front state after the edge
+  typedef struct packed {
+    logic               valid;
+    flit_kind_e         kind;
+    logic [SLOT_AW-1:0] slot;
+    port_e              port;
+    logic               route_switch;
+    logic               qos;
+    logic [AGE_W-1:0]   age;
+    logic [WAIT_W-1:0]  wait_count;
+    logic [1:0]         prio;
+  } front_t;
+
+  front_t [1:0] front_next;
+  front_t front_d;
 
   // Decide the ring change
   // An entry may change only while it holds no flit and is not the write entry.
@@ -266,35 +271,70 @@ module lnc_ibuf_vc
     end
   end
 
-  // Select the next front flit
-  // The written flit becomes the front when the VC is empty after this edge's read.
-  assign front_from_input = write_valid && ((count_q == '0) || ((count_q == DEPTH_W'(1)) && read_valid));
-  assign front_from_ring = read_valid && (count_q > DEPTH_W'(1));
+  // Prepare the front for both outcomes of the read grant
+  // The grant comes late from allocation, so it only selects between two
+  // states formed from the registers and the write. The written flit becomes
+  // the front when the VC is empty after this edge's read, and a head that
+  // reaches the front loads the route state.
   assign ring_front = next_q[read_q];
+  assign age_step   = front_valid_q && front_kind_q[0] && (wait_q == '1) && (age_q != '1);
 
-  always_comb begin
-    if (front_from_input) begin
-      new_kind = write_kind;
-      new_port = write_port;
-      new_switch = write_switch;
-      new_qos = write_qos;
-      new_age = write_age;
-      new_slot = map_q[write_q];
-    end else begin
-      new_kind = sideband_kind[ring_front];
-      new_port = sideband_port[ring_front];
-      new_switch = sideband_switch[ring_front];
-      new_qos = sideband_qos[ring_front];
-      new_age = sideband_age[ring_front];
-      new_slot = map_q[ring_front];
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_outcome
+    localparam bit READ = outcome == 1;
+
+    logic from_input;
+    logic from_ring;
+    logic load;
+    flit_kind_e new_kind;
+    port_e new_port;
+    logic new_switch;
+    logic new_qos;
+    logic [AGE_W-1:0] new_age;
+    logic [SLOT_AW-1:0] new_slot;
+
+    assign from_input = write_valid && ((count_q == '0) || ((count_q == DEPTH_W'(1)) && READ));
+    assign from_ring  = READ && (count_q > DEPTH_W'(1));
+
+    always_comb begin
+      if (from_input) begin
+        new_kind = write_kind;
+        new_port = write_port;
+        new_switch = write_switch;
+        new_qos = write_qos;
+        new_age = write_age;
+        new_slot = map_q[write_q];
+      end else begin
+        new_kind = sideband_kind[ring_front];
+        new_port = sideband_port[ring_front];
+        new_switch = sideband_switch[ring_front];
+        new_qos = sideband_qos[ring_front];
+        new_age = sideband_age[ring_front];
+        new_slot = map_q[ring_front];
+      end
+    end
+
+    assign load = (from_input || from_ring) && new_kind[0];
+
+    always_comb begin
+      front_next[outcome].valid = (count_q + DEPTH_W'(write_valid) - DEPTH_W'(READ)) != '0;
+      front_next[outcome].kind = (from_input || from_ring) ? new_kind : front_kind_q;
+      front_next[outcome].slot = (from_input || from_ring) ? new_slot : front_slot_q;
+      front_next[outcome].port = load ? new_port : route_port_q;
+      front_next[outcome].route_switch = load ? new_switch : route_switch_q;
+      front_next[outcome].qos = load ? new_qos : route_qos_q;
+      front_next[outcome].age = load ? new_age : age_q + AGE_W'(age_step);
+      if (load) begin
+        front_next[outcome].wait_count = '0;
+      end else if (front_valid_q && front_kind_q[0]) begin
+        front_next[outcome].wait_count = wait_q + 1'b1;
+      end else begin
+        front_next[outcome].wait_count = wait_q;
+      end
+      front_next[outcome].prio = prio_class(front_next[outcome].qos, front_next[outcome].age);
     end
   end
 
-  // Load route state at a head reaching the front
-  assign route_load = (front_from_input || front_from_ring) && new_kind[0];
-  assign age_step = front_valid_q && front_kind_q[0] && (wait_q == '1) && (age_q != '1);
-  assign qos_d = route_load ? new_qos : route_qos_q;
-  assign age_d = route_load ? new_age : age_q + AGE_W'(age_step);
+  assign front_d = read_valid ? front_next[1] : front_next[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -308,21 +348,15 @@ module lnc_ibuf_vc
       wait_q <= '0;
       prio_q <= '0;
     end else begin
-      front_valid_q <= (count_d != '0);
-      if (front_from_input || front_from_ring) begin
-        front_kind_q <= new_kind;
-        front_slot_q <= new_slot;
-      end
-      if (route_load) begin
-        route_port_q <= new_port;
-        route_switch_q <= new_switch;
-        wait_q <= '0;
-      end else if (front_valid_q && front_kind_q[0]) begin
-        wait_q <= wait_q + 1'b1;
-      end
-      route_qos_q <= qos_d;
-      age_q <= age_d;
-      prio_q <= prio_class(qos_d, age_d);
+      front_valid_q <= front_d.valid;
+      front_kind_q <= front_d.kind;
+      front_slot_q <= front_d.slot;
+      route_port_q <= front_d.port;
+      route_switch_q <= front_d.route_switch;
+      route_qos_q <= front_d.qos;
+      age_q <= front_d.age;
+      wait_q <= front_d.wait_count;
+      prio_q <= front_d.prio;
     end
   end
 

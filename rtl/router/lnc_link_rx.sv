@@ -50,6 +50,8 @@ module lnc_link_rx #(
 
   // Input register
   // Only the valid bit is reset. The word is qualified by it and by the CRC.
+  // The word is captured in every cycle, because rx_valid arrives at the end
+  // of the link cycle and cannot drive the enable of every bit in time.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       word_valid <= 1'b0;
@@ -59,9 +61,7 @@ module lnc_link_rx #(
   end
 
   always_ff @(posedge clk) begin
-    if (rx_valid) begin
-      word <= word_t'(rx_word);
-    end
+    word <= word_t'(rx_word);
   end
 
   // Check CRC and sequence
