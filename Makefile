@@ -167,7 +167,9 @@ $(ELAB_TARGETS): elab-top/%:
 SYNTH_DIR := $(BUILD)/synth
 TOP ?= lnc_router
 SYNTH_FLIST := $(or $(FLIST),$($(TOP)_FLIST),rtl/$(TOP).f)
-SYNTH_SDC ?= syn/lnc.sdc
+SYNTH_SDC ?= $(or $($(TOP)_SDC),syn/lnc.sdc)
+lnc_router_syn_FLIST := syn/lnc_router_syn.f
+lnc_router_syn_SDC := syn/lnc_router.sdc
 SYNTH_STAGES ?= syn/$(TOP).stages
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 SLOW_LIBS ?= $(addprefix $(PLATFORM_DIR)/lib/NLDM/, \

@@ -41,3 +41,7 @@ lnc_ram_1r1w_macro_PARAMS := WIDTH=280 DEPTH=58
 # Router, through its flat synthesis wrapper
 LINT_TOPS += lnc_router_syn
 lnc_router_syn_FLIST := syn/lnc_router_syn.f
+
+# Memory build
+LINT_TOPS += lnc_mesh_axi
+lnc_mesh_axi_FLIST := rtl/lnc_mesh_axi.f

@@ -43,3 +43,30 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf_vc.sv" -match "*'ring_in
 // The depth of a donor or grow candidate only picks it, before the register.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf_pool.sv" -match "*'donor_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf_pool.sv" -match "*'grow_q'*"
+
+// Outputs that a parent does not need are left open by name.
+lint_off -rule PINCONNECTEMPTY
+
+// Link death and software-marked links feed fault management, which is not
+// built yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/lnc_tile_axi.sv" -match "*'link_dead'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/lnc_tile_axi.sv" -match "*'soft_link_dead'*"
+
+// The NI decodes only the header and command fields it needs, and each unit
+// reads its own fields of the configuration.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ni/lnc_axi_ni_initiator.sv" -match "*'rd_cmd'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ni/lnc_axi_ni_mesh.sv" -match "*'rsp_head'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ni/lnc_axi_ni_mesh.sv" -match "*'response_head'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ni/lnc_axi_ni_resp_unpack.sv" -match "*'head'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ni/lnc_axi_ni_resp_unpack.sv" -match "*'sideband'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ni/lnc_axi_ni_resp_unpack.sv" -match "*'next_sideband'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ni/lnc_axi_ni_req_unpack.sv" -match "*'head'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ni/lnc_axi_ni_tracker.sv" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ni/lnc_axi_ni_slots.sv" -match "*'cfg'*"
+
+// Helper functions take whole-width arguments and read some of their bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ni/lnc_axi_ni_eject.sv" -match "*'vc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ni/lnc_ni_pkg.sv" -match "*'kind'*"
+
+// The reserved-queue parameter is read only by the FIFO's bound checker.
+lint_off -rule UNUSEDPARAM -file "*rtl/ni/lnc_axi_ni_fifo.sv" -match "*'RESERVED'*"
