@@ -1,9 +1,9 @@
 Architecture
 ============
 
-Leticia-NoC is a 2D mesh of identical tiles. Every tile holds one five-port virtual-channel router (``lnc_router``), one network interface and one register block (``lnc_regs``). Routers talk to their four neighbors over point-to-point links that carry one flit per cycle in each direction, each link word protected by a CRC-16 and a go-back-N replay buffer. Packets normally travel by lookahead XY wormhole routing. When a packet meets a dead link or router, the router where it meets it (the switch router) first checks that the destination can be reached, then sends a probe on a separate recovery VC class. The probe reserves a path hop by hop, backtracks where it cannot go on, and releases the packet's data behind it at a distance of K hops. Input buffers are pools of physical slots behind a redirection table, tested in operation one slot at a time and retired onto spares when they fail.
+Leticia-NoC is a 2D mesh of identical tiles. Every tile holds one five-port virtual-channel router (``lnc_router``), one network interface and one register block (``lnc_regs``). Routers talk to their four neighbors over point-to-point links that carry one flit per cycle in each direction, each link word protected by a CRC-16 and a go-back-N replay buffer. Packets normally travel by lookahead XY wormhole routing. When a packet meets a dead link or router, the router where it meets it (the switch router) sends a probe on a separate recovery VC class. The probe reserves a path hop by hop, backtracks where it cannot go on, and releases the packet's data behind it at a distance of K hops. An attempt that finds no path and met no busy VC ends the packet with DECERR, and every other failed attempt is retried. Input buffers are pools of physical slots behind a redirection table, tested in operation one slot at a time and retired onto spares when they fail.
 
-The scheme of switching from wormhole routing to pipelined circuit switching at a fault follows "Hybrid fault-tolerant routing algorithm based on pipelined circuit switching" (sections 3.1.1 and 3.1.2). The slot test, the flag checks and the redirection table follow "Design of fault-tolerant router for online FIFO fault detection on network-on-chip" (sections 1.2, 2.1 to 2.3). What the ports and registers show is specified in :doc:`interface`.
+The scheme of switching from wormhole routing to pipelined circuit switching at a fault follows "Hybrid fault-tolerant routing algorithm based on pipelined circuit switching" (sections 3.1.1 and 3.1.2). The slot test, the flag checks and the redirection table follow "Design of fault-tolerant router for online FIFO fault detection on network-on-chip" (sections 1.2, 2.1 to 2.3). What the ports and registers show is specified in *Interface*.
 
 Units
 -----
@@ -18,7 +18,7 @@ lnc_router         five input units, allocator, crossbar, four links, route and 
 lnc_ibuf           slot pool of one input port, per-VC logical FIFOs, redirection table, SECDED, credit return
 lnc_bist           in-field test of one slot pool, one per input port
 lnc_route          lookahead XY routing, fault map use, reroute cache, one per input port
-lnc_probe          reachability search, circuit setup and teardown, circuit records
+lnc_probe          probes, circuit setup and teardown, circuit records and claims
 lnc_alloc          separable VC and switch allocators with speculation, QoS and age priority
 lnc_xbar           crossbar, output registers, per-VC credit counters and advertised depths
 lnc_link           CRC, sequence numbers, replay buffer, acknowledgment, heartbeat, error threshold
@@ -67,7 +67,7 @@ A packet is a head, body flits and a tail, or one single flit. The routing heade
 ========  =============  ==============================================================================
 Bits      Field          Meaning
 ========  =============  ==============================================================================
-63:56     ttl            probe: remaining TTL budget of the packet
+63:56     ttl            probe: remaining TTL of the attempt
 55:52     detour         probe: remaining detour budget
 51:49     uncommitted    probe: uncommitted hops behind the front (u)
 48        hold           probe: hold mode, no hop is committed before COMPLETE
@@ -110,7 +110,7 @@ probe              0, 1   PROBE    msg of the packet             ttl, detour, un
 notice             1      NOTICE   msg of the failed packet      dst is the failed packet's src, resp and ret copied, single flit
 =================  =====  =======  ============================  ===========================================================
 
-The payload layout of each NI packet (AXI fields, beat packing, strobes, stream segment headers) is given in :doc:`ni_formats`. Routers read only ``head_t`` and the sideband.
+The payload layout of each NI packet (AXI fields, beat packing, strobes) and the packet lengths are given in *NI packet formats*. Routers read only ``head_t`` and the sideband.
 
 Link word and control messages
 ------------------------------
@@ -187,7 +187,7 @@ Each input port has one slot pool holding one physical slot per logical entry of
 
 ``lnc_bist`` tests one slot per BIST_PERIOD while BIST_ENABLE is set. It sweeps the pool in ascending slot order and then in descending order, and repeats. The ascending pass catches coupling faults whose aggressor lies above its victim, and the descending pass those below. The test of the reference makes one ascending pass only. A stuck-at or transition fault is found within one pass, and a coupling fault within the two.
 
-To take slot s out of service, the engine swaps a free spare into s's logical entry, so the VC keeps its depth. The swap is made only in a cycle when the entry holds no flit, is not the VC's write entry and has no write in flight toward it. When no spare is free, the engine withholds the next credit freed on s's VC (SHRINK), takes s out once it is empty, and gives it back with GROW after the test. On the slot it runs the sequence of the reference (section 2.1):
+To take slot s out of service, the engine swaps a free spare into s's logical entry, so the VC keeps its depth. The swap is made only in a cycle when the entry holds no flit, is not the VC's write entry and has no write in flight toward it. A VC with a single entry always sits on it, so its swap is made in a cycle without a write to that VC. When no spare is free, the engine withholds the next credit freed on s's VC (SHRINK), takes s out once it is empty, and gives it back with GROW after the test. On the slot it runs the sequence of the reference (section 2.1):
 
 #. read
 #. write the inverse, read and compare
@@ -204,50 +204,62 @@ Fault-tolerant routing
 
 ``lnc_route`` holds the fault map (``fault_map_t``) of the router's own four links and its neighbors' links. A neighbor's state arrives in an ``FSTATE`` message and is sent again whenever it changes. A head whose output port is dead at a router switches to circuit mode there, and that router becomes its switch router. An upstream router that already sees the dead port in its neighbor map sets ``fault_ahead``, and the switch router checks its own map in any case.
 
-Reachability search
-~~~~~~~~~~~~~~~~~~~
-
-The switch router keeps the packet in its normal input VC and first runs a search for the destination. The search follows the candidate order of a probe, spends the packet's TTL on every forward hop and backtrack, keeps to the detour limit, and reserves no VC, so busy VCs can neither make it fail nor drop it. Its result is final. If the search fails, the destination is unreachable and the packet completes with DECERR, and this is the only source of a routed DECERR. If it succeeds, the switch router sets up a circuit with probes. A reachable packet retries after busy refusals with a randomized backoff of at most BACKOFF_LIMIT cycles, and free recovery VCs go to the oldest requester. Every attempt costs TTL, including an attempt refused at the switch router's own ports. The default limits must let the search reach every tile of the same connected part of an 8 x 8 mesh with six dead links.
-
-.. note::
-
-   How the search travels and is encoded is settled by the probe model. ``head_t`` and ``circ_op_e`` have no field or code for it yet (see :doc:`known_issues`).
+The rules of this section were settled by the probe model. *Protocol models* numbers them and gives the cases that led to them.
 
 Probe protocol
 ~~~~~~~~~~~~~~
 
-A probe is a single flit on a recovery VC of the packet's class. At every router its candidates are the live productive ports first, then, while its detour budget lasts, the live non-productive ports other than the one it came in on. A port named by the reroute cache for the destination is tried first within its group. A candidate is taken only if a free recovery VC of the class is available on it, because a probe never waits. At the destination router the local port is the only candidate, so no flit reaches an NI before its circuit is complete. Each router on the path keeps a circuit record for the circuit's input VC with the chosen output VC, the ports already tried and its own detour budget.
+The switch router keeps the packet in its normal input VC and sets up a circuit for it with a probe. A probe is a single flit on a recovery VC of the packet's class. At every router its candidates are the live productive ports first, then, while its detour budget lasts, the live non-productive ports other than the one it came in on. A port named by the reroute cache for the destination is tried first within its group. A probe never waits, so a candidate without a free recovery VC is refused at once. A refusal is dead (link or neighbor dead), budget, loop (a hop held by the same attempt of the same packet, counted like dead) or busy (a hop held by another circuit or by an earlier attempt of the same packet, or claimed by an older packet). A busy refusal sets a busy flag, which PROBE, NACK and KILL carry back to the switch router. At the destination router the local recovery VC is the only candidate and costs no TTL, so no flit reaches an NI before its circuit is complete.
+
+Each router on the path keeps a circuit record for the circuit's input VC. It holds the owner (source tile, tag and attempt number), the output port, the ports tried, its own detour budget, u, the TTL, the busy flag, the mode, and whether COMPLETE has passed, the record was killed or its input link died. The output VC state holds the owner, the attempt number and whether the hop is committed, COMPLETE was received and a flit and the tail were sent.
 
 ============  ========  ========================  ==============================================================
 Message       Way       Carried in                Effect
 ============  ========  ========================  ==============================================================
-PROBE         forward   flit on a recovery VC     reserves one hop, carries TTL, detour budget, u and mode
-ACK           backward  ``circ.op`` ACK           sent by the router accepting the probe on hop m, commits hop m - K
-COMPLETE      backward  ``circ.op`` COMPLETE      the destination's local recovery VC is reserved; commits every hop and fills reroute caches up to the switch router
+PROBE         forward   flit on a recovery VC     reserves one hop, carries TTL, detour budget, u, mode and busy flag
+ACK(d)        backward  ``circ.op`` ACK           sent by a router whose u would exceed K, commits hop m - K
+COMPLETE      backward  ``circ.op`` COMPLETE      the destination's local recovery VC is reserved, commits every hop and fills reroute caches up to the switch router
 NACK(cause)   backward  ``circ.op`` NACK          the hop is released and the previous router tries its next candidate
-KILL(cause)   backward  ``circ.op`` KILL          circuit abandoned; each router discards the circuit's flits, releases its hops and sends ABORT forward
-ABORT         forward   ``circ.op`` ABORT         no more flits of this circuit follow on this hop
+KILL(cause)   backward  ``circ.op`` KILL          circuit abandoned, each router discards the circuit's flits and marks its record killed
+ABORT         forward   ``circ.op`` ABORT         no more flits of this circuit follow on this hop, frees a killed record
 ============  ========  ========================  ==============================================================
 
-In the first attempt, a probe entering hop m commits hop m - K, so exactly min(m, K) hops behind the front are uncommitted (with K = 0 the hop just entered is committed at once). Data enters a hop only once the hop is committed, so it follows K hops behind the probe. The probe carries u and may backtrack only while u is at least one. A NACK never arrives for a committed hop, and an assertion checks it. The TTL falls by one on every forward hop and every backtrack and is one budget for the packet across all its attempts.
+Flits and circuit messages of one link direction share one sequence space, so a circuit's messages on one hop arrive in the order sent. When one step sends ACK and then NACK or KILL on the same hop, ACK goes first. The link queues two circuit messages and holds ``tx_circ.ready`` low when the queue is full. The probe model needed room for seven messages on one link direction, so the sender must wait for ``tx_circ.ready``.
 
-The switch router keeps every flit it has released into an unfinished circuit. Those slots stay occupied and return no credit upstream until COMPLETE arrives, and at most VC_DEPTH flits are in a circuit before COMPLETE. A KILL before COMPLETE therefore loses nothing. The circuit's hops discard their flits, and the switch router rewinds the packet to its head and retries in hold mode, in which no hop is committed until COMPLETE, so the search can backtrack all the way to the switch router.
+Commitment
+~~~~~~~~~~
 
-Outcomes of an attempt
+Outside hold mode, a probe entering hop m commits hop m - K, so exactly min(m, K) hops behind the front are uncommitted (with K = 0 the hop just entered is committed at once). A router accepting the probe computes u + 1, and if that exceeds K it sends ACK(K) back and keeps u = K. ACK(0) commits the receiver's output hop, and ACK(d) with d above zero lowers the receiver's u by one and goes back as ACK(d - 1). Data enters a hop only once the hop is committed, so it follows K hops behind the probe.
+
+A router backtracks only while its u and the TTL are both at least one. It sends NACK with u - 1 and frees its record as it sends it. Otherwise it sends KILL with the cause stuck or TTL and keeps its record, killed, until the ABORT that follows arrives. A NACK never arrives for a committed hop, and an assertion checks it. The TTL falls by one on every forward hop and every backtrack and is reloaded at every attempt, so it bounds the walk of each attempt.
+
+The switch router keeps every flit it has released into an unfinished circuit. Those slots stay occupied and return no credit upstream until COMPLETE arrives, and at most VC_DEPTH flits are in a circuit before COMPLETE. A KILL before COMPLETE therefore loses nothing. The circuit's hops discard their flits, and the switch router rewinds the packet to its head for a retry. A retry runs in hold mode, in which no hop is committed until COMPLETE, so the probe can backtrack all the way to the switch router.
+
+Outcomes and retries
+~~~~~~~~~~~~~~~~~~~~
+
+An attempt ends in one of the following ways.
 
 * COMPLETE reaches the switch router, which frees its copies, and the rest of the packet flows.
-* The front is stuck with u = 0. It sends KILL, and the switch router retries in hold mode after a backoff.
-* The attempt returns to the switch router with no candidate left. The switch router retries after a backoff.
+* The attempt returns to the switch router with no candidate left, or runs out of TTL in hold mode, and met no busy refusal. The destination is unreachable, and the packet ends with DECERR. This is the only source of a routed DECERR, and no busy VC can cause it.
+* A KILL marked cut arrives (see `Link death`_). The switch router drops the rest of the packet without a notice.
+* Any other attempt that ends before COMPLETE (a front stuck with u = 0, a TTL spent outside hold mode, or any failure after a busy refusal) is retried in hold mode after a backoff. A connected packet is never dropped for lack of a free recovery VC.
+
+The first backoff is at most BACKOFF_LIMIT cycles, and the backoff doubles after each busy failure. From the second retry on it must exceed the longest hop hold time (see `Recovery VC hold`_) plus the claim timeout, so that the retry finds every circuit and claim of its competitor gone or meets the older packet first. An attempt refused at the switch router's own ports ends at once and spends no TTL.
+
+Older packets get the recovery VCs first through claims. A probe refused busy at a port claims that recovery VC for its packet, unless an older packet holds the claim. A free VC with a claim is granted only to the claimant or an older packet, and the grant clears the claim. A probe refused by its own packet's circuit sets no claim. A claim times out after the claim timeout, which must exceed the claimant's longest retry interval, so a claim left by a cut-off fragment cannot block others for good.
 
 Circuit records
 ~~~~~~~~~~~~~~~
 
-A hop's circuit record and its recovery VC are kept until both the tail and COMPLETE (or KILL) have passed that hop. A short packet's tail can otherwise release hops before COMPLETE or KILL reaches them, and the backward message would find no record. With this rule the hold time grows with the path length (see `Recovery VC hold`_).
+A router frees the record of an input recovery VC when the tail has left it and COMPLETE has passed back through it, when it sends NACK, or when the ABORT that follows its KILL arrives. The upstream router frees the output VC when it has sent the tail, received COMPLETE and got every credit back, at once after NACK, or after sending ABORT on a KILL. A short packet's tail would otherwise release hops before COMPLETE or KILL reaches them, and the backward message would find no record. With this rule the hold time grows with the path length (see `Recovery VC hold`_).
+
+No message goes backward on a hop after COMPLETE has passed it. If the hop's link dies later, the upstream router drops the rest of the packet without a message, and the destination or the initiator's timeout answers. The switch router therefore never sends a SLVERR notice.
 
 Notices
 ~~~~~~~
 
-A class 0 packet that ends at its switch router without delivery is dropped from its input VC, and the router sends an error notice to the source NI. The notice is a single class 1 flit built from the head's return handle, with DECERR when the search failed and SLVERR otherwise. A class 1 packet that ends this way, notices included, is dropped and counted, and the initiator's timeout answers.
+A class 0 packet that ends with DECERR at its switch router is dropped from its input VC, and the router sends an error notice to the source NI. The notice is a single class 1 flit built from the head's return handle, with DECERR. A class 1 packet that ends this way, notices included, is dropped and counted, and the initiator's timeout answers.
 
 The reroute cache has 16 entries per router (destination and output port). COMPLETE fills it, and it is flushed whenever the router's fault map changes. Cached routes only order a probe's candidates, and wormhole data never follows them. A probe that finds its cached port dead tries the next candidate.
 
@@ -256,19 +268,15 @@ Link death
 
 When a link dies, every packet and circuit using it ends exactly once.
 
-* Upstream of the link, the router discards the rest of every wormhole packet that used it. For a circuit, an uncommitted hop counts as NACK(dead). Otherwise the router sends KILL, marked cut if it had sent any flit of the packet onto the link. On a KILL not marked cut, the switch router retries if it still holds the released flits (before COMPLETE), and otherwise drops the packet and sends a SLVERR notice. On a KILL marked cut, it drops the rest and sends no notice, because the destination or the initiator's timeout answers.
-* Downstream of the link, the router closes every open worm and every circuit on which it had received a flit with a synthesized poisoned tail, and sends ABORT along every circuit on which it had received none. The first flit into any hop is the head, so both sides agree on whether a packet can reach its destination.
-* A poisoned packet reaches its destination NI. A target answers a poisoned request with SLVERR and does not perform it. An initiator returns SLVERR for a poisoned response.
+* Upstream of the link, the router discards the rest of every wormhole packet that used it. For a circuit, an uncommitted hop counts as NACK(dead), and the probe goes on searching. For a committed hop that COMPLETE has not passed, the router sends KILL(dead), marked cut if it had sent any flit of the packet onto the link. After COMPLETE it sends nothing back.
+* At the switch router, a KILL marked cut drops the rest of the packet without a notice, because the destination or the initiator's timeout answers. A KILL not marked cut arrives before COMPLETE and starts a retry from the held copies.
+* Downstream of the link, the router frees every killed record and closes every open wormhole packet with a synthesized poisoned tail. On a circuit on which it had received a flit, it also closes the packet with a poisoned tail, absorbs the COMPLETE that can no longer go back and frees the record once both have passed. On a circuit on which it had received no flit, it sends ABORT forward and frees the record if COMPLETE had passed. Otherwise it waits for the hop's last message from downstream, frees the record on NACK, sends ABORT forward on COMPLETE or KILL and absorbs ACKs.
+* The first flit into any hop is the head, so both sides agree on whether a packet can reach its destination. A poisoned packet reaches its destination NI. A target answers a poisoned request with SLVERR and does not perform it. An initiator returns SLVERR for a poisoned response.
 * A packet whose head was lost with the link's replay buffer never arrives, and the initiator's timeout answers.
 
+ABORT frees a killed record. Any other record that receives ABORT must have seen COMPLETE, and it passes ABORT on and frees itself.
+
 ``lnc_fmgr`` takes fault state from the fuses at reset and from the links, pools and FAULT_SET in operation. It sends the router's link state to its neighbors, flushes the reroute cache and raises the register events.
-
-Rules from the probe model
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-.. note::
-
-   The probe protocol and the link replay are model-checked, and :doc:`models` lists the rules that the models settle, what each model leaves out, and the counterexamples that became tests. Where :doc:`models` and this section differ, :doc:`models` holds.
 
 Deadlock freedom
 ----------------
@@ -290,7 +298,7 @@ The graph stays acyclic for the following reasons. Assertions in the bound check
 #. Within N0 and within N1, packets follow XY routes, whose channel order is acyclic.
 #. A normal VC may wait on a recovery VC of its own class (at a switch router), never the reverse, because recovery data never re-enters a normal VC.
 #. Within R0 and R1, a reserved VC waits only on the next hop of its own circuit, which is reserved for it, and the circuit ends in the destination NI. Every reserved VC has exactly one successor and no two circuits share one, so the reserved VCs form chains that end in NIs.
-#. Probes and the reachability search never wait, and backward circuit messages travel as link control, which the receiver always accepts. Keeping a circuit record until COMPLETE or KILL has passed adds no wait.
+#. Probes never wait, and backward circuit messages travel as link control, which the receiver always accepts. Keeping a circuit record until both the tail and COMPLETE have passed adds no wait, and a claimed VC is refused, not waited for.
 #. Class 0 may wait on class 1 (at a target NI, and when a switch router turns a request into a notice), never the reverse. Class 1 packets never become notices.
 #. The NI sinks class 1 without condition. An initiator reserves reorder-buffer space before it sends a request, and a stream sender holds a credit before it sends a segment.
 
@@ -299,7 +307,7 @@ Credits withheld by a slot test (SHRINK) come back within one test, so they dela
 Clocks and resets
 -----------------
 
-The mesh domain (``clk_mesh``, near 533 MHz) holds every router, link, the NI mesh sides and the registers. Each tile domain (``clk_tile[t]``, 400 MHz, asynchronous to the mesh) holds the AXI or stream side of its NI and the APB side of its registers. Flit crossings are asynchronous FIFOs with Gray pointers and register accesses cross by handshake, all built on the two-flop synchronizer wrapper. Resets are synchronous to their own clock. A reset in either domain is synchronized into the other, both sides of a crossing empty together, and the ports stay not ready until both sides are out of reset. The port-level behavior of each reset is given in :doc:`interface`.
+The mesh domain (``clk_mesh``, near 533 MHz) holds every router, link, the NI mesh sides and the registers. Each tile domain (``clk_tile[t]``, 400 MHz, asynchronous to the mesh) holds the AXI or stream side of its NI and the APB side of its registers. Flit crossings are asynchronous FIFOs with Gray pointers and register accesses cross by handshake, all built on the two-flop synchronizer wrapper. Resets are synchronous to their own clock. A reset in either domain is synchronized into the other, both sides of a crossing empty together, and the ports stay not ready until both sides are out of reset. A crossing returns no word written before a reset from when the reset reaches the other side, which takes one synchronizer delay. Until then the read side can still read words written before a write-side reset. The port-level behavior of each reset is given in *Interface*.
 
 Latency and bounds
 ------------------
@@ -322,21 +330,23 @@ The NI-to-NI budget is 11 cycles: one to inject, one on the local link, four thr
 Recovery VC hold
 ~~~~~~~~~~~~~~~~
 
-Assume four cycles per forward hop, two per backward control message, a circuit of L hops from the switch router to the destination NI and a packet of F flits. Hop m (1 to L) is reserved when the probe enters it and, by the rule of `Circuit records`_, held until both the tail and COMPLETE have passed it.
+Assume four cycles per hop for the probe and the flits, two per hop for a control message going back, a circuit of n hops from the switch router to the destination NI and a packet of F flits. By the rule of `Circuit records`_, a hop is held from the probe's arrival until both the tail and COMPLETE have passed it.
 
-* First attempt: about max(6 (L - m) + 4, 6K + F) cycles. The hops nearest the switch router wait for COMPLETE, which takes about 6L cycles to return.
-* Hold mode: about 6L + F cycles on every hop, because data starts only after COMPLETE.
+* First attempt: hop 1 is held for about max(6K + F + 9, 6n) cycles. The second term holds when COMPLETE, which takes about 6n cycles to return, comes after the tail.
+* Hold mode: every hop is held for about 6n + F cycles, because data starts only after COMPLETE.
 
-With L = 8, K = 2 and F = 4, the first hop is held about 46 cycles, against 16 when the tail alone released it.
+With n = 8, K = 2 and F = 4, hop 1 is held about 48 cycles, against about 25 when the tail alone released it. The effect on the recovery VC load of use case 1 is estimated in *Protocol models*.
 
 DECERR bound
 ~~~~~~~~~~~~
 
-At zero load, from the request head leaving the source NI's injection FIFO to the notice head entering the source NI's ejection FIFO:
+At zero load no probe meets a busy VC. From the request head leaving the source NI's injection FIFO to the notice head entering the source NI's ejection FIFO:
 
-  B_DECERR = 8 (MESH_X + MESH_Y - 2) + 14 PROBE_TTL + 16
+  B_DECERR = 8 (MESH_X + MESH_Y - 2) + 28 PROBE_TTL + 2 BACKOFF_LIMIT + 16
 
-The first term covers the request's and the notice's XY paths at four cycles a hop. The search spends at most PROBE_TTL steps of four cycles. If the notice's own XY path is cut, its search, probe and COMPLETE take at most 10 PROBE_TTL more. The constant covers the switch decision and building the notice. At PROBE_TTL = 128, B_DECERR is 1,856 cycles on 4 x 4, 1,920 on 8 x 8 and 2,048 on 16 x 16. NI_TIMEOUT must be larger than B_DECERR, which the default of 4,096 is. Under load, queueing and the notice's backoffs come on top.
+The first term covers the request's and the notice's XY paths at four cycles a hop. An attempt spends at most PROBE_TTL units of TTL, each a forward hop of four cycles or a backtrack of two, and its KILL returns at two cycles a hop, so an attempt that fails takes at most 6 PROBE_TTL cycles. The request needs at most two attempts and one backoff, because a first attempt that ends without DECERR is followed by one in hold mode that ends with it. If the notice's own XY path is cut, the notice needs at most a failed attempt, one backoff and an attempt in hold mode whose probe, COMPLETE and flit take at most 10 PROBE_TTL cycles. The constant covers the switch decisions and building the notice.
+
+At PROBE_TTL = 128 and BACKOFF_LIMIT = 64, B_DECERR is 3,776 cycles on 4 x 4, 3,840 on 8 x 8 and 3,968 on 16 x 16. NI_TIMEOUT must be larger than B_DECERR, which the default of 4,096 is. Under load, queueing and the retries after busy refusals come on top, and if the DECERR would come after NI_TIMEOUT, the initiator's timeout answers SLVERR first (see *Known issues*).
 
 Drain bound
 ~~~~~~~~~~~
@@ -345,4 +355,4 @@ The drain bound is the longest time a packet can stay in the network, from injec
 
   B_DRAIN = 4 (MESH_X + MESH_Y - 2) + PROBE_TTL (BACKOFF_LIMIT + 12) + F_MAX
 
-Each unit of TTL costs at most BACKOFF_LIMIT + 12 cycles (a forward hop or backtrack with its NACK, or a refused attempt and its backoff). F_MAX is the longest packet in flits, bounded by 2 + 18,432 / FLIT_W for a 256-beat write with its strobes (74 at 256 bits). At the default registers B_DRAIN is 9,826 cycles on 4 x 4 and 9,922 on 16 x 16. The NIs use B_DRAIN for the tag and destination holds of :doc:`interface`, and the stream receiver uses it to time out a missing segment.
+The second term covers two attempts of at most 6 PROBE_TTL cycles each and backoffs of up to PROBE_TTL times BACKOFF_LIMIT cycles in all. A packet that needs more attempts, because busy refusals keep sending it back, can stay longer (see *Known issues*). F_MAX is the longest packet in flits, a 256-beat write with its strobes: 87 at 256 bits, and 515, 258 and 38 at 64, 128 and 512 bits (*NI packet formats*). At the default registers and 256 bits, B_DRAIN is 9,839 cycles on 4 x 4 and 9,935 on 16 x 16. The NIs use B_DRAIN for the tag and destination holds of *Interface*, and the stream receiver uses it to time out a missing segment.

@@ -1,7 +1,7 @@
 Interface
 =========
 
-Leticia-NoC is seen from outside through flat ports at the mesh top, one group per tile, and through one APB register block per tile. Every tile holds a router, a network interface (NI) and its registers. The memory build (``lnc_mesh_axi``) gives each tile an AXI4 initiator port and an AXI4 target port, and the stream build (``lnc_mesh_axis``) gives each tile an AXI4-Stream send port and receive port. This page gives everything you need at those ports and registers to connect the mesh and to verify it. The bounds it refers to (drain bound, DECERR bound, latency) are defined once, in :doc:`architecture`.
+Leticia-NoC is seen from outside through flat ports at the mesh top, one group per tile, and through one APB register block per tile. Every tile holds a router, a network interface (NI) and its registers. The memory build (``lnc_mesh_axi``) gives each tile an AXI4 initiator port and an AXI4 target port, and the stream build (``lnc_mesh_axis``) gives each tile an AXI4-Stream send port and receive port. This page gives everything you need at those ports and registers to connect the mesh and to verify it. The bounds it refers to (drain bound, DECERR bound, latency) are defined once, in *Architecture*.
 
 Parameters
 ----------
@@ -170,7 +170,7 @@ An NI may hold AWREADY, WREADY or ARREADY low while a request is held.
 Target port
 ~~~~~~~~~~~
 
-The NI's target side issues requests on ``m_axi`` in the order their packets arrive, each with its own 6-bit ID, so at most 64 transactions are outstanding on one ``m_axi`` port and the slave can complete them in any order. A write is issued only after its whole request packet has arrived, so a poisoned write is never partly performed. The target side answers a poisoned request with SLVERR without issuing it. It passes OKAY, EXOKAY, SLVERR and DECERR from the slave back unchanged, per beat for reads.
+The NI's target side issues requests on ``m_axi`` in the order their packets arrive, each with its own 6-bit ID, so at most 64 transactions are outstanding on one ``m_axi`` port and the slave can complete them in any order. A write is issued only after its whole request packet has arrived, so a poisoned write is never partly performed. The target side answers a poisoned request with SLVERR without issuing it. A request whose head flit is poisoned cannot be trusted to name its source, so the target side drops it and the initiator's timeout answers SLVERR. It passes OKAY, EXOKAY, SLVERR and DECERR from the slave back unchanged, per beat for reads.
 
 The slave must answer every request. A response that the slave returns more than NI_TIMEOUT cycles after its request reached the NI is discarded, because its initiator has completed the transaction with SLVERR by then. This rule relies on every tile having the same NI_TIMEOUT.
 
@@ -186,21 +186,21 @@ DECERR    destination unreachable within the detour limit and the TTL         ro
 SLVERR    NI timeout                                                          source NI
 SLVERR    response packet poisoned                                            source NI
 SLVERR    target received a poisoned request                                  target NI
+SLVERR    request or response whose head flit was poisoned                    source NI, by the timeout
 SLVERR    transaction outstanding at a mesh reset                             source NI, once the mesh side is back
-SLVERR    circuit killed after data had left the router where it switched     that router, by an error notice
 SLVERR    target tile in reset when the request arrived or while it was open  target NI
 SLVERR    passed through from the target slave                                target slave
 DECERR    passed through from the target slave                                target slave
 ========  ==================================================================  =====================================================================
 
-A transaction completed with an error has no other effect at ``s_axi``. A write completed with DECERR by the source NI is answered after its last W beat. A read completed with an error returns ARLEN + 1 beats, every one with that response. A DECERR for an unreachable destination arrives within the DECERR bound of :doc:`architecture` at zero load.
+A transaction completed with an error has no other effect at ``s_axi``. A write completed with DECERR by the source NI is answered after its last W beat. A read completed with an error returns ARLEN + 1 beats, every one with that response. A DECERR for an unreachable destination arrives within the DECERR bound of *Architecture* at zero load. A link that dies under a packet after its head has crossed it shows as a poisoned request or response, or as a timeout if the head was lost.
 
 Timeouts and tag reuse
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every tag has a timer in the mesh clock. When a tag has been outstanding for NI_TIMEOUT cycles, the transaction completes with SLVERR and a response that arrives later is discarded. NI_TIMEOUT must be larger than the DECERR bound, or an unreachable destination will return SLVERR.
+Every tag has a timer in the mesh clock, and the NI checks one tag per mesh cycle. A transaction whose tag has been outstanding for NI_TIMEOUT cycles therefore completes with SLVERR within 64 more cycles, and a response that arrives later is discarded. NI_TIMEOUT must be larger than the DECERR bound, or an unreachable destination will return SLVERR.
 
-A tag that completed with any error, or was outstanding at a reset, is held out of use for the drain bound. After a tile reset, new requests from the NI to every tile that had a transaction outstanding at the reset are held until the drain bound has passed. After a write times out, new requests to that write's tile are held the same way. These holds ensure that an old write from this NI has reached the target port or been discarded before a newer request from this NI reaches the same target.
+A tag that completed with any error, a mesh reset included, is held out of use for two to three drain bounds, because a timed-out request and its late response can each spend one drain bound in the network. After a tile reset, tag numbers are reused at once, because the new reset epoch keeps old responses out. New requests from the NI to every tile that had a transaction outstanding at the tile reset are held for one to two drain bounds. After a write times out, new requests to that write's tile are held the same way. These holds ensure that an old write from this NI has reached the target port or been discarded before a newer request from this NI reaches the same target.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -218,7 +218,7 @@ reads with different ARIDs                                     responses in any 
 error notice and late response for one tag                     the first to arrive completes the tag, the other is discarded
 timeout and response for one tag in the same cycle             the response completes the tag
 mesh reset and response for one tag                            the tag completes once, with the response or with SLVERR
-exclusive access (AxLOCK = 1)                                  passed to the slave, see :doc:`known_issues`
+exclusive access (AxLOCK = 1)                                  passed to the slave, see *Known issues*
 requests from several tiles to one target                      issued on ``m_axi`` in arrival order, arrival order free
 register write while packets are in flight                     a packet that switches to circuit mode after the write uses the new values, a probe in flight keeps the budgets it carries
 FAULT_SET and in-field death of one link in the same cycle     the link dies once, counted once in CNT_LINK_DEATH, one LINK_DIED event
@@ -246,7 +246,7 @@ Mesh reset alone
 ~~~~~~~~~~~~~~~~
 
 * Every router, link and NI mesh side returns to its reset state, and every packet in the network is lost. The registers return to their reset values and the fuses are sampled again.
-* Every tile port is not ready: AWREADY, WREADY and ARREADY (``s_axi``), TREADY (``s_axis``), BREADY and RREADY (``m_axi``) are low. No new VALID is raised on an output. A VALID that was already asserted stays asserted with its payload until it is accepted, as AXI requires, and a write burst already started on ``m_axi`` is finished with WSTRB zero on the beats whose data was lost.
+* Every tile port is not ready: AWREADY, WREADY and ARREADY (``s_axi``), TREADY (``s_axis``), BREADY and RREADY (``m_axi``) are low. No new AW or AR is raised on ``m_axi``, and no B or R on ``s_axi``. A VALID that was already asserted stays asserted with its payload until it is accepted, as AXI requires. A write burst already started on ``m_axi`` is finished with its real data, and requests not yet issued on ``m_axi`` are dropped.
 * APB accesses complete with PSLVERR.
 * Transactions outstanding at ``s_axi`` complete with SLVERR once the mesh side is back. A read burst of which some beats were already delivered is not cut, because the NI releases a burst only when the whole response is in its buffer.
 * After the reset, the target side accepts the responses of transactions it issued before the reset and discards them.
@@ -258,7 +258,7 @@ Tile reset alone
 * The NI's mesh side ends every partly injected packet with a poisoned tail before it accepts new flits, and sinks the rest of every partly ejected packet.
 * While the tile is in reset, the target side answers requests with SLVERR, and it answers the requests that were outstanding on ``m_axi`` at the reset with SLVERR.
 * Responses for transactions issued before the reset are dropped. The NI recognizes them by the 4-bit reset epoch that every tag carries, which advances at each tile reset.
-* Tags and destinations outstanding at the reset are held for the drain bound, as in `Timeouts and tag reuse`_.
+* Destinations with transactions outstanding at the reset are held, and tag numbers are reused at once, as in `Timeouts and tag reuse`_.
 * In the stream build, the tile's sending channels restart at sequence number zero with full credits once the drain bound has passed, and its receiving channels discard partly received messages. A receiver resets its state for a sending channel when a segment or sync arrives with a new epoch of the sending tile.
 
 Registers
@@ -269,7 +269,8 @@ Every tile has its own register block (``lnc_regs``), reached through the tile's
 The port is APB3 with PSLVERR. Addresses are 12-bit byte addresses of 32-bit registers.
 
 * An access with PADDR[1:0] not zero, or to an address not listed below, completes with PSLVERR. A read of it returns 0 and a write changes nothing.
-* While the mesh domain is in reset, every access completes with PSLVERR, answered from the tile side. An access that is waiting when the mesh reset is asserted completes with PSLVERR.
+* From the assertion of the mesh reset until about three tile clock cycles plus one mesh clock cycle after its release, every access completes with PSLVERR, answered from the tile side. An access that is waiting when the mesh reset is asserted completes with PSLVERR.
+* An access that the mesh side answered just before a mesh reset can still complete without PSLVERR, and a read then returns the value from before the reset.
 * A write to a read-only register completes without error and changes nothing.
 * Reserved bits read as 0 and ignore writes.
 * A write that is refused (PSLVERR) changes no field of its register.
@@ -363,11 +364,11 @@ The reset values are those of ``lnc_pkg::MESH_CFG_RESET``. All times are in mesh
 Bits   Field          Access  Reset  Description
 =====  =============  ======  =====  ==================================================
 31:24  reserved       RO      0
-23:16  BACKOFF_LIMIT  RW      64     largest backoff before a probe retry
+23:16  BACKOFF_LIMIT  RW      64     largest first backoff before a probe retry
 15     reserved       RO      0
 14:12  K              RW      2      hops between probe front and released data, 0 to 4
 11:8   DETOUR_LIMIT   RW      6      non-productive hops allowed per probe
-7:0    PROBE_TTL      RW      128    TTL budget of one packet over all its attempts
+7:0    PROBE_TTL      RW      128    TTL of every probe attempt
 =====  =============  ======  =====  ==================================================
 
 A write with K above 4 completes with PSLVERR and leaves the whole register unchanged.
@@ -414,7 +415,7 @@ Bits   Field       Access  Reset  Description
 15:0   NI_TIMEOUT  RW      4096   cycles a transaction tag may stay outstanding (0 acts as 1)
 =====  ==========  ======  =====  ===========================================================
 
-Values below the round-trip time of the network are accepted and make transactions time out. A HEARTBEAT_TIMEOUT below the replay timeout, or an ERROR_THRESHOLD of 0, will kill links that are healthy.
+Values below the round-trip time of the network are accepted and make transactions time out. A HEARTBEAT_TIMEOUT below the replay timeout, or an ERROR_THRESHOLD of 0, will kill links that are healthy. A REPLAY_TIMEOUT below 8 causes replays on a healthy link, and an ERROR_WINDOW of 0 turns the error count off.
 
 Fault state
 ~~~~~~~~~~~
@@ -442,7 +443,7 @@ Bits  Field      Access  Reset  Description
 3:0   LINK_DEAD  RW      0      1 marks the own link at that mesh port dead
 ====  =========  ======  =====  ===========================================
 
-Writing 1 kills the link exactly as an in-field detection does, with the link-death rules of :doc:`architecture` and a LINK_DIED interrupt. Writing 0 afterwards changes the read value only, because a dead link stays dead until the mesh reset.
+Writing 1 kills the link exactly as an in-field detection does, with the link-death rules of *Architecture* and a LINK_DIED interrupt. Writing 0 afterwards changes the read value only, because a dead link stays dead until the mesh reset.
 
 Slot pools and VC depths
 ~~~~~~~~~~~~~~~~~~~~~~~~

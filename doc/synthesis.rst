@@ -8,9 +8,9 @@ Running the router synthesis
 
 Run this from the repository root::
 
-   make synth TOP=lnc_router_syn FLIST=syn/lnc_router_syn.f SYNTH_SDC=syn/lnc_router.sdc
+   make synth TOP=lnc_router_syn
 
-The netlist and reports are written to ``build/synth/lnc_router_syn``. ``tools/README.rst`` lists the reports. The run reads the ASAP7 RVT cells with the SS NLDM libraries and the ``fakeregfile_64x64`` macro, which takes the slot pools. The router is built with its default parameters.
+The make target takes ``syn/lnc_router_syn.f`` and ``syn/lnc_router.sdc`` for this top. The netlist and reports are written to ``build/synth/lnc_router_syn``. ``tools/README.rst`` lists the reports. The run reads the ASAP7 RVT cells with the SS NLDM libraries and the ``fakeregfile_64x64`` macro, which takes the slot pools. The router is built with its default parameters.
 
 =========  =======
 Parameter  Value
@@ -56,52 +56,42 @@ Stage         Paths start at                                         Paths end a
 Results
 -------
 
-The slacks below are those of the stage reports. They take the clock as ideal and wires by fan-out, and they leave the buffering of heavy nets to layout, so they are pessimistic on nets that fan out to many registers. The arrival counts from the clock edge and includes the clock-to-output time of the launching register or macro, or the input delay of a port. Levels are the cells between the launching element and the endpoint.
+The figures below come from ``make synth TOP=lnc_router_syn`` on the committed RTL. The slacks are those of the stage reports. They take the clock as ideal and wires by fan-out, and they leave the buffering of heavy nets to layout, so they are pessimistic on nets that fan out to many registers. The arrival counts from the clock edge and includes the clock-to-output time of the launching register or macro, or the input delay of a port. Levels are the cells between the launching element and the endpoint.
 
-============  ======================================  ======================================  ============  ======  ==========
-Stage         Worst path start                        Worst path end                          Arrival (ps)  Levels  Slack (ps)
-============  ======================================  ======================================  ============  ======  ==========
-1_bw_rc       east link input register (``word``)     east input, VC 5 class (``prio_q``)     1,800         30      +46
-2_va_sa       north output credit (``credit_ok_q``)   north input, VC 3 class (``prio_q``)    2,017         40      -171
-3_st          south input slot RAM                    south output register (``out_data_q``)  1,493         20      +372
-4_lt          east link skid pointer (``skid_read``)  east ``link_tx_word``                   1,157         20      +157
-4_lt_capture  west ``link_rx_valid``                  west link input register (``word``)     2,132         4       -286
-============  ======================================  ======================================  ============  ======  ==========
+============  ======================================  ==========================================  ============  ======  ==========
+Stage         Worst path start                        Worst path end                              Arrival (ps)  Levels  Slack (ps)
+============  ======================================  ==========================================  ============  ======  ==========
+1_bw_rc       west link input register (``word``)     west input, VC 6 route (``route_port_q``)   1,773         27      +74
+2_va_sa       south output credit (``credit_ok_q``)   north input, VC 5 route (``route_port_q``)  2,021         40      -175
+3_st          west input slot RAM                     local output register (``out_sb_q``)        1,413         16      +433
+4_lt          north link skid count (``skid_count``)  north ``link_tx_word``                      1,306         20      +7
+4_lt_capture  north ``link_rx_valid``                 north link input valid (``word_valid``)     1,713         1       +135
+============  ======================================  ==========================================  ============  ======  ==========
 
-The synthesis log also estimates the layout of the whole design (wires, clock tree and port buffers). By that estimate the clock is missed by 122 ps, on the link capture path.
+The synthesis log also estimates the layout of the whole design (wires, clock tree and port buffers). By that estimate the clock is missed by 52 ps, on a stage 2 path from the route state of one VC to that of another.
 
 =====================================  ========
 Area                                   Value
 =====================================  ========
-Cells                                  125,082
-Registers                              23,319
-Cell area (um\ :sup:`2`)               23,066
+Cells                                  123,160
+Registers                              23,183
+Cell area (um\ :sup:`2`)               23,399
 ``fakeregfile_64x64`` macros           25
 Macro area (um\ :sup:`2`)              5,733
 =====================================  ========
 
 Each input port holds five macros side by side, because a slot word is 273 bits wide and a macro is 64 bits wide.
 
-Missed stages
--------------
+Missed stage
+------------
 
-Stage 2 misses by 171 ps. The path runs from a registered credit flag through the input switch arbiter, the output switch arbiter and the speculation check to the read grant, which then fans out to the RAM read address and to the front state of every VC. Two parts are deep. The class arbiter (``lnc_prio_rr_arb``) finds the top class present, applies that class's pointer and only then searches for the winner, and it is passed twice on the path. Behind the read grant, the front update of the VC still selects the next front flit, its route fields and its class.
+Stage 2 misses by 175 ps. The path runs from a registered credit flag through the input and output switch arbiters and the speculation check to the read grant, which fans out to the RAM read address and to the front state of every VC. The worst endpoint is the route state of a VC (``route_port_q``), because synthesis merges the prepared front update back into enable logic behind the read grant. *Known issues* lists the miss.
 
-The link capture misses by 286 ps. ``rx_valid`` enables all 317 bits of the input register, so a signal that arrives at the end of the link cycle drives an enable with a fan-out of 317.
+Two attempts were made on stage 2, with changes that keep the cycle behavior of the router. In the first, the front state of a VC is formed for both outcomes of the read grant, and the grant only selects between them. In the second, the class arbiter (``lnc_prio_rr_arb``) searches one vector in which each class has a segment above its pointer and a segment of all its requests, highest class first, instead of finding the top class and then searching within it. The input register of the link is also captured in every cycle, so that ``rx_valid`` no longer enables all 317 bits.
 
-Two changes, each of which keeps the cycle behavior of the router, were tried on stage 2. In the first, the front state of a VC is formed for both outcomes of the read grant, and the grant only selects between them. In the second, the class arbiter searches one vector in which each class has a segment above its pointer and a segment of all its requests, highest class first. With both changes, and with the input register captured in every cycle, the same make target gives the following.
+.. note::
 
-============  ============  ======  ==========
-Stage         Arrival (ps)  Levels  Slack (ps)
-============  ============  ======  ==========
-1_bw_rc       1,773         27      +74
-2_va_sa       2,021         40      -175
-3_st          1,413         16      +433
-4_lt          1,306         20      +7
-4_lt_capture  1,713         1       +135
-============  ============  ======  ==========
-
-The worst stage 2 path still ends at the front state of a VC (``route_port_q``), because synthesis merges the prepared update back into enable logic behind the read grant. The layout estimate of the whole design then misses by 52 ps, on stage 2. Stage 2 is then the one stage that misses, and :doc:`known_issues` lists it.
+   Before these changes, the same make target gave -171 ps on stage 2 and -286 ps on the link capture, and the layout estimate missed by 122 ps on the link capture path. That run had 125,082 cells, 23,319 registers and 23,066 um\ :sup:`2` of cell area.
 
 What was not run
 ----------------
