@@ -10,6 +10,7 @@ module tb_lnc_alloc;
   localparam int WATCHDOG_CYCLES = 60000;
   localparam int REPORT_CYCLES = 5000;
   localparam int PRIORITY_LENGTH = 40;
+  localparam int ROUND_LENGTH = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -111,6 +112,10 @@ module tb_lnc_alloc;
     if (env.normal_reuse == 0) env.fail("no normal VC was reused early");
     if (env.recovery_reuse == 0) env.fail("no recovery VC was granted");
     if (env.switch_blocked == 0) env.fail("no switching head was held");
+    if (knobs.check_groups) begin
+      $display("%s: %0d VC grants beside a group of another class", name, env.group_contests);
+      if (env.group_contests == 0) env.fail("no group met another of a different class");
+    end
     failures += env.errors;
   endtask
 
@@ -138,6 +143,57 @@ module tb_lnc_alloc;
       env.fail($sformatf("tails left in order %p, expected %p", env.tail_order, expected));
     end
     failures += env.errors;
+  endtask
+
+  // Heads of several groups ask for one output in the same cycle
+  task automatic run_group_round(port_e out_port, contender_t heads[$], int expected);
+    alloc_knobs knobs = new();
+    alloc_env   env;
+    knobs.inject = 1'b0;
+    knobs.ready_percent = 100;
+    knobs.credit_delay_min = 1;
+    knobs.credit_delay_max = 1;
+    knobs.switch_percent = 0;
+    knobs.age_limit = WATCHDOG_CYCLES;
+    knobs.check_groups = 1'b1;
+    env = new(knobs);
+    foreach (heads[k]) begin
+      env.add_packet(heads[k].in_port, group_vc(heads[k].group), ROUND_LENGTH, out_port,
+                     heads[k].prio);
+    end
+    env.current = env.next_drive();
+    drive <= env.current;
+    drain(env);
+    $display("group_priority: output %0d, %0d heads, first VC to group %0d, expected group %0d",
+             out_port, heads.size(), env.first_group[out_port], expected);
+    if (env.first_group[out_port] != expected) begin
+      env.fail($sformatf(
+               "output %0d gave its first VC to group %0d, expected group %0d",
+               out_port,
+               env.first_group[out_port],
+               expected
+               ));
+    end
+    failures += env.errors;
+  endtask
+
+  // Group rounds in both orders of class, then random traffic
+  task automatic run_group_priority();
+    alloc_knobs knobs = new();
+    run_group_round(PORT_LOCAL, '{'{PORT_NORTH, 0, 3}, '{PORT_EAST, 2, 0}}, 0);
+    run_group_round(PORT_LOCAL, '{'{PORT_NORTH, 0, 0}, '{PORT_EAST, 2, 3}}, 2);
+    run_group_round(PORT_WEST, '{'{PORT_NORTH, 1, 1}, '{PORT_SOUTH, 3, 2}}, 3);
+    run_group_round(PORT_WEST, '{'{PORT_NORTH, 1, 2}, '{PORT_SOUTH, 3, 1}}, 1);
+    run_group_round(
+        PORT_LOCAL,
+        '{'{PORT_NORTH, 0, 1}, '{PORT_EAST, 1, 0}, '{PORT_SOUTH, 2, 2}, '{PORT_WEST, 3, 3}}, 3);
+    run_group_round(
+        PORT_LOCAL,
+        '{'{PORT_NORTH, 0, 3}, '{PORT_EAST, 1, 2}, '{PORT_SOUTH, 2, 1}, '{PORT_WEST, 3, 0}}, 0);
+    run_group_round(PORT_EAST, '{'{PORT_LOCAL, 0, 2}, '{PORT_NORTH, 0, 0}, '{PORT_SOUTH, 2, 1}}, 0);
+    run_group_round(PORT_NORTH, '{'{PORT_LOCAL, 2, 1}, '{PORT_EAST, 2, 0}, '{PORT_WEST, 1, 0}}, 2);
+    knobs.check_groups = 1'b1;
+    run_random(knobs, "group_priority");
   endtask
 
   initial begin
@@ -169,6 +225,9 @@ module tb_lnc_alloc;
       end
       "priority": begin
         run_priority();
+      end
+      "group_priority": begin
+        run_group_priority();
       end
       default: $fatal(1, "unknown test %s", test);
     endcase

@@ -38,6 +38,19 @@ package tb_lnc_alloc_pkg;
     logic [NUM_PORTS-1:0]           st_tail;
   } sample_t;
 
+  // One head of a group priority round
+  typedef struct {
+    int in_port;
+    int group;
+    int prio;
+  } contender_t;
+
+  // First VC of a group
+  function automatic int group_vc(int group);
+    return (group % 2 != 0) ? int'(recovery_vc(1'(group / 2), 0, NUM_VC, NUM_RVC)) :
+        int'(normal_vc(1'(group / 2), 0, NUM_VC, NUM_RVC));
+  endfunction
+
   // One flit waiting in an input VC
   class alloc_flit;
     flit_kind_e kind;
@@ -59,6 +72,7 @@ package tb_lnc_alloc_pkg;
     int age_limit = AGE_LIMIT;
     int starve_bound = STARVE_BOUND;
     bit inject = 1'b1;
+    bit check_groups = 1'b0;
   endclass
 
   // Input fronts, output units and the checks between them
@@ -90,6 +104,8 @@ package tb_lnc_alloc_pkg;
     int switch_blocked;
     int max_wait;
     int tail_order[$];
+    int first_group[NUM_PORTS];
+    int group_contests;
 
     function new(alloc_knobs knobs);
       this.knobs = knobs;
@@ -98,6 +114,7 @@ package tb_lnc_alloc_pkg;
           depth[o][w]   = is_recovery(w) ? RVC_DEPTH : VC_DEPTH;
           counter[o][w] = depth[o][w];
         end
+        first_group[o] = -1;
       end
       current = '0;
       current = next_drive();
@@ -231,6 +248,59 @@ package tb_lnc_alloc_pkg;
       end
     endfunction
 
+    // Check that a VC grant went to a group of the top class at its output
+    // A group that holds a VC not yet used by its head may have one requester
+    // fewer than the model sees, so its class is only an upper bound. Such a
+    // group is never taken as the loser, only as the winner.
+    function void check_group_priority(sample_t s);
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        int top[4];
+        bit known[4];
+        bit free_in[4];
+        int granted;
+        if (!s.va_valid[o] || int'(s.va_vc[o]) >= NVC) continue;
+
+        // Find the top class of every group
+        for (int g = 0; g < 4; g++) begin
+          top[g]     = -1;
+          known[g]   = 1'b1;
+          free_in[g] = 1'b0;
+        end
+        for (int w = 0; w < NVC; w++) begin
+          if (current.vc_free[o][w]) free_in[group_of(w)] = 1'b1;
+        end
+        foreach (pending[o][k]) known[group_of(pending[o][k])] = 1'b0;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          for (int v = 0; v < NVC; v++) begin
+            if (!current.front_valid[i][v] || !current.front_kind[i][v][0] || active[i][v]
+                || current.front_switch[i][v]) begin
+              continue;
+            end
+            if (int'(current.front_port[i][v]) != o || !free_in[group_of(v)]) continue;
+            if (int'(current.front_prio[i][v]) > top[group_of(v)]) begin
+              top[group_of(v)] = int'(current.front_prio[i][v]);
+            end
+          end
+        end
+
+        // Compare the winner with every fully known group
+        granted = group_of(int'(s.va_vc[o]));
+        for (int g = 0; g < 4; g++) begin
+          if (g != granted && known[g] && top[g] >= 0 && top[g] != top[granted]) group_contests++;
+          if (g != granted && known[g] && top[g] > top[granted]) begin
+            fail($sformatf(
+                 "output %0d gave a VC to group %0d of class %0d while group %0d asked at class %0d",
+                 o,
+                 granted,
+                 top[granted],
+                 g,
+                 top[g]
+                 ));
+          end
+        end
+      end
+    endfunction
+
     // Check one cycle of grants and advance the model
     function void step(sample_t s);
       bit in_granted[NUM_PORTS];
@@ -239,6 +309,7 @@ package tb_lnc_alloc_pkg;
       int heads_before[NUM_PORTS][4];
       int heads_read[NUM_PORTS][4];
 
+      if (knobs.check_groups) check_group_priority(s);
       for (int o = 0; o < NUM_PORTS; o++) nonspec_at[o] = nonspec_request(o);
 
       // Count unread heads waiting for each output and group
@@ -322,6 +393,7 @@ package tb_lnc_alloc_pkg;
         if (!s.va_valid[o]) continue;
         w = int'(s.va_vc[o]);
         va_grants++;
+        if (first_group[o] < 0 && w < NVC) first_group[o] = group_of(w);
         if (w >= NVC || !current.vc_free[o][w]) begin
           fail($sformatf("output %0d handed out vc %0d that is not free", o, w));
           continue;

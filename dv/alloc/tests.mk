@@ -25,3 +25,10 @@ alloc_priority_TOP := tb_lnc_alloc
 alloc_priority_SEEDS := 1
 alloc_priority_PLUSARGS := +test=priority
 alloc_priority_RANDOM_INIT := lnc_alloc
+
+TESTS += alloc_group_priority
+alloc_group_priority_FLIST := dv/alloc/tb_lnc_alloc.f
+alloc_group_priority_TOP := tb_lnc_alloc
+alloc_group_priority_SEEDS := 1 2 3
+alloc_group_priority_PLUSARGS := +test=group_priority
+alloc_group_priority_RANDOM_INIT := lnc_alloc

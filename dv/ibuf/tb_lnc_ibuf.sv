@@ -363,6 +363,124 @@ module tb_lnc_ibuf;
     env.drain(20000);
   endtask
 
+  // Compare the redirection table with the model
+  // Every entry in service must map to the model's slot, that slot must be in
+  // service, and no two entries may share a slot.
+  function automatic void check_map(string label);
+    bit seen [TB_SLOTS];
+    int slot;
+    for (int v = 0; v < TB_NVC; v++) begin
+      for (int i = 0; i < nominal_entries(v); i++) begin
+        if (dut.entry_on[v][i] !== (env.map_slot[v][i] >= 0)) begin
+          env.fail($sformatf(
+                   "%s: entry %0d of VC %0d in service %b, expected %b",
+                   label,
+                   i,
+                   v,
+                   dut.entry_on[v][i],
+                   env.map_slot[v][i] >= 0
+                   ));
+          continue;
+        end
+        if (!dut.entry_on[v][i]) continue;
+        slot = int'(dut.entry_slot[v][i]);
+        if (slot != env.map_slot[v][i]) begin
+          env.fail($sformatf(
+                   "%s: entry %0d of VC %0d maps to slot %0d, expected %0d",
+                   label,
+                   i,
+                   v,
+                   slot,
+                   env.map_slot[v][i]
+                   ));
+        end
+        if (slot >= TB_SLOTS || env.slot_model[slot] != SLOT_USED) begin
+          env.fail(
+              $sformatf(
+              "%s: entry %0d of VC %0d maps to slot %0d, which is not in service", label, i, v, slot
+              ));
+        end else if (seen[slot]) begin
+          env.fail($sformatf("%s: slot %0d is mapped twice", label, slot));
+        end else begin
+          seen[slot] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Take a used slot of a random VC
+  task automatic take_any(ref int taken[$]);
+    int slot;
+    do slot = env.random_used_slot($urandom_range(TB_NVC - 1, 0)); while (slot < 0);
+    env.queue_command(COMMAND_TAKE, slot);
+    settle(20000);
+    taken.push_back(slot);
+  endtask
+
+  // Retire a spare, then take slots until no spare is left
+  // Pass 0 retires the lowest spare, pass 1 the highest and pass 2 a slot that
+  // became a spare again through a return.
+  task automatic test_retire_spare();
+    int slot;
+    int spares;
+    int taken  [$];
+    for (int pass = 0; pass < 3; pass++) begin
+      env.reset_dut(3);
+      env.write_percent = 60;
+      env.read_percent = 60;
+      env.max_packet = 4;
+      env.run(50);
+      taken.delete();
+
+      // Pick the spare to retire
+      if (pass == 2) begin
+        take_any(taken);
+        slot = taken.pop_back();
+        env.queue_command(COMMAND_RETURN, slot);
+        settle(2000);
+        check_map("return to spare");
+        if (env.slot_model[slot] != SLOT_SPARE) env.fail("returned slot did not become a spare");
+      end else begin
+        slot = (pass == 0) ? env.lowest_spare() : TB_SLOTS - 1;
+      end
+
+      // Retire it and check the spare count
+      spares = env.spare_count();
+      env.queue_command(COMMAND_RETIRE, slot);
+      settle(200);
+      env.run(2);
+      if (env.spare_count() != spares - 1 || int'(bist_if.spares_free) != spares - 1) begin
+        env.fail($sformatf(
+                 "spares_free %0d after retiring spare %0d, expected %0d",
+                 bist_if.spares_free,
+                 slot,
+                 spares - 1
+                 ));
+      end
+      check_map("retire");
+      env.report($sformatf("pass %0d retired spare %0d", pass, slot));
+
+      // Take slots past the last spare
+      for (int k = 0; k <= spares; k++) begin
+        take_any(taken);
+        check_map($sformatf("take %0d", k));
+      end
+
+      // Give them back
+      while (taken.size() != 0) begin
+        env.queue_command(COMMAND_RETURN, taken.pop_front());
+        settle(2000);
+        check_map("return");
+      end
+      env.drain(4000);
+      check_map("drain");
+      if (dut.slot_state[slot] !== SLOT_RETIRED) begin
+        env.fail($sformatf("retired slot %0d is in state %s", slot, dut.slot_state[slot].name()));
+      end
+      env.report($sformatf("pass %0d done", pass));
+    end
+  endtask
+
   // Reset in mid-traffic with commands running
   task automatic test_reset(int rounds);
     int slot;
@@ -435,6 +553,7 @@ module tb_lnc_ibuf;
       "flag_fault": test_flag_fault();
       "shrink": test_shrink();
       "retire": test_retire();
+      "retire_spare": test_retire_spare();
       "ecc_double": test_ecc(2);
       "ecc_single": test_ecc(1);
       default: $fatal(1, "unknown test %s", test_name);

@@ -165,6 +165,7 @@ package tb_lnc_ibuf_pkg;
     int count_corrected;
     int count_poisoned;
     int count_raw;
+    int count_dropped;
 
     function new(virtual lnc_flit_if #(TB_FLIT_W) in_vif, virtual lnc_flit_if #(TB_FLIT_W) out_vif,
                  virtual lnc_ivc_if #(TB_NVC) ivc_vif, virtual lnc_credit_if credit_vif,
@@ -452,6 +453,15 @@ package tb_lnc_ibuf_pkg;
       command.message_expected = 1'b0;
       command.fails_port = 1'b0;
       commands.push_back(command);
+    endfunction
+
+    // Check a command against the slot state that the pool requires
+    function bit command_allowed(tb_command command);
+      unique case (command.kind)
+        COMMAND_TAKE: return slot_model[command.slot] != SLOT_RETIRED;
+        COMMAND_RETURN: return slot_model[command.slot] == SLOT_OUT;
+        default: return slot_model[command.slot] inside {SLOT_OUT, SLOT_SPARE};
+      endcase
     endfunction
 
     function bit busy();
@@ -828,6 +838,11 @@ package tb_lnc_ibuf_pkg;
           access_slot   = commands[0].slot;
           access_data   = random_word();
           void'(commands.pop_front());
+        end else if (!command_allowed(commands[0])) begin
+          // Drop a command that an earlier one made invalid, as the test
+          // engine must, because the pool would take it as a bad request.
+          void'(commands.pop_front());
+          count_dropped++;
         end else begin
           active = commands.pop_front();
           active_cycles = 0;
@@ -965,9 +980,9 @@ package tb_lnc_ibuf_pkg;
 
     function void report(string label);
       $display(
-          "[%0d] %s: writes %0d reads %0d commands %0d shrinks %0d grows %0d corrected %0d poisoned %0d raw %0d spares %0d errors %0d",
-          cycle, label, count_writes, count_reads, count_commands, count_shrinks, count_grows,
-          count_corrected, count_poisoned, count_raw, spare_count(), errors);
+          "[%0d] %s: writes %0d reads %0d commands %0d dropped %0d shrinks %0d grows %0d corrected %0d poisoned %0d raw %0d spares %0d errors %0d",
+          cycle, label, count_writes, count_reads, count_commands, count_dropped, count_shrinks,
+          count_grows, count_corrected, count_poisoned, count_raw, spare_count(), errors);
     endfunction
 
   endclass

@@ -49,6 +49,13 @@ ibuf_retire_SEEDS := 1 2 3
 ibuf_retire_PLUSARGS := +test=retire
 ibuf_retire_RANDOM_INIT := lnc_ibuf
 
+TESTS += ibuf_retire_spare
+ibuf_retire_spare_FLIST := dv/ibuf/tb_lnc_ibuf.f
+ibuf_retire_spare_TOP := tb_lnc_ibuf
+ibuf_retire_spare_SEEDS := 1 2 3
+ibuf_retire_spare_PLUSARGS := +test=retire_spare
+ibuf_retire_spare_RANDOM_INIT := lnc_ibuf
+
 TESTS += ibuf_reset
 ibuf_reset_FLIST := dv/ibuf/tb_lnc_ibuf.f
 ibuf_reset_TOP := tb_lnc_ibuf
@@ -126,6 +133,13 @@ ibuf_local_retire_SEEDS := 1 2 3
 ibuf_local_retire_PLUSARGS := +test=retire
 ibuf_local_retire_RANDOM_INIT := lnc_ibuf
 
+TESTS += ibuf_local_retire_spare
+ibuf_local_retire_spare_FLIST := dv/ibuf/tb_lnc_ibuf_local.f
+ibuf_local_retire_spare_TOP := tb_lnc_ibuf
+ibuf_local_retire_spare_SEEDS := 1 2 3
+ibuf_local_retire_spare_PLUSARGS := +test=retire_spare
+ibuf_local_retire_spare_RANDOM_INIT := lnc_ibuf
+
 TESTS += ibuf_local_reset
 ibuf_local_reset_FLIST := dv/ibuf/tb_lnc_ibuf_local.f
 ibuf_local_reset_TOP := tb_lnc_ibuf
@@ -196,6 +210,13 @@ ibuf_min_retire_SEEDS := 1 2 3
 ibuf_min_retire_PLUSARGS := +test=retire
 ibuf_min_retire_RANDOM_INIT := lnc_ibuf
 
+TESTS += ibuf_min_retire_spare
+ibuf_min_retire_spare_FLIST := dv/ibuf/tb_lnc_ibuf_min.f
+ibuf_min_retire_spare_TOP := tb_lnc_ibuf
+ibuf_min_retire_spare_SEEDS := 1 2 3
+ibuf_min_retire_spare_PLUSARGS := +test=retire_spare
+ibuf_min_retire_spare_RANDOM_INIT := lnc_ibuf
+
 TESTS += ibuf_min_ecc_double
 ibuf_min_ecc_double_FLIST := dv/ibuf/tb_lnc_ibuf_min.f
 ibuf_min_ecc_double_TOP := tb_lnc_ibuf
@@ -244,6 +265,13 @@ ibuf_max_retire_TOP := tb_lnc_ibuf
 ibuf_max_retire_SEEDS := 1 2 3
 ibuf_max_retire_PLUSARGS := +test=retire
 ibuf_max_retire_RANDOM_INIT := lnc_ibuf
+
+TESTS += ibuf_max_retire_spare
+ibuf_max_retire_spare_FLIST := dv/ibuf/tb_lnc_ibuf_max.f
+ibuf_max_retire_spare_TOP := tb_lnc_ibuf
+ibuf_max_retire_spare_SEEDS := 1 2 3
+ibuf_max_retire_spare_PLUSARGS := +test=retire_spare
+ibuf_max_retire_spare_RANDOM_INIT := lnc_ibuf
 
 TESTS += ibuf_max_ecc_double
 ibuf_max_ecc_double_FLIST := dv/ibuf/tb_lnc_ibuf_max.f

@@ -343,6 +343,53 @@ module lnc_ibuf_chk
     $error("retire request dropped before done");
   end
 
+  // Track open service requests
+  // A held request counts as new in its first cycle and in the cycle after its
+  // done pulse, because the pool then takes it as another command.
+  logic take_open_q;
+  logic return_open_q;
+  logic retire_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_open_q   <= 1'b0;
+      return_open_q <= 1'b0;
+      retire_open_q <= 1'b0;
+    end else begin
+      take_open_q   <= take_valid && !take_done;
+      return_open_q <= return_valid && !return_done;
+      retire_open_q <= retire_valid && !retire_done;
+    end
+  end
+
+  // Name a slot in the state its command needs
+  a_take_slot_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_valid && !take_open_q |-> int'(take_slot) < SLOTS
+        && slot_state[take_slot] != SLOT_RETIRED)
+  else begin
+    failures++;
+    $error("take of slot %0d, which is retired or outside the pool", take_slot);
+  end
+
+  a_return_slot_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_valid && !return_open_q |-> int'(return_slot) < SLOTS
+        && slot_state[return_slot] == SLOT_OUT)
+  else begin
+    failures++;
+    $error("return of slot %0d, which is not out of service", return_slot);
+  end
+
+  a_retire_slot_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid && !retire_open_q |-> int'(retire_slot) < SLOTS
+        && (slot_state[retire_slot] == SLOT_OUT || slot_state[retire_slot] == SLOT_SPARE))
+  else begin
+    failures++;
+    $error("retire of slot %0d, which is neither out of service nor spare", retire_slot);
+  end
+
   a_access_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_valid && !access_ready |=> access_valid && $stable(
