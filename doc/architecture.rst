@@ -327,6 +327,8 @@ BIST cost                              BIST_PERIOD 1,024 at 0.3 load, loss of ac
 
 The NI-to-NI budget is 11 cycles: one to inject, one on the local link, four through the first router and its link, three through the second router, one on the local link and one to write the ejection FIFO.
 
+The NI-to-NI figure is measured at the router's local port inside each tile, on the flit interfaces ``inject`` and ``eject`` of ``lnc_tile_axi`` (in ``lnc_mesh_axi`` at ``g_row[y].g_column[x].u_tile.inject`` and ``.eject``). The NI registers a flit onto ``inject`` in the cycle after it leaves the injection FIFO, and it writes the ejection FIFO at the clock edge that ends the cycle in which the flit is valid on ``eject``. The figure is therefore the cycle in which the head is valid on the destination's ``eject``, minus the cycle in which it is valid on the source's ``inject``, plus 2.
+
 Recovery VC hold
 ~~~~~~~~~~~~~~~~
 
