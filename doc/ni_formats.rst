@@ -105,7 +105,7 @@ The mesh side gives every request it passes to the target one of 64 slots and ke
 Resets between the domains
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each side treats the other domain as down once all five crossings report it down, and as up again once any crossing is up. No producer therefore drops a valid that a crossing could still take. On a mesh reset, the initiator drops queued request commands, and every open transaction completes with SLVERR when the mesh side is back. The target drops requests not yet issued, finishes write bursts already started and discards the responses of transactions issued before the reset.
+Each side treats the other domain as down once all five crossings report it down, and as up again once any crossing is up. No producer therefore drops a valid that a crossing could still take. On a mesh reset, the initiator drops queued request commands, and every open transaction completes with SLVERR when the mesh side is back. While the mesh side is down, the initiator raises no new B and starts no new read burst. A response that is already raised stays up, and a read burst that has started runs to its last beat. The target drops requests not yet issued, finishes write bursts already started and discards the responses of transactions issued before the reset.
 
 Limits
 ------

@@ -621,6 +621,33 @@ module tb_lnc_axi_ni;
         end
         report("fused-off tile");
       end
+      "stalled_target": begin
+        ni_txn writes[$];
+        ni_txn txn;
+        for (int round = 0; round < 4; round++) begin
+          // Hold AWREADY low so that write tails wait for the command queue
+          $display("[%0d] round %0d: stalling the target of tile 1", mesh_cycle, round);
+          slaves[1].ready_pct = 0;
+          writes.delete();
+          for (int i = 0; i < 8; i++) begin
+            txn = fixed_txn(0, 1'b1, 1, i, 8'(i), 8'((i % 3 == 0) ? 0 : 3 * i + round));
+            writes.push_back(txn);
+            masters[0].issue(txn);
+          end
+          repeat (1000 + round) @(posedge clk_mesh);
+          slaves[1].ready_pct = 85;
+          foreach (writes[i]) begin
+            wait_txn(writes[i], 20000);
+          end
+
+          // Read every line back
+          foreach (writes[i]) begin
+            masters[0].issue(fixed_txn(0, 1'b0, 1, i, 8'(i), writes[i].len));
+          end
+          wait_idle(20000);
+        end
+        report("stalled target");
+      end
       "old_write": begin
         ni_txn txn;
         set_fault_config();

@@ -123,3 +123,10 @@ ni_mesh_smoke_TOP := tb_lnc_mesh_axi_smoke
 ni_mesh_smoke_SEEDS := 1
 ni_mesh_smoke_PLUSARGS := +count=30
 ni_mesh_smoke_RANDOM_INIT :=
+
+TESTS += ni_stalled_target
+ni_stalled_target_FLIST := dv/ni/tb_lnc_axi_ni.f
+ni_stalled_target_TOP := tb_lnc_axi_ni
+ni_stalled_target_SEEDS := 1 2
+ni_stalled_target_PLUSARGS := +test=stalled_target
+ni_stalled_target_RANDOM_INIT :=

@@ -47,11 +47,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf_pool.sv" -match "*'grow_
 // Outputs that a parent does not need are left open by name.
 lint_off -rule PINCONNECTEMPTY
 
-// Link death and software-marked links feed fault management, which is not
-// built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/lnc_tile_axi.sv" -match "*'link_dead'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/lnc_tile_axi.sv" -match "*'soft_link_dead'*"
-
 // The NI decodes only the header and command fields it needs, and each unit
 // reads its own fields of the configuration.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ni/lnc_axi_ni_initiator.sv" -match "*'rd_cmd'*"

@@ -171,6 +171,28 @@ module lnc_axi_ni_chk #(
         s_axi_arready
     );
 
+  // Start no response while the mesh side is down
+  logic r_burst_open;
+
+  always_ff @(posedge clk_tile) begin
+    if (!rst_tile_n) begin
+      r_burst_open <= 1'b0;
+    end else if (s_axi_rvalid && s_axi_rready) begin
+      r_burst_open <= !s_axi_rlast;
+    end
+  end
+
+  a_s_b_mesh_down :
+  assert property (@(posedge clk_tile) disable iff (!rst_tile_n)
+                   !mesh_up && !(s_axi_bvalid && !s_axi_bready) |=> !s_axi_bvalid || mesh_up)
+  else $error("write response raised while the mesh side is down");
+
+  a_s_r_mesh_down :
+  assert property (@(posedge clk_tile) disable iff (!rst_tile_n)
+                   !mesh_up && !(s_axi_rvalid && !s_axi_rready) && !r_burst_open &&
+                   !(s_axi_rvalid && !s_axi_rlast) |=> !s_axi_rvalid || mesh_up)
+  else $error("read burst started while the mesh side is down");
+
   a_m_ready_mesh_down :
   assert property (@(posedge clk_tile) disable iff (!rst_tile_n)
                    !mesh_up |-> !m_axi_bready && !m_axi_rready)

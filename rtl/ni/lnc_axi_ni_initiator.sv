@@ -487,6 +487,7 @@ module lnc_axi_ni_initiator #(
   ) u_release (
       .clk              (clk),
       .rst_n            (rst_n),
+      .mesh_up          (mesh_up),
       .r_ready          (r_ready),
       .b_ready          (b_ready),
       .r_info_tag       (r_info_tag),

@@ -11,6 +11,7 @@ module lnc_axi_ni_release #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic mesh_up,
 
     // Tag table
     input  logic           [NUM_TAGS-1:0] r_ready,
@@ -104,6 +105,13 @@ module lnc_axi_ni_release #(
   logic b_push_ready;
   logic burst_decerr;
   logic burst_slverr;
+  logic r_fifo_valid;
+  logic b_fifo_valid;
+  logic r_open;
+  logic b_open;
+  logic r_held;
+  logic b_held;
+  logic r_in_burst;
 
   function automatic logic [TAG_W-1:0] encode(logic [NUM_TAGS-1:0] onehot);
     logic [TAG_W-1:0] index;
@@ -195,8 +203,8 @@ module lnc_axi_ni_release #(
       .in_valid (stage_valid),
       .in_ready (),
       .in_data  (r_push),
-      .out_valid(s_axi_rvalid),
-      .out_ready(s_axi_rready),
+      .out_valid(r_fifo_valid),
+      .out_ready(s_axi_rready && r_open),
       .out_data (r_out),
       .count    (r_count)
   );
@@ -242,14 +250,36 @@ module lnc_axi_ni_release #(
       .in_valid (b_free_valid),
       .in_ready (b_push_ready),
       .in_data  (b_push),
-      .out_valid(s_axi_bvalid),
-      .out_ready(s_axi_bready),
+      .out_valid(b_fifo_valid),
+      .out_ready(s_axi_bready && b_open),
       .out_data (b_out),
       .count    ()
   );
 
-  assign s_axi_bid   = b_out.id;
+  assign s_axi_bid = b_out.id;
   assign s_axi_bresp = b_out.resp;
+
+  // Start no response while the mesh side is down
+  // A response already raised stays up and a started read burst runs to its
+  // last beat, because AXI allows neither to be withdrawn.
+  assign r_open = mesh_up || r_held || r_in_burst;
+  assign b_open = mesh_up || b_held;
+  assign s_axi_rvalid = r_fifo_valid && r_open;
+  assign s_axi_bvalid = b_fifo_valid && b_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_held <= 1'b0;
+      b_held <= 1'b0;
+      r_in_burst <= 1'b0;
+    end else begin
+      r_held <= s_axi_rvalid && !s_axi_rready;
+      b_held <= s_axi_bvalid && !s_axi_bready;
+      if (s_axi_rvalid && s_axi_rready) begin
+        r_in_burst <= !s_axi_rlast;
+      end
+    end
+  end
 
   // Report error completions
   always_comb begin

@@ -199,9 +199,13 @@ module lnc_axi_ni_req_unpack #(
           if (in_valid && beats_left == '0 && data_pop) begin
             overrun <= 1'b1;
           end
+          // Step the beat only when it is written, because a tail can wait
+          // for the command queue with its last beat on the input
           if (CHUNKS > 1) begin
-            if (in_valid && mesh_up) begin
-              beat_index <= data_pop ? '0 : beat_index + BEAT_INDEX_W'(1);
+            if (take) begin
+              beat_index <= '0;
+            end else if (wbuf_wr_en) begin
+              beat_index <= beat_index + BEAT_INDEX_W'(1);
             end
           end else if (take) begin
             sb_phase <= !sb_phase;

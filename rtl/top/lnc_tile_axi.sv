@@ -23,9 +23,10 @@ module lnc_tile_axi #(
     input lnc_pkg::coord_t tile,
 
     // Fuses, by mesh index
-    input logic       fuse_tile_dead,
-    input logic [3:0] fuse_link_dead,
-    input logic [3:0] fuse_neighbor_dead,
+    input logic            fuse_tile_dead,
+    input logic [3:0]      fuse_link_dead,
+    input logic [3:0]      fuse_neighbor_dead,
+    input logic [3:0][3:0] fuse_neighbor_link_dead,
 
     // Links to the neighbors, by mesh index
     input  logic [3:0]             link_rx_valid,
@@ -139,6 +140,8 @@ module lnc_tile_axi #(
   ni_events_t ni_events;
   logic [NUM_MESH_PORTS-1:0] link_dead;
   logic [NUM_MESH_PORTS-1:0] soft_link_dead;
+  logic [NUM_MESH_PORTS-1:0] link_down;
+  logic [NUM_MESH_PORTS-1:0] link_died;
   logic [NUM_PORTS-1:0] port_failed;
   logic [NUM_PORTS-1:0][SPARES_W-1:0] spares_free;
   logic [NUM_PORTS-1:0][RETIRED_W-1:0] retired;
@@ -164,27 +167,28 @@ module lnc_tile_axi #(
   );
 
   // Build the fault map from the fuses
-  // A neighbor that is fused off or missing reads as a dead router with four
-  // dead links. The other links of a live neighbor are unknown here and stay
-  // clear until fault state is exchanged in operation.
+  // A missing neighbor arrives with all four links dead, and a live one with
+  // its fused links and its own mesh edge.
   always_comb begin
     fuse_map = '0;
     fuse_map.own_dead = fuse_link_dead | {NUM_MESH_PORTS{fuse_tile_dead}};
     fuse_map.neighbor_router_dead = fuse_neighbor_dead;
-    for (int p = 0; p < NUM_MESH_PORTS; p++) begin
-      if (fuse_neighbor_dead[p]) begin
-        fuse_map.neighbor_dead[p] = '1;
-      end else if (fuse_map.own_dead[p]) begin
-        fuse_map.neighbor_dead[p][mesh_index(opposite_port(mesh_port(2'(p))))] = 1'b1;
-      end
-    end
+    fuse_map.neighbor_dead = fuse_neighbor_link_dead;
   end
 
-  // Sample the fuses during the mesh reset
+  // Sample the fuses during the mesh reset, then collect own link deaths
+  // A link that is already in the map never counts as a death, so fused and
+  // edge links stay out of the counter and a link dies exactly once.
+  assign link_down = link_dead | soft_link_dead;
+
   always_ff @(posedge clk_mesh) begin
     if (!mesh_rst_n) begin
       fault_map <= fuse_map;
       tile_dead <= fuse_tile_dead;
+      link_died <= '0;
+    end else begin
+      fault_map.own_dead <= fault_map.own_dead | link_down;
+      link_died <= link_down & ~fault_map.own_dead;
     end
   end
 
@@ -213,7 +217,11 @@ module lnc_tile_axi #(
       .eject_credit (eject_credit)
   );
 
-  assign cfg_bus.events = router_events;
+  // Report own link deaths from the fault map
+  always_comb begin
+    cfg_bus.events = router_events;
+    cfg_bus.events.link_died = link_died;
+  end
 
   // Network interface
   lnc_axi_ni #(
