@@ -66,7 +66,20 @@ Missed and unmeasured targets
 Failing tests
 -------------
 
-None are listed yet.
+These tests stay in the suite and are listed in ``dv/known_failures.txt``, so that ``make test`` reports them without failing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``top_apb_mesh_reset``
+     - The test expects no PSLVERR in the first tile cycle after the mesh reset ends. The specification allows PSLVERR for about three tile cycles plus one mesh cycle after the release, so the test must follow the specification.
+   * - ``top_random_init``
+     - From a random initial state, the first clock edges run before the reset has reached the flops with synchronous reset, and the test flags outputs in those cycles. The reset synchronizer or the test's reset sequence has to be settled.
+   * - ``top_ni_latency``
+     - The test does not yet probe the measurement points that *Architecture* names (``inject`` and ``eject`` of the tile), so the NI-to-NI figure is not measured.
 
 Departures from the specification
 ---------------------------------

@@ -1,0 +1,902 @@
+// Top testbench transactions, reference model and scoreboard
+
+package tb_top_pkg;
+
+  localparam int unsigned MESH_X = 4;
+  localparam int unsigned MESH_Y = 4;
+  localparam int unsigned NT = MESH_X * MESH_Y;
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned TILE_LSB = 32;
+  localparam int unsigned BUS_BYTES = 8;
+  localparam int unsigned BUS_MASK = BUS_BYTES - 1;
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned PAGES_PER_AREA = 256;
+
+  typedef bit [ADDR_W-1:0] addr_t;
+
+  localparam bit [1:0] OKAY = 2'b00;
+  localparam bit [1:0] EXOKAY = 2'b01;
+  localparam bit [1:0] SLVERR = 2'b10;
+  localparam bit [1:0] DECERR = 2'b11;
+
+  localparam bit [1:0] BURST_FIXED = 2'd0;
+  localparam bit [1:0] BURST_INCR = 2'd1;
+  localparam bit [1:0] BURST_WRAP = 2'd2;
+
+  // Address areas inside a tile, offset bits 31:28
+  // Bits 27:24 name the initiator that owns the area, so a request seen at a
+  // target port tells its source.
+  typedef enum bit [3:0] {
+    AREA_PATTERN = 4'h0,
+    AREA_DATA    = 4'h1,
+    AREA_SLVERR  = 4'h2,
+    AREA_DECERR  = 4'h3,
+    AREA_SILENT  = 4'h4,
+    AREA_STALL   = 4'h5,
+    AREA_FIFO    = 4'hF
+  } area_e;
+
+  // Error areas answer with an error on beats whose address has this bit set
+  localparam int unsigned ERROR_BIT = 11;
+
+  function automatic string resp_name(bit [1:0] resp);
+    case (resp)
+      OKAY: return "OKAY";
+      EXOKAY: return "EXOKAY";
+      SLVERR: return "SLVERR";
+      default: return "DECERR";
+    endcase
+  endfunction
+
+  function automatic int tile_of(int x, int y);
+    return y * MESH_X + x;
+  endfunction
+
+  function automatic int tile_x(int tile);
+    return tile % MESH_X;
+  endfunction
+
+  function automatic int tile_y(int tile);
+    return tile / MESH_X;
+  endfunction
+
+  // Build an address from a raw tile field, area, owner and offset
+  function automatic addr_t make_addr(bit [7:0] tile_field, area_e area, int owner, int unsigned page,
+                                      int unsigned offset);
+    addr_t addr;
+    addr = '0;
+    addr[TILE_LSB+:8] = tile_field;
+    addr[31:28] = area;
+    addr[27:24] = 4'(owner);
+    addr[23:0] = 24'(page * PAGE_BYTES + offset);
+    return addr;
+  endfunction
+
+  function automatic bit [7:0] tile_field(int tile);
+    return {4'(tile_y(tile)), 4'(tile_x(tile))};
+  endfunction
+
+  // Destination tile of an address, or -1 outside the mesh
+  function automatic int decode_tile(addr_t addr);
+    int x;
+    int y;
+    x = int'(addr[TILE_LSB+:4]);
+    y = int'(addr[TILE_LSB+4+:4]);
+    if (x >= MESH_X || y >= MESH_Y) return -1;
+    return tile_of(x, y);
+  endfunction
+
+  function automatic area_e area_of(addr_t addr);
+    return area_e'(addr[31:28]);
+  endfunction
+
+  function automatic int owner_of(addr_t addr);
+    return int'(addr[27:24]);
+  endfunction
+
+  // Content of memory that was never written
+  function automatic bit [7:0] pattern_byte(addr_t addr);
+    bit [31:0] mix;
+    mix = 32'(addr[ADDR_W-1:0]) ^ 32'(addr >> 29);
+    mix = mix * 32'h9E37_79B1;
+    return mix[23:16] ^ mix[7:0];
+  endfunction
+
+  // Shared cycle counts
+  class tb_clock;
+    static longint mesh_cycle = 0;
+    static int assertion_errors = 0;
+
+    static function void assertion_failed(string text);
+      assertion_errors++;
+      $error("[%0d] %s", mesh_cycle, text);
+    endfunction
+  endclass
+
+  // One AXI transaction at an initiator port
+  class axi_txn;
+    rand bit       write;
+    rand bit [7:0] id;
+    rand bit [7:0] len;
+    rand bit [2:0] size;
+    rand bit [1:0] burst;
+    rand bit [3:0] qos;
+    rand bit [3:0] cache;
+    rand bit [2:0] prot;
+    rand bit [1:0] length_class;
+    bit            lock;
+
+    constraint c_size {size <= 3;}
+    constraint c_burst {
+      burst dist {BURST_INCR := 6, BURST_FIXED := 1, BURST_WRAP := 2};
+    }
+    constraint c_length_class {length_class dist {0 := 3, 1 := 4, 2 := 2, 3 := 1};}
+    constraint c_len {
+      burst == BURST_FIXED -> len < 16;
+      burst == BURST_WRAP -> len inside {1, 3, 7, 15};
+      burst == BURST_INCR && length_class == 0 -> len == 0;
+      burst == BURST_INCR && length_class == 1 -> len inside {[1 : 15]};
+      burst == BURST_INCR && length_class == 2 -> len inside {[16 : 63]};
+      burst == BURST_INCR && length_class == 3 -> len inside {[64 : 255]};
+    }
+
+    // Identity
+    int            source;
+    int            target;
+    int            seq;
+    addr_t         addr;
+
+    // Write data
+    bit [63:0]     wdata[];
+    bit [7:0]      wstrb[];
+
+    // Prediction
+    bit [1:0]      expected_resp[];
+    bit [63:0]     expected_data[];
+    bit [7:0]      expected_mask[];
+    bit            expect_land;
+    bit            reset_hit;
+    bit            mesh_reset_hit;
+    bit            timeout_expected;
+    bit            fifo_read;
+
+    // Observation
+    longint        queued_cycle = -1;
+    longint        accept_cycle = -1;
+    longint        last_w_cycle = -1;
+    longint        response_cycle = -1;
+    longint        first_beat_cycle = -1;
+    longint        land_cycle = -1;
+    longint        target_b_cycle = -1;
+    longint        resolved_cycle = -1;
+    int            w_beats_sent;
+    int            land_count;
+    bit            accepted;
+    bit            done;
+    bit            abandoned;
+    bit [1:0]      got_resp[];
+    bit            strobes_lost;
+
+    function void post_randomize();
+      lock = 1'b0;
+    endfunction
+
+    function int beats();
+      return int'(len) + 1;
+    endfunction
+
+    function int unsigned bytes_per_beat();
+      return 1 << size;
+    endfunction
+
+    // Byte address of beat k, from the AXI burst rules
+    function addr_t beat_addr(int k);
+      addr_t aligned;
+      addr_t wrap_size;
+      addr_t wrap_base;
+      addr_t next;
+      aligned = (addr >> size) << size;
+      if (k == 0) return addr;
+      case (burst)
+        BURST_FIXED: return addr;
+        BURST_WRAP: begin
+          wrap_size = addr_t'(beats()) << size;
+          wrap_base = (addr / wrap_size) * wrap_size;
+          next = aligned + (addr_t'(k) << size);
+          if (next >= wrap_base + wrap_size) next = next - wrap_size;
+          return next;
+        end
+        default: return aligned + (addr_t'(k) << size);
+      endcase
+    endfunction
+
+    // Byte lanes of beat k
+    function bit [7:0] lanes(int k);
+      addr_t start;
+      int unsigned lower;
+      int unsigned upper;
+      bit [7:0] mask;
+      start = beat_addr(k);
+      lower = int'(start[2:0]);
+      upper = int'(((start >> size) << size) & addr_t'(BUS_MASK)) + bytes_per_beat() - 1;
+      mask = '0;
+      for (int unsigned lane = lower; lane <= upper; lane++) mask[lane] = 1'b1;
+      return mask;
+    endfunction
+
+    // Pick a legal offset inside one 4 KB page
+    function int unsigned pick_offset(bit unaligned_ok);
+      int unsigned span;
+      int unsigned base;
+      span = beats() << size;
+      case (burst)
+        BURST_INCR: begin
+          base = $urandom_range(0, (PAGE_BYTES - span) >> size) << size;
+          if (unaligned_ok && size != 0 && $urandom_range(0, 3) == 0) begin
+            base += $urandom_range(0, bytes_per_beat() - 1);
+          end
+        end
+        BURST_WRAP: base = $urandom_range(0, (PAGE_BYTES >> size) - 1) << size;
+        default: base = $urandom_range(0, (PAGE_BYTES >> size) - 1) << size;
+      endcase
+      return base;
+    endfunction
+
+    // Fill data and strobes; some beats carry partial or no strobes
+    function void fill_data();
+      wdata = new[beats()];
+      wstrb = new[beats()];
+      for (int k = 0; k < beats(); k++) begin
+        int unsigned choice;
+        wdata[k] = {$urandom(), $urandom()};
+        choice = $urandom_range(0, 19);
+        if (choice == 0) wstrb[k] = '0;
+        else if (choice < 6) wstrb[k] = lanes(k) & 8'($urandom());
+        else wstrb[k] = lanes(k);
+      end
+    endfunction
+
+    function string describe();
+      return $sformatf("%s src %0d dst %0d seq %0d id %0d addr %h len %0d size %0d burst %0d",
+                       write ? "write" : "read", source, target, seq, id, addr, len, size, burst);
+    endfunction
+  endclass
+
+  // Write as seen at a target port
+  class landed_write;
+    int        tile;
+    bit [5:0]  id;
+    addr_t     addr;
+    bit [7:0]  len;
+    bit [2:0]  size;
+    bit [1:0]  burst;
+    bit        lock;
+    bit [3:0]  cache;
+    bit [2:0]  prot;
+    bit [3:0]  qos;
+    bit [63:0] data[$];
+    bit [7:0]  strb[$];
+    longint    aw_cycle;
+    bit        in_mesh_reset;
+  endclass
+
+  // Read as seen at a target port
+  class landed_read;
+    int       tile;
+    bit [5:0] id;
+    addr_t    addr;
+    bit [7:0] len;
+    bit [2:0] size;
+    bit [1:0] burst;
+    bit       lock;
+    bit [3:0] cache;
+    bit [2:0] prot;
+    bit [3:0] qos;
+    longint   ar_cycle;
+  endclass
+
+  typedef struct packed {
+    bit [7:0]  source;
+    bit [7:0]  target;
+    bit [31:0] seq;
+  } txn_key_t;
+
+  // Reference model: fault map, reachability, shadow memory and predictions
+  class top_model;
+    bit       tile_dead[NT];
+    bit       link_dead_h[(MESH_X-1)*MESH_Y];
+    bit       link_dead_v[MESH_X*(MESH_Y-1)];
+    bit [7:0] shadow[addr_t];
+    bit       tainted_page[addr_t];
+    int       write_busy[addr_t];
+    int       read_busy[addr_t];
+    bit       written_page[addr_t];
+    int       fifo_next[NT];
+
+    function new();
+      clear_faults();
+    endfunction
+
+    function void clear_faults();
+      foreach (tile_dead[t]) tile_dead[t] = 0;
+      foreach (link_dead_h[i]) link_dead_h[i] = 0;
+      foreach (link_dead_v[i]) link_dead_v[i] = 0;
+    endfunction
+
+    function void reset_fifo_counts();
+      foreach (fifo_next[t]) fifo_next[t] = 1;
+    endfunction
+
+    // Live link between a tile and its neighbor in one direction (0 N, 1 E, 2 S, 3 W)
+    function bit link_live(int tile, int direction);
+      int x = tile_x(tile);
+      int y = tile_y(tile);
+      int nx = x;
+      int ny = y;
+      case (direction)
+        0: ny = y - 1;
+        1: nx = x + 1;
+        2: ny = y + 1;
+        default: nx = x - 1;
+      endcase
+      if (nx < 0 || ny < 0 || nx >= MESH_X || ny >= MESH_Y) return 0;
+      if (tile_dead[tile] || tile_dead[tile_of(nx, ny)]) return 0;
+      if (direction == 1) return !link_dead_h[y * (MESH_X - 1) + x];
+      if (direction == 3) return !link_dead_h[y * (MESH_X - 1) + nx];
+      if (direction == 2) return !link_dead_v[y * MESH_X + x];
+      return !link_dead_v[ny * MESH_X + x];
+    endfunction
+
+    // XY path over live links; detours around faults are not modelled yet
+    function bit xy_reachable(int source, int target);
+      int x = tile_x(source);
+      int y = tile_y(source);
+      if (tile_dead[source] || tile_dead[target]) return 0;
+      while (x != tile_x(target)) begin
+        int step = tile_x(target) > x ? 1 : 3;
+        if (!link_live(tile_of(x, y), step)) return 0;
+        x += step == 1 ? 1 : -1;
+      end
+      while (y != tile_y(target)) begin
+        int step = tile_y(target) > y ? 2 : 0;
+        if (!link_live(tile_of(x, y), step)) return 0;
+        y += step == 2 ? 1 : -1;
+      end
+      return 1;
+    endfunction
+
+    // A request and its response both need a path
+    function bit round_trip(int source, int target);
+      return xy_reachable(source, target) && xy_reachable(target, source);
+    endfunction
+
+    function bit [7:0] memory_byte(addr_t addr);
+      if (shadow.exists(addr)) return shadow[addr];
+      return pattern_byte(addr);
+    endfunction
+
+    function addr_t page_of(addr_t addr);
+      return addr & ~addr_t'(PAGE_BYTES - 32'd1);
+    endfunction
+
+    function bit page_tainted(addr_t addr);
+      return tainted_page.exists(page_of(addr));
+    endfunction
+
+    function void taint(axi_txn txn);
+      for (int k = 0; k < txn.beats(); k++) tainted_page[page_of(txn.beat_addr(k))] = 1;
+    endfunction
+
+    // Writes that never landed by now never will, once the network has drained
+    function void settle();
+      tainted_page.delete();
+    endfunction
+
+    // Pages with a request in flight
+    function bit page_free_for_write(addr_t page);
+      return !(write_busy.exists(page) && write_busy[page] != 0) &&
+          !(read_busy.exists(page) && read_busy[page] != 0) && !page_tainted(page);
+    endfunction
+
+    function bit page_free_for_read(addr_t page);
+      return !(write_busy.exists(page) && write_busy[page] != 0) && !page_tainted(page);
+    endfunction
+
+    function void claim_page(axi_txn txn);
+      addr_t page = page_of(txn.addr);
+      if (txn.target < 0) return;
+      if (txn.write) begin
+        if (!write_busy.exists(page)) write_busy[page] = 0;
+        write_busy[page]++;
+        written_page[page] = 1;
+      end else begin
+        if (!read_busy.exists(page)) read_busy[page] = 0;
+        read_busy[page]++;
+      end
+    endfunction
+
+    function void release_page(axi_txn txn);
+      addr_t page = page_of(txn.addr);
+      if (txn.target < 0) return;
+      if (txn.write && write_busy.exists(page)) write_busy[page]--;
+      if (!txn.write && read_busy.exists(page)) read_busy[page]--;
+    endfunction
+
+    // Predict the outcome of a transaction when it is queued
+    function void predict(axi_txn txn);
+      int beats = txn.beats();
+      area_e area = area_of(txn.addr);
+      txn.target = decode_tile(txn.addr);
+      txn.expected_resp = new[txn.write ? 1 : beats];
+      txn.expected_data = new[txn.write ? 0 : beats];
+      txn.expected_mask = new[txn.write ? 0 : beats];
+      foreach (txn.expected_resp[k]) txn.expected_resp[k] = OKAY;
+      txn.expect_land = 0;
+      txn.timeout_expected = 0;
+
+      // Answer at the source NI
+      if (tile_dead[txn.source] || txn.target < 0) begin
+        foreach (txn.expected_resp[k]) txn.expected_resp[k] = DECERR;
+        return;
+      end
+      txn.expect_land = 1;
+
+      // Answer at the target slave
+      if (area == AREA_SILENT) begin
+        foreach (txn.expected_resp[k]) txn.expected_resp[k] = SLVERR;
+        txn.timeout_expected = 1;
+        return;
+      end
+      if (area == AREA_SLVERR || area == AREA_DECERR) begin
+        bit [1:0] error = area == AREA_SLVERR ? SLVERR : DECERR;
+        for (int k = 0; k < beats; k++) begin
+          if (txn.beat_addr(k)[ERROR_BIT]) begin
+            if (txn.write) txn.expected_resp[0] = error;
+            else txn.expected_resp[k] = error;
+          end
+        end
+      end
+      if (txn.write) return;
+
+      // Predict the active lanes of every beat
+      for (int k = 0; k < beats; k++) begin
+        addr_t base = txn.beat_addr(k) & ~addr_t'(BUS_MASK);
+        txn.expected_mask[k] = txn.lanes(k);
+        txn.expected_data[k] = '0;
+        if (area == AREA_FIFO) begin
+          txn.expected_data[k] = 64'(fifo_next[txn.target]);
+          fifo_next[txn.target]++;
+          txn.expected_mask[k] = 8'hFF;
+          txn.fifo_read = 1;
+        end else begin
+          for (int lane = 0; lane < BUS_BYTES; lane++) begin
+            txn.expected_data[k][lane*8+:8] = memory_byte(base + addr_t'(lane));
+          end
+        end
+      end
+    endfunction
+
+    // Record a checked write in the shadow memory
+    function void apply_write(axi_txn txn, landed_write seen);
+      for (int k = 0; k < txn.beats(); k++) begin
+        addr_t base = txn.beat_addr(k) & ~addr_t'(BUS_MASK);
+        for (int lane = 0; lane < BUS_BYTES; lane++) begin
+          if (seen.strb[k][lane]) shadow[base+addr_t'(lane)] = txn.wdata[k][lane*8+:8];
+        end
+      end
+    endfunction
+  endclass
+
+  // Scoreboard keyed by source, destination and sequence number
+  class top_scoreboard;
+    top_model      model;
+    axi_txn        by_key[txn_key_t];
+    axi_txn        write_order[NT][256][$];
+    axi_txn        read_order[NT][256][$];
+    axi_txn        to_target[NT][NT][$];
+    axi_txn        source_writes[NT][256][$];
+    axi_txn        r_current[NT];
+    int            r_beat[NT];
+    int            next_seq[NT];
+    int            in_flight[NT];
+    bit            target_reset_window[NT];
+    bit            mesh_reset_window;
+    int            errors;
+    int            completed;
+    int            accepted;
+    int            abandoned;
+    int            landed;
+    int            late_ok;
+    int            resp_count[4];
+    longint        last_progress;
+    bit            quiet_errors;
+
+    // Completed transactions by shape and outcome
+    covergroup completion_cover with function sample(bit write, bit [1:0] burst, bit [2:0] size, bit [7:0] len,
+                                                     bit [1:0] resp, bit reset_hit, bit to_self);
+      direction: coverpoint write;
+      burst_type: coverpoint burst {bins fixed = {BURST_FIXED}; bins incr = {BURST_INCR}; bins wrap = {BURST_WRAP};}
+      beat_size: coverpoint size {bins bytes[] = {[0 : 3]};}
+      length: coverpoint len {
+        bins single = {0};
+        bins short_burst = {[1 : 15]};
+        bins medium_burst = {[16 : 63]};
+        bins long_burst = {[64 : 254]};
+        bins longest = {255};
+      }
+      response: coverpoint resp {bins okay = {OKAY}; bins slverr = {SLVERR}; bins decerr = {DECERR};}
+      reset: coverpoint reset_hit;
+      local_target: coverpoint to_self;
+      shape: cross direction, burst_type, beat_size;
+      outcome: cross direction, response;
+    endgroup
+
+    function new(top_model model);
+      this.model = model;
+      last_progress = 0;
+      completion_cover = new();
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("[%0d] %s", tb_clock::mesh_cycle, text);
+    endfunction
+
+    function txn_key_t key_of(axi_txn txn);
+      txn_key_t key;
+      key.source = 8'(txn.source);
+      key.target = txn.target < 0 ? 8'hFF : 8'(txn.target);
+      key.seq = 32'(txn.seq);
+      return key;
+    endfunction
+
+    // Number a transaction and predict it
+    function void queued(axi_txn txn);
+      txn.seq = next_seq[txn.source]++;
+      txn.queued_cycle = tb_clock::mesh_cycle;
+      model.predict(txn);
+      model.claim_page(txn);
+      in_flight[txn.source]++;
+    endfunction
+
+    // Queued but dropped by a tile reset before its handshake
+    function void dropped(axi_txn txn);
+      model.release_page(txn);
+      in_flight[txn.source]--;
+    endfunction
+
+    // Request handshake at the initiator port
+    function void request_accepted(axi_txn txn);
+      txn.accepted = 1;
+      txn.accept_cycle = tb_clock::mesh_cycle;
+      if (mesh_reset_window) begin
+        txn.reset_hit = 1;
+        txn.mesh_reset_hit = 1;
+      end
+      if (txn.target >= 0 && target_reset_window[txn.target]) txn.reset_hit = 1;
+      by_key[key_of(txn)] = txn;
+      if (txn.write) begin
+        write_order[txn.source][txn.id].push_back(txn);
+        source_writes[txn.source][txn.id].push_back(txn);
+      end else begin
+        read_order[txn.source][txn.id].push_back(txn);
+      end
+      if (txn.target >= 0) to_target[txn.source][txn.target].push_back(txn);
+      accepted++;
+    endfunction
+
+    function int outstanding();
+      return accepted - completed - abandoned;
+    endfunction
+
+    // Response allowed for one beat or one B
+    function bit resp_allowed(axi_txn txn, int k, bit [1:0] resp, bit uniform);
+      if (resp == txn.expected_resp[k]) return 1;
+      if (txn.reset_hit && resp == SLVERR && uniform) return 1;
+      return 0;
+    endfunction
+
+    function void finish(axi_txn txn);
+      model.release_page(txn);
+      in_flight[txn.source]--;
+      txn.done = 1;
+      txn.response_cycle = tb_clock::mesh_cycle;
+      txn.resolved_cycle = tb_clock::mesh_cycle;
+      completed++;
+      last_progress = tb_clock::mesh_cycle;
+      if (txn.got_resp.size() > 0) begin
+        bit [1:0] resp = txn.got_resp[txn.got_resp.size()-1];
+        resp_count[resp]++;
+        completion_cover.sample(txn.write, txn.burst, txn.size, txn.len, resp, txn.reset_hit,
+                                txn.source == txn.target);
+      end
+    endfunction
+
+    // Write response at the initiator port
+    function void got_b(int tile, bit [7:0] id, bit [1:0] resp);
+      axi_txn txn;
+      if (write_order[tile][id].size() == 0) begin
+        fail($sformatf("tile %0d: B id %0d %s with no write outstanding on that ID", tile, id,
+                       resp_name(resp)));
+        return;
+      end
+      txn = write_order[tile][id].pop_front();
+      txn.got_resp = new[1];
+      txn.got_resp[0] = resp;
+      if (txn.w_beats_sent != txn.beats()) begin
+        fail($sformatf("tile %0d: B before the last W beat of %s", tile, txn.describe()));
+      end
+      if (!resp_allowed(txn, 0, resp, 1)) begin
+        fail($sformatf("tile %0d: %s answered %s, expected %s%s", tile, txn.describe(),
+                       resp_name(resp), resp_name(txn.expected_resp[0]),
+                       txn.reset_hit ? " or SLVERR" : ""));
+      end
+      if (txn.timeout_expected) check_timeout_window(txn);
+      if (resp != OKAY && txn.expect_land && txn.land_count == 0) model.taint(txn);
+      finish(txn);
+    endfunction
+
+    // Read beat at the initiator port; beats of a burst must be contiguous
+    function void got_r(int tile, bit [7:0] id, bit [63:0] data, bit [1:0] resp, bit last);
+      axi_txn txn;
+      int k;
+      if (r_current[tile] == null) begin
+        if (read_order[tile][id].size() == 0) begin
+          fail($sformatf("tile %0d: R id %0d with no read outstanding on that ID", tile, id));
+          return;
+        end
+        r_current[tile] = read_order[tile][id].pop_front();
+        r_beat[tile] = 0;
+        r_current[tile].got_resp = new[r_current[tile].beats()];
+      end
+      txn = r_current[tile];
+      k = r_beat[tile];
+      if (id != txn.id) begin
+        fail($sformatf("tile %0d: R id %0d inside the burst of %s", tile, id, txn.describe()));
+        return;
+      end
+      if (k >= txn.beats()) begin
+        fail($sformatf("tile %0d: extra R beat for %s", tile, txn.describe()));
+        return;
+      end
+      txn.got_resp[k] = resp;
+      if (k == 0) txn.first_beat_cycle = tb_clock::mesh_cycle;
+      if (last != (k == txn.beats() - 1)) begin
+        fail($sformatf("tile %0d: RLAST %0d on beat %0d of %s", tile, last, k, txn.describe()));
+      end
+      if (!resp_allowed(txn, k, resp, 1)) begin
+        fail($sformatf("tile %0d: beat %0d of %s answered %s, expected %s", tile, k, txn.describe(),
+                       resp_name(resp), resp_name(txn.expected_resp[k])));
+      end else if (resp == OKAY || resp == EXOKAY) begin
+        bit [63:0] mask;
+        for (int lane = 0; lane < BUS_BYTES; lane++) mask[lane*8+:8] = {8{txn.expected_mask[k][lane]}};
+        if (model.page_tainted(txn.beat_addr(k)) && !txn.fifo_read) mask = '0;
+        if ((data & mask) != (txn.expected_data[k] & mask)) begin
+          fail($sformatf("tile %0d: beat %0d of %s returned %h, expected %h (lanes %b)", tile, k,
+                         txn.describe(), data, txn.expected_data[k], txn.expected_mask[k]));
+        end
+      end
+      r_beat[tile]++;
+      if (last || r_beat[tile] == txn.beats()) begin
+        if (txn.reset_hit && txn.got_resp[0] == SLVERR && txn.expected_resp[0] != SLVERR) begin
+          foreach (txn.got_resp[b]) begin
+            if (txn.got_resp[b] != SLVERR) fail($sformatf("tile %0d: mixed SLVERR burst for %s", tile, txn.describe()));
+          end
+        end
+        if (txn.timeout_expected) check_timeout_window(txn);
+        finish(txn);
+        r_current[tile] = null;
+      end
+    endfunction
+
+    // A timed-out tag answers after NI_TIMEOUT mesh cycles
+    int unsigned ni_timeout = 4096;
+    int unsigned timeout_slack = 400;
+
+    function void check_timeout_window(axi_txn txn);
+      longint answered = txn.write ? tb_clock::mesh_cycle : txn.first_beat_cycle;
+      longint waited = answered - txn.accept_cycle;
+      if (waited + 8 < longint'(ni_timeout)) begin
+        fail($sformatf("%s timed out after %0d mesh cycles, NI_TIMEOUT is %0d", txn.describe(), waited,
+                       ni_timeout));
+      end else if (waited > longint'(ni_timeout + timeout_slack)) begin
+        fail($sformatf("%s timed out after %0d mesh cycles, NI_TIMEOUT is %0d", txn.describe(), waited,
+                       ni_timeout));
+      end
+    endfunction
+
+    // Initiator tile reset: its accepted transactions get no response
+    function void source_reset(int tile);
+      for (int id = 0; id < 256; id++) begin
+        for (int i = 0; i < write_order[tile][id].size(); i++) abandon(write_order[tile][id][i]);
+        for (int i = 0; i < read_order[tile][id].size(); i++) abandon(read_order[tile][id][i]);
+        write_order[tile][id].delete();
+        read_order[tile][id].delete();
+      end
+      if (r_current[tile] != null) abandon(r_current[tile]);
+      r_current[tile] = null;
+    endfunction
+
+    function void abandon(axi_txn txn);
+      if (txn.done || txn.abandoned) return;
+      txn.abandoned = 1;
+      txn.resolved_cycle = tb_clock::mesh_cycle;
+      abandoned++;
+      model.release_page(txn);
+      in_flight[txn.source]--;
+      if (txn.write && txn.w_beats_sent != txn.beats()) txn.expect_land = 0;
+      if (txn.write && txn.land_count == 0) model.taint(txn);
+    endfunction
+
+    // Mark the transactions that a reset may complete with SLVERR
+    function void mark_reset_hit(int source, int target, bit mesh);
+      foreach (by_key[key]) begin
+        axi_txn txn = by_key[key];
+        if (txn.done || txn.abandoned) continue;
+        if (source >= 0 && txn.source != source) continue;
+        if (target >= 0 && txn.target != target) continue;
+        txn.reset_hit = 1;
+        if (mesh) txn.mesh_reset_hit = 1;
+      end
+    endfunction
+
+    // Same request fields at the target, as the AXI rules require
+    function bit same_fields(axi_txn txn, addr_t addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst,
+                             bit lock, bit [3:0] cache, bit [2:0] prot, bit [3:0] qos);
+      return txn.addr == addr && txn.len == len && txn.size == size && txn.burst == burst &&
+          txn.lock == lock && txn.cache == cache && txn.prot == prot && txn.qos == qos;
+    endfunction
+
+    function bit write_data_matches(axi_txn txn, landed_write seen, bit allow_lost, output string why);
+      for (int k = 0; k < txn.beats(); k++) begin
+        bit [63:0] mask;
+        if (allow_lost && seen.strb[k] == '0 && txn.wstrb[k] != '0) continue;
+        if (seen.strb[k] != txn.wstrb[k]) begin
+          why = $sformatf("beat %0d WSTRB %b, expected %b", k, seen.strb[k], txn.wstrb[k]);
+          return 0;
+        end
+        for (int lane = 0; lane < BUS_BYTES; lane++) mask[lane*8+:8] = {8{txn.wstrb[k][lane]}};
+        if ((seen.data[k] & mask) != (txn.wdata[k] & mask)) begin
+          why = $sformatf("beat %0d WDATA %h, expected %h", k, seen.data[k] & mask, txn.wdata[k] & mask);
+          return 0;
+        end
+      end
+      why = "";
+      return 1;
+    endfunction
+
+    // Write performed at a target port
+    function axi_txn write_landed(landed_write seen);
+      int source = owner_of(seen.addr);
+      axi_txn match;
+      string why;
+      string first_why;
+      if (decode_tile(seen.addr) != seen.tile) begin
+        fail($sformatf("tile %0d: write to %h reached the wrong target", seen.tile, seen.addr));
+        return null;
+      end
+      first_why = "";
+      for (int i = 0; i < to_target[source][seen.tile].size(); i++) begin
+        axi_txn txn = to_target[source][seen.tile][i];
+        if (!txn.write || txn.land_count != 0 || !txn.expect_land) continue;
+        if (!same_fields(txn, seen.addr, seen.len, seen.size, seen.burst, seen.lock, seen.cache, seen.prot,
+                         seen.qos))
+          continue;
+        if (write_data_matches(txn, seen, txn.mesh_reset_hit && seen.in_mesh_reset, why)) begin
+          match = txn;
+          break;
+        end
+        if (first_why == "") first_why = $sformatf("%s: %s", txn.describe(), why);
+      end
+      if (match == null) begin
+        fail($sformatf("tile %0d: write addr %h len %0d size %0d burst %0d qos %0d matches no expected write%s",
+                       seen.tile, seen.addr, seen.len, seen.size, seen.burst, seen.qos,
+                       first_why == "" ? "" : {", closest ", first_why}));
+        return null;
+      end
+      match.land_count++;
+      match.land_cycle = seen.aw_cycle;
+      landed++;
+      last_progress = tb_clock::mesh_cycle;
+      for (int k = 0; k < match.beats(); k++) begin
+        if (seen.strb[k] != match.wstrb[k]) match.strobes_lost = 1;
+      end
+      check_write_order(match);
+      model.apply_write(match, seen);
+      return match;
+    endfunction
+
+    // Write ordering as seen at the target
+    function void check_write_order(axi_txn txn);
+      // Check that the earlier write with this AWID has finished at the target
+      for (int i = 0; i < source_writes[txn.source][txn.id].size(); i++) begin
+        axi_txn earlier = source_writes[txn.source][txn.id][i];
+        if (earlier == txn) break;
+        if (earlier.abandoned || earlier.target < 0) continue;
+        if (earlier.land_count == 0 && !earlier.done && earlier.expect_land) begin
+          fail($sformatf("%s reached its target before the earlier %s", txn.describe(), earlier.describe()));
+        end else if (earlier.land_count != 0 && earlier.target_b_cycle < 0 && !earlier.done) begin
+          fail($sformatf("%s reached its target before the B of the earlier %s", txn.describe(),
+                         earlier.describe()));
+        end
+      end
+
+      // Check that an older finished or abandoned write from this NI lands first
+      for (int i = 0; i < to_target[txn.source][txn.target].size(); i++) begin
+        axi_txn newer = to_target[txn.source][txn.target][i];
+        if (newer == txn || !newer.write || newer.land_count == 0) continue;
+        if (txn.resolved_cycle < 0) continue;
+        if (newer.accept_cycle > txn.resolved_cycle) begin
+          fail($sformatf("old %s landed at cycle %0d after the newer %s landed at cycle %0d",
+                         txn.describe(), txn.land_cycle, newer.describe(), newer.land_cycle));
+        end
+      end
+    endfunction
+
+    // Read issued at a target port
+    function axi_txn read_landed(landed_read seen);
+      int source = owner_of(seen.addr);
+      axi_txn match;
+      if (decode_tile(seen.addr) != seen.tile) begin
+        fail($sformatf("tile %0d: read of %h reached the wrong target", seen.tile, seen.addr));
+        return null;
+      end
+      for (int i = 0; i < to_target[source][seen.tile].size(); i++) begin
+        axi_txn txn = to_target[source][seen.tile][i];
+        if (txn.write || txn.land_count != 0 || !txn.expect_land) continue;
+        if (!same_fields(txn, seen.addr, seen.len, seen.size, seen.burst, seen.lock, seen.cache, seen.prot,
+                         seen.qos))
+          continue;
+        match = txn;
+        break;
+      end
+      if (match == null) begin
+        fail($sformatf("tile %0d: read addr %h len %0d size %0d burst %0d matches no expected read",
+                       seen.tile, seen.addr, seen.len, seen.size, seen.burst));
+        return null;
+      end
+      match.land_count++;
+      match.land_cycle = seen.ar_cycle;
+      landed++;
+      last_progress = tb_clock::mesh_cycle;
+
+      // Check that reads with one ARID reach one tile in issue order
+      for (int i = 0; i < to_target[match.source][match.target].size(); i++) begin
+        axi_txn earlier = to_target[match.source][match.target][i];
+        if (earlier == match) break;
+        if (earlier.write || earlier.id != match.id || earlier.abandoned || earlier.reset_hit) continue;
+        if (earlier.land_count == 0 && earlier.expect_land && !earlier.done) begin
+          fail($sformatf("%s reached its target before the earlier %s", match.describe(), earlier.describe()));
+        end
+      end
+      return match;
+    endfunction
+
+    // End of test: every response seen, every expected landing exactly once
+    function void final_check();
+      int missing = 0;
+      foreach (by_key[key]) begin
+        axi_txn txn = by_key[key];
+        if (!txn.done && !txn.abandoned) begin
+          if (missing < 10) fail($sformatf("no response for %s", txn.describe()));
+          missing++;
+          continue;
+        end
+        if (txn.done && txn.expect_land && !txn.reset_hit && !txn.abandoned && txn.land_count == 0) begin
+          fail($sformatf("%s completed but never reached its target", txn.describe()));
+        end
+        if (!txn.expect_land && txn.land_count != 0 && !txn.reset_hit) begin
+          fail($sformatf("%s reached its target although it should not", txn.describe()));
+        end
+      end
+      if (missing > 10) fail($sformatf("%0d transactions without a response", missing));
+    endfunction
+
+    function string summary();
+      return $sformatf("%0d accepted, %0d completed (OKAY %0d, EXOKAY %0d, SLVERR %0d, DECERR %0d), %0d abandoned, %0d landed",
+                       accepted, completed, resp_count[0], resp_count[1], resp_count[2], resp_count[3],
+                       abandoned, landed);
+    endfunction
+  endclass
+
+endpackage

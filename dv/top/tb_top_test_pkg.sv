@@ -1,0 +1,1257 @@
+// Top testbench environment and tests
+
+package tb_top_test_pkg;
+  import tb_top_pkg::*;
+  import tb_top_agent_pkg::*;
+
+  typedef virtual tb_top_mesh_if #(.MESH_X(MESH_X), .MESH_Y(MESH_Y)) mesh_vif_t;
+
+  // Register map
+  localparam bit [11:0] REG_ID = 12'h000;
+  localparam bit [11:0] REG_TILE_INFO = 12'h004;
+  localparam bit [11:0] REG_BUILD_INFO = 12'h008;
+  localparam bit [11:0] REG_ROUTE_CFG = 12'h010;
+  localparam bit [11:0] REG_BIST_CFG = 12'h014;
+  localparam bit [11:0] REG_LINK_CFG = 12'h018;
+  localparam bit [11:0] REG_ERROR_WINDOW = 12'h01C;
+  localparam bit [11:0] REG_NI_TIMEOUT = 12'h020;
+  localparam bit [11:0] REG_FAULT_MAP = 12'h040;
+  localparam bit [11:0] REG_FAULT_SET = 12'h044;
+  localparam bit [11:0] REG_SLOT_STATUS = 12'h080;
+  localparam bit [11:0] REG_VC_DEPTH = 12'h0A0;
+  localparam bit [11:0] REG_CNT_CRC_ERROR = 12'h100;
+  localparam bit [11:0] REG_CNT_DECERR = 12'h114;
+  localparam bit [11:0] REG_CNT_SLVERR = 12'h118;
+  localparam bit [11:0] REG_CNT_TIMEOUT = 12'h11C;
+  localparam bit [11:0] REG_CNT_CLEAR = 12'h120;
+  localparam bit [11:0] REG_CNT_THRESHOLD = 12'h124;
+  localparam bit [11:0] REG_INT_STATUS = 12'h140;
+  localparam bit [11:0] REG_INT_ENABLE = 12'h144;
+
+  localparam bit [31:0] SHORT_ROUTE_CFG = 32'h0010_2620;
+
+  typedef enum {
+    ACCESS_RO,
+    ACCESS_RW,
+    ACCESS_W1C
+  } access_e;
+
+  typedef struct {
+    bit [11:0] addr;
+    string     name;
+    access_e   access;
+    bit [31:0] writable;
+  } reg_info_t;
+
+  // Shared test settings
+  class top_config;
+    static int unsigned transactions = 0;
+    static int unsigned window = 12;
+  endclass
+
+  class top_env;
+    string         name;
+    tile_vif_t     vifs[NT];
+    mesh_vif_t     mesh;
+    axi_master     masters[NT];
+    axi_slave      slaves[NT];
+    apb_master     apbs[NT];
+    top_model      model;
+    top_scoreboard scoreboard;
+    bit            tile_reset_request[NT];
+    bit            mesh_reset_request = 1;
+    longint        cycle_limit = 200000;
+    longint        stall_limit = 40000;
+    longint        report_every = 10000;
+    int            generators_running;
+
+    function new(string name, tile_vif_t vifs[NT], mesh_vif_t mesh);
+      this.name = name;
+      this.vifs = vifs;
+      this.mesh = mesh;
+      model = new();
+      model.reset_fifo_counts();
+      scoreboard = new(model);
+      for (int t = 0; t < NT; t++) begin
+        masters[t] = new(t, vifs[t], scoreboard);
+        slaves[t] = new(t, vifs[t], scoreboard);
+        apbs[t] = new(t, vifs[t]);
+        tile_reset_request[t] = 1;
+        vifs[t].rst_n = 0;
+        vifs[t].psel = 0;
+        vifs[t].penable = 0;
+        vifs[t].s_awvalid = 0;
+        vifs[t].s_wvalid = 0;
+        vifs[t].s_arvalid = 0;
+        vifs[t].s_bready = 0;
+        vifs[t].s_rready = 0;
+        vifs[t].m_awready = 0;
+        vifs[t].m_wready = 0;
+        vifs[t].m_arready = 0;
+        vifs[t].m_bvalid = 0;
+        vifs[t].m_rvalid = 0;
+      end
+      mesh.rst_n = 0;
+      apply_fuses();
+    endfunction
+
+    function void fail(string text);
+      scoreboard.fail(text);
+    endfunction
+
+    function void note(string text);
+      $display("[%0d] %s: %s", tb_clock::mesh_cycle, name, text);
+    endfunction
+
+    // Fuses follow the model's fault map
+    function void apply_fuses();
+      foreach (model.tile_dead[t]) mesh.fuse_tile_dead[t] = model.tile_dead[t];
+      foreach (model.link_dead_h[i]) mesh.fuse_link_dead_h[i] = model.link_dead_h[i];
+      foreach (model.link_dead_v[i]) mesh.fuse_link_dead_v[i] = model.link_dead_v[i];
+    endfunction
+
+    // Per-tile sampling and driving
+    task automatic tile_loop(int t);
+      forever begin
+        @(posedge vifs[t].clk);
+        masters[t].sample();
+        slaves[t].sample();
+        @(negedge vifs[t].clk);
+        vifs[t].rst_n = !tile_reset_request[t];
+        masters[t].drive();
+        slaves[t].drive();
+      end
+    endtask
+
+    task automatic mesh_loop();
+      forever begin
+        @(negedge mesh.clk);
+        mesh.rst_n = !mesh_reset_request;
+      end
+    endtask
+
+    // Fail a run that stops making progress or runs too long
+    task automatic watchdog();
+      longint next_report = report_every;
+      forever begin
+        @(posedge mesh.clk);
+        if (tb_clock::mesh_cycle > cycle_limit) begin
+          dump_outstanding();
+          $fatal(1, "[%0d] %s: watchdog, cycle limit %0d reached", tb_clock::mesh_cycle, name, cycle_limit);
+        end
+        if (scoreboard.outstanding() > 0 && tb_clock::mesh_cycle - scoreboard.last_progress > stall_limit) begin
+          dump_outstanding();
+          $fatal(1, "[%0d] %s: watchdog, no response for %0d mesh cycles with %0d transactions outstanding",
+                 tb_clock::mesh_cycle, name, stall_limit, scoreboard.outstanding());
+        end
+        if (tb_clock::mesh_cycle >= next_report) begin
+          note(scoreboard.summary());
+          next_report += report_every;
+        end
+      end
+    endtask
+
+    function void dump_outstanding();
+      int shown = 0;
+      foreach (scoreboard.by_key[key]) begin
+        axi_txn txn = scoreboard.by_key[key];
+        if (txn.done || txn.abandoned) continue;
+        if (shown++ < 12) begin
+          $display("  outstanding: %s, accepted at %0d, landed %0d", txn.describe(), txn.accept_cycle,
+                   txn.land_count);
+        end
+      end
+    endfunction
+
+    task automatic start();
+      fork
+        mesh_loop();
+        watchdog();
+      join_none
+      for (int t = 0; t < NT; t++) begin
+        fork
+          automatic int tile = t;
+          tile_loop(tile);
+        join_none
+      end
+    endtask
+
+    task automatic wait_mesh(int cycles);
+      repeat (cycles) @(posedge mesh.clk);
+    endtask
+
+    task automatic wait_tile(int t, int cycles);
+      repeat (cycles) @(posedge vifs[t].clk);
+    endtask
+
+    // Both domains in reset, then out together
+    task automatic reset_all(int cycles = 20);
+      mesh_reset_request = 1;
+      foreach (tile_reset_request[t]) tile_reset_request[t] = 1;
+      wait_mesh(cycles);
+      mesh_reset_request = 0;
+      foreach (tile_reset_request[t]) tile_reset_request[t] = 0;
+      wait_mesh(20);
+      note("out of reset");
+    endtask
+
+    // Mesh reset alone
+    task automatic mesh_reset(int cycles = 20);
+      note("mesh reset asserted");
+      scoreboard.mark_reset_hit(-1, -1, 1);
+      scoreboard.mesh_reset_window = 1;
+      mesh_reset_request = 1;
+      @(posedge mesh.clk);
+      while (mesh.rst_n) @(posedge mesh.clk);
+      wait_mesh(cycles);
+      scoreboard.mark_reset_hit(-1, -1, 1);
+      mesh_reset_request = 0;
+      @(posedge mesh.clk);
+      while (!mesh.rst_n) @(posedge mesh.clk);
+      scoreboard.mesh_reset_window = 0;
+      note("mesh reset released");
+    endtask
+
+    // Tile reset alone; queued requests are presented in the first legal cycle
+    task automatic tile_reset(int t, int cycles = 16, axi_txn first[$] = {});
+      note($sformatf("tile %0d reset asserted", t));
+      scoreboard.mark_reset_hit(-1, t, 0);
+      scoreboard.target_reset_window[t] = 1;
+      tile_reset_request[t] = 1;
+      @(posedge vifs[t].clk);
+      while (vifs[t].rst_n) @(posedge vifs[t].clk);
+      wait_tile(t, cycles);
+      foreach (first[i]) masters[t].send(first[i]);
+      tile_reset_request[t] = 0;
+      @(posedge vifs[t].clk);
+      while (!vifs[t].rst_n) @(posedge vifs[t].clk);
+      note($sformatf("tile %0d reset released", t));
+      fork
+        begin
+          wait_mesh(40);
+          scoreboard.mark_reset_hit(-1, t, 0);
+          if (!tile_reset_request[t]) scoreboard.target_reset_window[t] = 0;
+        end
+      join_none
+    endtask
+
+    // Wait until nothing is queued, outstanding or owed by a target
+    task automatic wait_quiet(string what = "traffic");
+      bit quiet = 0;
+      while (!quiet) begin
+        wait_mesh(16);
+        quiet = scoreboard.outstanding() == 0 && generators_running == 0;
+        foreach (masters[t]) if (masters[t].waiting() != 0) quiet = 0;
+        foreach (slaves[t]) if (slaves[t].busy() - slaves[t].held.size() != 0) quiet = 0;
+      end
+      note($sformatf("%s done: %s", what, scoreboard.summary()));
+    endtask
+
+    // Register access helpers
+    task automatic reg_access(int t, bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                              output bit slverr);
+      bit aborted;
+      apbs[t].access(write, addr, wdata, rdata, slverr, aborted);
+      if (aborted) fail($sformatf("tile %0d APB %s of %h was aborted", t, write ? "write" : "read", addr));
+    endtask
+
+    task automatic reg_write(int t, bit [11:0] addr, bit [31:0] data, bit expect_error = 0);
+      bit [31:0] rdata;
+      bit slverr;
+      reg_access(t, 1, addr, data, rdata, slverr);
+      if (slverr != expect_error) begin
+        fail($sformatf("tile %0d APB write of %h to %h: PSLVERR %0d, expected %0d", t, data, addr, slverr,
+                       expect_error));
+      end
+    endtask
+
+    task automatic reg_check(int t, bit [11:0] addr, bit [31:0] expected, string what, bit expect_error = 0);
+      bit [31:0] rdata;
+      bit slverr;
+      reg_access(t, 0, addr, 0, rdata, slverr);
+      if (slverr != expect_error) begin
+        fail($sformatf("tile %0d APB read of %s (%h): PSLVERR %0d, expected %0d", t, what, addr, slverr,
+                       expect_error));
+      end else if (rdata !== expected) begin
+        fail($sformatf("tile %0d %s (%h) reads %h, expected %h", t, what, addr, rdata, expected));
+      end
+    endtask
+
+    // Same NI_TIMEOUT in every tile, as the target discard needs
+    task automatic set_ni_timeout(int unsigned cycles);
+      fork
+        begin
+          for (int t = 0; t < NT; t++) begin
+            fork
+              automatic int tile = t;
+              begin
+                reg_write(tile, REG_NI_TIMEOUT, cycles);
+                reg_check(tile, REG_NI_TIMEOUT, cycles, "NI_TIMEOUT");
+              end
+            join_none
+          end
+          wait fork;
+        end
+      join
+      scoreboard.ni_timeout = cycles;
+      note($sformatf("NI_TIMEOUT set to %0d in every tile", cycles));
+    endtask
+
+    // PROBE_TTL 32 and BACKOFF_LIMIT 16 in every tile cut the drain period
+    // from 9,826 to 1,007 mesh cycles, so the holds after timeouts and resets
+    // end within a short run. The DECERR bound falls to 512 cycles.
+    task automatic short_drain();
+      fork
+        begin
+          for (int t = 0; t < NT; t++) begin
+            fork
+              automatic int tile = t;
+              begin
+                reg_write(tile, REG_ROUTE_CFG, SHORT_ROUTE_CFG);
+                reg_check(tile, REG_ROUTE_CFG, SHORT_ROUTE_CFG, "ROUTE_CFG");
+              end
+            join_none
+          end
+          wait fork;
+        end
+      join
+      note("PROBE_TTL 32 and BACKOFF_LIMIT 16 in every tile, drain period 1007 mesh cycles");
+    endtask
+
+    // Transaction makers
+    function int pick_id();
+      if (chance(60)) return $urandom_range(0, 3);
+      return $urandom_range(0, 255);
+    endfunction
+
+    function axi_txn shaped(int source, bit write);
+      axi_txn txn = new();
+      if (txn.randomize() with {write == local::write;} == 0) fail("transaction randomization failed");
+      txn.source = source;
+      txn.id = 8'(pick_id());
+      return txn;
+    endfunction
+
+    function addr_t page_addr(int source, int target, area_e area, int page);
+      return make_addr(tile_field(target), area, source, page, 0);
+    endfunction
+
+    // A free page of one area, or -1
+    function int free_page(int source, int target, area_e area, bit write, bit prefer_written);
+      int start = $urandom_range(0, PAGES_PER_AREA - 1);
+      for (int pass = prefer_written ? 0 : 1; pass < 2; pass++) begin
+        for (int i = 0; i < PAGES_PER_AREA; i++) begin
+          int page = (start + i) % PAGES_PER_AREA;
+          addr_t base = page_addr(source, target, area, page);
+          if (pass == 0 && !model.written_page.exists(base)) continue;
+          if (write ? model.page_free_for_write(base) : model.page_free_for_read(base)) return page;
+        end
+      end
+      return -1;
+    endfunction
+
+    function axi_txn make(int source, int target, area_e area, bit write, int page = -1);
+      axi_txn txn = shaped(source, write);
+      if (page < 0) page = free_page(source, target, area, write, !write && area == AREA_DATA);
+      if (page < 0) page = 0;
+      txn.addr = make_addr(tile_field(target), area, source, page, txn.pick_offset(1));
+      if (write) txn.fill_data();
+      return txn;
+    endfunction
+
+    // Out-of-mesh address
+    function axi_txn make_outside(int source, bit write);
+      axi_txn txn = shaped(source, write);
+      bit [3:0] x = 4'($urandom_range(0, 15));
+      bit [3:0] y = 4'($urandom_range(MESH_Y, 15));
+      if (chance(50)) begin
+        x = 4'($urandom_range(MESH_X, 15));
+        y = 4'($urandom_range(0, 15));
+      end
+      txn.addr = make_addr({y, x}, AREA_DATA, source, $urandom_range(0, PAGES_PER_AREA - 1), txn.pick_offset(1));
+      if (write) txn.fill_data();
+      return txn;
+    endfunction
+
+    function axi_txn fixed_shape(axi_txn txn, bit [7:0] len, bit [2:0] size, bit [1:0] burst);
+      txn.len = len;
+      txn.size = size;
+      txn.burst = burst;
+      return txn;
+    endfunction
+
+    function void send(axi_txn txn);
+      masters[txn.source].send(txn);
+    endfunction
+
+    function int random_target(int source);
+      int target;
+      repeat (64) begin
+        target = $urandom_range(0, NT - 1);
+        if (model.round_trip(source, target)) return target;
+      end
+      return -1;
+    endfunction
+
+    // One random request of the all-to-all mix
+    function axi_txn random_request(int source, bit with_errors);
+      int target = random_target(source);
+      int unsigned choice = $urandom_range(0, 99);
+      if (model.tile_dead[source]) return make(source, $urandom_range(0, NT - 1), AREA_DATA, chance(50));
+      if (target < 0) return make_outside(source, chance(50));
+      if (with_errors && choice < 3) return make(source, target, chance(50) ? AREA_SLVERR : AREA_DECERR, chance(50));
+      if (with_errors && choice < 5) return make_outside(source, chance(50));
+      if (choice < 45) return make(source, target, AREA_DATA, 1);
+      if (choice < 75) return make(source, target, AREA_DATA, 0);
+      return make(source, target, AREA_PATTERN, 0);
+    endfunction
+
+    // Traffic shape of every port
+    function void randomize_ports();
+      foreach (masters[t]) begin
+        masters[t].aw_gap_percent = $urandom_range(0, 50);
+        masters[t].w_gap_percent = $urandom_range(0, 40);
+        masters[t].ar_gap_percent = $urandom_range(0, 50);
+        masters[t].bready_percent = $urandom_range(20, 100);
+        masters[t].rready_percent = $urandom_range(20, 100);
+        masters[t].w_may_lead = chance(50);
+        slaves[t].awready_percent = $urandom_range(30, 100);
+        slaves[t].wready_percent = $urandom_range(30, 100);
+        slaves[t].arready_percent = $urandom_range(30, 100);
+        slaves[t].latency_min = $urandom_range(0, 4);
+        slaves[t].latency_max = slaves[t].latency_min + $urandom_range(0, 40);
+        slaves[t].interleave = chance(60);
+      end
+    endfunction
+
+    function void full_speed_ports();
+      foreach (masters[t]) begin
+        masters[t].aw_gap_percent = 0;
+        masters[t].w_gap_percent = 0;
+        masters[t].ar_gap_percent = 0;
+        masters[t].bready_percent = 100;
+        masters[t].rready_percent = 100;
+        slaves[t].awready_percent = 100;
+        slaves[t].wready_percent = 100;
+        slaves[t].arready_percent = 100;
+        slaves[t].latency_min = 0;
+        slaves[t].latency_max = 0;
+        slaves[t].interleave = 0;
+      end
+    endfunction
+
+    // Random traffic from one initiator with a bounded number in flight
+    task automatic traffic(int source, int count, bit with_errors, int window);
+      generators_running++;
+      for (int i = 0; i < count; i++) begin
+        while (scoreboard.in_flight[source] >= window) @(posedge vifs[source].clk);
+        if ($urandom_range(0, 3) == 0) wait_tile(source, $urandom_range(1, 20));
+        send(random_request(source, with_errors));
+      end
+      generators_running--;
+    endtask
+
+    task automatic generate_all(int count, bit with_errors, int window = top_config::window);
+      for (int t = 0; t < NT; t++) begin
+        fork
+          automatic int source = t;
+          traffic(source, count, with_errors, window);
+        join_none
+      end
+    endtask
+
+    task automatic wait_generators();
+      while (generators_running != 0) wait_mesh(16);
+    endtask
+
+    function void finish();
+      scoreboard.final_check();
+      note(scoreboard.summary());
+    endfunction
+  endclass
+
+  // Every test of the top
+  class top_tests;
+    top_env env;
+    string  name;
+
+    function new(top_env env);
+      this.env = env;
+      this.name = env.name;
+    endfunction
+
+    function int count(int default_count);
+      return top_config::transactions != 0 ? top_config::transactions : default_count;
+    endfunction
+
+    task automatic run();
+      env.start();
+      case (name)
+        "smoke": smoke();
+        "random": random_traffic(count(40), 1);
+        "random_init": random_traffic(count(30), 0);
+        "same_id_reads": same_id_reads();
+        "fifo_order": fifo_order();
+        "same_awid_writes": same_awid_writes();
+        "decerr": decerr();
+        "slave_errors": slave_errors();
+        "timeout": timeout();
+        "ni_latency": ni_latency();
+        "mesh_reset": mesh_reset_traffic();
+        "tile_reset": tile_reset_traffic();
+        "apb_mesh_reset": apb_mesh_reset();
+        "regs": regs();
+        "tile_reset_long_write": tile_reset_long_write();
+        "reset_order": reset_order();
+        "fused_tile": fused_tile();
+        "error_counters": error_counters();
+        default: $fatal(1, "unknown test %s", name);
+      endcase
+      env.finish();
+    endtask
+
+    // One write and its read-back from every tile
+    task automatic smoke();
+      axi_txn writes[NT];
+      env.reset_all();
+      env.reg_check(0, REG_ID, 32'h4C4E_0001, "ID");
+      for (int t = 0; t < NT; t++) begin
+        writes[t] = env.make(t, (t + 5) % NT, AREA_DATA, 1, 0);
+        void'(env.fixed_shape(writes[t], 3, 3, BURST_INCR));
+        writes[t].addr[11:0] = 12'h100;
+        writes[t].fill_data();
+        env.send(writes[t]);
+      end
+      env.wait_quiet("writes");
+      for (int t = 0; t < NT; t++) begin
+        axi_txn read = env.make(t, (t + 5) % NT, AREA_DATA, 0, 0);
+        void'(env.fixed_shape(read, 3, 3, BURST_INCR));
+        read.addr = writes[t].addr;
+        read.id = writes[t].id;
+        env.send(read);
+        env.send(env.make(t, (t + 3) % NT, AREA_PATTERN, 0));
+      end
+      env.wait_quiet("reads");
+    endtask
+
+    // All-to-all traffic with backpressure everywhere
+    task automatic random_traffic(int per_tile, bit with_errors);
+      env.reset_all();
+      env.randomize_ports();
+      env.note($sformatf("%0d transactions per tile, window %0d", per_tile, top_config::window));
+      env.generate_all(per_tile, with_errors);
+      env.wait_generators();
+      env.wait_quiet();
+    endtask
+
+    // Reads with one ARID to a slow far tile and fast near tiles
+    task automatic same_id_reads();
+      int overlapped = 0;
+      int rounds = 6;
+      env.reset_all();
+      env.randomize_ports();
+      for (int round = 0; round < rounds; round++) begin
+        int source = $urandom_range(0, NT - 1);
+        int far = tile_of(MESH_X - 1 - tile_x(source), MESH_Y - 1 - tile_y(source));
+        bit [7:0] id = 8'($urandom_range(0, 255));
+        axi_txn reads[$];
+        if (far == source) far = (source + 1) % NT;
+        env.slaves[far].latency_min = 150;
+        env.slaves[far].latency_max = 250;
+        for (int i = 0; i < 8; i++) begin
+          int target = (i % 2 == 0) ? far : $urandom_range(0, NT - 1);
+          axi_txn read;
+          if (target != far) begin
+            env.slaves[target].latency_min = 0;
+            env.slaves[target].latency_max = 2;
+          end
+          read = env.make(source, target, AREA_PATTERN, 0);
+          read.id = id;
+          reads.push_back(read);
+          env.send(read);
+        end
+        env.wait_quiet($sformatf("round %0d from tile %0d, ARID %0d", round, source, id));
+        foreach (reads[i]) begin
+          for (int j = 0; j < i; j++) begin
+            if (reads[i].land_cycle < reads[j].response_cycle && reads[i].target != reads[j].target) begin
+              overlapped++;
+              break;
+            end
+          end
+        end
+        env.randomize_ports();
+      end
+      env.note($sformatf("%0d reads reached their target while an earlier read with the same ARID was open",
+                         overlapped));
+      if (overlapped == 0) env.fail("reads with one ARID to different tiles never overlapped");
+    endtask
+
+    // Same ARID to one FIFO register returns 1, 2, 3 in issue order
+    task automatic fifo_order();
+      env.reset_all();
+      env.randomize_ports();
+      for (int round = 0; round < 8; round++) begin
+        int source = $urandom_range(0, NT - 1);
+        int target = $urandom_range(0, NT - 1);
+        bit [7:0] id = 8'($urandom_range(0, 255));
+        int reads = $urandom_range(2, 8);
+        env.slaves[target].latency_min = 0;
+        env.slaves[target].latency_max = 80;
+        env.slaves[target].interleave = 1;
+        for (int i = 0; i < reads; i++) begin
+          axi_txn read = env.make(source, target, AREA_FIFO, 0, 0);
+          void'(env.fixed_shape(read, i % 3 == 2 ? 8'($urandom_range(1, 3)) : 8'd0, 3,
+                                i % 3 == 2 ? BURST_FIXED : BURST_INCR));
+          read.addr[23:0] = '0;
+          read.id = id;
+          env.send(read);
+        end
+        env.wait_quiet($sformatf("round %0d: %0d FIFO reads from tile %0d to tile %0d, ARID %0d", round, reads,
+                                 source, target, id));
+      end
+    endtask
+
+    // Writes streamed on one AWID, with the measured rate
+    task automatic same_awid_writes();
+      env.reset_all();
+      env.full_speed_ports();
+      measure_writes(5, 6, 1, "adjacent tile");
+      measure_writes(0, 15, 1, "far corner");
+      measure_writes(5, 6, 0, "adjacent tile, distinct AWIDs");
+      env.randomize_ports();
+      for (int round = 0; round < 4; round++) begin
+        int source = $urandom_range(0, NT - 1);
+        bit [7:0] id = 8'($urandom_range(0, 255));
+        for (int i = 0; i < 10; i++) begin
+          axi_txn write = env.make(source, $urandom_range(0, NT - 1), AREA_DATA, 1);
+          write.id = id;
+          env.send(write);
+        end
+        env.wait_quiet($sformatf("round %0d of AWID %0d writes from tile %0d", round, id, source));
+      end
+    endtask
+
+    task automatic measure_writes(int source, int target, bit same_id, string what);
+      int bursts = 16;
+      int beats = 16;
+      longint start_tile;
+      longint start_mesh;
+      longint tile_cycles;
+      longint mesh_cycles;
+      real rate;
+      env.masters[source].first_aw_tile_cycle = -1;
+      for (int i = 0; i < bursts; i++) begin
+        axi_txn write = env.make(source, target, AREA_DATA, 1);
+        void'(env.fixed_shape(write, 8'(beats - 1), 3, BURST_INCR));
+        write.addr[11:0] = '0;
+        write.id = same_id ? 8'd7 : 8'(i);
+        write.fill_data();
+        foreach (write.wstrb[k]) write.wstrb[k] = 8'hFF;
+        env.send(write);
+      end
+      start_mesh = tb_clock::mesh_cycle;
+      env.wait_quiet(what);
+      start_tile = env.masters[source].first_aw_tile_cycle;
+      tile_cycles = env.masters[source].last_b_cycle - start_tile + 1;
+      mesh_cycles = tb_clock::mesh_cycle - start_mesh;
+      rate = real'(bursts * beats) / real'(tile_cycles);
+      if (same_id) what = {what, ", one AWID"};
+      env.note($sformatf("write throughput, %s: %0.3f beats per tile cycle (%0d bursts of %0d beats in %0d tile cycles)",
+                         what, rate, bursts, beats, tile_cycles));
+    endtask
+
+    // Out-of-mesh addresses complete with DECERR at the source, in ID order
+    task automatic decerr();
+      env.reset_all();
+      env.randomize_ports();
+      for (int t = 0; t < NT; t++) begin
+        for (int i = 0; i < 12; i++) begin
+          axi_txn txn;
+          if (i % 2 == 0) txn = env.make_outside(t, chance(50));
+          else txn = env.make(t, env.random_target(t), AREA_PATTERN, 0);
+          txn.id = 8'($urandom_range(0, 2));
+          env.send(txn);
+        end
+      end
+      env.wait_quiet();
+    endtask
+
+    // SLVERR and DECERR from the target slave, per beat for reads
+    task automatic slave_errors();
+      env.reset_all();
+      env.randomize_ports();
+      for (int t = 0; t < NT; t++) begin
+        for (int i = 0; i < 8; i++) begin
+          area_e area = chance(50) ? AREA_SLVERR : AREA_DECERR;
+          int target = env.random_target(t);
+          axi_txn txn = env.make(t, target, area, chance(50));
+          if (i % 2 == 0) begin
+            void'(env.fixed_shape(txn, 7, 3, BURST_INCR));
+            txn.addr[11:0] = 12'h800 - 12'(8 * $urandom_range(1, 7));
+            if (txn.write) txn.fill_data();
+          end
+          env.send(txn);
+          env.send(env.make(t, env.random_target(t), AREA_DATA, chance(50)));
+        end
+      end
+      env.wait_quiet();
+    endtask
+
+    // A silent slave: SLVERR after NI_TIMEOUT, late response discarded
+    task automatic timeout();
+      int unsigned limit = 600;
+      int source = 1;
+      int target = 2;
+      axi_txn silent_read;
+      axi_txn silent_write;
+      env.reset_all();
+      env.short_drain();
+      env.set_ni_timeout(limit);
+      env.full_speed_ports();
+
+      silent_read = env.make(source, target, AREA_SILENT, 0);
+      silent_write = env.make(source, target, AREA_SILENT, 1);
+      env.send(silent_read);
+      env.send(silent_write);
+      env.send(env.make(5, 9, AREA_SILENT, 0));
+      env.wait_quiet("silent requests");
+
+      // Release the held answers long after the timeout
+      env.wait_mesh(200);
+      foreach (env.slaves[t]) env.slaves[t].release_held();
+      env.note("late responses released");
+      env.wait_mesh(500);
+
+      // Restore the default timeout, which long bursts under backpressure need
+      env.set_ni_timeout(32'h1000);
+
+      // Send traffic to the same tile once the hold has passed
+      for (int i = 0; i < 6; i++) env.send(env.make(source, target, AREA_DATA, i[0]));
+      env.send(env.make(5, 9, AREA_DATA, 0));
+      env.wait_quiet("traffic after the timeouts");
+      if (env.slaves[target].late_released == 0) env.fail("no late response was released");
+    endtask
+
+    // Zero-load figures between adjacent tiles
+    task automatic ni_latency();
+      int source = 5;
+      int target = 6;
+      longint accept;
+      longint request_path;
+      longint response_path;
+      axi_txn read;
+      env.reset_all();
+      env.full_speed_ports();
+      env.wait_mesh(100);
+      read = env.make(source, target, AREA_PATTERN, 0);
+      void'(env.fixed_shape(read, 0, 3, BURST_INCR));
+      env.send(read);
+      env.wait_quiet("single read");
+      request_path = read.land_cycle - read.accept_cycle;
+      response_path = read.response_cycle - read.land_cycle;
+      env.note($sformatf("AR accepted at tile %0d to AR accepted at tile %0d: %0d mesh cycles", source, target,
+                         request_path));
+      env.note($sformatf("AR accepted at tile %0d to R accepted at tile %0d: %0d mesh cycles", target, source,
+                         response_path));
+      check_ni_to_ni(source, target);
+    endtask
+
+    // The NI-to-NI figure is defined between internal FIFOs that the ports do not show
+    virtual task automatic check_ni_to_ni(int source, int target);
+      env.fail({"NI to NI latency cannot be checked: its measurement points (injection and ejection FIFOs) ",
+                "have no names in the specification"});
+    endtask
+
+    // Mesh reset under traffic
+    task automatic mesh_reset_traffic();
+      env.reset_all();
+      env.set_ni_timeout(32'h2000);
+      env.short_drain();
+      env.randomize_ports();
+      env.generate_all(count(30), 0);
+      env.wait_mesh(1500);
+      env.mesh_reset(20);
+
+      // Present requests in the first tile cycle after the reset
+      for (int t = 0; t < NT; t += 5) begin
+        fork
+          automatic int tile = t;
+          begin
+            @(posedge env.vifs[tile].clk);
+            env.send(env.make(tile, env.random_target(tile), AREA_PATTERN, 0));
+            env.send(env.make(tile, env.random_target(tile), AREA_DATA, 1));
+          end
+        join_none
+      end
+      env.wait_generators();
+      env.wait_quiet();
+      for (int t = 0; t < NT; t++) env.reg_check(t, REG_NI_TIMEOUT, 32'h1000, "NI_TIMEOUT after the mesh reset");
+      mesh_reset_after_traffic();
+    endtask
+
+    // Second mesh reset while the network is idle, then more traffic
+    task automatic mesh_reset_after_traffic();
+      env.mesh_reset(8);
+      env.generate_all(10, 0);
+      env.wait_generators();
+      env.wait_quiet("traffic after the second mesh reset");
+    endtask
+
+    // Tile resets under traffic, one alone and two in quick succession
+    task automatic tile_reset_traffic();
+      int victim = $urandom_range(0, NT - 1);
+      int twice = (victim + 1 + $urandom_range(0, NT - 2)) % NT;
+      axi_txn first[$];
+      env.reset_all();
+      env.reg_write(victim, REG_CNT_THRESHOLD, 32'h1234_5678);
+      env.reg_write(twice, REG_CNT_THRESHOLD, 32'h0BAD_F00D);
+      env.short_drain();
+      env.randomize_ports();
+      env.generate_all(count(30), 0);
+      env.wait_mesh(1500);
+
+      first.push_back(env.make(victim, env.random_target(victim), AREA_PATTERN, 0));
+      first.push_back(env.make(victim, env.random_target(victim), AREA_DATA, 1));
+      env.tile_reset(victim, 16, first);
+      env.wait_mesh(600);
+
+      first.delete();
+      first.push_back(env.make(twice, env.random_target(twice), AREA_PATTERN, 0));
+      env.tile_reset(twice, 8);
+      env.wait_tile(twice, 3);
+      env.tile_reset(twice, 8, first);
+
+      env.wait_generators();
+      env.wait_quiet();
+      env.reg_check(victim, REG_CNT_THRESHOLD, 32'h1234_5678, "CNT_THRESHOLD after a tile reset");
+      env.reg_check(twice, REG_CNT_THRESHOLD, 32'h0BAD_F00D, "CNT_THRESHOLD after two tile resets");
+    endtask
+
+    // APB during a mesh reset completes with PSLVERR
+    task automatic apb_mesh_reset();
+      bit [31:0] rdata;
+      bit slverr;
+      bit aborted;
+      env.reset_all();
+      env.reg_check(3, REG_ID, 32'h4C4E_0001, "ID");
+
+      env.note("accesses during a mesh reset");
+      env.mesh_reset_request = 1;
+      env.wait_mesh(40);
+      fork
+        begin
+          for (int t = 0; t < NT; t++) begin
+            fork
+              automatic int tile = t;
+              begin
+                bit [31:0] data;
+                bit error;
+                bit cut;
+                env.apbs[tile].access(0, REG_ID, 0, data, error, cut);
+                if (!error || cut) env.fail($sformatf("tile %0d read in mesh reset: PSLVERR %0d", tile, error));
+                env.apbs[tile].access(1, REG_CNT_THRESHOLD, 32'h55, data, error, cut);
+                if (!error || cut) env.fail($sformatf("tile %0d write in mesh reset: PSLVERR %0d", tile, error));
+              end
+            join_none
+          end
+          wait fork;
+        end
+      join
+      env.mesh_reset_request = 0;
+      env.wait_mesh(40);
+      for (int t = 0; t < NT; t++) env.reg_check(t, REG_CNT_THRESHOLD, 32'hFFFF_FFFF, "CNT_THRESHOLD after a refused write");
+
+      // Access in the first tile cycle after the mesh reset
+      env.mesh_reset_request = 1;
+      env.wait_mesh(20);
+      env.mesh_reset_request = 0;
+      @(posedge env.mesh.clk);
+      while (!env.mesh.rst_n) @(posedge env.mesh.clk);
+      env.note("access in the first cycle after the mesh reset");
+      env.reg_check(7, REG_ID, 32'h4C4E_0001, "ID in the first cycle after the mesh reset");
+      env.wait_mesh(40);
+
+      // Leave an access waiting when the mesh reset arrives
+      for (int round = 0; round < 4; round++) begin
+        int t = $urandom_range(0, NT - 1);
+        bit write = round[0];
+        env.note($sformatf("tile %0d %s waiting at the mesh reset", t, write ? "write" : "read"));
+        fork
+          begin
+            env.apbs[t].access(write, REG_NI_TIMEOUT, 32'h0777, rdata, slverr, aborted);
+          end
+          begin
+            @(posedge env.vifs[t].clk);
+            while (!(env.vifs[t].psel && !env.vifs[t].penable)) @(posedge env.vifs[t].clk);
+            env.mesh_reset_request = 1;
+          end
+        join
+        if (!slverr || aborted) env.fail($sformatf("tile %0d access waiting at the mesh reset: PSLVERR %0d", t, slverr));
+        env.wait_mesh(20);
+        env.mesh_reset_request = 0;
+        env.wait_mesh(40);
+        env.reg_check(t, REG_NI_TIMEOUT, 32'h1000, "NI_TIMEOUT after the mesh reset");
+      end
+    endtask
+
+    // Reset values and access types of the register map
+    task automatic regs();
+      env.reset_all();
+      fork
+        begin
+          for (int t = 0; t < NT; t++) begin
+            fork
+              automatic int tile = t;
+              check_tile_registers(tile);
+            join_none
+          end
+          wait fork;
+        end
+      join
+
+      // Check that values survive a tile reset but not a mesh reset
+      env.set_ni_timeout(32'h1234);
+      env.tile_reset(0);
+      env.wait_mesh(20);
+      env.reg_check(0, REG_NI_TIMEOUT, 32'h1234, "NI_TIMEOUT after a tile reset");
+      env.reg_write(5, REG_FAULT_SET, 32'hFFFF_FFFF);
+      env.reg_check(5, REG_FAULT_SET, 32'h0000_000F, "FAULT_SET");
+      env.reg_check(5, REG_FAULT_MAP, fault_map_reset(5) | 32'h00F0_0000, "FAULT_MAP after FAULT_SET");
+      env.mesh_reset(20);
+      env.wait_mesh(20);
+      env.reg_check(0, REG_NI_TIMEOUT, 32'h1000, "NI_TIMEOUT after a mesh reset");
+      env.reg_check(5, REG_FAULT_SET, 32'h0, "FAULT_SET after a mesh reset");
+      env.reg_check(5, REG_FAULT_MAP, fault_map_reset(5), "FAULT_MAP after a mesh reset");
+    endtask
+
+    function bit [31:0] fault_map_reset(int t);
+      bit [31:0] value = '0;
+      value[24] = env.model.tile_dead[t];
+      for (int p = 0; p < 4; p++) begin
+        int nx = tile_x(t) + (p == 1) - (p == 3);
+        int ny = tile_y(t) + (p == 2) - (p == 0);
+        bit missing = nx < 0 || ny < 0 || nx >= MESH_X || ny >= MESH_Y;
+        value[20+p] = !env.model.link_live(t, p);
+        value[16+p] = missing || env.model.tile_dead[tile_of(nx, ny)];
+        for (int q = 0; q < 4; q++) begin
+          value[4*p+q] = missing ? 1'b1 : !env.model.link_live(tile_of(nx, ny), q);
+        end
+      end
+      return value;
+    endfunction
+
+    function void register_list(int t, ref reg_info_t registers[$], ref bit [31:0] resets[$]);
+      bit [31:0] depth_mesh[3] = '{32'h0404_0808, 32'h0408_0804, 32'h0000_0404};
+      bit [31:0] depth_local[3] = '{32'h0000_0808, 32'h0008_0800, 32'h0000_0000};
+      registers.push_back('{REG_ID, "ID", ACCESS_RO, 0});
+      resets.push_back(32'h4C4E_0001);
+      registers.push_back('{REG_TILE_INFO, "TILE_INFO", ACCESS_RO, 0});
+      resets.push_back({15'd0, 1'b0, 4'(MESH_Y - 1), 4'(MESH_X - 1), 4'(tile_y(t)), 4'(tile_x(t))});
+      registers.push_back('{REG_BUILD_INFO, "BUILD_INFO", ACCESS_RO, 0});
+      resets.push_back(32'h0408_E100);
+      registers.push_back('{REG_ROUTE_CFG, "ROUTE_CFG", ACCESS_RW, 32'h00FF_7FFF});
+      resets.push_back(32'h0040_2680);
+      registers.push_back('{REG_BIST_CFG, "BIST_CFG", ACCESS_RW, 32'h80FF_FFFF});
+      resets.push_back(32'h0010_0400);
+      registers.push_back('{REG_LINK_CFG, "LINK_CFG", ACCESS_RW, 32'h00FF_FFFF});
+      resets.push_back(32'h0010_1840);
+      registers.push_back('{REG_ERROR_WINDOW, "ERROR_WINDOW", ACCESS_RW, 32'h0000_FFFF});
+      resets.push_back(32'h0000_1000);
+      registers.push_back('{REG_NI_TIMEOUT, "NI_TIMEOUT", ACCESS_RW, 32'h0000_FFFF});
+      resets.push_back(32'h0000_1000);
+      registers.push_back('{REG_FAULT_MAP, "FAULT_MAP", ACCESS_RO, 0});
+      resets.push_back(fault_map_reset(t));
+      registers.push_back('{REG_FAULT_SET, "FAULT_SET", ACCESS_RW, 32'h0000_000F});
+      resets.push_back(32'h0);
+      for (int p = 0; p < 5; p++) begin
+        registers.push_back('{12'(32'(REG_SLOT_STATUS) + 4 * p), $sformatf("SLOT_STATUS%0d", p), ACCESS_RO, 0});
+        resets.push_back(32'h0000_0002);
+      end
+      for (int p = 0; p < 5; p++) begin
+        for (int n = 0; n < 3; n++) begin
+          registers.push_back('{12'(32'(REG_VC_DEPTH) + 16 * p + 4 * n), $sformatf("VC_DEPTH_%0d_%0d", p, n), ACCESS_RO, 0});
+          resets.push_back(p == 0 ? depth_local[n] : depth_mesh[n]);
+        end
+      end
+      for (int i = 0; i < 8; i++) begin
+        registers.push_back('{12'(32'(REG_CNT_CRC_ERROR) + 4 * i), $sformatf("counter %0d", i), ACCESS_RO, 0});
+        resets.push_back(32'h0);
+      end
+      registers.push_back('{REG_CNT_CLEAR, "CNT_CLEAR", ACCESS_W1C, 0});
+      resets.push_back(32'h0);
+      registers.push_back('{REG_CNT_THRESHOLD, "CNT_THRESHOLD", ACCESS_RW, 32'hFFFF_FFFF});
+      resets.push_back(32'hFFFF_FFFF);
+      registers.push_back('{REG_INT_STATUS, "INT_STATUS", ACCESS_W1C, 0});
+      resets.push_back(32'h0);
+      registers.push_back('{REG_INT_ENABLE, "INT_ENABLE", ACCESS_RW, 32'h0000_001F});
+      resets.push_back(32'h0);
+    endfunction
+
+    task automatic check_tile_registers(int t);
+      reg_info_t registers[$];
+      bit [31:0] resets[$];
+      bit [11:0] unlisted[$] = '{12'h00C, 12'h024, 12'h03C, 12'h048, 12'h07C, 12'h094, 12'h09C, 12'h0AC,
+                                 12'h0BC, 12'h0EC, 12'h0F0, 12'h128, 12'h13C, 12'h148, 12'h800, 12'hFFC};
+      bit [11:0] misaligned[$] = '{12'h001, 12'h012, 12'h023, 12'h147};
+      register_list(t, registers, resets);
+
+      // Check reset values
+      foreach (registers[i]) env.reg_check(t, registers[i].addr, resets[i], registers[i].name);
+
+      // Refuse unlisted and misaligned addresses
+      foreach (unlisted[i]) begin
+        env.reg_check(t, unlisted[i], 32'h0, "unlisted address", 1);
+        env.reg_write(t, unlisted[i], 32'hFFFF_FFFF, 1);
+      end
+      foreach (misaligned[i]) begin
+        env.reg_check(t, misaligned[i], 32'h0, "misaligned address", 1);
+        env.reg_write(t, misaligned[i], 32'hFFFF_FFFF, 1);
+      end
+      env.reg_check(t, REG_NI_TIMEOUT, 32'h1000, "NI_TIMEOUT after a misaligned write");
+
+      // Check access types
+      foreach (registers[i]) begin
+        bit [11:0] addr = registers[i].addr;
+        case (registers[i].access)
+          ACCESS_RO: begin
+            env.reg_write(t, addr, 32'hFFFF_FFFF);
+            env.reg_check(t, addr, resets[i], {registers[i].name, " after a write"});
+          end
+          ACCESS_W1C: begin
+            env.reg_write(t, addr, 32'hFFFF_FFFF);
+            env.reg_check(t, addr, 32'h0, {registers[i].name, " after writing ones"});
+          end
+          default: begin
+            if (addr == REG_FAULT_SET) continue;
+            if (addr == REG_ROUTE_CFG) begin
+              env.reg_write(t, addr, 32'hFFFF_FFFF, 1);
+              env.reg_check(t, addr, resets[i], "ROUTE_CFG after a write with K above 4");
+              env.reg_write(t, addr, 32'hFFFF_CFFF);
+              env.reg_check(t, addr, 32'h00FF_4FFF, "ROUTE_CFG with K 4");
+            end else if (addr == REG_LINK_CFG) begin
+              env.reg_write(t, addr, 32'hFFFF_FFFF);
+              env.reg_check(t, addr, 32'h00FF_FFFF, "LINK_CFG");
+            end else begin
+              env.reg_write(t, addr, 32'hFFFF_FFFF);
+              env.reg_check(t, addr, registers[i].writable, {registers[i].name, " after writing ones"});
+              env.reg_write(t, addr, 32'h0);
+              env.reg_check(t, addr, 32'h0, {registers[i].name, " after writing zeros"});
+            end
+            env.reg_write(t, addr, resets[i]);
+            env.reg_check(t, addr, resets[i], {registers[i].name, " restored"});
+          end
+        endcase
+      end
+      env.note($sformatf("tile %0d registers checked", t));
+    endtask
+
+    // A 64-beat write cut by a tile reset leaves the rest running
+    task automatic tile_reset_long_write();
+      int source = $urandom_range(0, NT - 1);
+      int target = (source + 7) % NT;
+      axi_txn write;
+      axi_txn first[$];
+      env.reset_all();
+      env.short_drain();
+      env.randomize_ports();
+      for (int t = 0; t < NT; t++) begin
+        if (t != source) begin
+          fork
+            automatic int tile = t;
+            env.traffic(tile, count(20), 0, top_config::window);
+          join_none
+        end
+      end
+      env.wait_mesh(400);
+      env.masters[source].w_gap_percent = 60;
+      write = env.make(source, target, AREA_DATA, 1);
+      void'(env.fixed_shape(write, 63, 3, BURST_INCR));
+      write.addr[11:0] = '0;
+      write.fill_data();
+      env.send(write);
+      while (write.w_beats_sent < 20 || !write.accepted) env.wait_tile(source, 1);
+      env.note($sformatf("tile %0d reset after %0d of 64 write beats", source, write.w_beats_sent));
+      first.push_back(env.make(source, env.random_target(source), AREA_PATTERN, 0));
+      env.tile_reset(source, 16, first);
+      env.masters[source].w_gap_percent = 10;
+      env.traffic(source, 10, 0, 4);
+      env.wait_generators();
+      env.wait_quiet();
+      if (write.land_count != 0) env.fail("the cut write was performed");
+    endtask
+
+    // Old writes land before newer ones after a timeout or a tile reset
+    task automatic reset_order();
+      int target = 10;
+      int source = 2;
+      int blocker = 8;
+      axi_txn old_write;
+      axi_txn new_write;
+      axi_txn old_cut;
+      axi_txn new_cut;
+      addr_t written[2];
+      env.reset_all();
+      env.short_drain();
+      env.set_ni_timeout(600);
+      env.randomize_ports();
+      env.slaves[target].stall_cycles = 600;
+
+      // Time out a write, then write the same address again
+      block_target(blocker, target);
+      old_write = env.make(source, target, AREA_DATA, 1, 3);
+      void'(env.fixed_shape(old_write, 7, 3, BURST_INCR));
+      old_write.addr[11:0] = 12'h040;
+      old_write.fill_data();
+      old_write.reset_hit = 1;
+      env.send(old_write);
+      while (!old_write.done) env.wait_mesh(1);
+      env.note($sformatf("old write answered %s", resp_name(old_write.got_resp[0])));
+      new_write = env.make(source, target, AREA_DATA, 1, 3);
+      void'(env.fixed_shape(new_write, 7, 3, BURST_INCR));
+      new_write.addr = old_write.addr;
+      new_write.fill_data();
+      env.send(new_write);
+      written[0] = old_write.addr;
+      env.wait_quiet("timed-out write and its successor");
+
+      // Cut a write off by a tile reset of its initiator, then write again
+      block_target(blocker, target);
+      old_cut = env.make(source, target, AREA_DATA, 1, 4);
+      void'(env.fixed_shape(old_cut, 3, 3, BURST_INCR));
+      old_cut.addr[11:0] = 12'h080;
+      old_cut.fill_data();
+      env.send(old_cut);
+      while (old_cut.w_beats_sent < old_cut.beats() || !old_cut.accepted) env.wait_tile(source, 1);
+      env.wait_mesh(50);
+      env.tile_reset(source);
+      new_cut = env.make(source, target, AREA_DATA, 1, 4);
+      void'(env.fixed_shape(new_cut, 3, 3, BURST_INCR));
+      new_cut.addr = old_cut.addr;
+      new_cut.fill_data();
+      env.send(new_cut);
+      written[1] = old_cut.addr;
+      env.wait_quiet("cut write and its successor");
+
+      // Read both addresses back once everything has drained
+      env.wait_mesh(2000);
+      env.model.settle();
+      foreach (written[i]) begin
+        axi_txn read = env.make(source, target, AREA_DATA, 0);
+        void'(env.fixed_shape(read, 7, 3, BURST_INCR));
+        read.addr = written[i];
+        env.send(read);
+      end
+      env.wait_quiet("read-back");
+      env.note($sformatf("old write landed %0d times, cut write %0d times", old_write.land_count, old_cut.land_count));
+    endtask
+
+    // Stall the target's AW channel and queue writes behind it
+    task automatic block_target(int blocker, int target);
+      axi_txn stall = env.make(blocker, target, AREA_STALL, 1);
+      stall.reset_hit = 1;
+      env.send(stall);
+      while (env.slaves[target].stall_count == 0) env.wait_mesh(1);
+      for (int t = 0; t < NT; t++) begin
+        if (t == blocker || t == 2 || t == target) continue;
+        if (t % 3 == 0) begin
+          axi_txn filler = env.make(t, target, AREA_DATA, 1);
+          void'(env.fixed_shape(filler, 63, 3, BURST_INCR));
+          filler.addr[11:0] = '0;
+          filler.fill_data();
+          filler.reset_hit = 1;
+          env.send(filler);
+        end
+      end
+      env.wait_mesh(100);
+    endtask
+
+    // Error counters, their threshold and the timeout interrupt
+    task automatic error_counters();
+      int decerrs[NT];
+      int slverrs[NT];
+      int watched = 4;
+      int timed = 3;
+      env.reset_all();
+      env.randomize_ports();
+      env.reg_write(watched, REG_CNT_THRESHOLD, 2);
+      env.reg_write(watched, REG_INT_ENABLE, 32'h08);
+      for (int t = 0; t < NT; t++) begin
+        int errors = $urandom_range(1, 4);
+        for (int i = 0; i < errors; i++) begin
+          axi_txn slave_error = env.make(t, env.random_target(t), AREA_SLVERR, chance(50), 1);
+          void'(env.fixed_shape(slave_error, 8'($urandom_range(0, 7)), 3, BURST_INCR));
+          slave_error.addr[11:0] = 12'h900;
+          if (slave_error.write) slave_error.fill_data();
+          env.send(env.make_outside(t, chance(50)));
+          env.send(slave_error);
+        end
+      end
+      env.wait_quiet("error traffic");
+
+      // Count one error per transaction at its initiator
+      foreach (env.scoreboard.by_key[key]) begin
+        axi_txn txn = env.scoreboard.by_key[key];
+        bit [1:0] last = txn.got_resp[txn.got_resp.size()-1];
+        bit decerr = 0;
+        bit slverr = 0;
+        foreach (txn.got_resp[k]) begin
+          if (txn.got_resp[k] == DECERR) decerr = 1;
+          if (txn.got_resp[k] == SLVERR) slverr = 1;
+        end
+        if (txn.write || last != OKAY || decerr || slverr) begin
+          if (decerr) decerrs[txn.source]++;
+          else if (slverr) slverrs[txn.source]++;
+        end
+      end
+      for (int t = 0; t < NT; t++) begin
+        env.reg_check(t, REG_CNT_DECERR, decerrs[t], "CNT_DECERR");
+        env.reg_check(t, REG_CNT_SLVERR, slverrs[t], "CNT_SLVERR");
+        env.reg_check(t, REG_CNT_TIMEOUT, 0, "CNT_TIMEOUT");
+      end
+      env.reg_check(watched, REG_INT_STATUS, 32'h08, "INT_STATUS after reaching CNT_THRESHOLD");
+      if (env.vifs[watched].irq !== 1'b1) env.fail($sformatf("tile %0d irq low with COUNTER_LIMIT enabled", watched));
+      env.reg_write(watched, REG_INT_STATUS, 32'h08);
+      env.wait_tile(watched, 4);
+      env.reg_check(watched, REG_INT_STATUS, 32'h0, "INT_STATUS after its clear");
+      if (env.vifs[watched].irq !== 1'b0) env.fail($sformatf("tile %0d irq high after INT_STATUS was cleared", watched));
+      env.reg_write(watched, REG_CNT_CLEAR, 32'h60);
+      env.reg_check(watched, REG_CNT_DECERR, 0, "CNT_DECERR after CNT_CLEAR");
+      env.reg_check(watched, REG_CNT_SLVERR, 0, "CNT_SLVERR after CNT_CLEAR");
+
+      // Time out a read and check its count and interrupt
+      env.short_drain();
+      env.set_ni_timeout(600);
+      env.reg_write(timed, REG_INT_ENABLE, 32'h10);
+      env.send(env.make(timed, env.random_target(timed), AREA_SILENT, 0));
+      env.wait_quiet("silent read");
+      env.wait_tile(timed, 4);
+      env.reg_check(timed, REG_CNT_TIMEOUT, 1, "CNT_TIMEOUT");
+      env.reg_check(timed, REG_INT_STATUS, 32'h10, "INT_STATUS after a timeout");
+      if (env.vifs[timed].irq !== 1'b1) env.fail($sformatf("tile %0d irq low after a timeout", timed));
+      env.reg_write(timed, REG_INT_STATUS, 32'h10);
+      env.wait_tile(timed, 4);
+      if (env.vifs[timed].irq !== 1'b0) env.fail($sformatf("tile %0d irq high after the timeout was cleared", timed));
+      foreach (env.slaves[t]) env.slaves[t].release_held();
+      env.wait_mesh(200);
+    endtask
+
+    // A fused-off tile answers DECERR itself and its target stays silent
+    task automatic fused_tile();
+      int dead = 5;
+      env.model.tile_dead[dead] = 1;
+      env.apply_fuses();
+      env.reset_all();
+      env.reg_check(dead, REG_ID, 32'h4C4E_0001, "ID of the fused-off tile");
+      env.reg_check(dead, REG_FAULT_MAP, fault_map_reset(dead), "FAULT_MAP of the fused-off tile");
+      for (int p = 0; p < 4; p++) begin
+        int neighbor = p == 0 ? dead - MESH_X : p == 1 ? dead + 1 : p == 2 ? dead + MESH_X : dead - 1;
+        env.reg_check(neighbor, REG_FAULT_MAP, fault_map_reset(neighbor), "FAULT_MAP next to the fused-off tile");
+      end
+      env.randomize_ports();
+      env.generate_all(count(20), 0);
+      env.wait_generators();
+      env.wait_quiet();
+    endtask
+  endclass
+
+endpackage
