@@ -8,22 +8,22 @@ The unit is split into ``lnc_link_tx`` (word selection, replay buffer, skid queu
 Ports
 -----
 
-=============  =======================  ===================================================================
-Port           Type                     Use
-=============  =======================  ===================================================================
-cfg            ``mesh_cfg_t``           HEARTBEAT_TIMEOUT, REPLAY_TIMEOUT, ERROR_THRESHOLD, ERROR_WINDOW
-tx_valid       out, 1                   a word leaves toward the neighbor
-tx_word        out, LINK_W              the word, combinational from this router's registers
-rx_valid       in, 1                    a word arrives from the neighbor
-rx_word        in, LINK_W               the word, captured in the input register
-tx_flit        ``lnc_flit_if.rx``       flits from the crossbar output register (cycle 4)
-tx_credit      ``lnc_credit_if.rx``     credit and depth messages of this port's input pool
-tx_circ        ``lnc_circ_if.rx``       circuit and fault-state messages, with ready
-rx_flit        ``lnc_flit_if.tx``       flits toward route and input buffer (cycle 1)
-rx_credit      ``lnc_credit_if.tx``     the neighbor's credit and depth messages, to the output unit
-rx_circ        ``lnc_circ_if.tx``       the neighbor's circuit messages; the consumer must hold ready high
-ctl            ``lnc_link_ctl_if.link`` dead, tx_ready, crc_error and replay pulses, force_dead
-=============  =======================  ===================================================================
+=============  ========================  ===================================================================
+Port           Type                      Use
+=============  ========================  ===================================================================
+cfg            ``mesh_cfg_t``            HEARTBEAT_TIMEOUT, REPLAY_TIMEOUT, ERROR_THRESHOLD, ERROR_WINDOW
+tx_valid       out, 1                    a word leaves toward the neighbor
+tx_word        out, LINK_W               the word, combinational from this router's registers
+rx_valid       in, 1                     a word arrives from the neighbor
+rx_word        in, LINK_W                the word, captured in the input register
+tx_flit        ``lnc_flit_if.rx``        flits from the crossbar output register (cycle 4)
+tx_credit      ``lnc_credit_if.rx``      credit and depth messages of this port's input pool
+tx_circ        ``lnc_circ_if.rx``        circuit and fault-state messages, with ready
+rx_flit        ``lnc_flit_if.tx``        flits toward route and input buffer (cycle 1)
+rx_credit      ``lnc_credit_if.tx``      the neighbor's credit and depth messages, to the output unit
+rx_circ        ``lnc_circ_if.tx``        the neighbor's circuit messages; the consumer must hold ready high
+ctl            ``lnc_link_ctl_if.link``  dead, tx_ready, crc_error and replay pulses, force_dead
+=============  ========================  ===================================================================
 
 The parameter NVC (default 16) is the number of VCs whose credits are queued. The router can set it to its own VC count to save flops, and a credit message for a higher VC is then lost and flagged by the checker.
 

@@ -98,7 +98,7 @@ top_tile_reset_long_write         a tile reset after 20 beats of a 64-beat write
 top_reset_order                   a timed-out write and a write cut by a tile reset land before the newer writes to their addresses      1
 top_apb_mesh_reset                APB accesses during a mesh reset and one waiting when it starts complete with PSLVERR                  1
 top_regs                          reset values, unlisted and misaligned addresses, RO, RW and W1C behavior, K above 4, FAULT_SET         1
-top_fused_tile                    a fused-off tile answers DECERR itself, its target stays silent, the others run                       1
+top_fused_tile                    a fused-off tile answers DECERR itself, its target stays silent, the others run                        1
 top_error_counters                CNT_DECERR, CNT_SLVERR, CNT_TIMEOUT, CNT_CLEAR, COUNTER_LIMIT, the NI_TIMEOUT interrupt and ``irq``    1
 ================================  =====================================================================================================  =======
 
@@ -180,3 +180,21 @@ Where :doc:`interface` leaves a point open, the testbench assumes the following.
 * The NI timer of a tag starts within 8 mesh cycles of the request handshake, and the B or the first R beat of the SLVERR reaches ``s_axi`` within 400 mesh cycles of the timeout.
 * An APB access that is in its setup phase when the mesh reset is asserted is waiting and completes with PSLVERR.
 * A write to the FIFO register and any read data on inactive byte lanes are not checked.
+
+Planned tests for units not built yet
+-------------------------------------
+
+The rules below are in the specification, and their tests will be written with the units that carry them.
+
+=============================================  ==========================================================================  ================================================
+Case                                           Test to write                                                               Unit
+=============================================  ==========================================================================  ================================================
+A hop is released by the tail before COMPLETE  K = 0, an eight-hop detour and a one-flit request; another circuit asks    ``lnc_probe`` (``model_tail_release_complete``)
+passes it                                      for hop 1's recovery VC before COMPLETE returns; one completion each
+Busy refusals near a dead region               A fused-off corner tile under background load completes with DECERR       ``lnc_probe`` (``model_busy_ttl_unreachable``,
+                                               within the DECERR bound; a connected tile behind busy links is reached     ``model_busy_ttl_reachable``)
+Lost credit returns or a lost last segment     A link dies with four one-flit credit returns in its replay buffer, and   ``lnc_axis_ni``
+on a stream channel                            separately with the last one-segment message; the sync packet restores
+                                               the credits and the message arrives with its error mark
+Other model counterexamples                    One directed test for each ``dv/tests/cases/model_*.txt``                  ``lnc_probe``, ``lnc_link``
+=============================================  ==========================================================================  ================================================
