@@ -43,5 +43,9 @@ LINT_TOPS += lnc_router_syn
 lnc_router_syn_FLIST := syn/lnc_router_syn.f
 
 # Memory build
+# A 2 x 2 mesh elaborates every branch of the grid, each side of a tile both
+# with a neighbor and at the edge, in a fraction of the time of the 4 x 4
+# default, whose sixteen tiles are distinct instances to the lint tools.
 LINT_TOPS += lnc_mesh_axi
 lnc_mesh_axi_FLIST := rtl/lnc_mesh_axi.f
+lnc_mesh_axi_PARAMS := MESH_X=2 MESH_Y=2
