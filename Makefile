@@ -255,7 +255,7 @@ ci: tools-check
 	for step in $(CI_STEPS); do \
 	  echo "==== ci: $$step"; \
 	  start=$$SECONDS; \
-	  $(MAKE) $$step 2>&1 | tee $(CI_DIR)/$$step.log || failed="$$failed $$step"; \
+	  $(MAKE) -j$(JOBS) $$step 2>&1 | tee $(CI_DIR)/$$step.log || failed="$$failed $$step"; \
 	  times="$$times$$(printf '%-8s %5d s' $$step $$((SECONDS - start)))\n"; \
 	done; \
 	echo "==== ci: step times"; \
