@@ -56,8 +56,6 @@ Missed and unmeasured targets
      - Reason
    * - Stage 2 (VA/SA) of the router misses the mesh clock of 1,876 ps
      - ``make synth TOP=lnc_router_syn`` gives -175 ps in the stage 2 report and -52 ps by the layout estimate of the whole design, the best of two attempts. Before them it gave -171 ps and, by the layout estimate, -122 ps. Capturing the link word in every cycle, selecting the next VC front state by the grant and a one-pass priority arbiter moved the worst endpoint to a VC's route state (``route_port_q``) but did not close the stage, see *Synthesis*.
-   * - NI-to-NI latency between adjacent tiles is not measured
-     - The figure runs from the source NI's injection FIFO to the destination NI's ejection FIFO. These points lie inside the tiles, and ``top_ni_latency`` sees only the ports, so it reports that it cannot check the target.
    * - Latency of use case 1 and the BIST cost are not measured
      - They need ``lnc_probe`` and ``lnc_bist``.
    * - No 16 x 16 mesh has been simulated
@@ -74,12 +72,8 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
 
    * - Test
      - Reason
-   * - ``top_apb_mesh_reset``
-     - The test expects no PSLVERR in the first tile cycle after the mesh reset ends. The specification allows PSLVERR for about three tile cycles plus one mesh cycle after the release, so the test must follow the specification.
    * - ``top_random_init``
-     - From a random initial state, the first clock edges run before the reset has reached the flops with synchronous reset, and the test flags outputs in those cycles. The reset synchronizer or the test's reset sequence has to be settled.
-   * - ``top_ni_latency``
-     - The test does not yet probe the measurement points that *Architecture* names (``inject`` and ``eject`` of the tile), so the NI-to-NI figure is not measured.
+     - From a random initial state, the bound checkers of the clock-domain crossings (``a_rd_up_empty``, ``a_wr_up_empty``) and of the register block (``a_pready_in_access``) fire at the first two clock edges, while both resets are asserted. The reset behavior of these units from an unknown state has to be settled.
 
 Departures from the specification
 ---------------------------------

@@ -16,7 +16,7 @@ Every test is registered in ``dv/top/tests.mk`` and runs in the simulator with a
    make test T=top_random SEED=7     # one seed
    make test-verilator T=top_smoke   # the same testbench built by Verilator
 
-A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. The Verilator build of the mesh with this testbench takes about half an hour and about 2 GB per compile job, so give it ``JOBS=3`` or fewer on a 24 GB machine. In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``.
+A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. The Verilator build of the mesh with this testbench takes about half an hour, about 5 GB while Verilator converts it and up to 4 GB per compile job, so give it ``JOBS=3`` or fewer on a 24 GB machine. In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``.
 
 A run prints its progress every 10,000 mesh cycles and after every phase, and ends with ``PASS top_<test>``. A check that fails calls ``$error``, and the run ends with ``$fatal``. Two plusargs change the load of the random tests: ``+transactions=N`` sets the transactions per tile and ``+window=N`` the largest number in flight per initiator.
 
@@ -68,7 +68,7 @@ The scoreboard checks the following:
 * A write with one AWID reaches its target only after the B of the earlier write with that AWID has left its target.
 * A read with one ARID reaches its target after the earlier read with that ARID to the same target.
 * A write that completed with an error or was cut off by a tile reset reaches its target before any newer write from the same initiator to that target, or never.
-* A timed-out transaction answers SLVERR between NI_TIMEOUT - 8 and NI_TIMEOUT + 400 mesh cycles after its request was accepted, measured at its B or first R beat.
+* A timed-out transaction answers SLVERR between NI_TIMEOUT - 8 and NI_TIMEOUT + 150 mesh cycles after its request was accepted, measured at its B or first R beat.
 * The target port never has two requests outstanding with one ID.
 * Nothing is outstanding at the end of a test.
 
@@ -91,12 +91,12 @@ top_same_awid_writes              16 writes of 16 beats on one AWID, measured, t
 top_decerr                        out-of-mesh reads and writes interleaved with normal reads on the same IDs                             1
 top_slave_errors                  SLVERR and DECERR from the slave, per beat for reads, bursts that straddle the error boundary          1
 top_timeout                       a silent slave with NI_TIMEOUT at 600, late responses released and discarded, traffic afterwards       1
-top_ni_latency                    zero-load latency between adjacent tiles                                                               1
+top_ni_latency                    NI-to-NI latency of reads and writes between six pairs of adjacent tiles, at most 12 cycles            1
 top_mesh_reset                    mesh reset under traffic, requests in the first cycle after it, register reset, a second reset         1 2
 top_tile_reset                    tile reset under traffic, requests in the first cycle after it, two resets in quick succession         1 2
 top_tile_reset_long_write         a tile reset after 20 beats of a 64-beat write, the other tiles keep running                           1
 top_reset_order                   a timed-out write and a write cut by a tile reset land before the newer writes to their addresses      1
-top_apb_mesh_reset                APB accesses during a mesh reset and one waiting when it starts complete with PSLVERR                  1
+top_apb_mesh_reset                APB accesses during a mesh reset, in the first cycle after it and waiting when it starts get PSLVERR   1
 top_regs                          reset values, unlisted and misaligned addresses, RO, RW and W1C behavior, K above 4, FAULT_SET         1
 top_fused_tile                    a fused-off tile answers DECERR itself, its target stays silent, the others run                        1
 top_error_counters                CNT_DECERR, CNT_SLVERR, CNT_TIMEOUT, CNT_CLEAR, COUNTER_LIMIT, the NI_TIMEOUT interrupt and ``irq``    1
@@ -126,50 +126,56 @@ outcome         direction x response
 Measured figures
 ----------------
 
-All figures are taken at the ports, in zero-load conditions with no backpressure, by ``top_same_awid_writes`` and ``top_ni_latency`` with seed 1.
+All figures are taken in zero-load conditions with no backpressure, by ``top_same_awid_writes`` and ``top_ni_latency`` with seed 1.
 
-==============================================================  ==============================  ============================
+==============================================================  ==============================  ===================================
 Figure                                                          Measured                        Conditions
-==============================================================  ==============================  ============================
+==============================================================  ==============================  ===================================
 writes on one AWID to an adjacent tile                          0.231 beats per tile cycle      16 bursts of 16 beats
 writes on one AWID to the far corner                            0.161 beats per tile cycle      16 bursts of 16 beats
 writes on 16 AWIDs to an adjacent tile                          0.749 beats per tile cycle      16 bursts of 16 beats
+NI to NI between adjacent tiles                                 9 mesh cycles (target 12)       single-beat reads and writes, both
+                                                                                                directions of six tile pairs
 AR accepted at ``s_axi`` to AR accepted at the adjacent target  22 mesh cycles                  single-beat read
 AR accepted at the target to R accepted at ``s_axi``            30 mesh cycles                  single-beat read
-==============================================================  ==============================  ============================
+==============================================================  ==============================  ===================================
 
-The NI-to-NI figure of :doc:`architecture` runs from the source NI's injection FIFO to the destination NI's ejection FIFO. Neither point is visible at the ports and neither has a name in the specification, so ``top_ni_latency`` reports the port figures above and fails its NI-to-NI check.
+The NI-to-NI figure is taken where :doc:`architecture` places it, on the ``inject`` and ``eject`` flit interfaces of every tile. The testbench records the head of every packet there at mid-cycle and checks, for the request and the response of each transaction, that the cycle on the destination's ``eject`` minus the cycle on the source's ``inject``, plus 2, is at most 12.
 
 Results
 -------
 
-The table gives the outcome of every registered run in the simulator, with the design's bound checkers included. Each failure is a disagreement between the design and the specification, except where the cause names a test that cannot run.
+The table gives the outcome of every registered run in the simulator, with the design's bound checkers included, as ``make test`` reports it.
 
 ================================  ====  ======  ==============================================================================================
 Run                               Seed  Result  Cause
 ================================  ====  ======  ==============================================================================================
 top_smoke                         1     pass
-top_random                        1     fail    last W beat of a write reaches ``m_axi`` with WSTRB or WDATA changed (cycle 3016, tile 1)
-top_random                        2     fail    last W beat changed (cycle 832, tile 4)
-top_random_init                   1     fail    bound CDC FIFO and register checkers fire at the first clock edge, with both resets asserted
+top_random                        1     pass
+top_random                        2     pass
+top_random_init                   1     fail    the traffic passes, but bound CDC FIFO checkers (``a_rd_up_empty``, ``a_wr_up_empty``) and the
+                                                register checker (``a_pready_in_access``) fire in the first two clock edges, with both
+                                                resets asserted
 top_same_id_reads                 1     pass    32 reads reached their target while an earlier read with the same ARID was open
 top_fifo_order                    1     pass
 top_same_awid_writes              1     pass
 top_decerr                        1     pass
 top_slave_errors                  1     pass
 top_timeout                       1     pass
-top_ni_latency                    1     fail    measurement points of the NI-to-NI figure are not named
-top_mesh_reset                    1     fail    last W beat changed, and R bursts start during the mesh reset (cycles 1596 and 1599, tile 7)
+top_ni_latency                    1     pass
+top_mesh_reset                    1     pass
 top_mesh_reset                    2     pass
-top_tile_reset                    1     fail    last W beat changed (cycle 1000, tile 5)
-top_tile_reset                    2     fail    last W beat changed (cycle 1047, tile 5)
+top_tile_reset                    1     pass
+top_tile_reset                    2     pass
 top_tile_reset_long_write         1     pass
-top_reset_order                   1     fail    last W beat of a 64-beat filler write changed (cycle 1564, tile 10), ordering checks pass
-top_apb_mesh_reset                1     fail    an APB read in the first tile cycle after the mesh reset completes with PSLVERR
-top_regs                          1     fail    CNT_LINK_DEATH counts every edge port and LINK_DIED is set after reset, FAULT_MAP neighbor fields, FAULT_SET
-top_fused_tile                    1     fail    FAULT_MAP neighbor fields miss the neighbors' edge links
-top_error_counters                1     fail    LINK_DIED set in INT_STATUS without a fault; counters, COUNTER_LIMIT and the timeout interrupt pass
+top_reset_order                   1     pass
+top_apb_mesh_reset                1     pass
+top_regs                          1     pass
+top_fused_tile                    1     pass
+top_error_counters                1     pass
 ================================  ====  ======  ==============================================================================================
+
+The 21 runs take four and a half minutes with four jobs on eight cores. The same testbench, with the design and its checkers, was also built in Verilator 5.052, where ``top_smoke``, ``top_random``, ``top_ni_latency``, ``top_mesh_reset``, ``top_tile_reset``, ``top_reset_order`` and ``top_apb_mesh_reset`` pass with seed 1.
 
 Assumptions
 -----------
@@ -177,7 +183,7 @@ Assumptions
 Where :doc:`interface` leaves a point open, the testbench assumes the following.
 
 * A synchronous reset is held for at least 16 cycles of its own clock, and a port may still show its old state for up to four tile cycles after the reset is asserted.
-* The NI timer of a tag starts within 8 mesh cycles of the request handshake, and the B or the first R beat of the SLVERR reaches ``s_axi`` within 400 mesh cycles of the timeout.
+* The NI timer of a tag starts within 8 mesh cycles of the request handshake, and the B or the first R beat of the SLVERR  reaches ``s_axi`` within 150 mesh cycles of the timeout, which leaves 86 cycles beyond the tag scan for the crossing and the release.
 * An APB access that is in its setup phase when the mesh reset is asserted is waiting and completes with PSLVERR.
 * A write to the FIFO register and any read data on inactive byte lanes are not checked.
 
@@ -189,12 +195,12 @@ The rules below are in the specification, and their tests will be written with t
 =============================================  ==========================================================================  ================================================
 Case                                           Test to write                                                               Unit
 =============================================  ==========================================================================  ================================================
-A hop is released by the tail before COMPLETE  K = 0, an eight-hop detour and a one-flit request; another circuit asks    ``lnc_probe`` (``model_tail_release_complete``)
+A hop is released by the tail before COMPLETE  K = 0, an eight-hop detour and a one-flit request; another circuit asks     ``lnc_probe`` (``model_tail_release_complete``)
 passes it                                      for hop 1's recovery VC before COMPLETE returns; one completion each
-Busy refusals near a dead region               A fused-off corner tile under background load completes with DECERR       ``lnc_probe`` (``model_busy_ttl_unreachable``,
-                                               within the DECERR bound; a connected tile behind busy links is reached     ``model_busy_ttl_reachable``)
-Lost credit returns or a lost last segment     A link dies with four one-flit credit returns in its replay buffer, and   ``lnc_axis_ni``
+Busy refusals near a dead region               A fused-off corner tile under background load completes with DECERR         ``lnc_probe`` (``model_busy_ttl_unreachable``,
+                                               within the DECERR bound; a connected tile behind busy links is reached      ``model_busy_ttl_reachable``)
+Lost credit returns or a lost last segment     A link dies with four one-flit credit returns in its replay buffer, and     ``lnc_axis_ni``
 on a stream channel                            separately with the last one-segment message; the sync packet restores
                                                the credits and the message arrives with its error mark
-Other model counterexamples                    One directed test for each ``dv/tests/cases/model_*.txt``                  ``lnc_probe``, ``lnc_link``
+Other model counterexamples                    One directed test for each ``dv/tests/cases/model_*.txt``                   ``lnc_probe``, ``lnc_link``
 =============================================  ==========================================================================  ================================================

@@ -330,6 +330,20 @@ module tb_top;
       .s_apb_pslverr(s_apb_pslverr)
   );
 
+  // Watch the NI-to-NI measurement points at mid-cycle, where the count is settled
+  for (genvar y = 0; y < MESH_Y; y++) begin : g_probe_row
+    for (genvar x = 0; x < MESH_X; x++) begin : g_probe_column
+      always @(negedge clk_mesh) begin
+        if (dut.g_row[y].g_column[x].u_tile.inject.valid &&
+            dut.g_row[y].g_column[x].u_tile.inject.sb.kind inside {lnc_pkg::FLIT_HEAD, lnc_pkg::FLIT_SINGLE})
+          head_probe::record(0, tile_of(x, y), dut.g_row[y].g_column[x].u_tile.inject.data[63:0]);
+        if (dut.g_row[y].g_column[x].u_tile.eject.valid &&
+            dut.g_row[y].g_column[x].u_tile.eject.sb.kind inside {lnc_pkg::FLIT_HEAD, lnc_pkg::FLIT_SINGLE})
+          head_probe::record(1, tile_of(x, y), dut.g_row[y].g_column[x].u_tile.eject.data[63:0]);
+      end
+    end
+  end
+
   // Run the selected test
   initial begin
     string name;

@@ -37,8 +37,6 @@ package tb_top_agent_pkg;
     bit            b_owed;
     bit            r_owed;
     bit            r_in_burst;
-    int            dropped;
-    longint        w_beats_total;
     longint        last_b_cycle;
     longint        first_aw_tile_cycle = -1;
     longint        tile_cycle;
@@ -70,7 +68,6 @@ package tb_top_agent_pkg;
 
     // Forget everything when the tile is reset
     function void enter_reset();
-      dropped += aw_queue.size() + ar_queue.size();
       foreach (aw_queue[i]) scoreboard.dropped(aw_queue[i]);
       foreach (ar_queue[i]) scoreboard.dropped(ar_queue[i]);
       if (aw_current != null) scoreboard.dropped(aw_current);
@@ -120,12 +117,8 @@ package tb_top_agent_pkg;
           fail($sformatf("W beat %0d of %s left the testbench changed", w_beat, w_current.describe()));
         w_owed = 0;
         w_current.w_beats_sent++;
-        w_beats_total++;
         w_beat++;
-        if (w_beat == w_current.beats()) begin
-          w_current.last_w_cycle = tb_clock::mesh_cycle;
-          w_current = null;
-        end
+        if (w_beat == w_current.beats()) w_current = null;
       end
       if (vif.s_bvalid && vif.s_bready) begin
         scoreboard.got_b(tile, vif.s_bid, vif.s_bresp);
@@ -247,7 +240,6 @@ package tb_top_agent_pkg;
     bit [63:0]     w_data[$];
     bit [7:0]      w_strb[$];
     bit            w_last[$];
-    bit            w_in_reset[$];
     slave_response pending[$];
     slave_response held[$];
     slave_response b_current;
@@ -258,16 +250,11 @@ package tb_top_agent_pkg;
 
     bit            in_reset = 1;
     bit            in_mesh_reset;
-    int unsigned   mesh_reset_recent;
     bit            aw_owed;
     bit            ar_owed;
     bit            w_owed;
     longint        cycle;
-    int            writes_seen;
-    int            reads_seen;
     int            late_released;
-    longint        first_ar_cycle = -1;
-    longint        first_aw_cycle = -1;
 
     function new(int tile, tile_vif_t vif, top_scoreboard scoreboard);
       this.tile = tile;
@@ -312,7 +299,6 @@ package tb_top_agent_pkg;
       w_data.delete();
       w_strb.delete();
       w_last.delete();
-      w_in_reset.delete();
       pending.delete();
       held.delete();
       b_current = null;
@@ -370,7 +356,6 @@ package tb_top_agent_pkg;
           seen.data.push_back(w_data.pop_front());
           seen.strb.push_back(w_strb.pop_front());
           void'(w_last.pop_front());
-          if (w_in_reset.pop_front()) seen.in_mesh_reset = 1;
         end
         while (seen.data.size() < beats) begin
           seen.data.push_back('0);
@@ -393,7 +378,6 @@ package tb_top_agent_pkg;
             if (seen.strb[k][lane]) memory[base+addr_t'(lane)] = seen.data[k][lane*8+:8];
           end
         end
-        writes_seen++;
 
         // Answer it
         area = area_of(seen.addr);
@@ -425,8 +409,6 @@ package tb_top_agent_pkg;
       mesh_reset = vif.mesh_in_reset;
       if (mesh_reset && !in_mesh_reset) mesh_reset_seen();
       in_mesh_reset = mesh_reset;
-      if (!vif.rst_mesh_n) mesh_reset_recent = 32;
-      else if (mesh_reset_recent != 0) mesh_reset_recent--;
 
       // Allow no new request during a mesh reset, only the end of a started burst
       if (mesh_reset && vif.m_awvalid && !aw_owed) fail("AWVALID raised during a mesh reset");
@@ -451,7 +433,6 @@ package tb_top_agent_pkg;
         seen.prot = vif.m_awprot;
         seen.qos = vif.m_awqos;
         seen.aw_cycle = tb_clock::mesh_cycle;
-        if (first_aw_cycle < 0) first_aw_cycle = tb_clock::mesh_cycle;
         claim_id(seen.id);
         aw_waiting.push_back(seen);
         stall_count = 0;
@@ -461,7 +442,6 @@ package tb_top_agent_pkg;
         w_data.push_back(vif.m_wdata);
         w_strb.push_back(vif.m_wstrb);
         w_last.push_back(vif.m_wlast);
-        w_in_reset.push_back(mesh_reset_recent != 0);
       end
       match_writes();
 
@@ -483,10 +463,8 @@ package tb_top_agent_pkg;
         seen.prot = vif.m_arprot;
         seen.qos = vif.m_arqos;
         seen.ar_cycle = tb_clock::mesh_cycle;
-        if (first_ar_cycle < 0) first_ar_cycle = tb_clock::mesh_cycle;
         claim_id(seen.id);
         stall_count = 0;
-        reads_seen++;
 
         // Take data and responses when the read is accepted
         probe.addr = seen.addr;

@@ -113,6 +113,38 @@ package tb_top_pkg;
     endfunction
   endclass
 
+  // Head flits at the local port of every router
+  class head_probe;
+    static bit        enabled = 0;
+    static longint    cycle[2][NT][$];
+    static bit [63:0] head[2][NT][$];
+
+    static function void clear();
+      for (int side = 0; side < 2; side++) begin
+        for (int t = 0; t < NT; t++) begin
+          cycle[side][t].delete();
+          head[side][t].delete();
+        end
+      end
+    endfunction
+
+    static function void record(bit eject, int tile, bit [63:0] flit_head);
+      if (!enabled) return;
+      cycle[eject][tile].push_back(tb_clock::mesh_cycle);
+      head[eject][tile].push_back(flit_head);
+    endfunction
+
+    // Cycle of the first head with this source, destination and message, or -1
+    static function longint find(bit eject, int tile, int source, int target, lnc_pkg::msg_e msg);
+      for (int i = 0; i < head[eject][tile].size(); i++) begin
+        lnc_pkg::head_t fields = lnc_pkg::head_t'(head[eject][tile][i]);
+        if (fields.src == tile_field(source) && fields.dst == tile_field(target) && fields.msg == msg)
+          return cycle[eject][tile][i];
+      end
+      return -1;
+    endfunction
+  endclass
+
   // One AXI transaction at an initiator port
   class axi_txn;
     rand bit       write;
@@ -156,14 +188,12 @@ package tb_top_pkg;
     bit [7:0]      expected_mask[];
     bit            expect_land;
     bit            reset_hit;
-    bit            mesh_reset_hit;
     bit            timeout_expected;
     bit            fifo_read;
 
     // Observation
     longint        queued_cycle = -1;
     longint        accept_cycle = -1;
-    longint        last_w_cycle = -1;
     longint        response_cycle = -1;
     longint        first_beat_cycle = -1;
     longint        land_cycle = -1;
@@ -175,7 +205,6 @@ package tb_top_pkg;
     bit            done;
     bit            abandoned;
     bit [1:0]      got_resp[];
-    bit            strobes_lost;
 
     function void post_randomize();
       lock = 1'b0;
@@ -277,7 +306,6 @@ package tb_top_pkg;
     bit [63:0] data[$];
     bit [7:0]  strb[$];
     longint    aw_cycle;
-    bit        in_mesh_reset;
   endclass
 
   // Read as seen at a target port
@@ -506,10 +534,8 @@ package tb_top_pkg;
     int            accepted;
     int            abandoned;
     int            landed;
-    int            late_ok;
     int            resp_count[4];
     longint        last_progress;
-    bit            quiet_errors;
 
     // Completed transactions by shape and outcome
     covergroup completion_cover with function sample(bit write, bit [1:0] burst, bit [2:0] size, bit [7:0] len,
@@ -569,10 +595,7 @@ package tb_top_pkg;
     function void request_accepted(axi_txn txn);
       txn.accepted = 1;
       txn.accept_cycle = tb_clock::mesh_cycle;
-      if (mesh_reset_window) begin
-        txn.reset_hit = 1;
-        txn.mesh_reset_hit = 1;
-      end
+      if (mesh_reset_window) txn.reset_hit = 1;
       if (txn.target >= 0 && target_reset_window[txn.target]) txn.reset_hit = 1;
       by_key[key_of(txn)] = txn;
       if (txn.write) begin
@@ -691,7 +714,7 @@ package tb_top_pkg;
 
     // A timed-out tag answers after NI_TIMEOUT mesh cycles
     int unsigned ni_timeout = 4096;
-    int unsigned timeout_slack = 400;
+    int unsigned timeout_slack = 150;
 
     function void check_timeout_window(axi_txn txn);
       longint answered = txn.write ? tb_clock::mesh_cycle : txn.first_beat_cycle;
@@ -729,14 +752,13 @@ package tb_top_pkg;
     endfunction
 
     // Mark the transactions that a reset may complete with SLVERR
-    function void mark_reset_hit(int source, int target, bit mesh);
+    function void mark_reset_hit(int source, int target);
       foreach (by_key[key]) begin
         axi_txn txn = by_key[key];
         if (txn.done || txn.abandoned) continue;
         if (source >= 0 && txn.source != source) continue;
         if (target >= 0 && txn.target != target) continue;
         txn.reset_hit = 1;
-        if (mesh) txn.mesh_reset_hit = 1;
       end
     endfunction
 
@@ -747,10 +769,9 @@ package tb_top_pkg;
           txn.lock == lock && txn.cache == cache && txn.prot == prot && txn.qos == qos;
     endfunction
 
-    function bit write_data_matches(axi_txn txn, landed_write seen, bit allow_lost, output string why);
+    function bit write_data_matches(axi_txn txn, landed_write seen, output string why);
       for (int k = 0; k < txn.beats(); k++) begin
         bit [63:0] mask;
-        if (allow_lost && seen.strb[k] == '0 && txn.wstrb[k] != '0) continue;
         if (seen.strb[k] != txn.wstrb[k]) begin
           why = $sformatf("beat %0d WSTRB %b, expected %b", k, seen.strb[k], txn.wstrb[k]);
           return 0;
@@ -782,7 +803,7 @@ package tb_top_pkg;
         if (!same_fields(txn, seen.addr, seen.len, seen.size, seen.burst, seen.lock, seen.cache, seen.prot,
                          seen.qos))
           continue;
-        if (write_data_matches(txn, seen, txn.mesh_reset_hit && seen.in_mesh_reset, why)) begin
+        if (write_data_matches(txn, seen, why)) begin
           match = txn;
           break;
         end
@@ -798,9 +819,6 @@ package tb_top_pkg;
       match.land_cycle = seen.aw_cycle;
       landed++;
       last_progress = tb_clock::mesh_cycle;
-      for (int k = 0; k < match.beats(); k++) begin
-        if (seen.strb[k] != match.wstrb[k]) match.strobes_lost = 1;
-      end
       check_write_order(match);
       model.apply_write(match, seen);
       return match;

@@ -198,13 +198,13 @@ package tb_top_test_pkg;
     // Mesh reset alone
     task automatic mesh_reset(int cycles = 20);
       note("mesh reset asserted");
-      scoreboard.mark_reset_hit(-1, -1, 1);
+      scoreboard.mark_reset_hit(-1, -1);
       scoreboard.mesh_reset_window = 1;
       mesh_reset_request = 1;
       @(posedge mesh.clk);
       while (mesh.rst_n) @(posedge mesh.clk);
       wait_mesh(cycles);
-      scoreboard.mark_reset_hit(-1, -1, 1);
+      scoreboard.mark_reset_hit(-1, -1);
       mesh_reset_request = 0;
       @(posedge mesh.clk);
       while (!mesh.rst_n) @(posedge mesh.clk);
@@ -215,7 +215,7 @@ package tb_top_test_pkg;
     // Tile reset alone; queued requests are presented in the first legal cycle
     task automatic tile_reset(int t, int cycles = 16, axi_txn first[$] = {});
       note($sformatf("tile %0d reset asserted", t));
-      scoreboard.mark_reset_hit(-1, t, 0);
+      scoreboard.mark_reset_hit(-1, t);
       scoreboard.target_reset_window[t] = 1;
       tile_reset_request[t] = 1;
       @(posedge vifs[t].clk);
@@ -229,7 +229,7 @@ package tb_top_test_pkg;
       fork
         begin
           wait_mesh(40);
-          scoreboard.mark_reset_hit(-1, t, 0);
+          scoreboard.mark_reset_hit(-1, t);
           if (!tile_reset_request[t]) scoreboard.target_reset_window[t] = 0;
         end
       join_none
@@ -247,7 +247,7 @@ package tb_top_test_pkg;
       note($sformatf("%s done: %s", what, scoreboard.summary()));
     endtask
 
-    // Register access helpers
+    // Register accesses
     task automatic reg_access(int t, bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
                               output bit slverr);
       bit aborted;
@@ -732,35 +732,62 @@ package tb_top_test_pkg;
       if (env.slaves[target].late_released == 0) env.fail("no late response was released");
     endtask
 
-    // Zero-load figures between adjacent tiles
+    // Zero-load figures between adjacent tiles, one transaction at a time
     task automatic ni_latency();
-      int source = 5;
-      int target = 6;
-      longint accept;
-      longint request_path;
-      longint response_path;
-      axi_txn read;
+      int pairs[$] = '{5, 6, 6, 5, 5, 9, 9, 5, 0, 1, 15, 11};
+      longint worst = 0;
       env.reset_all();
       env.full_speed_ports();
       env.wait_mesh(100);
-      read = env.make(source, target, AREA_PATTERN, 0);
-      void'(env.fixed_shape(read, 0, 3, BURST_INCR));
-      env.send(read);
-      env.wait_quiet("single read");
-      request_path = read.land_cycle - read.accept_cycle;
-      response_path = read.response_cycle - read.land_cycle;
-      env.note($sformatf("AR accepted at tile %0d to AR accepted at tile %0d: %0d mesh cycles", source, target,
-                         request_path));
-      env.note($sformatf("AR accepted at tile %0d to R accepted at tile %0d: %0d mesh cycles", target, source,
-                         response_path));
-      check_ni_to_ni(source, target);
+      head_probe::enabled = 1;
+      for (int i = 0; i < pairs.size(); i += 2) begin
+        for (int write = 0; write < 2; write++) begin
+          int source = pairs[i];
+          int target = pairs[i+1];
+          axi_txn txn = env.make(source, target, AREA_DATA, write[0]);
+          lnc_pkg::msg_e request = write ? lnc_pkg::MSG_WRITE_REQ : lnc_pkg::MSG_READ_REQ;
+          lnc_pkg::msg_e response = write ? lnc_pkg::MSG_WRITE_RESP : lnc_pkg::MSG_READ_RESP;
+          longint there;
+          longint back;
+          void'(env.fixed_shape(txn, 0, 3, BURST_INCR));
+          if (write[0]) txn.fill_data();
+          head_probe::clear();
+          env.send(txn);
+          env.wait_quiet($sformatf("single %s from tile %0d to tile %0d", write ? "write" : "read", source, target));
+          there = ni_to_ni(source, target, source, target, request);
+          back = ni_to_ni(target, source, source, target, response);
+          env.note($sformatf("NI to NI %0d cycles for the request, %0d for the response; ports %0d and %0d mesh cycles",
+                             there, back, txn.land_cycle - txn.accept_cycle, txn.response_cycle - txn.land_cycle));
+          if (there > worst) worst = there;
+          if (back > worst) worst = back;
+          env.wait_mesh(50);
+        end
+      end
+      head_probe::enabled = 0;
+      env.note($sformatf("NI to NI latency between adjacent tiles at most %0d mesh cycles, target 12", worst));
     endtask
 
-    // The NI-to-NI figure is defined between internal FIFOs that the ports do not show
-    virtual task automatic check_ni_to_ni(int source, int target);
-      env.fail({"NI to NI latency cannot be checked: its measurement points (injection and ejection FIFOs) ",
-                "have no names in the specification"});
-    endtask
+    // Head valid on the destination's eject, minus valid on the source's inject, plus 2
+    function longint ni_to_ni(int from, int to, int source, int target, lnc_pkg::msg_e msg);
+      longint sent = head_probe::find(0, from, source, target, msg);
+      longint arrived = head_probe::find(1, to, source, target, msg);
+      longint cycles;
+      if (msg == lnc_pkg::MSG_READ_RESP || msg == lnc_pkg::MSG_WRITE_RESP) begin
+        sent = head_probe::find(0, from, target, source, msg);
+        arrived = head_probe::find(1, to, target, source, msg);
+      end
+      if (sent < 0 || arrived < 0) begin
+        env.fail($sformatf("%s head from tile %0d to tile %0d not seen at inject (%0d) or eject (%0d)", msg.name(),
+                           from, to, sent, arrived));
+        return 0;
+      end
+      cycles = arrived - sent + 2;
+      if (cycles > 12) begin
+        env.fail($sformatf("%s from tile %0d to tile %0d took %0d mesh cycles NI to NI, target 12", msg.name(), from,
+                           to, cycles));
+      end
+      return cycles;
+    endfunction
 
     // Mesh reset under traffic
     task automatic mesh_reset_traffic();
@@ -861,14 +888,24 @@ package tb_top_test_pkg;
       env.wait_mesh(40);
       for (int t = 0; t < NT; t++) env.reg_check(t, REG_CNT_THRESHOLD, 32'hFFFF_FFFF, "CNT_THRESHOLD after a refused write");
 
-      // Access in the first tile cycle after the mesh reset
+      // Access in the first tile cycle after the mesh reset, inside the refusal window
       env.mesh_reset_request = 1;
       env.wait_mesh(20);
       env.mesh_reset_request = 0;
       @(posedge env.mesh.clk);
       while (!env.mesh.rst_n) @(posedge env.mesh.clk);
       env.note("access in the first cycle after the mesh reset");
-      env.reg_check(7, REG_ID, 32'h4C4E_0001, "ID in the first cycle after the mesh reset");
+      env.reg_check(7, REG_ID, 32'h0, "ID in the first cycle after the mesh reset", 1);
+
+      // Access once the window of three tile cycles and one mesh cycle has passed
+      env.mesh_reset_request = 1;
+      env.wait_mesh(20);
+      env.mesh_reset_request = 0;
+      @(posedge env.mesh.clk);
+      while (!env.mesh.rst_n) @(posedge env.mesh.clk);
+      env.wait_tile(7, 6);
+      env.note("access six tile cycles after the mesh reset");
+      env.reg_check(7, REG_ID, 32'h4C4E_0001, "ID six tile cycles after the mesh reset");
       env.wait_mesh(40);
 
       // Leave an access waiting when the mesh reset arrives
