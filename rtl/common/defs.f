@@ -9,3 +9,5 @@ rtl/common/lnc_fault_if.sv
 rtl/common/lnc_cfg_if.sv
 rtl/common/lnc_reg_if.sv
 rtl/common/lnc_bist_if.sv
+rtl/common/lnc_probe_in_if.sv
+rtl/common/lnc_probe_out_if.sv

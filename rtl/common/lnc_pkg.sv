@@ -70,6 +70,7 @@ package lnc_pkg;
   localparam int unsigned DETOUR_W = 4;
   localparam int unsigned UNCOMMITTED_W = 3;
   localparam int unsigned MSG_W = 3;
+  localparam int unsigned ATTEMPT_W = 3;
 
   typedef enum logic [1:0] {
     PKT_DATA   = 2'd0,
@@ -108,7 +109,8 @@ package lnc_pkg;
     logic                     hold;
     resp_e                    resp;
     logic                     fault_ahead;
-    logic [3:0]               reserved;
+    logic                     busy;
+    logic [ATTEMPT_W-1:0]     attempt;
     msg_e                     msg;
     ret_handle_t              ret;
     pkt_type_e                ptype;
@@ -223,8 +225,18 @@ package lnc_pkg;
       ni_timeout: 16'd4096
   };
 
+  // Probe event pulses of one router
+  typedef struct packed {
+    logic launched;
+    logic nack;
+    logic kill;
+    logic decerr_notice;
+    logic class1_dropped;
+  } probe_events_t;
+
   // Router event pulses for counters and interrupts
   typedef struct packed {
+    probe_events_t             probe;
     logic [NUM_MESH_PORTS-1:0] crc_error;
     logic [NUM_MESH_PORTS-1:0] replay;
     logic [NUM_MESH_PORTS-1:0] link_died;
