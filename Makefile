@@ -41,7 +41,8 @@ help:
 	@echo "Targets:"
 	@echo "  ci                  lint, test, elab and mutants, as CI runs them"
 	@echo "  lint                Verilator -Wall and slang on every lint top"
-	@echo "  test [T=name]       every registered test and seed, or one test"
+	@echo "  test [T=name]       every CI test and seed, or one test"
+	@echo "  regression          the CI tests and the long runs of REGRESSION_TESTS"
 	@echo "  test-verilator T=   one test built by Verilator"
 	@echo "  elab                synthesis reads each lint top and checks drivers, loops and latches"
 	@echo "  synth [TOP=name]    synthesis at the slow corner, reports in $(BUILD)/synth/<top>"
@@ -53,7 +54,8 @@ help:
 # ---------------------------------------------------------------- tests
 
 TEST_DIR := $(BUILD)/test
-SELECTED_TESTS := $(or $(T),$(TESTS))
+ALL_TESTS := $(TESTS) $(REGRESSION_TESTS)
+SELECTED_TESTS := $(or $(T),$(if $(FULL),$(ALL_TESTS),$(TESTS)))
 seeds_of = $(or $(SEED),$($(1)_SEEDS))
 timeout_of = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 RUNS := $(foreach test,$(SELECTED_TESTS),$(addprefix $(test).,$(call seeds_of,$(test))))
@@ -63,7 +65,7 @@ RUN_TARGETS := $(addprefix run-test/,$(RUNS))
 # $(1) selected tests
 define check_tests
 for test in $(1); do \
-  case " $(TESTS) " in *" $$test "*) ;; \
+  case " $(ALL_TESTS) " in *" $$test "*) ;; \
     *) echo "ERROR: test '$$test' is not registered in any dv/*/tests.mk" >&2; exit 1 ;; \
   esac; \
 done; \
@@ -97,6 +99,11 @@ test-build:
 
 list-tests:
 	@echo $(TESTS)
+
+# Run the full regression: the CI tests and the long runs kept out of CI
+.PHONY: regression
+regression:
+	@$(MAKE) test FULL=1
 
 # Build and run one test in Verilator
 VERILATOR_DIR := $(BUILD)/verilator
