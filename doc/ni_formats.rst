@@ -35,6 +35,7 @@ A request starts with three header chunks: the head, the address and the attribu
 ===============  ======  ===========================================
 Attribute chunk  Bits    Content
 ===============  ======  ===========================================
+id               32:25   AxID at the initiator port
 len              24:17   AxLEN
 size             16:14   AxSIZE
 burst            13:12   AxBURST
@@ -42,10 +43,10 @@ lock             11      AxLOCK
 cache            10:7    AxCACHE
 prot             6:4     AxPROT
 qos              3:0     AxQOS
-reserved         63:25   0
+reserved         63:33   0
 ===============  ======  ===========================================
 
-The address chunk holds the whole AXI address, zero-extended to 64 bits, and the target passes it to ``m_axi`` unchanged. A read request is the header alone, and its last header flit is the tail.
+The address chunk holds the whole AXI address, zero-extended to 64 bits, and the target passes it to ``m_axi`` unchanged. The target uses the id field only to pair exclusive accesses (see `Exclusive access`_). A read request is the header alone, and its last header flit is the tail.
 
 A write request continues with its data in units. A unit is one flit that holds a sideband chunk in chunk 0 and ``G = C - 1`` beats in chunks 1 to ``G``. Byte ``j`` of the sideband chunk is the write strobe of the beat in chunk ``j + 1``. At 64 bits, where a flit holds one chunk, a unit is two flits: a sideband flit with the strobe in byte 0, then the data flit. Units start in the flit after the header. The last unit is the tail and may be partly filled, and the target counts beats from AxLEN.
 
@@ -100,7 +101,29 @@ After a tile reset, tag numbers are reused at once, because the new epoch keeps 
 Target slots
 ~~~~~~~~~~~~
 
-The mesh side gives every request it passes to the target one of 64 slots and keeps the request's source, ``ret`` handle, QoS bit and arrival time there. The slot number travels to the target in the head's ``ttl`` field and is also the ID on ``m_axi``. The target answers with the slot number in the same field, and the mesh side rebuilds the response head from the slot, clears the field and frees the slot when the head is injected. A response older than NI_TIMEOUT is dropped there instead. While the tile is in reset, the mesh side answers new requests itself, and after a tile reset it sends a refusal for every slot still open. A slot is not reused while the target still uses its ID, which covers slave responses that are still due after a mesh reset.
+The mesh side gives every request it passes to the target one of 64 slots and keeps the request's source, ``ret`` handle, QoS bit and arrival time there. The slot number travels to the target in the head's ``ttl`` field and is also the ID on ``m_axi``, except for a paired exclusive write (see `Exclusive access`_). The target answers with the slot number in the same field, and the mesh side rebuilds the response head from the slot, clears the field and frees the slot when the head is injected. A response older than NI_TIMEOUT is dropped there instead. While the tile is in reset, the mesh side answers new requests itself, and after a tile reset it sends a refusal for every slot still open. A slot is not reused while the target still uses its ID, which covers slave responses that are still due after a mesh reset.
+
+Exclusive access
+~~~~~~~~~~~~~~~~
+
+A slave's exclusive monitor pairs an exclusive read with the exclusive write that follows it by their ID. The target therefore issues the exclusive write of an initiator thread, named by its source tile and its AxID, with the ID of the thread's last exclusive read, and passes EXOKAY back unchanged.
+
+When an exclusive read is queued for ``m_axi``, the target reserves its slot number for the thread in a table of four entries. A reserved ID is kept busy toward the mesh side, so no other request is given it. A later exclusive read of the same thread moves the reservation to its own slot. When the table is full, a new thread replaces an entry chosen in round-robin order. The exclusive write that finds its thread's reservation is issued with the reserved ID, and the ID stays busy until its B arrives. The B is returned to the slot of the write. An exclusive write that finds no reservation, because no exclusive read of its thread went before it, because the entry was taken by another thread, or because a mesh reset cleared the table, is not issued. The target answers it with OKAY, which is the AXI response of a failed exclusive write, so the master retries the sequence. Reservations are cleared by a mesh reset and by a tile reset.
+
+Ejection buffers
+~~~~~~~~~~~~~~~~
+
+The mesh side has a region of its ejection buffer for every VC of both classes, recovery VCs included, with the depth that the router advertises for it. A circuit ends on a recovery VC of the local port, and its flits are written into that VC's own region whatever the normal VCs hold. Each class is read one packet at a time, and every flit read returns its credit on ``eject_credit`` with its own VC number.
+
+Pipeline stages
+~~~~~~~~~~~~~~~
+
+Two stages keep the NI's long decisions off the crossing outputs and the tag table, at the cost of a cycle each on the way into the network.
+
+* The initiator stages the oldest AR and the oldest AW for a tile cycle before it gives them a tag. While a request is loaded into its stage, its ID (and for a read its destination) is compared with all 64 tags, and the result is kept up to date as tags are freed. The same-ID holds of *Interface* then read registered match vectors.
+* The mesh side reads the three crossings toward the network (read requests, write requests, target responses) through a register stage of two entries each, so the injection arbiter decodes heads from registers. A stage is emptied while its crossing is down, so it passes on no word after a reset has reached the mesh side.
+
+Neither stage lies between ``inject`` and ``eject``, so the NI-to-NI figure of *Architecture* is unchanged.
 
 Resets between the domains
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -114,3 +137,4 @@ Limits
 * At 64 bits every beat takes two flits, so W and R sustain about half a beat per tile cycle.
 * The 4-bit epoch wraps after 16 tile resets. Sixteen resets within one drain period could let a very late response complete a new transaction.
 * Slot arrival times are 17 bits, so a slave that answers after more than 131,071 mesh cycles may be taken as on time.
+* The target pairs exclusive accesses of four initiator threads at a time. More threads that interleave exclusive sequences at one target take each other's entries, so their exclusive writes fail and must be retried.

@@ -4,7 +4,6 @@
 -f rtl/common/common_chk.f
 -f rtl/ni/ni.f
 -f rtl/ni/ni_chk.f
-dv/ni/tb_ni_axi_if.sv
 dv/ni/tb_ni_apb_if.sv
 dv/ni/tb_ni_pkg.sv
 dv/ni/tb_lnc_axi_ni.sv

@@ -68,18 +68,14 @@ module tb_lnc_axi_ni;
 
   // Tiles
   for (genvar t = 0; t < NT; t++) begin : g_tile
-    tb_ni_axi_if #(
+    lnc_axi_if #(
         .ID_W  (8),
         .ADDR_W(ADDR_W)
-    ) ini (
-        .clk(clk_tile[t])
-    );
-    tb_ni_axi_if #(
+    ) ini ();
+    lnc_axi_if #(
         .ID_W  (6),
         .ADDR_W(ADDR_W)
-    ) tgt (
-        .clk(clk_tile[t])
-    );
+    ) tgt ();
     lnc_flit_if #(.FLIT_W(FLIT_W)) inject ();
     lnc_flit_if #(.FLIT_W(FLIT_W)) eject ();
     lnc_credit_if inject_credit ();
@@ -91,8 +87,6 @@ module tb_lnc_axi_ni;
         .rst_n   (rst_tile_n[t])
     );
 
-    assign ini.rst_n = rst_tile_n[t];
-    assign tgt.rst_n = rst_tile_n[t];
 
     lnc_axi_ni #(
         .FLIT_W   (FLIT_W),
@@ -212,10 +206,10 @@ module tb_lnc_axi_ni;
 
     always @(negedge clk_tile[t]) begin
       if (masters[t] != null) begin
-        masters[t].sample();
+        masters[t].sample(!rst_tile_n[t]);
       end
       if (slaves[t] != null) begin
-        slaves[t].sample();
+        slaves[t].sample(!rst_tile_n[t]);
       end
     end
 
@@ -647,6 +641,130 @@ module tb_lnc_axi_ni;
           wait_idle(20000);
         end
         report("stalled target");
+      end
+      "recovery_eject": begin
+        ni_txn txn;
+        int normal_free;
+        int recovery_free;
+        // Fill the normal request VCs of tile 1 behind a stalled target
+        $display("[%0d] stalling the target of tile 1, requests on normal VCs", mesh_cycle);
+        slaves[1].ready_pct = 0;
+        net.vc_choice = VC_NORMAL;
+        for (int i = 0; i < 12; i++) begin
+          masters[0].issue(fixed_txn(0, 1'b1, 1, i, 8'(i), 8'd63));
+        end
+        repeat (1500) @(posedge clk_mesh);
+        normal_free = net.credits_held(1, 1'b0, 1'b0);
+        $display("[%0d] normal request VCs of tile 1 hold %0d free slots", mesh_cycle, normal_free);
+        if (normal_free != 0) begin
+          board.fail($sformatf("normal request VCs of tile 1 not full, %0d slots free", normal_free
+                     ));
+        end
+
+        // Eject requests on recovery VCs while the normal VCs stay full
+        $display("[%0d] requests on recovery VCs", mesh_cycle);
+        net.vc_choice = VC_RECOVERY;
+        for (int i = 0; i < 3; i++) begin
+          masters[2].issue(fixed_txn(2, 1'b0, 1, i, 8'(i), 8'd0));
+        end
+        repeat (400) @(posedge clk_mesh);
+        recovery_free = net.credits_held(1, 1'b0, 1'b1);
+        $display("[%0d] recovery request VCs of tile 1 hold %0d free slots", mesh_cycle,
+                 recovery_free);
+        if (recovery_free == NUM_RVC * RVC_DEPTH) begin
+          board.fail("no request was ejected on a recovery VC");
+        end
+        slaves[1].ready_pct = 85;
+        wait_idle(20000);
+
+        // Carry requests and responses of both classes on recovery VCs only
+        $display("[%0d] random traffic on recovery VCs", mesh_cycle);
+        run_traffic(count, 10, 15, 6);
+        wait_idle(40000);
+        repeat (200) @(posedge clk_mesh);
+        net.check_credits_home();
+        report("recovery VCs");
+      end
+      "exclusive": begin
+        ni_txn txn;
+        ni_txn others[$];
+        addr_t target_addr;
+        int logged;
+
+        // Pass an exclusive pair while other reads take the free IDs
+        $display("[%0d] exclusive read and write, other reads in between", mesh_cycle);
+        txn = fixed_txn(0, 1'b0, 1, 1, 8'h21, 8'd0);
+        txn.lock = 1'b1;
+        txn.allowed = ALLOW_EXOKAY;
+        masters[0].issue(txn);
+        wait_txn(txn, 20000);
+        slaves[1].delay_max = 400;
+        for (int i = 0; i < 4; i++) begin
+          others.push_back(fixed_txn(2, 1'b0, 1, i, 8'(i), 8'd7));
+          masters[2].issue(others[i]);
+        end
+        repeat (60) @(posedge clk_mesh);
+        txn = fixed_txn(0, 1'b1, 1, 1, 8'h21, 8'd0);
+        txn.lock = 1'b1;
+        txn.allowed = ALLOW_EXOKAY;
+        masters[0].issue(txn);
+        wait_txn(txn, 20000);
+        wait_idle(20000);
+        slaves[1].delay_max = 12;
+        logged = slaves[1].exclusive_ids.size();
+        if (logged != 2 || slaves[1].exclusive_ids[0] != slaves[1].exclusive_ids[1]) begin
+          board.fail($sformatf(
+                     "exclusive pair reached the slave with IDs %p", slaves[1].exclusive_ids));
+        end
+        if (slaves[1].exclusive_passes != 1) begin
+          board.fail($sformatf("%0d exclusive writes passed, expected 1", slaves[1].exclusive_passes
+                     ));
+        end
+        masters[0].issue(fixed_txn(0, 1'b0, 1, 1, 8'h05, 8'd0));
+        wait_idle(20000);
+        report("exclusive pass");
+
+        // Fail an exclusive pair after another master writes the address
+        $display("[%0d] exclusive read, a plain write of another master, exclusive write",
+                 mesh_cycle);
+        txn = fixed_txn(0, 1'b0, 1, 2, 8'h22, 8'd0);
+        txn.lock = 1'b1;
+        txn.allowed = ALLOW_EXOKAY;
+        masters[0].issue(txn);
+        wait_txn(txn, 20000);
+        target_addr = txn.addr;
+        txn = fixed_txn(3, 1'b1, 1, 2, 8'h09, 8'd0);
+        txn.addr = target_addr;
+        masters[3].issue(txn);
+        wait_txn(txn, 20000);
+        txn = fixed_txn(0, 1'b1, 1, 2, 8'h22, 8'd0);
+        txn.lock = 1'b1;
+        txn.allowed = ALLOW_OKAY;
+        masters[0].issue(txn);
+        wait_txn(txn, 20000);
+        if (slaves[1].exclusive_fails != 1) begin
+          board.fail(
+              $sformatf(
+              "%0d exclusive writes failed at the slave, expected 1", slaves[1].exclusive_fails));
+        end
+        masters[0].issue(fixed_txn(0, 1'b0, 1, 2, 8'h05, 8'd0));
+        wait_idle(20000);
+        report("exclusive fail");
+
+        // Fail an exclusive write that no exclusive read of its thread went before
+        $display("[%0d] exclusive write without a read", mesh_cycle);
+        logged = slaves[1].exclusive_ids.size();
+        txn = fixed_txn(0, 1'b1, 1, 3, 8'h23, 8'd0);
+        txn.lock = 1'b1;
+        txn.allowed = ALLOW_OKAY;
+        masters[0].issue(txn);
+        wait_txn(txn, 20000);
+        if (slaves[1].exclusive_ids.size() != logged) begin
+          board.fail("an exclusive write without a reserved ID reached the slave");
+        end
+        masters[0].issue(fixed_txn(0, 1'b0, 1, 3, 8'h05, 8'd0));
+        wait_idle(20000);
+        report("exclusive write alone");
       end
       "old_write": begin
         ni_txn txn;

@@ -233,18 +233,14 @@ module tb_lnc_mesh_axi_smoke;
   );
 
   for (genvar t = 0; t < NT; t++) begin : g_tile
-    tb_ni_axi_if #(
+    lnc_axi_if #(
         .ID_W  (8),
         .ADDR_W(ADDR_W)
-    ) ini (
-        .clk(clk_tile[t])
-    );
-    tb_ni_axi_if #(
+    ) ini ();
+    lnc_axi_if #(
         .ID_W  (6),
         .ADDR_W(ADDR_W)
-    ) tgt (
-        .clk(clk_tile[t])
-    );
+    ) tgt ();
 
     tb_ni_apb_if apb (.clk(clk_tile[t]));
 
@@ -256,8 +252,6 @@ module tb_lnc_mesh_axi_smoke;
     assign apb.prdata = s_apb_prdata[t];
     assign apb.pready = s_apb_pready[t];
     assign apb.pslverr = s_apb_pslverr[t];
-    assign ini.rst_n = rst_tile_n[t];
-    assign tgt.rst_n = rst_tile_n[t];
     assign s_axi_awid[t] = ini.awid;
     assign s_axi_awaddr[t] = ini.awaddr;
     assign s_axi_awlen[t] = ini.awlen;
@@ -341,10 +335,10 @@ module tb_lnc_mesh_axi_smoke;
 
     always @(negedge clk_tile[t]) begin
       if (masters[t] != null) begin
-        masters[t].sample();
+        masters[t].sample(!rst_tile_n[t]);
       end
       if (slaves[t] != null) begin
-        slaves[t].sample();
+        slaves[t].sample(!rst_tile_n[t]);
       end
     end
 

@@ -26,11 +26,11 @@ package tb_ni_pkg;
   parameter int LINE_LSB = 11;
   parameter int MASTER_LSB = 24;
 
-  typedef virtual tb_ni_axi_if #(
+  typedef virtual lnc_axi_if #(
       .ID_W  (8),
       .ADDR_W(ADDR_W)
   ) ini_vif_t;
-  typedef virtual tb_ni_axi_if #(
+  typedef virtual lnc_axi_if #(
       .ID_W  (6),
       .ADDR_W(ADDR_W)
   ) tgt_vif_t;
@@ -42,6 +42,7 @@ package tb_ni_pkg;
 
   // Response sets
   localparam bit [3:0] ALLOW_OKAY = 4'b0001;
+  localparam bit [3:0] ALLOW_EXOKAY = 4'b0010;
   localparam bit [3:0] ALLOW_SLVERR = 4'b0100;
   localparam bit [3:0] ALLOW_DECERR = 4'b1000;
 
@@ -71,6 +72,7 @@ package tb_ni_pkg;
     bit [7:0] id;
     addr_t addr;
     bit [7:0] len;
+    bit lock;
     bit [63:0] data[$];
     bit [7:0] strb[$];
     bit [3:0] allowed;
@@ -214,10 +216,11 @@ package tb_ni_pkg;
              txn.allowed
              ));
       end
-      if (resp != RESP_OKAY) begin
+      if (resp != RESP_OKAY && resp != RESP_EXOKAY) begin
         error_responses++;
       end
-      if (resp == RESP_OKAY) begin
+      // Apply a plain write, or an exclusive write that succeeded
+      if (resp == RESP_EXOKAY || (resp == RESP_OKAY && !txn.lock)) begin
         commit_write(txn);
       end else if (resp == RESP_SLVERR && txn.line != ERROR_LINE) begin
         forget_write(txn);
@@ -245,7 +248,7 @@ package tb_ni_pkg;
              ));
       end
       txn.resp_seen = resp;
-      if (resp == RESP_OKAY) begin
+      if (resp == RESP_OKAY || resp == RESP_EXOKAY) begin
         for (int b = 0; b < 8; b++) begin
           addr = txn.addr + addr_t'(beat * 8 + b);
           if (!byte_unknown(addr) && data[b*8+:8] != expected_byte(addr)) begin
@@ -266,7 +269,7 @@ package tb_ni_pkg;
         checked_beats++;
       end
       if (beat == txn.len) begin
-        if (resp != RESP_OKAY) begin
+        if (resp != RESP_OKAY && resp != RESP_EXOKAY) begin
           error_responses++;
         end
         close(txn);
@@ -373,8 +376,8 @@ package tb_ni_pkg;
     // Take the handshakes that the next clock edge completes
     // Sampling in the middle of the cycle keeps the models free of races with
     // the design, whose outputs change only at the edge.
-    function void sample ();
-      in_reset = !vif.rst_n;
+    function void sample (bit tile_in_reset);
+      in_reset = tile_in_reset;
       if (in_reset) begin
         if (outstanding() != 0 && !armed) begin
           board.drop_master(tile);
@@ -479,7 +482,7 @@ package tb_ni_pkg;
       vif.awlen <= txn.len;
       vif.awsize <= 3'd3;
       vif.awburst <= 2'b01;
-      vif.awlock <= 1'b0;
+      vif.awlock <= txn.lock;
       vif.awcache <= 4'(txn.serial);
       vif.awprot <= 3'(txn.serial >> 4);
       vif.awqos <= 4'(txn.serial >> 7);
@@ -492,7 +495,7 @@ package tb_ni_pkg;
       vif.arlen <= txn.len;
       vif.arsize <= 3'd3;
       vif.arburst <= 2'b01;
-      vif.arlock <= 1'b0;
+      vif.arlock <= txn.lock;
       vif.arcache <= 4'(txn.serial);
       vif.arprot <= 3'(txn.serial >> 4);
       vif.arqos <= 4'(txn.serial >> 7);
@@ -557,6 +560,8 @@ package tb_ni_pkg;
       int beat;
       longint due;
       bit error;
+      bit exclusive;
+      bit fail;
     } burst_t;
 
     typedef struct {
@@ -573,6 +578,10 @@ package tb_ni_pkg;
     b_entry_t b_pending[$];
     addr_t ar_log[$];
     addr_t aw_log[$];
+    addr_t monitor[bit [5:0]];
+    bit [5:0] exclusive_ids[$];
+    int exclusive_passes;
+    int exclusive_fails;
     int current_read;
     int ready_pct;
     int delay_max;
@@ -587,6 +596,8 @@ package tb_ni_pkg;
       this.tile = tile;
       ready_pct = 85;
       delay_max = 12;
+      exclusive_passes = 0;
+      exclusive_fails = 0;
       cycle = 0;
       write_beats = 0;
       current_read = -1;
@@ -607,9 +618,10 @@ package tb_ni_pkg;
     endfunction
 
     // Take the handshakes that the next clock edge completes
-    function void sample ();
+    function void sample (bit tile_in_reset);
       burst_t burst;
-      in_reset = !vif.rst_n;
+      bit [1:0] b_resp;
+      in_reset = tile_in_reset;
       if (in_reset) begin
         writes.delete();
         reads.delete();
@@ -626,8 +638,28 @@ package tb_ni_pkg;
             len: vif.awlen,
             beat: 0,
             due: 0,
-            error: error_addr(vif.awaddr)
+            error: error_addr(vif.awaddr),
+            exclusive: vif.awlock,
+            fail: 1'b0
         };
+        // Pass an exclusive write only on the monitor of its own ID
+        if (vif.awlock) begin
+          exclusive_ids.push_back(vif.awid);
+          burst.fail = !monitor.exists(vif.awid) || (monitor[vif.awid] != vif.awaddr);
+          if (burst.fail) begin
+            exclusive_fails++;
+          end else begin
+            exclusive_passes++;
+          end
+        end
+        // Clear every monitor of an address that is written
+        if (!burst.fail) begin
+          foreach (monitor[id]) begin
+            if (monitor[id] == vif.awaddr) begin
+              monitor.delete(id);
+            end
+          end
+        end
         writes.push_back(burst);
         aw_log.push_back(vif.awaddr);
       end
@@ -636,7 +668,7 @@ package tb_ni_pkg;
         if (writes.size() == 0) begin
           $error("slave %0d: W beat without a write", tile);
         end else begin
-          if (!writes[0].error) begin
+          if (!writes[0].error && !writes[0].fail) begin
             for (int b = 0; b < 8; b++) begin
               if (vif.wstrb[b]) begin
                 memory[writes[0].addr+addr_t'(writes[0].beat*8+b)] = vif.wdata[b*8+:8];
@@ -649,7 +681,14 @@ package tb_ni_pkg;
           end
           writes[0].beat++;
           if (vif.wlast) begin
-            b_pending.push_back('{id: writes[0].id, resp: writes[0].error ? 2'b10 : 2'b00,
+            if (writes[0].error) begin
+              b_resp = 2'b10;
+            end else if (writes[0].exclusive && !writes[0].fail) begin
+              b_resp = 2'b01;
+            end else begin
+              b_resp = 2'b00;
+            end
+            b_pending.push_back('{id: writes[0].id, resp: b_resp,
                                 due: cycle + $urandom_range(delay_max)});
             void'(writes.pop_front());
           end
@@ -665,8 +704,14 @@ package tb_ni_pkg;
             len: vif.arlen,
             beat: 0,
             due: cycle + $urandom_range(delay_max),
-            error: error_addr(vif.araddr)
+            error: error_addr(vif.araddr),
+            exclusive: vif.arlock,
+            fail: 1'b0
         };
+        if (vif.arlock) begin
+          monitor[vif.arid] = vif.araddr;
+          exclusive_ids.push_back(vif.arid);
+        end
         reads.push_back(burst);
         ar_log.push_back(vif.araddr);
       end
@@ -731,7 +776,8 @@ package tb_ni_pkg;
           vif.rvalid <= 1'b1;
           vif.rid <= reads[current_read].id;
           vif.rdata <= reads[current_read].error ? 64'h0 : data;
-          vif.rresp <= reads[current_read].error ? 2'b10 : 2'b00;
+          vif.rresp <= reads[current_read].error ? 2'b10 :
+              reads[current_read].exclusive ? 2'b01 : 2'b00;
           vif.rlast <= (reads[current_read].beat == reads[current_read].len);
         end
       end
@@ -795,6 +841,13 @@ package tb_ni_pkg;
     FAULT_DELAY,
     FAULT_NOTICE
   } fault_e;
+
+  // VCs the network delivers on
+  typedef enum int {
+    VC_ANY,
+    VC_NORMAL,
+    VC_RECOVERY
+  } vc_choice_e;
 
   typedef struct {
     longint due;
@@ -860,6 +913,7 @@ package tb_ni_pkg;
     int delay_pct;
     int delay_cycles;
     int notice_pct;
+    vc_choice_e vc_choice;
     int timeout;
     int packets;
     int faults;
@@ -875,6 +929,7 @@ package tb_ni_pkg;
       delay_pct = 0;
       delay_cycles = 0;
       notice_pct = 0;
+      vc_choice = VC_ANY;
       timeout = 4096;
       packets = 0;
       faults = 0;
@@ -1012,6 +1067,41 @@ package tb_ni_pkg;
       end
     endfunction
 
+    // Count the ejection credits the network holds for a group of VCs
+    function int credits_held(int n, bit mclass, bit recovery);
+      int total;
+      total = 0;
+      for (int v = 0; v < NVC; v++) begin
+        if (vc_class(
+                VC_W'(v), NUM_VC, NUM_RVC
+            ) == mclass && vc_is_recovery(
+                VC_W'(v), NUM_VC, NUM_RVC
+            ) == recovery) begin
+          total += eject_credits[n][v];
+        end
+      end
+      return total;
+    endfunction
+
+    // Check that every ejection credit has come back
+    function void check_credits_home();
+      int depth;
+      for (int n = 0; n < NT; n++) begin
+        for (int v = 0; v < NVC; v++) begin
+          depth = vc_depth(VC_W'(v), NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH);
+          if (eject_credits[n][v] != depth) begin
+            board.fail($sformatf(
+                       "NI %0d holds %0d of %0d credits of VC %0d",
+                       n,
+                       depth - eject_credits[n][v],
+                       depth,
+                       v
+                       ));
+          end
+        end
+      end
+    endfunction
+
     // Start waiting packets on free VCs, then send one flit
     function void drive_eject(int n);
       int candidates[$];
@@ -1053,8 +1143,13 @@ package tb_ni_pkg;
 
     function int free_vc(int n, bit mclass);
       int free[$];
+      bit recovery;
       for (int v = 0; v < NVC; v++) begin
-        if (vc_class(VC_W'(v), NUM_VC, NUM_RVC) == mclass && on_vc[n][v] == null) begin
+        recovery = vc_is_recovery(VC_W'(v), NUM_VC, NUM_RVC);
+        if (vc_class(
+                VC_W'(v), NUM_VC, NUM_RVC
+            ) == mclass && on_vc[n][v] == null && !(vc_choice == VC_NORMAL && recovery) &&
+                !(vc_choice == VC_RECOVERY && !recovery)) begin
           free.push_back(v);
         end
       end

@@ -130,3 +130,17 @@ ni_stalled_target_TOP := tb_lnc_axi_ni
 ni_stalled_target_SEEDS := 1 2
 ni_stalled_target_PLUSARGS := +test=stalled_target
 ni_stalled_target_RANDOM_INIT :=
+
+TESTS += ni_recovery_eject
+ni_recovery_eject_FLIST := dv/ni/tb_lnc_axi_ni.f
+ni_recovery_eject_TOP := tb_lnc_axi_ni
+ni_recovery_eject_SEEDS := 1 2
+ni_recovery_eject_PLUSARGS := +test=recovery_eject +count=40
+ni_recovery_eject_RANDOM_INIT :=
+
+TESTS += ni_exclusive
+ni_exclusive_FLIST := dv/ni/tb_lnc_axi_ni.f
+ni_exclusive_TOP := tb_lnc_axi_ni
+ni_exclusive_SEEDS := 1 2
+ni_exclusive_PLUSARGS := +test=exclusive
+ni_exclusive_RANDOM_INIT :=

@@ -25,6 +25,37 @@ module lnc_cdc_fifo_chk #(
     input logic [PTR_W-1:0] wr_ptr_sync
 );
 
+  bit wr_seen_reset;
+  bit wr_armed;
+  bit rd_seen_reset;
+  bit rd_armed;
+
+  // Arm the side-up checks once each side has been reset
+  // A side that has never been reset holds random state, and the flops that
+  // sample its reset read random values before their first edge, so its first
+  // side_up can be high with any pointer. The flags start from an initial
+  // value for that reason.
+  initial begin
+    wr_seen_reset = 1'b0;
+    wr_armed = 1'b0;
+    rd_seen_reset = 1'b0;
+    rd_armed = 1'b0;
+  end
+
+  always @(posedge wr_clk) begin
+    if (!wr_rst_n) begin
+      wr_seen_reset <= 1'b1;
+    end
+    wr_armed <= wr_seen_reset;
+  end
+
+  always @(posedge rd_clk) begin
+    if (!rd_rst_n) begin
+      rd_seen_reset <= 1'b1;
+    end
+    rd_armed <= rd_seen_reset;
+  end
+
   // Write side
   a_wr_known :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) !$isunknown({wr_ready, wr_side_up}))
@@ -51,7 +82,7 @@ module lnc_cdc_fifo_chk #(
   else $error("write pointer %0d ran past read pointer %0d", wr_ptr, rd_ptr_sync);
 
   a_wr_up_empty :
-  assert property (@(posedge wr_clk) $rose(wr_side_up) |-> (wr_ptr == '0))
+  assert property (@(posedge wr_clk) disable iff (!wr_armed) $rose(wr_side_up) |-> (wr_ptr == '0))
   else $error("write side came up with pointer %0d", wr_ptr);
 
   // Read side
@@ -84,7 +115,7 @@ module lnc_cdc_fifo_chk #(
   else $error("read pointer %0d ran past write pointer %0d", rd_ptr, wr_ptr_sync);
 
   a_rd_up_empty :
-  assert property (@(posedge rd_clk) $rose(rd_side_up) |-> (rd_ptr == '0))
+  assert property (@(posedge rd_clk) disable iff (!rd_armed) $rose(rd_side_up) |-> (rd_ptr == '0))
   else $error("read side came up with pointer %0d", rd_ptr);
 
 endmodule

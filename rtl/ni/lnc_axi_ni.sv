@@ -134,6 +134,9 @@ module lnc_axi_ni #(
   logic tile_rsp_ready;
   flit_kind_e tile_rsp_kind;
   logic [FLIT_W-1:0] tile_rsp_data;
+  logic [2:0] cross_valid;
+  logic [2:0] cross_ready;
+  logic [2:0][UP_W-1:0] cross_data;
   logic mesh_rdq_valid;
   logic mesh_rdq_ready;
   logic [UP_W-1:0] mesh_rdq;
@@ -224,6 +227,95 @@ module lnc_axi_ni #(
       .q    (tile_busy_sync)
   );
 
+  // Bundle the AXI ports for the two sides
+  lnc_axi_if #(
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) initiator_port ();
+
+  lnc_axi_if #(
+      .ID_W  (TARGET_ID_W),
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) target_port ();
+
+  assign initiator_port.awid = s_axi_awid;
+  assign initiator_port.awaddr = s_axi_awaddr;
+  assign initiator_port.awlen = s_axi_awlen;
+  assign initiator_port.awsize = s_axi_awsize;
+  assign initiator_port.awburst = s_axi_awburst;
+  assign initiator_port.awlock = s_axi_awlock;
+  assign initiator_port.awcache = s_axi_awcache;
+  assign initiator_port.awprot = s_axi_awprot;
+  assign initiator_port.awqos = s_axi_awqos;
+  assign initiator_port.awvalid = s_axi_awvalid;
+  assign initiator_port.wdata = s_axi_wdata;
+  assign initiator_port.wstrb = s_axi_wstrb;
+  assign initiator_port.wlast = s_axi_wlast;
+  assign initiator_port.wvalid = s_axi_wvalid;
+  assign initiator_port.bready = s_axi_bready;
+  assign initiator_port.arid = s_axi_arid;
+  assign initiator_port.araddr = s_axi_araddr;
+  assign initiator_port.arlen = s_axi_arlen;
+  assign initiator_port.arsize = s_axi_arsize;
+  assign initiator_port.arburst = s_axi_arburst;
+  assign initiator_port.arlock = s_axi_arlock;
+  assign initiator_port.arcache = s_axi_arcache;
+  assign initiator_port.arprot = s_axi_arprot;
+  assign initiator_port.arqos = s_axi_arqos;
+  assign initiator_port.arvalid = s_axi_arvalid;
+  assign initiator_port.rready = s_axi_rready;
+  assign s_axi_awready = initiator_port.awready;
+  assign s_axi_wready = initiator_port.wready;
+  assign s_axi_bid = initiator_port.bid;
+  assign s_axi_bresp = initiator_port.bresp;
+  assign s_axi_bvalid = initiator_port.bvalid;
+  assign s_axi_arready = initiator_port.arready;
+  assign s_axi_rid = initiator_port.rid;
+  assign s_axi_rdata = initiator_port.rdata;
+  assign s_axi_rresp = initiator_port.rresp;
+  assign s_axi_rlast = initiator_port.rlast;
+  assign s_axi_rvalid = initiator_port.rvalid;
+
+  assign m_axi_awid = target_port.awid;
+  assign m_axi_awaddr = target_port.awaddr;
+  assign m_axi_awlen = target_port.awlen;
+  assign m_axi_awsize = target_port.awsize;
+  assign m_axi_awburst = target_port.awburst;
+  assign m_axi_awlock = target_port.awlock;
+  assign m_axi_awcache = target_port.awcache;
+  assign m_axi_awprot = target_port.awprot;
+  assign m_axi_awqos = target_port.awqos;
+  assign m_axi_awvalid = target_port.awvalid;
+  assign m_axi_wdata = target_port.wdata;
+  assign m_axi_wstrb = target_port.wstrb;
+  assign m_axi_wlast = target_port.wlast;
+  assign m_axi_wvalid = target_port.wvalid;
+  assign m_axi_bready = target_port.bready;
+  assign m_axi_arid = target_port.arid;
+  assign m_axi_araddr = target_port.araddr;
+  assign m_axi_arlen = target_port.arlen;
+  assign m_axi_arsize = target_port.arsize;
+  assign m_axi_arburst = target_port.arburst;
+  assign m_axi_arlock = target_port.arlock;
+  assign m_axi_arcache = target_port.arcache;
+  assign m_axi_arprot = target_port.arprot;
+  assign m_axi_arqos = target_port.arqos;
+  assign m_axi_arvalid = target_port.arvalid;
+  assign m_axi_rready = target_port.rready;
+  assign target_port.awready = m_axi_awready;
+  assign target_port.wready = m_axi_wready;
+  assign target_port.bid = m_axi_bid;
+  assign target_port.bresp = m_axi_bresp;
+  assign target_port.bvalid = m_axi_bvalid;
+  assign target_port.arready = m_axi_arready;
+  assign target_port.rid = m_axi_rid;
+  assign target_port.rdata = m_axi_rdata;
+  assign target_port.rresp = m_axi_rresp;
+  assign target_port.rlast = m_axi_rlast;
+  assign target_port.rvalid = m_axi_rvalid;
+
   // Initiator
   lnc_axi_ni_initiator #(
       .FLIT_W   (FLIT_W),
@@ -239,43 +331,7 @@ module lnc_axi_ni #(
       .tile_dead       (tile_dead_sync),
       .mesh_up         (mesh_up),
       .drain_tick      (drain_tick),
-      .s_axi_awid      (s_axi_awid),
-      .s_axi_awaddr    (s_axi_awaddr),
-      .s_axi_awlen     (s_axi_awlen),
-      .s_axi_awsize    (s_axi_awsize),
-      .s_axi_awburst   (s_axi_awburst),
-      .s_axi_awlock    (s_axi_awlock),
-      .s_axi_awcache   (s_axi_awcache),
-      .s_axi_awprot    (s_axi_awprot),
-      .s_axi_awqos     (s_axi_awqos),
-      .s_axi_awvalid   (s_axi_awvalid),
-      .s_axi_awready   (s_axi_awready),
-      .s_axi_wdata     (s_axi_wdata),
-      .s_axi_wstrb     (s_axi_wstrb),
-      .s_axi_wlast     (s_axi_wlast),
-      .s_axi_wvalid    (s_axi_wvalid),
-      .s_axi_wready    (s_axi_wready),
-      .s_axi_bid       (s_axi_bid),
-      .s_axi_bresp     (s_axi_bresp),
-      .s_axi_bvalid    (s_axi_bvalid),
-      .s_axi_bready    (s_axi_bready),
-      .s_axi_arid      (s_axi_arid),
-      .s_axi_araddr    (s_axi_araddr),
-      .s_axi_arlen     (s_axi_arlen),
-      .s_axi_arsize    (s_axi_arsize),
-      .s_axi_arburst   (s_axi_arburst),
-      .s_axi_arlock    (s_axi_arlock),
-      .s_axi_arcache   (s_axi_arcache),
-      .s_axi_arprot    (s_axi_arprot),
-      .s_axi_arqos     (s_axi_arqos),
-      .s_axi_arvalid   (s_axi_arvalid),
-      .s_axi_arready   (s_axi_arready),
-      .s_axi_rid       (s_axi_rid),
-      .s_axi_rdata     (s_axi_rdata),
-      .s_axi_rresp     (s_axi_rresp),
-      .s_axi_rlast     (s_axi_rlast),
-      .s_axi_rvalid    (s_axi_rvalid),
-      .s_axi_rready    (s_axi_rready),
+      .s_axi           (initiator_port),
       .rd_flit_valid   (tile_rdq_valid),
       .rd_flit_ready   (tile_rdq_ready),
       .rd_flit_kind    (tile_rdq_kind),
@@ -303,43 +359,7 @@ module lnc_axi_ni #(
       .clk            (clk_tile),
       .rst_n          (rst_tile_n),
       .mesh_up        (mesh_up),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awlock   (m_axi_awlock),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awqos    (m_axi_awqos),
-      .m_axi_awvalid  (m_axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
-      .m_axi_arid     (m_axi_arid),
-      .m_axi_araddr   (m_axi_araddr),
-      .m_axi_arlen    (m_axi_arlen),
-      .m_axi_arsize   (m_axi_arsize),
-      .m_axi_arburst  (m_axi_arburst),
-      .m_axi_arlock   (m_axi_arlock),
-      .m_axi_arcache  (m_axi_arcache),
-      .m_axi_arprot   (m_axi_arprot),
-      .m_axi_arqos    (m_axi_arqos),
-      .m_axi_arvalid  (m_axi_arvalid),
-      .m_axi_arready  (m_axi_arready),
-      .m_axi_rid      (m_axi_rid),
-      .m_axi_rdata    (m_axi_rdata),
-      .m_axi_rresp    (m_axi_rresp),
-      .m_axi_rlast    (m_axi_rlast),
-      .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (m_axi_rready),
+      .m_axi          (target_port),
       .req_flit_valid (tile_tgt_valid),
       .req_flit_ready (tile_tgt_ready),
       .req_flit_kind  (flit_kind_e'(tile_tgt[FLIT_W+:2])),
@@ -365,9 +385,9 @@ module lnc_axi_ni #(
       .wr_side_up(tile_side_up[0]),
       .rd_clk    (clk_mesh),
       .rd_rst_n  (rst_mesh_n),
-      .rd_valid  (mesh_rdq_valid),
-      .rd_ready  (mesh_rdq_ready),
-      .rd_data   (mesh_rdq),
+      .rd_valid  (cross_valid[0]),
+      .rd_ready  (cross_ready[0]),
+      .rd_data   (cross_data[0]),
       .rd_side_up(mesh_side_up[0])
   );
 
@@ -383,9 +403,9 @@ module lnc_axi_ni #(
       .wr_side_up(tile_side_up[1]),
       .rd_clk    (clk_mesh),
       .rd_rst_n  (rst_mesh_n),
-      .rd_valid  (mesh_wrq_valid),
-      .rd_ready  (mesh_wrq_ready),
-      .rd_data   (mesh_wrq),
+      .rd_valid  (cross_valid[1]),
+      .rd_ready  (cross_ready[1]),
+      .rd_data   (cross_data[1]),
       .rd_side_up(mesh_side_up[1])
   );
 
@@ -401,9 +421,9 @@ module lnc_axi_ni #(
       .wr_side_up(tile_side_up[2]),
       .rd_clk    (clk_mesh),
       .rd_rst_n  (rst_mesh_n),
-      .rd_valid  (mesh_rsp_valid),
-      .rd_ready  (mesh_rsp_ready),
-      .rd_data   (mesh_rsp),
+      .rd_valid  (cross_valid[2]),
+      .rd_ready  (cross_ready[2]),
+      .rd_data   (cross_data[2]),
       .rd_side_up(mesh_side_up[2])
   );
 
@@ -441,6 +461,53 @@ module lnc_axi_ni #(
       .rd_ready  (tile_ini_ready),
       .rd_data   (tile_ini),
       .rd_side_up(tile_side_up[4])
+  );
+
+  // Register the crossing outputs toward injection
+  // The injection arbiter decodes the heads of all three streams, so it reads
+  // registers instead of the crossing RAMs and their Gray-decoded pointers. A
+  // buffer is emptied while its crossing is down, so it delivers no word after
+  // the reset has reached this side.
+  lnc_axi_ni_skid #(
+      .WIDTH(UP_W)
+  ) u_stage_rdq (
+      .clk      (clk_mesh),
+      .rst_n    (rst_mesh_n),
+      .flush    (!mesh_side_up[0]),
+      .in_valid (cross_valid[0]),
+      .in_ready (cross_ready[0]),
+      .in_data  (cross_data[0]),
+      .out_valid(mesh_rdq_valid),
+      .out_ready(mesh_rdq_ready),
+      .out_data (mesh_rdq)
+  );
+
+  lnc_axi_ni_skid #(
+      .WIDTH(UP_W)
+  ) u_stage_wrq (
+      .clk      (clk_mesh),
+      .rst_n    (rst_mesh_n),
+      .flush    (!mesh_side_up[1]),
+      .in_valid (cross_valid[1]),
+      .in_ready (cross_ready[1]),
+      .in_data  (cross_data[1]),
+      .out_valid(mesh_wrq_valid),
+      .out_ready(mesh_wrq_ready),
+      .out_data (mesh_wrq)
+  );
+
+  lnc_axi_ni_skid #(
+      .WIDTH(UP_W)
+  ) u_stage_rsp (
+      .clk      (clk_mesh),
+      .rst_n    (rst_mesh_n),
+      .flush    (!mesh_side_up[2]),
+      .in_valid (cross_valid[2]),
+      .in_ready (cross_ready[2]),
+      .in_data  (cross_data[2]),
+      .out_valid(mesh_rsp_valid),
+      .out_ready(mesh_rsp_ready),
+      .out_data (mesh_rsp)
   );
 
   // Mesh side
@@ -527,9 +594,18 @@ module lnc_axi_ni #(
     end
   end
 
-  assign events.decerr = (decerr_pending != '0);
-  assign events.slverr = (slverr_pending != '0);
-  assign events.timeout = timeout_event;
-  assign events.late_response = late_event;
+  // Register the events
+  // The timeout and late-response events are decided late in the mesh cycle,
+  // so they reach the counters one cycle after the event.
+  always_ff @(posedge clk_mesh) begin
+    if (!rst_mesh_n) begin
+      events <= '0;
+    end else begin
+      events.decerr <= (decerr_pending != '0);
+      events.slverr <= (slverr_pending != '0);
+      events.timeout <= timeout_event;
+      events.late_response <= late_event;
+    end
+  end
 
 endmodule

@@ -73,6 +73,15 @@ bind lnc_axi_ni_tags lnc_axi_ni_tags_chk u_tags_chk (
     .held_mid     (held_mid),
     .held_old     (held_old),
     .id           (id),
+    .dst          (dst),
+    .same_write_id(same_write_id),
+    .same_read_id (same_read_id),
+    .same_read_dst(same_read_dst),
+    .wr_id        (wr_id),
+    .rd_id        (rd_id),
+    .rd_dst       (rd_dst),
+    .rd_load      (rd_load),
+    .wr_load      (wr_load),
     .rd_alloc_fire(rd_alloc_fire),
     .rd_tag       (rd_tag),
     .wr_alloc_fire(wr_alloc_fire),
@@ -100,6 +109,31 @@ bind lnc_axi_ni_fifo lnc_axi_ni_fifo_chk #(
     .out_valid(out_valid),
     .out_ready(out_ready),
     .count    (count)
+);
+
+bind lnc_axi_ni_exclusive lnc_axi_ni_exclusive_chk u_exclusive_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .paired      (paired),
+    .reserve     (reserve),
+    .reserve_slot(reserve_slot),
+    .claim       (claim),
+    .claim_slot  (claim_slot),
+    .held        (held)
+);
+
+bind lnc_axi_ni_skid lnc_axi_ni_skid_chk #(
+    .WIDTH(WIDTH)
+) u_skid_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data)
 );
 
 bind lnc_axi_ni_mesh lnc_axi_ni_mesh_chk #(

@@ -31,6 +31,7 @@ module lnc_axi_ni_eject #(
   localparam int SLOTS = CLASSES * (NUM_VC * VC_DEPTH + NUM_RVC * RVC_DEPTH);
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int INDEX_W = $clog2(DEPTH_MAX);
+  localparam int ENTRIES = 1 << INDEX_W;
   localparam int COUNT_W = $clog2(DEPTH_MAX + 1);
   localparam int QUEUE_DEPTH = 3;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -55,38 +56,57 @@ module lnc_axi_ni_eject #(
     return base;
   endfunction
 
+  logic [VCS-1:0] arrive;
   logic [INDEX_W-1:0] write_index[VCS];
   logic [INDEX_W-1:0] read_index[VCS];
+  logic [SLOT_W-1:0] write_addr[VCS];
+  logic [SLOT_W-1:0] read_addr[VCS];
   logic [COUNT_W-1:0] count[VCS];
-  flit_kind_e kinds[SLOTS];
+  flit_kind_e kinds[VCS][ENTRIES];
+  logic [VCS-1:0] front_tail;
   logic [VCS-1:0] nonempty;
   logic [CLASSES-1:0] active;
-  logic [VC_W-1:0] current[CLASSES];
+  logic [CLASSES-1:0][VCS-1:0] current;
   logic [CLASSES-1:0][VCS-1:0] request;
   logic [CLASSES-1:0][VCS-1:0] vc_grant;
+  logic [CLASSES-1:0][VCS-1:0] chosen;
   logic [CLASSES-1:0] class_eligible;
   logic [CLASSES-1:0] class_grant;
   logic [QUEUE_COUNT_W-1:0] queue_count[CLASSES];
   logic [CLASSES-1:0] stage_valid;
   logic [CLASSES-1:0] queue_ready;
-  logic [VC_W-1:0] chosen_vc[CLASSES];
   logic read;
-  int unsigned read_class;
+  logic [VCS-1:0] read_onehot;
   logic [VC_W-1:0] read_vc;
   logic [SLOT_W-1:0] read_slot;
   logic [SLOT_W-1:0] write_slot;
+  logic read_tail;
   flit_kind_e read_kind;
   flit_kind_e stage_kind;
   logic [FLIT_W:0] ram_read;
   entry_t queue_in;
   entry_t queue_out[CLASSES];
 
-  // Store arriving flits
-  assign write_slot = SLOT_W'(base_of(int'(eject.sb.vc)) + int'(write_index[eject.sb.vc]));
+  // Decode the arriving VC
+  // A VC number beyond the last VC selects nothing, so no table is read past
+  // its end.
+  always_comb begin
+    arrive = '0;
+    write_slot = '0;
+    for (int v = 0; v < VCS; v++) begin
+      arrive[v] = eject.valid && (eject.sb.vc == VC_W'(v));
+      if (eject.sb.vc == VC_W'(v)) begin
+        write_slot = write_addr[v];
+      end
+    end
+  end
 
+  // Store arriving flits
   always_ff @(posedge clk) begin
-    if (eject.valid) begin
-      kinds[write_slot] <= eject.sb.kind;
+    for (int v = 0; v < VCS; v++) begin
+      if (arrive[v]) begin
+        kinds[v][write_index[v]] <= eject.sb.kind;
+      end
     end
   end
 
@@ -96,7 +116,7 @@ module lnc_axi_ni_eject #(
   ) u_ram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr_en  (eject.valid),
+      .wr_en  (arrive != '0),
       .wr_addr(write_slot),
       .wr_data({eject.sb.poison, eject.data}),
       .rd_en  (read),
@@ -104,11 +124,16 @@ module lnc_axi_ni_eject #(
       .rd_data(ram_read)
   );
 
-  // Choose a VC per class, staying on one until its tail
+  // Find the front of every VC
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
-      nonempty[v] = (count[v] != '0);
+      nonempty[v]   = (count[v] != '0);
+      front_tail[v] = is_tail(kinds[v][read_index[v]]);
     end
+  end
+
+  // Choose a VC per class, staying on one until its tail
+  always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
       request[c] = '0;
       for (int v = c * VCS_PER_CLASS; v < (c + 1) * VCS_PER_CLASS; v++) begin
@@ -126,22 +151,16 @@ module lnc_axi_ni_eject #(
         .clk    (clk),
         .rst_n  (rst_n),
         .req    (request[c]),
-        .advance(read && (read_class == c) && !active[c]),
+        .advance(class_grant[c] && !active[c]),
         .grant  (vc_grant[c])
     );
   end
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      chosen_vc[c] = current[c];
-      if (!active[c]) begin
-        for (int v = 0; v < VCS; v++) begin
-          if (vc_grant[c][v]) begin
-            chosen_vc[c] = VC_W'(v);
-          end
-        end
-      end
-      class_eligible[c] = queue_ready[c] && (active[c] ? nonempty[current[c]] : (request[c] != '0));
+      chosen[c] = active[c] ? current[c] : vc_grant[c];
+      class_eligible[c] = queue_ready[c] &&
+          (active[c] ? ((current[c] & nonempty) != '0) : (request[c] != '0));
     end
   end
 
@@ -156,11 +175,36 @@ module lnc_axi_ni_eject #(
       .grant  (class_grant)
   );
 
+  // Read the granted VC
   assign read = (class_grant != '0);
-  assign read_class = class_grant[1] ? 1 : 0;
-  assign read_vc = chosen_vc[read_class];
-  assign read_slot = SLOT_W'(base_of(int'(read_vc)) + int'(read_index[read_vc]));
-  assign read_kind = kinds[read_slot];
+
+  always_comb begin
+    read_onehot = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      if (class_grant[c]) begin
+        read_onehot = chosen[c];
+      end
+    end
+    read_vc   = '0;
+    read_slot = '0;
+    read_tail = 1'b0;
+    for (int v = 0; v < VCS; v++) begin
+      if (read_onehot[v]) begin
+        read_vc   = VC_W'(v);
+        read_slot = read_addr[v];
+        read_tail = front_tail[v];
+      end
+    end
+  end
+
+  always_comb begin
+    read_kind = FLIT_BODY;
+    for (int v = 0; v < VCS; v++) begin
+      if (read_onehot[v]) begin
+        read_kind = kinds[v][read_index[v]];
+      end
+    end
+  end
 
   // Move per-VC pointers and return credits
   always_ff @(posedge clk) begin
@@ -168,35 +212,45 @@ module lnc_axi_ni_eject #(
       for (int v = 0; v < VCS; v++) begin
         write_index[v] <= '0;
         read_index[v] <= '0;
+        write_addr[v] <= SLOT_W'(base_of(v));
+        read_addr[v] <= SLOT_W'(base_of(v));
         count[v] <= '0;
       end
       active <= '0;
-      for (int c = 0; c < CLASSES; c++) begin
-        current[c] <= '0;
-      end
+      current <= '0;
       eject_credit.msg <= '{op: CREDIT_NONE, vc: '0};
       stage_valid <= '0;
       stage_kind <= FLIT_BODY;
     end else begin
       for (int v = 0; v < VCS; v++) begin
-        if (eject.valid && (int'(eject.sb.vc) == v)) begin
-          write_index[v] <= (int'(write_index[v]) == depth_of(v) - 1) ? '0 :
-              write_index[v] + INDEX_W'(1);
+        if (arrive[v]) begin
+          if (int'(write_index[v]) == depth_of(v) - 1) begin
+            write_index[v] <= '0;
+            write_addr[v]  <= SLOT_W'(base_of(v));
+          end else begin
+            write_index[v] <= write_index[v] + INDEX_W'(1);
+            write_addr[v]  <= write_addr[v] + SLOT_W'(1);
+          end
         end
-        if (read && (int'(read_vc) == v)) begin
-          read_index[v] <= (int'(read_index[v]) == depth_of(v) - 1) ? '0 :
-              read_index[v] + INDEX_W'(1);
+        if (read_onehot[v]) begin
+          if (int'(read_index[v]) == depth_of(v) - 1) begin
+            read_index[v] <= '0;
+            read_addr[v]  <= SLOT_W'(base_of(v));
+          end else begin
+            read_index[v] <= read_index[v] + INDEX_W'(1);
+            read_addr[v]  <= read_addr[v] + SLOT_W'(1);
+          end
         end
-        count[v] <= count[v] + COUNT_W'(eject.valid && (int'(eject.sb.vc) == v)) -
-            COUNT_W'(read && (int'(read_vc) == v));
+        count[v] <= count[v] + COUNT_W'(arrive[v]) - COUNT_W'(read_onehot[v]);
       end
-      if (read) begin
-        active[read_class]  <= !is_tail(read_kind);
-        current[read_class] <= read_vc;
+      for (int c = 0; c < CLASSES; c++) begin
+        if (class_grant[c]) begin
+          active[c]  <= !read_tail;
+          current[c] <= read_onehot;
+        end
       end
-      eject_credit.msg <= '{op: read ? CREDIT_RETURN : CREDIT_NONE, vc: read ? read_vc : '0};
-      stage_valid <= '0;
-      stage_valid[read_class] <= read;
+      eject_credit.msg <= '{op: read ? CREDIT_RETURN : CREDIT_NONE, vc: read_vc};
+      stage_valid <= class_grant;
       stage_kind <= read_kind;
     end
   end

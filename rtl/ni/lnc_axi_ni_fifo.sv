@@ -25,11 +25,20 @@ module lnc_axi_ni_fifo #(
   logic push;
   logic pop;
 
-  assign in_ready = (count != COUNT_W'(DEPTH));
+  assign in_ready  = (count != COUNT_W'(DEPTH));
   assign out_valid = (count != '0);
-  assign out_data = entry[read_index];
+  // Select the oldest entry
+  // Only indices below DEPTH are compared, so no read passes the last entry.
+  always_comb begin
+    out_data = entry[0];
+    for (int i = 1; i < DEPTH; i++) begin
+      if (read_index == INDEX_W'(i)) begin
+        out_data = entry[i];
+      end
+    end
+  end
   assign push = in_valid && in_ready;
-  assign pop = out_valid && out_ready;
+  assign pop  = out_valid && out_ready;
 
   // Step an index around the ring
   function automatic logic [INDEX_W-1:0] step(logic [INDEX_W-1:0] index);

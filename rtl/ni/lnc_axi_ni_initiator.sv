@@ -8,8 +8,7 @@ module lnc_axi_ni_initiator #(
     parameter int TILE_LSB = 32,
     parameter int ROB_BEATS = 512,
     localparam int ID_W = lnc_ni_pkg::ID_W,
-    localparam int DATA_W = lnc_ni_pkg::DATA_W,
-    localparam int STRB_W = lnc_ni_pkg::STRB_W
+    localparam int DATA_W = lnc_ni_pkg::DATA_W
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -19,43 +18,7 @@ module lnc_axi_ni_initiator #(
     input logic            drain_tick,
 
     // AXI4 slave
-    input  logic [  ID_W-1:0] s_axi_awid,
-    input  logic [ADDR_W-1:0] s_axi_awaddr,
-    input  logic [       7:0] s_axi_awlen,
-    input  logic [       2:0] s_axi_awsize,
-    input  logic [       1:0] s_axi_awburst,
-    input  logic              s_axi_awlock,
-    input  logic [       3:0] s_axi_awcache,
-    input  logic [       2:0] s_axi_awprot,
-    input  logic [       3:0] s_axi_awqos,
-    input  logic              s_axi_awvalid,
-    output logic              s_axi_awready,
-    input  logic [DATA_W-1:0] s_axi_wdata,
-    input  logic [STRB_W-1:0] s_axi_wstrb,
-    input  logic              s_axi_wlast,
-    input  logic              s_axi_wvalid,
-    output logic              s_axi_wready,
-    output logic [  ID_W-1:0] s_axi_bid,
-    output logic [       1:0] s_axi_bresp,
-    output logic              s_axi_bvalid,
-    input  logic              s_axi_bready,
-    input  logic [  ID_W-1:0] s_axi_arid,
-    input  logic [ADDR_W-1:0] s_axi_araddr,
-    input  logic [       7:0] s_axi_arlen,
-    input  logic [       2:0] s_axi_arsize,
-    input  logic [       1:0] s_axi_arburst,
-    input  logic              s_axi_arlock,
-    input  logic [       3:0] s_axi_arcache,
-    input  logic [       2:0] s_axi_arprot,
-    input  logic [       3:0] s_axi_arqos,
-    input  logic              s_axi_arvalid,
-    output logic              s_axi_arready,
-    output logic [  ID_W-1:0] s_axi_rid,
-    output logic [DATA_W-1:0] s_axi_rdata,
-    output logic [       1:0] s_axi_rresp,
-    output logic              s_axi_rlast,
-    output logic              s_axi_rvalid,
-    input  logic              s_axi_rready,
+    lnc_axi_if.slave s_axi,
 
     // Request flits
     output logic                             rd_flit_valid,
@@ -108,6 +71,12 @@ module lnc_axi_ni_initiator #(
 
   request_t ar_in;
   request_t aw_in;
+  request_t ar_head;
+  request_t aw_head;
+  logic ar_head_valid;
+  logic aw_head_valid;
+  logic ar_load;
+  logic aw_load;
   request_t ar;
   request_t aw;
   logic ar_valid;
@@ -193,35 +162,37 @@ module lnc_axi_ni_initiator #(
 
   // Take read and write addresses
   assign ar_in = '{
-          id: s_axi_arid,
-          addr: s_axi_araddr,
+          id: s_axi.arid,
+          addr: s_axi.araddr,
           attr: '{
               reserved: '0,
-              len: s_axi_arlen,
-              size: s_axi_arsize,
-              burst: s_axi_arburst,
-              lock: s_axi_arlock,
-              cache: s_axi_arcache,
-              prot: s_axi_arprot,
-              qos: s_axi_arqos
+              id: s_axi.arid,
+              len: s_axi.arlen,
+              size: s_axi.arsize,
+              burst: s_axi.arburst,
+              lock: s_axi.arlock,
+              cache: s_axi.arcache,
+              prot: s_axi.arprot,
+              qos: s_axi.arqos
           }
       };
   assign aw_in = '{
-          id: s_axi_awid,
-          addr: s_axi_awaddr,
+          id: s_axi.awid,
+          addr: s_axi.awaddr,
           attr: '{
               reserved: '0,
-              len: s_axi_awlen,
-              size: s_axi_awsize,
-              burst: s_axi_awburst,
-              lock: s_axi_awlock,
-              cache: s_axi_awcache,
-              prot: s_axi_awprot,
-              qos: s_axi_awqos
+              id: s_axi.awid,
+              len: s_axi.awlen,
+              size: s_axi.awsize,
+              burst: s_axi.awburst,
+              lock: s_axi.awlock,
+              cache: s_axi.awcache,
+              prot: s_axi.awprot,
+              qos: s_axi.awqos
           }
       };
-  assign s_axi_arready = ar_fifo_ready && mesh_up;
-  assign s_axi_awready = aw_fifo_ready && mesh_up;
+  assign s_axi.arready = ar_fifo_ready && mesh_up;
+  assign s_axi.awready = aw_fifo_ready && mesh_up;
 
   lnc_axi_ni_fifo #(
       .WIDTH($bits(request_t)),
@@ -230,12 +201,12 @@ module lnc_axi_ni_initiator #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (s_axi_arvalid && mesh_up),
+      .in_valid (s_axi.arvalid && mesh_up),
       .in_ready (ar_fifo_ready),
       .in_data  (ar_in),
-      .out_valid(ar_valid),
-      .out_ready(ar_take),
-      .out_data (ar),
+      .out_valid(ar_head_valid),
+      .out_ready(ar_load),
+      .out_data (ar_head),
       .count    ()
   );
 
@@ -246,14 +217,43 @@ module lnc_axi_ni_initiator #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (s_axi_awvalid && mesh_up),
+      .in_valid (s_axi.awvalid && mesh_up),
       .in_ready (aw_fifo_ready),
       .in_data  (aw_in),
-      .out_valid(aw_valid),
-      .out_ready(aw_take),
-      .out_data (aw),
+      .out_valid(aw_head_valid),
+      .out_ready(aw_load),
+      .out_data (aw_head),
       .count    ()
   );
+
+  // Stage the oldest address of each channel
+  // The tag table compares the staged request's ID with all 64 tags while it
+  // is loaded, so the issue decision below reads registered match vectors.
+  assign ar_load = ar_head_valid && (!ar_valid || ar_take);
+  assign aw_load = aw_head_valid && (!aw_valid || aw_take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid <= 1'b0;
+      aw_valid <= 1'b0;
+    end else begin
+      if (!ar_valid || ar_take) begin
+        ar_valid <= ar_head_valid;
+      end
+      if (!aw_valid || aw_take) begin
+        aw_valid <= aw_head_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar <= ar_head;
+    end
+    if (aw_load) begin
+      aw <= aw_head;
+    end
+  end
 
   // Decode the destination tile
   function automatic logic outside_mesh(logic [ADDR_W-1:0] addr);
@@ -337,6 +337,9 @@ module lnc_axi_ni_initiator #(
       .rst_n            (rst_n),
       .mesh_up          (mesh_up),
       .drain_tick       (drain_tick),
+      .rd_load          (ar_load),
+      .rd_load_id       (ar_head.id),
+      .rd_load_dst      (ar_head.addr[TILE_LSB+:8]),
       .rd_alloc_fire    (ar_take),
       .rd_id            (ar.id),
       .rd_dst           (ar_dst),
@@ -347,6 +350,8 @@ module lnc_axi_ni_initiator #(
       .rd_tag_ok        (rd_tag_ok),
       .rd_tag           (rd_tag),
       .rd_same_pending  (rd_same_pending),
+      .wr_load          (aw_load),
+      .wr_load_id       (aw_head.id),
       .wr_alloc_fire    (aw_take),
       .wr_id            (aw.id),
       .wr_local         (aw_local),
@@ -443,11 +448,11 @@ module lnc_axi_ni_initiator #(
       .cmd_addr   (wr_cmd.addr),
       .cmd_attr   (wr_cmd.attr),
       .cmd_gen    (wr_cmd.gen),
-      .w_valid    (s_axi_wvalid),
-      .w_ready    (s_axi_wready),
-      .w_data     (s_axi_wdata),
-      .w_strb     (s_axi_wstrb),
-      .w_last     (s_axi_wlast),
+      .w_valid    (s_axi.wvalid),
+      .w_ready    (s_axi.wready),
+      .w_data     (s_axi.wdata),
+      .w_strb     (s_axi.wstrb),
+      .w_last     (s_axi.wlast),
       .out_valid  (wr_flit_valid),
       .out_ready  (wr_flit_ready),
       .out_kind   (wr_flit_kind),
@@ -509,16 +514,16 @@ module lnc_axi_ni_initiator #(
       .rob_rd_en        (rob_rd_en),
       .rob_rd_addr      (rob_rd_addr),
       .rob_rd_data      (rob_rd_data),
-      .s_axi_bid        (s_axi_bid),
-      .s_axi_bresp      (s_axi_bresp),
-      .s_axi_bvalid     (s_axi_bvalid),
-      .s_axi_bready     (s_axi_bready),
-      .s_axi_rid        (s_axi_rid),
-      .s_axi_rdata      (s_axi_rdata),
-      .s_axi_rresp      (s_axi_rresp),
-      .s_axi_rlast      (s_axi_rlast),
-      .s_axi_rvalid     (s_axi_rvalid),
-      .s_axi_rready     (s_axi_rready),
+      .s_axi_bid        (s_axi.bid),
+      .s_axi_bresp      (s_axi.bresp),
+      .s_axi_bvalid     (s_axi.bvalid),
+      .s_axi_bready     (s_axi.bready),
+      .s_axi_rid        (s_axi.rid),
+      .s_axi_rdata      (s_axi.rdata),
+      .s_axi_rresp      (s_axi.rresp),
+      .s_axi_rlast      (s_axi.rlast),
+      .s_axi_rvalid     (s_axi.rvalid),
+      .s_axi_rready     (s_axi.rready),
       .decerr_events    (decerr_events),
       .slverr_events    (slverr_events)
   );

@@ -33,6 +33,8 @@ module lnc_axi_ni_inject #(
 
   logic [VC_INDEX_W-1:0] bound_vc[SOURCES];
   logic [CREDIT_W-1:0] credit[VCS];
+  logic [CREDIT_W-1:0] credit_up[VCS];
+  logic [CREDIT_W-1:0] credit_down[VCS];
   logic [VCS-1:0] vc_busy;
   logic [VCS-1:0] vc_ready;
   logic [SOURCES-1:0] eligible;
@@ -173,6 +175,16 @@ module lnc_axi_ni_inject #(
     end
   end
 
+  // Count up and down ahead of the send decision
+  // The arbiter's grant arrives late, so it only selects between counts
+  // formed from the registered value.
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      credit_up[v]   = credit[v] + CREDIT_W'(1);
+      credit_down[v] = credit[v] - CREDIT_W'(1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int v = 0; v < VCS; v++) begin
@@ -180,7 +192,11 @@ module lnc_axi_ni_inject #(
       end
     end else begin
       for (int v = 0; v < VCS; v++) begin
-        credit[v] <= credit[v] + CREDIT_W'(credit_back[v]) - CREDIT_W'(sent_vc[v]);
+        if (credit_back[v] && !sent_vc[v]) begin
+          credit[v] <= credit_up[v];
+        end else if (sent_vc[v] && !credit_back[v]) begin
+          credit[v] <= credit_down[v];
+        end
       end
     end
   end

@@ -110,6 +110,12 @@ module lnc_axi_ni_mesh #(
   coord_t lookup_src;
   ret_handle_t lookup_ret;
   logic lookup_qos;
+  logic looked_up;
+  logic looked_valid;
+  logic looked_late;
+  coord_t looked_src;
+  ret_handle_t looked_ret;
+  logic looked_qos;
 
   refusal_t refusal_in;
   refusal_t refusal;
@@ -162,6 +168,18 @@ module lnc_axi_ni_mesh #(
     return int'(where.y) * MESH_X + int'(where.x);
   endfunction
 
+  // Look up the hold of a destination
+  function automatic logic is_held(logic [NT-1:0] hold, coord_t where);
+    logic result;
+    result = 1'b0;
+    for (int t = 0; t < NT; t++) begin
+      if (tile_number(where) == t) begin
+        result = hold[t];
+      end
+    end
+    return result;
+  endfunction
+
   // Replace the head of a flit
   function automatic logic [FLIT_W-1:0] with_head(logic [FLIT_W-1:0] data, head_t head);
     logic [FLIT_W-1:0] result;
@@ -184,16 +202,8 @@ module lnc_axi_ni_mesh #(
   end
 
   // Hold heads to destinations that may still see old packets
-  assign rdq_blocked = is_head(
-      rdq_kind
-  ) && (sweeping || held[tile_number(
-      rdq_head.dst
-  )] || !tile_up);
-  assign wrq_blocked = is_head(
-      wrq_kind
-  ) && (sweeping || held[tile_number(
-      wrq_head.dst
-  )] || !tile_up);
+  assign rdq_blocked = is_head(rdq_kind) && (sweeping || is_held(held, rdq_head.dst) || !tile_up);
+  assign wrq_blocked = is_head(wrq_kind) && (sweeping || is_held(held, wrq_head.dst) || !tile_up);
 
   assign src_valid[SOURCE_READ] = rdq_valid && !rdq_blocked;
   assign src_kind[SOURCE_READ] = rdq_kind;
@@ -245,15 +255,37 @@ module lnc_axi_ni_mesh #(
   assign rsp_head = head_t'(rsp_data[HEAD_W-1:0]);
   assign rsp_slot = SLOT_W'(rsp_head.ttl);
 
+  // Look up a response head a cycle before it competes for injection
+  // The slot table read and the age check would otherwise sit in front of
+  // the injection arbiter. The slot of a waiting head can change only through
+  // the walk after a tile reset, which repeats the lookup.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !tile_up || walk_valid || (rsp_valid && rsp_ready)) begin
+      looked_up <= 1'b0;
+    end else if (rsp_valid && is_head(rsp_kind)) begin
+      looked_up <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!looked_up) begin
+      looked_valid <= lookup_valid;
+      looked_late  <= lookup_late;
+      looked_src   <= lookup_src;
+      looked_ret   <= lookup_ret;
+      looked_qos   <= lookup_qos;
+    end
+  end
+
   always_comb begin
     rsp_patched = '0;
-    rsp_patched.dst = lookup_src;
+    rsp_patched.dst = looked_src;
     rsp_patched.src = tile;
     rsp_patched.mclass = 1'b1;
-    rsp_patched.qos = lookup_qos;
-    rsp_patched.la_port = xy_port(tile, lookup_src);
+    rsp_patched.qos = looked_qos;
+    rsp_patched.la_port = xy_port(tile, looked_src);
     rsp_patched.ptype = PKT_DATA;
-    rsp_patched.ret = lookup_ret;
+    rsp_patched.ret = looked_ret;
     rsp_patched.msg = rsp_head.msg;
     rsp_patched.resp = rsp_head.resp;
   end
@@ -261,8 +293,11 @@ module lnc_axi_ni_mesh #(
   // Drop a response whose request is gone or older than the timeout
   assign rsp_drop_head = rsp_valid && is_head(
       rsp_kind
-  ) && !rsp_dropping && tile_up && !src_active[SOURCE_TARGET] && (!lookup_valid || lookup_late);
-  assign src_valid[SOURCE_TARGET] = rsp_valid && !rsp_dropping && !rsp_drop_head;
+  ) && looked_up && !rsp_dropping && tile_up && !src_active[SOURCE_TARGET] &&
+      (!looked_valid || looked_late);
+  assign src_valid[SOURCE_TARGET] = rsp_valid && !rsp_dropping && !rsp_drop_head && (!is_head(
+      rsp_kind
+  ) || looked_up);
   assign src_kind[SOURCE_TARGET] = rsp_kind;
   assign src_data[SOURCE_TARGET] = is_head(rsp_kind) ? with_head(rsp_data, rsp_patched) : rsp_data;
   assign rsp_ready = src_take[SOURCE_TARGET] || rsp_drop_head || (rsp_dropping && rsp_valid);
@@ -296,7 +331,7 @@ module lnc_axi_ni_mesh #(
       .lookup_src(lookup_src),
       .lookup_ret(lookup_ret),
       .lookup_qos(lookup_qos),
-      .free_fire((src_take[SOURCE_TARGET] || rsp_drop_head) && is_head(rsp_kind) && lookup_valid),
+      .free_fire((src_take[SOURCE_TARGET] || rsp_drop_head) && is_head(rsp_kind) && looked_valid),
       .walk_valid(walk_valid),
       .walk_ready(walk_ready),
       .walk_src(walk_src),

@@ -61,7 +61,14 @@ module lnc_axi_ni_rd_pack #(
   assign last_flit = (flit_index == COUNT_W'(FLITS - 1));
   assign out_valid = cmd_valid && !stale;
   assign out_kind = flit_kind(flit_index == '0, last_flit);
-  assign out_data = header[flit_index*FLIT_W+:FLIT_W];
+  always_comb begin
+    out_data = header[0+:FLIT_W];
+    for (int f = 1; f < FLITS; f++) begin
+      if (flit_index == COUNT_W'(f)) begin
+        out_data = header[f*FLIT_W+:FLIT_W];
+      end
+    end
+  end
   assign cmd_ready = stale || (out_ready && last_flit);
 
   always_ff @(posedge clk) begin

@@ -34,12 +34,17 @@ module lnc_axi_ni_req_unpack #(
     output logic              [SLOT_W-1:0] cmd_slot,
     output logic              [ADDR_W-1:0] cmd_addr,
     output lnc_ni_pkg::attr_t              cmd_attr,
+    output lnc_pkg::coord_t                cmd_src,
+
+    // Exclusive write with a reserved ID
+    input logic exclusive_paired,
 
     // Refused requests
-    output logic              refuse_valid,
-    input  logic              refuse_ready,
-    output logic [SLOT_W-1:0] refuse_slot,
-    output logic              refuse_write
+    output logic                        refuse_valid,
+    input  logic                        refuse_ready,
+    output logic           [SLOT_W-1:0] refuse_slot,
+    output logic                        refuse_write,
+    output lnc_pkg::resp_e              refuse_resp
 );
 
   import lnc_pkg::*;
@@ -77,6 +82,7 @@ module lnc_axi_ni_req_unpack #(
   logic finish;
   logic finish_ok;
   logic finish_write;
+  logic unpaired;
   logic [BEATS_W-1:0] beats_left_next;
 
   // Gather header chunks across flits
@@ -100,9 +106,12 @@ module lnc_axi_ni_req_unpack #(
     wbuf_wr_en = 1'b0;
     data_pop   = 1'b0;
     if (CHUNKS > 1) begin
-      wbuf_wr_data = {
-        in_data[beat_index*SB_W+:STRB_W], in_data[(int'(beat_index)+1)*CHUNK_W+:CHUNK_W]
-      };
+      wbuf_wr_data = {in_data[0+:STRB_W], in_data[CHUNK_W+:CHUNK_W]};
+      for (int b = 1; b < BEATS; b++) begin
+        if (beat_index == BEAT_INDEX_W'(b)) begin
+          wbuf_wr_data = {in_data[b*SB_W+:STRB_W], in_data[(b+1)*CHUNK_W+:CHUNK_W]};
+        end
+      end
       if (state == UNPACK_DATA) begin
         wbuf_wr_en = in_valid && (beats_left != '0);
         data_pop   = (beat_index == BEAT_INDEX_W'(BEATS - 1)) || (beats_left <= BEATS_W'(1));
@@ -143,12 +152,19 @@ module lnc_axi_ni_req_unpack #(
     endcase
   end
 
-  assign cmd_valid = finish && finish_ok;
+  // Fail an exclusive write whose read left no ID
+  // The write is answered OKAY, the AXI answer of a failed exclusive write,
+  // and is never performed.
+  assign unpaired = finish_write && attr.lock && !exclusive_paired;
+
+  assign cmd_valid = finish && finish_ok && !unpaired;
   assign cmd_write = finish_write;
   assign cmd_slot = SLOT_W'(head.ttl);
   assign cmd_addr = ADDR_W'(header_next[CHUNK_W+:CHUNK_W]);
   assign cmd_attr = attr;
-  assign refuse_valid = finish && !finish_ok;
+  assign cmd_src = head.src;
+  assign refuse_valid = finish && !(finish_ok && !unpaired);
+  assign refuse_resp = finish_ok ? RESP_OKAY : RESP_SLVERR;
   assign refuse_slot = SLOT_W'(head.ttl);
   assign refuse_write = finish_write;
   assign wbuf_reserve_beats = BEATS_W'(attr.len) + BEATS_W'(1);

@@ -19,10 +19,11 @@ module lnc_axi_ni_resp_pack #(
     input  lnc_pkg::resp_e              b_resp,
 
     // Refused requests
-    input  logic              refuse_valid,
-    output logic              refuse_ready,
-    input  logic [SLOT_W-1:0] refuse_slot,
-    input  logic              refuse_write,
+    input  logic                        refuse_valid,
+    output logic                        refuse_ready,
+    input  logic           [SLOT_W-1:0] refuse_slot,
+    input  logic                        refuse_write,
+    input  lnc_pkg::resp_e              refuse_resp,
 
     // Complete reads
     input  logic              rdone_valid,
@@ -126,7 +127,7 @@ module lnc_axi_ni_resp_pack #(
       head.ttl = TTL_W'(refuse_slot);
       head.ret.write = refuse_write;
       head.msg = refuse_write ? MSG_WRITE_RESP : MSG_READ_RESP;
-      head.resp = RESP_SLVERR;
+      head.resp = refuse_resp;
     end else if (grant[SOURCE_B]) begin
       head.ttl = TTL_W'(b_slot);
       head.ret.write = 1'b1;

@@ -71,12 +71,17 @@ module lnc_axi_ni_resp_unpack #(
   // Pick the current beat of a data flit
   always_comb begin
     if (CHUNKS > 1) begin
-      sideband  = rbeat_sb_t'(in_data[beat_index*SB_W+:SB_W]);
-      beat_data = in_data[(int'(beat_index)+1)*CHUNK_W+:CHUNK_W];
-      if (beat_index == BEAT_INDEX_W'(BEATS - 1)) begin
-        next_sideband = '0;
-      end else begin
-        next_sideband = rbeat_sb_t'(in_data[(int'(beat_index)+1)*SB_W+:SB_W]);
+      sideband = rbeat_sb_t'(in_data[0+:SB_W]);
+      beat_data = in_data[CHUNK_W+:CHUNK_W];
+      next_sideband = '0;
+      for (int b = 0; b < BEATS; b++) begin
+        if (beat_index == BEAT_INDEX_W'(b)) begin
+          sideband  = rbeat_sb_t'(in_data[b*SB_W+:SB_W]);
+          beat_data = in_data[(b+1)*CHUNK_W+:CHUNK_W];
+          if (b < BEATS - 1) begin
+            next_sideband = rbeat_sb_t'(in_data[(b+1)*SB_W+:SB_W]);
+          end
+        end
       end
     end else begin
       sideband = sideband_held;

@@ -58,6 +58,18 @@ module lnc_axi_ni_slots #(
   logic tile_up_q;
   logic tile_down;
 
+  // Keep the lowest set bit
+  // The prefix OR doubles its span each step, so the depth grows with log N
+  // instead of the ripple of an increment.
+  function automatic logic [NUM_SLOTS-1:0] lowest_one(logic [NUM_SLOTS-1:0] vector);
+    logic [NUM_SLOTS-1:0] below;
+    below = vector << 1;
+    for (int span = 1; span < NUM_SLOTS; span *= 2) begin
+      below |= below << span;
+    end
+    return vector & ~below;
+  endfunction
+
   function automatic logic [SLOT_W-1:0] encode(logic [NUM_SLOTS-1:0] onehot);
     logic [SLOT_W-1:0] index;
     index = '0;
@@ -81,7 +93,7 @@ module lnc_axi_ni_slots #(
 
   // Pick a slot that neither side uses
   assign free_slots = ~valid & ~tile_busy;
-  assign alloc_onehot = free_slots & (~free_slots + NUM_SLOTS'(1));
+  assign alloc_onehot = lowest_one(free_slots);
   assign alloc_ok = (free_slots != '0);
   assign alloc_slot = encode(alloc_onehot);
 
@@ -95,7 +107,7 @@ module lnc_axi_ni_slots #(
   assign lookup_qos = entry[lookup_slot].qos;
 
   // Walk the slots open at a tile reset
-  assign walk_onehot = walk_pending & (~walk_pending + NUM_SLOTS'(1));
+  assign walk_onehot = lowest_one(walk_pending);
   assign walk_slot = encode(walk_onehot);
   assign walk_valid = (walk_pending != '0);
   assign walk_src = entry[walk_slot].src;

@@ -14,6 +14,9 @@ module lnc_axi_ni_tags #(
     input logic drain_tick,
 
     // Read allocation
+    input  logic                rd_load,
+    input  logic [    ID_W-1:0] rd_load_id,
+    input  logic [         7:0] rd_load_dst,
     input  logic                rd_alloc_fire,
     input  logic [    ID_W-1:0] rd_id,
     input  logic [         7:0] rd_dst,
@@ -26,6 +29,8 @@ module lnc_axi_ni_tags #(
     output logic                rd_same_pending,
 
     // Write allocation
+    input  logic             wr_load,
+    input  logic [ ID_W-1:0] wr_load_id,
     input  logic             wr_alloc_fire,
     input  logic [ ID_W-1:0] wr_id,
     input  logic             wr_local,
@@ -98,14 +103,27 @@ module lnc_axi_ni_tags #(
   logic [NUM_TAGS-1:0] freeing;
   logic [NUM_TAGS-1:0] same_write_id;
   logic [NUM_TAGS-1:0] same_read_id;
+  logic [NUM_TAGS-1:0] same_read_dst;
+  logic [NUM_TAGS-1:0] load_write_id;
+  logic [NUM_TAGS-1:0] load_read_id;
+  logic [NUM_TAGS-1:0] load_read_dst;
+  logic [NUM_TAGS-1:0] rd_new;
+  logic [NUM_TAGS-1:0] wr_new;
   logic [NUM_TAGS-1:0] predecessor;
   logic [NUM_TAGS-1:0] promote;
   logic has_predecessor;
   logic [TAG_W-1:0] predecessor_tag;
 
   // Lowest set bit and its index
+  // The prefix OR doubles its span each step, so the depth grows with log N
+  // instead of the ripple of an increment.
   function automatic logic [NUM_TAGS-1:0] lowest_one(logic [NUM_TAGS-1:0] vector);
-    return vector & (~vector + NUM_TAGS'(1));
+    logic [NUM_TAGS-1:0] below;
+    below = vector << 1;
+    for (int span = 1; span < NUM_TAGS; span *= 2) begin
+      below |= below << span;
+    end
+    return vector & ~below;
   endfunction
 
   function automatic logic [NUM_TAGS-1:0] reverse(logic [NUM_TAGS-1:0] vector);
@@ -147,24 +165,44 @@ module lnc_axi_ni_tags #(
   assign rd_tag_ok = (available != '0);
   assign wr_tag_ok = (available != '0) && !(rd_alloc_fire && (rd_onehot == wr_onehot));
 
-  // Match outstanding IDs
+  // Match outstanding IDs a cycle ahead
+  // Each channel's request is compared with every tag while it is staged. No
+  // tag of its kind is allocated while it waits, because only the staged
+  // request allocates, so the vectors need only the tag that the leaving
+  // request takes in the load cycle, and every tag freed since.
   for (genvar t = 0; t < NUM_TAGS; t++) begin : g_match
-    assign same_write_id[t] = valid[t] && write[t] && (id[t] == wr_id);
-    assign same_read_id[t]  = valid[t] && !write[t] && (id[t] == rd_id);
+    assign load_write_id[t] = valid[t] && write[t] && (id[t] == wr_load_id);
+    assign load_read_id[t]  = valid[t] && !write[t] && (id[t] == rd_load_id);
+    assign load_read_dst[t] = (dst[t] == rd_load_dst);
   end
 
+  assign rd_new = rd_alloc_fire ? rd_onehot : '0;
+  assign wr_new = (wr_alloc_fire && wr_tag_ok) ? wr_onehot : '0;
   assign r_freeing = r_free_valid ? (NUM_TAGS'(1) << r_free_tag) : '0;
   assign freeing = r_freeing | (b_free_valid ? (NUM_TAGS'(1) << b_free_tag) : '0);
-  assign wr_same_busy = (same_write_id != '0);
 
-  always_comb begin
-    rd_same_pending = 1'b0;
-    for (int t = 0; t < NUM_TAGS; t++) begin
-      if (same_read_id[t] && pending[t] && (dst[t] == rd_dst)) begin
-        rd_same_pending = 1'b1;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      same_write_id <= '0;
+      same_read_id  <= '0;
+      same_read_dst <= '0;
+    end else begin
+      if (wr_load) begin
+        same_write_id <= (load_write_id | ((wr_id == wr_load_id) ? wr_new : '0)) & ~freeing;
+      end else begin
+        same_write_id <= same_write_id & ~freeing;
+      end
+      if (rd_load) begin
+        same_read_id  <= (load_read_id | ((rd_id == rd_load_id) ? rd_new : '0)) & ~freeing;
+        same_read_dst <= (load_read_dst & ~rd_new) | ((rd_dst == rd_load_dst) ? rd_new : '0);
+      end else begin
+        same_read_id <= same_read_id & ~freeing;
       end
     end
   end
+
+  assign wr_same_busy = (same_write_id != '0);
+  assign rd_same_pending = ((same_read_id & same_read_dst & pending) != '0);
 
   // Find the read this one must follow
   assign predecessor = same_read_id & chain_last & ~r_freeing;

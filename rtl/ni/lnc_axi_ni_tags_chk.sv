@@ -15,6 +15,15 @@ module lnc_axi_ni_tags_chk #(
     input logic [NUM_TAGS-1:0] held_mid,
     input logic [NUM_TAGS-1:0] held_old,
     input logic [    ID_W-1:0] id           [NUM_TAGS],
+    input logic [         7:0] dst          [NUM_TAGS],
+    input logic [NUM_TAGS-1:0] same_write_id,
+    input logic [NUM_TAGS-1:0] same_read_id,
+    input logic [NUM_TAGS-1:0] same_read_dst,
+    input logic [    ID_W-1:0] wr_id,
+    input logic [    ID_W-1:0] rd_id,
+    input logic [         7:0] rd_dst,
+    input logic                rd_load,
+    input logic                wr_load,
     input logic                rd_alloc_fire,
     input logic [   TAG_W-1:0] rd_tag,
     input logic                wr_alloc_fire,
@@ -32,6 +41,11 @@ module lnc_axi_ni_tags_chk #(
 
   logic [NUM_TAGS-1:0] same_id_writes;
   logic write_id_unique;
+  logic [NUM_TAGS-1:0] write_match;
+  logic [NUM_TAGS-1:0] read_match;
+  logic [NUM_TAGS-1:0] read_dst_match;
+  logic write_stale;
+  logic read_stale;
 
   // Allocate only free tags
   a_read_alloc_free :
@@ -87,6 +101,47 @@ module lnc_axi_ni_tags_chk #(
   a_write_id_unique :
   assert property (@(posedge clk) disable iff (!rst_n) write_id_unique)
   else $error("two writes with one AWID are outstanding");
+
+  // Match the staged requests as a direct compare would
+  // A stage left empty after its request took a tag keeps a vector that no
+  // request uses until the next load, so the check waits for that load.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_stale <= 1'b0;
+      read_stale  <= 1'b0;
+    end else begin
+      if (wr_load) begin
+        write_stale <= 1'b0;
+      end else if (wr_alloc_fire) begin
+        write_stale <= 1'b1;
+      end
+      if (rd_load) begin
+        read_stale <= 1'b0;
+      end else if (rd_alloc_fire) begin
+        read_stale <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      write_match[t] = valid[t] && write[t] && (id[t] == wr_id);
+      read_match[t] = valid[t] && !write[t] && (id[t] == rd_id);
+      read_dst_match[t] = read_match[t] && (dst[t] == rd_dst);
+    end
+  end
+
+  a_write_match :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_stale && !$isunknown(
+      wr_id
+  ) |-> same_write_id == write_match)
+  else $error("staged write matches tags %h, expected %h", same_write_id, write_match);
+
+  a_read_match :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_stale && !$isunknown(
+      {rd_id, rd_dst}
+  ) |-> same_read_id == read_match && (same_read_id & same_read_dst) == read_dst_match)
+  else $error("staged read matches tags %h, expected %h", same_read_id, read_match);
 
   a_state_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -15,43 +15,7 @@ module lnc_axi_ni_target #(
     input logic mesh_up,
 
     // AXI4 master
-    output logic [SLOT_W-1:0] m_axi_awid,
-    output logic [ADDR_W-1:0] m_axi_awaddr,
-    output logic [       7:0] m_axi_awlen,
-    output logic [       2:0] m_axi_awsize,
-    output logic [       1:0] m_axi_awburst,
-    output logic              m_axi_awlock,
-    output logic [       3:0] m_axi_awcache,
-    output logic [       2:0] m_axi_awprot,
-    output logic [       3:0] m_axi_awqos,
-    output logic              m_axi_awvalid,
-    input  logic              m_axi_awready,
-    output logic [DATA_W-1:0] m_axi_wdata,
-    output logic [STRB_W-1:0] m_axi_wstrb,
-    output logic              m_axi_wlast,
-    output logic              m_axi_wvalid,
-    input  logic              m_axi_wready,
-    input  logic [SLOT_W-1:0] m_axi_bid,
-    input  logic [       1:0] m_axi_bresp,
-    input  logic              m_axi_bvalid,
-    output logic              m_axi_bready,
-    output logic [SLOT_W-1:0] m_axi_arid,
-    output logic [ADDR_W-1:0] m_axi_araddr,
-    output logic [       7:0] m_axi_arlen,
-    output logic [       2:0] m_axi_arsize,
-    output logic [       1:0] m_axi_arburst,
-    output logic              m_axi_arlock,
-    output logic [       3:0] m_axi_arcache,
-    output logic [       2:0] m_axi_arprot,
-    output logic [       3:0] m_axi_arqos,
-    output logic              m_axi_arvalid,
-    input  logic              m_axi_arready,
-    input  logic [SLOT_W-1:0] m_axi_rid,
-    input  logic [DATA_W-1:0] m_axi_rdata,
-    input  logic [       1:0] m_axi_rresp,
-    input  logic              m_axi_rlast,
-    input  logic              m_axi_rvalid,
-    output logic              m_axi_rready,
+    lnc_axi_if.master m_axi,
 
     // Request flits
     input  logic                             req_flit_valid,
@@ -81,6 +45,7 @@ module lnc_axi_ni_target #(
   typedef struct packed {
     logic              write;
     logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] id;
     logic [ADDR_W-1:0] addr;
     attr_t             attr;
   } command_t;
@@ -88,6 +53,7 @@ module lnc_axi_ni_target #(
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic              write;
+    resp_e             resp;
   } refusal_t;
 
   typedef struct packed {
@@ -106,6 +72,12 @@ module lnc_axi_ni_target #(
 
   command_t cmd_in;
   command_t cmd;
+  coord_t cmd_src;
+  logic exclusive_paired;
+  logic [SLOT_W-1:0] exclusive_id;
+  logic [SLOT_W-1:0] b_slot;
+  logic [NUM_SLOTS-1:0] slot_busy;
+  logic [NUM_SLOTS-1:0] held;
   logic cmd_push;
   logic cmd_push_ready;
   logic cmd_valid;
@@ -206,11 +178,38 @@ module lnc_axi_ni_target #(
       .cmd_slot          (cmd_in.slot),
       .cmd_addr          (cmd_in.addr),
       .cmd_attr          (cmd_in.attr),
+      .cmd_src           (cmd_src),
+      .exclusive_paired  (exclusive_paired),
       .refuse_valid      (refusal_push),
       .refuse_ready      (refusal_push_ready),
       .refuse_slot       (refusal_in.slot),
-      .refuse_write      (refusal_in.write)
+      .refuse_write      (refusal_in.write),
+      .refuse_resp       (refusal_in.resp)
   );
+
+  // Give an exclusive write the ID of its exclusive read
+  // The slave's monitor pairs the two by ID, so the ID of an exclusive read is
+  // kept from reuse until the same initiator thread, its source tile and AXI
+  // ID, sends the exclusive write.
+  lnc_axi_ni_exclusive u_exclusive (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mesh_up       (mesh_up),
+      .src           (cmd_src),
+      .id            (cmd_in.attr.id),
+      .paired        (exclusive_paired),
+      .paired_id     (exclusive_id),
+      .reserve       (cmd_push && !cmd_in.write && cmd_in.attr.lock),
+      .reserve_slot  (cmd_in.slot),
+      .claim         (cmd_push && cmd_in.write && cmd_in.attr.lock),
+      .claim_slot    (cmd_in.slot),
+      .response_valid(m_axi.bvalid && m_axi.bready),
+      .response_id   (m_axi.bid),
+      .response_slot (b_slot),
+      .held          (held)
+  );
+
+  assign cmd_in.id = (cmd_in.write && cmd_in.attr.lock) ? exclusive_id : cmd_in.slot;
 
   lnc_axi_ni_wbuf #(
       .DEPTH(WBUF_BEATS)
@@ -265,52 +264,52 @@ module lnc_axi_ni_target #(
 
   // Issue the oldest request
   assign cmd_beats = BEATS_W'(cmd.attr.len) + BEATS_W'(1);
-  assign aw_free   = !m_axi_awvalid || m_axi_awready;
-  assign ar_free   = !m_axi_arvalid || m_axi_arready;
+  assign aw_free   = !m_axi.awvalid || m_axi.awready;
+  assign ar_free   = !m_axi.arvalid || m_axi.arready;
   assign aw_load   = mesh_up && cmd_valid && cmd.write && aw_free && w_job_ready;
   assign ar_load   = mesh_up && cmd_valid && !cmd.write && ar_free && rbuf_reserve_ok;
   assign cmd_pop   = aw_load || ar_load;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_axi_awvalid <= 1'b0;
-      m_axi_arvalid <= 1'b0;
+      m_axi.awvalid <= 1'b0;
+      m_axi.arvalid <= 1'b0;
     end else begin
       if (aw_load) begin
-        m_axi_awvalid <= 1'b1;
-      end else if (m_axi_awready) begin
-        m_axi_awvalid <= 1'b0;
+        m_axi.awvalid <= 1'b1;
+      end else if (m_axi.awready) begin
+        m_axi.awvalid <= 1'b0;
       end
       if (ar_load) begin
-        m_axi_arvalid <= 1'b1;
-      end else if (m_axi_arready) begin
-        m_axi_arvalid <= 1'b0;
+        m_axi.arvalid <= 1'b1;
+      end else if (m_axi.arready) begin
+        m_axi.arvalid <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      m_axi_awid <= cmd.slot;
-      m_axi_awaddr <= cmd.addr;
-      m_axi_awlen <= cmd.attr.len;
-      m_axi_awsize <= cmd.attr.size;
-      m_axi_awburst <= cmd.attr.burst;
-      m_axi_awlock <= cmd.attr.lock;
-      m_axi_awcache <= cmd.attr.cache;
-      m_axi_awprot <= cmd.attr.prot;
-      m_axi_awqos <= cmd.attr.qos;
+      m_axi.awid <= cmd.id;
+      m_axi.awaddr <= cmd.addr;
+      m_axi.awlen <= cmd.attr.len;
+      m_axi.awsize <= cmd.attr.size;
+      m_axi.awburst <= cmd.attr.burst;
+      m_axi.awlock <= cmd.attr.lock;
+      m_axi.awcache <= cmd.attr.cache;
+      m_axi.awprot <= cmd.attr.prot;
+      m_axi.awqos <= cmd.attr.qos;
     end
     if (ar_load) begin
-      m_axi_arid <= cmd.slot;
-      m_axi_araddr <= cmd.addr;
-      m_axi_arlen <= cmd.attr.len;
-      m_axi_arsize <= cmd.attr.size;
-      m_axi_arburst <= cmd.attr.burst;
-      m_axi_arlock <= cmd.attr.lock;
-      m_axi_arcache <= cmd.attr.cache;
-      m_axi_arprot <= cmd.attr.prot;
-      m_axi_arqos <= cmd.attr.qos;
+      m_axi.arid <= cmd.id;
+      m_axi.araddr <= cmd.addr;
+      m_axi.arlen <= cmd.attr.len;
+      m_axi.arsize <= cmd.attr.size;
+      m_axi.arburst <= cmd.attr.burst;
+      m_axi.arlock <= cmd.attr.lock;
+      m_axi.arcache <= cmd.attr.cache;
+      m_axi.arprot <= cmd.attr.prot;
+      m_axi.arqos <= cmd.attr.qos;
     end
   end
 
@@ -362,15 +361,15 @@ module lnc_axi_ni_target #(
       .in_valid (w_stage_valid),
       .in_ready (),
       .in_data  ({wbuf_rd_data[DATA_W-1:0], wbuf_rd_data[DATA_W+:STRB_W], w_stage_last}),
-      .out_valid(m_axi_wvalid),
-      .out_ready(m_axi_wready),
+      .out_valid(m_axi.wvalid),
+      .out_ready(m_axi.wready),
       .out_data (w_out),
       .count    (w_count)
   );
 
-  assign m_axi_wdata = w_out.data;
-  assign m_axi_wstrb = w_out.strb;
-  assign m_axi_wlast = w_out.last;
+  assign m_axi.wdata = w_out.data;
+  assign m_axi.wstrb = w_out.strb;
+  assign m_axi.wlast = w_out.last;
 
   // Collect read data
   lnc_axi_ni_rob #(
@@ -388,15 +387,15 @@ module lnc_axi_ni_target #(
       .free_valid    (rbuf_free_valid),
       .free_region   (rbuf_free_region),
       .wr_en         (r_take),
-      .wr_addr       (slot_base[m_axi_rid] + RBUF_AW'(slot_beats[m_axi_rid])),
-      .wr_data       ({m_axi_rresp, m_axi_rdata}),
+      .wr_addr       (slot_base[m_axi.rid] + RBUF_AW'(slot_beats[m_axi.rid])),
+      .wr_data       ({m_axi.rresp, m_axi.rdata}),
       .rd_en         (rbuf_rd_en),
       .rd_addr       (rbuf_rd_addr),
       .rd_data       (rbuf_rd_data)
   );
 
-  assign m_axi_rready = mesh_up;
-  assign r_take = m_axi_rvalid && m_axi_rready;
+  assign m_axi.rready = mesh_up;
+  assign r_take = m_axi.rvalid && m_axi.rready;
 
   lnc_axi_ni_fifo #(
       .WIDTH(SLOT_W),
@@ -406,9 +405,9 @@ module lnc_axi_ni_target #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (r_take && m_axi_rlast),
+      .in_valid (r_take && m_axi.rlast),
       .in_ready (),
-      .in_data  (m_axi_rid),
+      .in_data  (m_axi.rid),
       .out_valid(rdone_valid),
       .out_ready(rdone_pop),
       .out_data (rdone_slot),
@@ -416,9 +415,9 @@ module lnc_axi_ni_target #(
   );
 
   // Take write responses, dropping those of orphaned requests
-  assign m_axi_bready = mesh_up && (orphan[m_axi_bid] || b_push_ready);
-  assign b_push = m_axi_bvalid && m_axi_bready && !orphan[m_axi_bid];
-  assign b_entry = '{slot: m_axi_bid, resp: resp_e'(m_axi_bresp)};
+  assign m_axi.bready = mesh_up && (orphan[b_slot] || b_push_ready);
+  assign b_push = m_axi.bvalid && m_axi.bready && !orphan[b_slot];
+  assign b_entry = '{slot: b_slot, resp: resp_e'(m_axi.bresp)};
 
   lnc_axi_ni_fifo #(
       .WIDTH($bits(b_entry_t)),
@@ -437,21 +436,23 @@ module lnc_axi_ni_target #(
   );
 
   // Track slots
+  assign busy = slot_busy | held;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy   <= '0;
+      slot_busy <= '0;
       orphan <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if ((aw_load || ar_load) && (cmd.slot == SLOT_W'(s))) begin
-          busy[s]   <= 1'b1;
+          slot_busy[s] <= 1'b1;
           orphan[s] <= 1'b0;
         end else begin
-          if ((m_axi_bvalid && m_axi_bready && (m_axi_bid == SLOT_W'(s))) ||
+          if ((m_axi.bvalid && m_axi.bready && (b_slot == SLOT_W'(s))) ||
               (done_valid && (done_slot == SLOT_W'(s)))) begin
-            busy[s] <= 1'b0;
+            slot_busy[s] <= 1'b0;
           end
-          if (mesh_down && busy[s]) begin
+          if (mesh_down && slot_busy[s]) begin
             orphan[s] <= 1'b1;
           end
         end
@@ -465,7 +466,7 @@ module lnc_axi_ni_target #(
         slot_base[s]   <= rbuf_reserve_base;
         slot_region[s] <= rbuf_reserve_region;
         slot_beats[s]  <= '0;
-      end else if (r_take && (m_axi_rid == SLOT_W'(s))) begin
+      end else if (r_take && (m_axi.rid == SLOT_W'(s))) begin
         slot_beats[s] <= slot_beats[s] + BEATS_W'(1);
       end
     end
@@ -488,6 +489,7 @@ module lnc_axi_ni_target #(
       .refuse_ready    (refusal_pop),
       .refuse_slot     (refusal.slot),
       .refuse_write    (refusal.write),
+      .refuse_resp     (refusal.resp),
       .rdone_valid     (rdone_valid),
       .rdone_ready     (rdone_pop),
       .rdone_slot      (rdone_slot),

@@ -169,8 +169,12 @@ module lnc_axi_ni_wr_pack #(
       end
       if (send_header) begin
         out_valid <= 1'b1;
-        out_kind <= (header_select == '0) ? FLIT_HEAD : FLIT_BODY;
-        out_data <= header[header_select*FLIT_W+:FLIT_W];
+        out_kind  <= (header_select == '0) ? FLIT_HEAD : FLIT_BODY;
+        for (int f = 0; f < HEADER_FLITS; f++) begin
+          if (header_select == HEADER_INDEX_W'(f)) begin
+            out_data <= header[f*FLIT_W+:FLIT_W];
+          end
+        end
         header_index <= header_select + HEADER_INDEX_W'(1);
       end
       case (state)

@@ -25,7 +25,8 @@ package lnc_ni_pkg;
 
   // Request attributes, chunk 2 of a request
   typedef struct packed {
-    logic [38:0]      reserved;
+    logic [30:0]      reserved;
+    logic [ID_W-1:0]  id;
     logic [LEN_W-1:0] len;
     logic [2:0]       size;
     logic [1:0]       burst;

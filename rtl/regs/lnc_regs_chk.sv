@@ -42,7 +42,9 @@ module lnc_regs_chk #(
   // Arm a cycle after each side has been reset
   // The flags start from an initial value, because a random start state would
   // arm the stability checks before the first reset. The extra cycle gives
-  // $stable a sampled value to compare with.
+  // $stable a sampled value to compare with. The PREADY checks wait as well,
+  // because the synchronized reset of the block reads random values until its
+  // first clock edge, and PREADY follows the random state until then.
   initial begin
     tile_seen_reset = 1'b0;
     tile_armed = 1'b0;
@@ -70,15 +72,15 @@ module lnc_regs_chk #(
   else $error("unknown PREADY or PSLVERR");
 
   a_pready_in_access :
-  assert property (@(posedge clk_tile) pready |-> psel && penable)
+  assert property (@(posedge clk_tile) disable iff (!tile_armed) pready |-> psel && penable)
   else $error("PREADY outside an access phase");
 
   a_pready_pulse :
-  assert property (@(posedge clk_tile) pready |=> !pready)
+  assert property (@(posedge clk_tile) disable iff (!tile_armed) pready |=> !pready)
   else $error("PREADY held past one cycle");
 
   a_pslverr_with_ready :
-  assert property (@(posedge clk_tile) pslverr |-> pready)
+  assert property (@(posedge clk_tile) disable iff (!tile_armed) pslverr |-> pready)
   else $error("PSLVERR without PREADY");
 
   a_quiet_in_reset :
