@@ -20,6 +20,7 @@ module tb_lnc_ibuf;
   lnc_flit_if #(.FLIT_W(TB_FLIT_W)) out_if ();
   lnc_ivc_if #(.NVC(TB_NVC)) ivc_if ();
   lnc_credit_if credit_if ();
+  lnc_probe_in_if #(.NVC(TB_NVC)) circuit_if ();
   lnc_bist_if #(
       .SLOT_AW(TB_SLOT_AW),
       .WORD_W (TB_WORD_W),
@@ -40,9 +41,11 @@ module tb_lnc_ibuf;
       .in_route_port  (tb_if.route_port),
       .in_route_switch(tb_if.route_switch),
       .ivc            (ivc_if),
+      .circuit        (circuit_if),
       .out            (out_if),
       .credit         (credit_if),
       .bist           (bist_if),
+      .vc_room        (tb_if.vc_room[TB_NVC-1:0]),
       .event_corrected(tb_if.event_corrected),
       .event_poisoned (tb_if.event_poisoned),
       .port_failed    (tb_if.port_failed)
@@ -326,7 +329,7 @@ module tb_lnc_ibuf;
     if (env.count_shrinks == 0 || env.count_grows == 0) env.fail("no SHRINK or GROW seen");
   endtask
 
-  // Retire slots under traffic until the port gives up
+  // Retire slots under traffic until no slot can be spared, then fail the port
   task automatic test_retire();
     int slot;
     int vc;
@@ -334,7 +337,7 @@ module tb_lnc_ibuf;
     retired = 0;
     env.write_percent = 70;
     env.read_percent = 60;
-    while (!env.port_failed_expected && retired < TB_SLOTS) begin
+    while (env.count_skipped == 0 && retired < TB_SLOTS) begin
       do begin
         vc   = $urandom_range(TB_NVC - 1, 0);
         slot = env.random_used_slot(vc);
@@ -343,22 +346,38 @@ module tb_lnc_ibuf;
       env.queue_raw(1'b1, slot);
       env.queue_raw(1'b0, slot);
       settle(20000);
-      if (env.port_failed_expected) break;
+      if (env.count_skipped != 0) break;
       if ($urandom_range(7, 0) == 0) begin
         env.queue_command(COMMAND_RETURN, slot);
         settle(20000);
         slot = env.random_used_slot(vc);
         env.queue_command(COMMAND_TAKE, slot);
         settle(20000);
-        if (env.port_failed_expected) break;
+        if (env.count_skipped != 0) break;
       end
       env.queue_command(COMMAND_RETIRE, slot);
       settle(200);
       retired++;
       if (retired % 8 == 0) env.report($sformatf("%0d retired", retired));
     end
+    if (env.count_skipped == 0) env.fail("no take was ever skipped");
+    if (env.spare_count() != 0) env.fail("a take was skipped with a spare free");
+    for (int v = 0; v < TB_NVC; v++) begin
+      if (nominal_entries(v) > 0 && env.ring_size(v) != 1) begin
+        env.fail($sformatf("take skipped while VC %0d keeps %0d slots", v, env.ring_size(v)));
+      end
+    end
+    env.report("every VC down to one slot");
+
+    // Fail the port from the test port
     env.run(50);
-    if (!env.port_failed_expected) env.fail("port never gave up");
+    if (tb_if.port_failed !== 1'b0) env.fail("port failed before it was told to");
+    bist_if.fail_port = 1'b1;
+    env.port_failed_expected = 1'b1;
+    env.port_failed_cycle = env.cycle + 2;
+    env.step();
+    bist_if.fail_port = 1'b0;
+    env.run(50);
     env.report("port failed");
     env.drain(20000);
   endtask
@@ -535,12 +554,115 @@ module tb_lnc_ibuf;
     if (bits == 1 && env.count_corrected == 0) env.fail("no flit came out corrected");
   endtask
 
+  // Cancel takes that wait for an idle or blocked VC
+  // Pass 0 waits on an empty VC for a credit to withhold, pass 1 has sent its
+  // SHRINK and waits for an occupied entry, and pass 2 waits for a swap.
+  task automatic test_cancel();
+    int vc;
+    int slot;
+    int depth_before;
+    for (int pass = 0; pass < 3; pass++) begin
+      env.reset_dut(3);
+      do vc = $urandom_range(TB_NVC - 1, 0); while (nominal_entries(vc) < 2);
+      for (int v = 0; v < TB_NVC; v++) begin
+        env.write_enable[v] = (v == vc);
+        env.read_enable[v]  = 1'b0;
+      end
+      env.write_percent = 0;
+      if (pass != 2) begin
+        env.queue_command(COMMAND_TAKE, TB_SLOTS - 2);
+        env.queue_command(COMMAND_TAKE, TB_SLOTS - 1);
+        settle(100);
+      end
+
+      // Fill the VC past the slot to take
+      if (pass != 0) begin
+        env.write_percent = 100;
+        while (env.fifo[vc].size() < nominal_entries(vc)) env.step();
+        env.write_percent = 0;
+        env.run(2);
+      end
+      slot = (pass == 0) ? env.map_slot[vc][0] : env.map_slot[vc][(env.writes_per_vc[vc] - 1) %
+                                                                   nominal_entries(vc)];
+      depth_before = env.advertised[vc];
+      env.queue_command(COMMAND_TAKE, slot);
+      env.commands[0].cancel_after = 60;
+      if (pass == 1) begin
+        env.step();
+        env.read_enable[vc] = 1'b1;
+        env.read_percent = 100;
+        while (env.count_shrinks == 0) env.step();
+        env.read_enable[vc] = 1'b0;
+      end
+      settle(200);
+      if (env.count_cancelled != (pass + 1))
+        env.fail($sformatf("pass %0d: take not cancelled", pass));
+      if (env.advertised[vc] != depth_before) begin
+        env.fail($sformatf(
+                 "pass %0d: VC %0d depth %0d after the cancel, expected %0d",
+                 pass,
+                 vc,
+                 env.advertised[vc],
+                 depth_before
+                 ));
+      end
+      env.read_enable[vc] = 1'b1;
+      env.drain(400);
+      env.report($sformatf("pass %0d: cancelled take of slot %0d on VC %0d", pass, slot, vc));
+    end
+  endtask
+
+  // Hold, release and rewind circuits under traffic, with peeks
+  task automatic test_circuit(int rounds);
+    int vc;
+    int slot;
+    env.max_packet = 6;
+    env.write_percent = 60;
+    env.read_percent = 60;
+    env.peek_percent = 10;
+    for (int round = 0; round < rounds; round++) begin
+      do vc = $urandom_range(TB_NVC - 1, 0); while (nominal_entries(vc) == 0);
+
+      // Hold from a head, as a circuit does
+      while (!((env.fifo[vc].size() != 0 && env.fifo[vc][0].kind[0]) ||
+               (env.fifo[vc].size() == 0 && env.packet_left[vc] == 0))) begin
+        env.step();
+      end
+      env.hold[vc] = 1'b1;
+      if (!env.busy()) begin
+        slot = env.random_slot_in(SLOT_OUT);
+        if (slot >= 0) env.queue_command(COMMAND_RETURN, slot);
+        else env.queue_command(COMMAND_TAKE, env.random_used_slot(vc));
+      end
+      env.run($urandom_range(60, 5));
+      if ($urandom_range(1, 0) == 1) begin
+        env.rewind_request = vc;
+        env.run($urandom_range(40, 1));
+      end
+      env.release_request = vc;
+      env.run($urandom_range(20, 1));
+      if (round % 20 == 19) begin
+        env.report($sformatf(
+                   "round %0d: peeks %0d releases %0d rewinds %0d",
+                   round + 1,
+                   env.count_peeks,
+                   env.count_releases,
+                   env.count_rewinds
+                   ));
+      end
+    end
+    env.peek_percent = 0;
+    settle(4000);
+    env.drain(4000);
+    if (env.count_peeks == 0 || env.count_rewinds == 0) env.fail("no peek or rewind made");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     full_name = {"ibuf_", TB_CONFIG, test_name};
     swap_with_write = 0;
     swap_onto_write = 0;
-    env = new(in_if, out_if, ivc_if, credit_if, bist_if, tb_if);
+    env = new(in_if, out_if, ivc_if, credit_if, bist_if, tb_if, circuit_if);
     $display("test %s: %0d VCs, %0d slots, word %0d bits", test_name, TB_NVC, TB_SLOTS, TB_WORD_W);
     env.reset_dut(4);
     unique case (test_name)
@@ -556,6 +678,8 @@ module tb_lnc_ibuf;
       "retire_spare": test_retire_spare();
       "ecc_double": test_ecc(2);
       "ecc_single": test_ecc(1);
+      "circuit": test_circuit(200);
+      "cancel": test_cancel();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     env.report("end");

@@ -5,10 +5,11 @@ interface tb_lnc_ibuf_if (
 );
   import lnc_pkg::*;
 
-  logic  rst_n;
+  logic rst_n;
   port_e route_port;
-  logic  route_switch;
-  logic  event_corrected;
-  logic  event_poisoned;
-  logic  port_failed;
+  logic route_switch;
+  logic event_corrected;
+  logic event_poisoned;
+  logic port_failed;
+  logic [NUM_CLASSES*(VC_COUNT_MAX+VC_COUNT_MAX)-1:0] vc_room;
 endinterface

@@ -82,6 +82,10 @@ package tb_lnc_ibuf_pkg;
     int message_vc;
     bit message_expected;
     bit fails_port;
+    bit skip_expected;
+    int cancel_after;
+    bit cancelled;
+    bit shrink_seen;
   endclass
 
   // Traffic, reference model and checks
@@ -92,6 +96,7 @@ package tb_lnc_ibuf_pkg;
     virtual lnc_credit_if credit_vif;
     virtual lnc_bist_if #(TB_SLOT_AW, TB_WORD_W, TB_NVC) bist_vif;
     virtual tb_lnc_ibuf_if tb_vif;
+    virtual lnc_probe_in_if #(TB_NVC) circuit_vif;
 
     int cycle;
     int errors;
@@ -104,6 +109,33 @@ package tb_lnc_ibuf_pkg;
     int held_age[TB_NVC];
     int wait_count[TB_NVC];
     tb_flit pending_out[$];
+
+    // Reads whose slot is not yet freed, and circuit holds
+    int unfreed[TB_NVC];
+    tb_flit held_flits[TB_NVC][$];
+    bit tail_held[TB_NVC];
+    bit hold[TB_NVC];
+    port_e snap_port[TB_NVC];
+    bit snap_switch[TB_NVC];
+    bit snap_qos[TB_NVC];
+    int snap_age[TB_NVC];
+    int release_request;
+    int rewind_request;
+    int peek_percent;
+    int count_peeks;
+    int count_releases;
+    int count_rewinds;
+    int count_skipped;
+    int count_cancelled;
+
+    // Pool model before the running command, restored when it is cancelled
+    int saved_map[TB_NVC][DEPTH_MAX];
+    slot_state_e saved_state[TB_SLOTS];
+    int saved_owner_vc[TB_SLOTS];
+    int saved_owner_index[TB_SLOTS];
+
+    // The test engine drives the test port instead of the model
+    bit engine;
 
     // Upstream sender
     int credits[TB_NVC];
@@ -170,14 +202,17 @@ package tb_lnc_ibuf_pkg;
     function new(virtual lnc_flit_if #(TB_FLIT_W) in_vif, virtual lnc_flit_if #(TB_FLIT_W) out_vif,
                  virtual lnc_ivc_if #(TB_NVC) ivc_vif, virtual lnc_credit_if credit_vif,
                  virtual lnc_bist_if #(TB_SLOT_AW, TB_WORD_W, TB_NVC) bist_vif,
-                 virtual tb_lnc_ibuf_if tb_vif);
+                 virtual tb_lnc_ibuf_if tb_vif, virtual lnc_probe_in_if #(TB_NVC) circuit_vif);
       this.in_vif = in_vif;
       this.out_vif = out_vif;
       this.ivc_vif = ivc_vif;
       this.credit_vif = credit_vif;
       this.bist_vif = bist_vif;
       this.tb_vif = tb_vif;
+      this.circuit_vif = circuit_vif;
       errors = 0;
+      peek_percent = 0;
+      engine = 1'b0;
       cycle = 0;
       write_percent = 60;
       read_percent = 60;
@@ -217,6 +252,10 @@ package tb_lnc_ibuf_pkg;
         advertised[v] = nominal_entries(v);
         packet_left[v] = 0;
         writes_per_vc[v] = 0;
+        unfreed[v] = 0;
+        held_flits[v].delete();
+        tail_held[v] = 1'b0;
+        hold[v] = 1'b0;
         for (int i = 0; i < DEPTH_MAX; i++) begin
           map_slot[v][i] = -1;
         end
@@ -237,6 +276,8 @@ package tb_lnc_ibuf_pkg;
         raw_known[s] = 1'b0;
       end
       credit_arriving = -1;
+      release_request = -1;
+      rewind_request  = -1;
       pending_out.delete();
       commands.delete();
       active = null;
@@ -261,17 +302,27 @@ package tb_lnc_ibuf_pkg;
       tb_vif.route_switch = 1'b0;
       ivc_vif.read_valid = 1'b0;
       ivc_vif.read_vc = '0;
-      bist_vif.access_valid = 1'b0;
-      bist_vif.access_write = 1'b0;
-      bist_vif.access_slot = '0;
-      bist_vif.access_wdata = '0;
-      bist_vif.take_valid = 1'b0;
-      bist_vif.take_slot = '0;
-      bist_vif.return_valid = 1'b0;
-      bist_vif.return_slot = '0;
-      bist_vif.retire_valid = 1'b0;
-      bist_vif.retire_slot = '0;
-      bist_vif.check_vc = '0;
+      if (!engine) begin
+        bist_vif.access_valid = 1'b0;
+        bist_vif.access_write = 1'b0;
+        bist_vif.access_slot = '0;
+        bist_vif.access_wdata = '0;
+        bist_vif.take_valid = 1'b0;
+        bist_vif.take_slot = '0;
+        bist_vif.return_valid = 1'b0;
+        bist_vif.return_slot = '0;
+        bist_vif.retire_valid = 1'b0;
+        bist_vif.retire_slot = '0;
+        bist_vif.check_vc = '0;
+        bist_vif.take_cancel = 1'b0;
+        bist_vif.access_side_wdata = '0;
+        bist_vif.fail_port = 1'b0;
+      end
+      circuit_vif.hold = '0;
+      circuit_vif.release_held = '0;
+      circuit_vif.rewind = '0;
+      circuit_vif.peek_grant = 1'b0;
+      circuit_vif.peek_vc = '0;
     endfunction
 
     // Reset the pool and drive traffic from the first cycle after it
@@ -293,6 +344,19 @@ package tb_lnc_ibuf_pkg;
         if (map_slot[vc][i] >= 0) size++;
       end
       return size;
+    endfunction
+
+    function int ring_vcs();
+      int vcs;
+      vcs = 0;
+      for (int v = 0; v < TB_NVC; v++) begin
+        if (nominal_entries(v) > 0) vcs++;
+      end
+      return vcs;
+    endfunction
+
+    function int occupied(int vc);
+      return fifo[vc].size() + held_flits[vc].size() + unfreed[vc];
     endfunction
 
     function int spare_count();
@@ -369,7 +433,7 @@ package tb_lnc_ibuf_pkg;
           end
         end
         if (donor < 0) begin
-          command.fails_port = 1'b1;
+          command.skip_expected = 1'b1;
           return;
         end
         donor_index = -1;
@@ -428,6 +492,7 @@ package tb_lnc_ibuf_pkg;
         slot_model[command.slot] = SLOT_RETIRED;
         raw_known[command.slot]  = 1'b0;
         retired_count++;
+        if (int'(TB_SLOTS) - retired_count < ring_vcs()) command.fails_port = 1'b1;
       end
     endfunction
 
@@ -440,6 +505,10 @@ package tb_lnc_ibuf_pkg;
       command.slot = slot;
       command.message_expected = 1'b0;
       command.fails_port = 1'b0;
+      command.skip_expected = 1'b0;
+      command.cancel_after = -1;
+      command.cancelled = 1'b0;
+      command.shrink_seen = 1'b0;
       commands.push_back(command);
     endfunction
 
@@ -511,7 +580,7 @@ package tb_lnc_ibuf_pkg;
               fail($sformatf(
                    "corrected slot %0d, expected %0d", bist_vif.corrected_slot, expected.slot));
             end
-          end else if (!expected.expect_poisoned && tb_vif.event_corrected !== 1'b0) begin
+          end else if (!engine && !expected.expect_poisoned && tb_vif.event_corrected !== 1'b0) begin
             fail("unexpected corrected event");
           end
           if (tb_vif.event_corrected === 1'b1) count_corrected++;
@@ -528,15 +597,20 @@ package tb_lnc_ibuf_pkg;
       for (int v = 0; v < TB_NVC; v++) begin
         freed = (message.vc == VC_W'(v)) &&
             (message.op == CREDIT_RETURN || message.op == CREDIT_SHRINK);
-        if (credits[v] + fifo[v].size() + int'(freed) != advertised[v]) begin
+        if (credits[v] + fifo[v].size() + held_flits[v].size() + unfreed[v] != advertised[v]) begin
           fail($sformatf(
-               "VC %0d credits %0d + occupied %0d + freed %0d != depth %0d",
+               "VC %0d credits %0d + unread %0d + held %0d + unfreed %0d != depth %0d",
                v,
                credits[v],
                fifo[v].size(),
-               freed,
+               held_flits[v].size(),
+               unfreed[v],
                advertised[v]
                ));
+        end
+        if (freed) begin
+          if (unfreed[v] == 0) fail($sformatf("VC %0d freed a slot that holds no read flit", v));
+          else unfreed[v]--;
         end
       end
       if (message.op != CREDIT_NONE && int'(message.vc) >= TB_NVC) begin
@@ -545,11 +619,21 @@ package tb_lnc_ibuf_pkg;
         unique case (message.op)
           CREDIT_RETURN: credit_arriving = int'(message.vc);
           CREDIT_SHRINK, CREDIT_GROW: begin
-            if (active == null || !active.message_expected || active.message_op != message.op ||
-                active.message_vc != int'(message.vc)) begin
+            if (!engine && active != null && active.cancelled && !active.shrink_seen &&
+                message.op == CREDIT_SHRINK && active.message_vc == int'(message.vc)) begin
+              active.shrink_seen = 1'b1;
+              active.message_expected = 1'b1;
+              active.message_op = CREDIT_GROW;
+            end else if (!engine && (active == null || !active.message_expected ||
+                active.message_op != message.op || active.message_vc != int'(message.vc))) begin
               fail($sformatf("unexpected %s on VC %0d", message.op.name(), message.vc));
-            end else begin
+            end else if (!engine) begin
               active.message_expected = 1'b0;
+              if (message.op == CREDIT_SHRINK) active.shrink_seen = 1'b1;
+              if (message.op == CREDIT_SHRINK && active.cancelled) begin
+                active.message_expected = 1'b1;
+                active.message_op = CREDIT_GROW;
+              end
             end
             if (message.op == CREDIT_SHRINK) begin
               advertised[message.vc]--;
@@ -566,9 +650,37 @@ package tb_lnc_ibuf_pkg;
 
       // Front state
       for (int v = 0; v < TB_NVC; v++) begin
-        if (ivc_vif.front_valid[v] !== (fifo[v].size() != 0)) begin
+        if (circuit_vif.held_none[v] !== (held_flits[v].size() == 0 && unfreed[v] == 0)) begin
           fail($sformatf(
-               "VC %0d front_valid %b, expected %b", v, ivc_vif.front_valid[v], fifo[v].size() != 0
+               "VC %0d held_none %b, held %0d unfreed %0d",
+               v,
+               circuit_vif.held_none[v],
+               held_flits[v].size(),
+               unfreed[v]
+               ));
+        end
+        if (active == null && idle_cycles > 1 && nominal_entries(
+                v
+            ) > 0 && tb_vif.vc_room[v] !==
+                (fifo[v].size() + held_flits[v].size() + unfreed[v] < ring_size(
+                v
+            ))) begin
+          fail($sformatf(
+               "VC %0d vc_room %b with %0d of %0d entries in use",
+               v,
+               tb_vif.vc_room[v],
+               fifo[v].size() + held_flits[v].size() + unfreed[v],
+               ring_size(
+                   v
+               )
+               ));
+        end
+        if (ivc_vif.front_valid[v] !== (fifo[v].size() != 0 && !tail_held[v])) begin
+          fail($sformatf(
+               "VC %0d front_valid %b, expected %b",
+               v,
+               ivc_vif.front_valid[v],
+               fifo[v].size() != 0 && !tail_held[v]
                ));
         end else if (fifo[v].size() != 0) begin
           if (ivc_vif.front_kind[v] !== fifo[v][0].kind) begin
@@ -602,92 +714,115 @@ package tb_lnc_ibuf_pkg;
         end
       end
 
-      // Service commands
-      if (bist_vif.take_done === 1'b1 || bist_vif.return_done === 1'b1 ||
-          bist_vif.retire_done === 1'b1) begin
+      if (!engine) begin
+        // Service commands
+        if (bist_vif.take_done === 1'b1 || bist_vif.return_done === 1'b1 ||
+            bist_vif.retire_done === 1'b1) begin
+          if (active == null) begin
+            fail("done without a command");
+          end else if ((active.kind == COMMAND_TAKE && bist_vif.take_done !== 1'b1) ||
+                       (active.kind == COMMAND_RETURN && bist_vif.return_done !== 1'b1) ||
+                       (active.kind == COMMAND_RETIRE && bist_vif.retire_done !== 1'b1)) begin
+            fail("done of the wrong command");
+          end else begin
+            if (active.message_expected) begin
+              fail($sformatf(
+                   "%s of slot %0d done before its %s on VC %0d",
+                   active.kind.name(),
+                   active.slot,
+                   active.message_op.name(),
+                   active.message_vc
+                   ));
+            end
+            if (active.kind == COMMAND_TAKE && !active.cancelled &&
+              bist_vif.take_skipped !== active.skip_expected) begin
+              fail($sformatf(
+                   "take of slot %0d skipped %b, expected %b",
+                   active.slot,
+                   bist_vif.take_skipped,
+                   active.skip_expected
+                   ));
+            end
+            if (bist_vif.take_skipped === 1'b1) count_skipped++;
+            if (active.cancelled && bist_vif.take_skipped === 1'b1) begin
+              map_slot = saved_map;
+              slot_model = saved_state;
+              owner_vc = saved_owner_vc;
+              owner_index = saved_owner_index;
+              count_cancelled++;
+            end
+            if (active.fails_port) begin
+              port_failed_expected = 1'b1;
+              port_failed_cycle = cycle + 2;
+            end
+            count_commands++;
+            active = null;
+            idle_cycles = 0;
+          end
+        end
+
+        // Pool status while no command runs
         if (active == null) begin
-          fail("done without a command");
-        end else if ((active.kind == COMMAND_TAKE && bist_vif.take_done !== 1'b1) ||
-                     (active.kind == COMMAND_RETURN && bist_vif.return_done !== 1'b1) ||
-                     (active.kind == COMMAND_RETIRE && bist_vif.retire_done !== 1'b1)) begin
-          fail("done of the wrong command");
-        end else begin
-          if (active.message_expected) begin
+          idle_cycles++;
+        end
+        if (active == null && idle_cycles > 1) begin
+          if (int'(bist_vif.spares_free) != spare_count()) begin
+            fail($sformatf("spares_free %0d, expected %0d", bist_vif.spares_free, spare_count()));
+          end
+          if (bist_vif.check_empty !== (occupied(
+                  check_vc
+              ) == 0) || bist_vif.check_full !== (occupied(
+                  check_vc
+              ) == ring_size(
+                  check_vc
+              )) || int'(bist_vif.check_count) != occupied(
+                  check_vc
+              ) || int'(bist_vif.check_depth) != ring_size(
+                  check_vc
+              ) || int'(bist_vif.check_advertised) != advertised[check_vc]) begin
             fail($sformatf(
-                 "%s of slot %0d done before its %s on VC %0d",
-                 active.kind.name(),
-                 active.slot,
-                 active.message_op.name(),
-                 active.message_vc
+                 "flag check of VC %0d: full %b empty %b count %0d depth %0d advertised %0d",
+                 check_vc,
+                 bist_vif.check_full,
+                 bist_vif.check_empty,
+                 bist_vif.check_count,
+                 bist_vif.check_depth,
+                 bist_vif.check_advertised
                  ));
           end
-          if (active.fails_port) begin
-            port_failed_expected = 1'b1;
-            port_failed_cycle = cycle + 2;
+          if (int'(bist_vif.retired) != retired_count) begin
+            fail($sformatf("retired %0d, expected %0d", bist_vif.retired, retired_count));
           end
-          count_commands++;
-          active = null;
-          idle_cycles = 0;
-        end
-      end
-
-      // Pool status while no command runs
-      if (active == null) begin
-        idle_cycles++;
-      end
-      if (active == null && idle_cycles > 1) begin
-        if (int'(bist_vif.spares_free) != spare_count()) begin
-          fail($sformatf("spares_free %0d, expected %0d", bist_vif.spares_free, spare_count()));
-        end
-        if (bist_vif.check_empty !== (fifo[check_vc].size() == 0) ||
-            bist_vif.check_full !== (fifo[check_vc].size() == ring_size(
-                check_vc
-            )) || int'(bist_vif.check_count) != fifo[check_vc].size() ||
-                int'(bist_vif.check_depth) != ring_size(
-                check_vc
-            ) || int'(bist_vif.check_advertised) != advertised[check_vc]) begin
-          fail($sformatf(
-               "flag check of VC %0d: full %b empty %b count %0d depth %0d advertised %0d",
-               check_vc,
-               bist_vif.check_full,
-               bist_vif.check_empty,
-               bist_vif.check_count,
-               bist_vif.check_depth,
-               bist_vif.check_advertised
-               ));
-        end
-        if (int'(bist_vif.retired) != retired_count) begin
-          fail($sformatf("retired %0d, expected %0d", bist_vif.retired, retired_count));
-        end
-        for (int v = 0; v < TB_NVC; v++) begin
-          if (int'(bist_vif.depths[v]) != advertised[v]) begin
+          for (int v = 0; v < TB_NVC; v++) begin
+            if (int'(bist_vif.depths[v]) != advertised[v]) begin
+              fail($sformatf(
+                   "depth of VC %0d is %0d, expected %0d", v, bist_vif.depths[v], advertised[v]));
+            end
+          end
+          if (advertised[check_vc] != ring_size(check_vc)) begin
             fail($sformatf(
-                 "depth of VC %0d is %0d, expected %0d", v, bist_vif.depths[v], advertised[v]));
+                 "VC %0d advertises %0d with %0d slots",
+                 check_vc,
+                 advertised[check_vc],
+                 ring_size(
+                     check_vc
+                 )
+                 ));
           end
         end
-        if (advertised[check_vc] != ring_size(check_vc)) begin
-          fail($sformatf(
-               "VC %0d advertises %0d with %0d slots",
-               check_vc,
-               advertised[check_vc],
-               ring_size(
-                   check_vc
-               )
-               ));
-        end
-      end
 
-      // Raw read data
-      if (rdata_pending) begin
-        if (bist_vif.rdata_valid !== 1'b1) begin
-          fail("raw read data missing");
-        end else if (rdata_compare && bist_vif.rdata !== rdata_expected) begin
-          fail($sformatf("raw read of slot %0d differs from the word written", access_slot));
+        // Raw read data
+        if (rdata_pending) begin
+          if (bist_vif.rdata_valid !== 1'b1) begin
+            fail("raw read data missing");
+          end else if (rdata_compare && bist_vif.rdata !== rdata_expected) begin
+            fail($sformatf("raw read of slot %0d differs from the word written", access_slot));
+          end
+          rdata_pending = 1'b0;
+          count_raw++;
+        end else if (bist_vif.rdata_valid !== 1'b0) begin
+          fail("unexpected raw read data");
         end
-        rdata_pending = 1'b0;
-        count_raw++;
-      end else if (bist_vif.rdata_valid !== 1'b0) begin
-        fail("unexpected raw read data");
       end
 
       // Port failure
@@ -764,26 +899,86 @@ package tb_lnc_ibuf_pkg;
       tb_flit front_before[TB_NVC];
       bit head_before[TB_NVC];
       bit access_go;
+      int released_vc;
 
       for (int v = 0; v < TB_NVC; v++) begin
         front_before[v] = (fifo[v].size() != 0) ? fifo[v][0] : null;
         head_before[v]  = (front_before[v] != null) && front_before[v].kind[0];
       end
 
-      // Grant a read
+      // Release or rewind the held flits of one VC
+      circuit_vif.release_held = '0;
+      circuit_vif.rewind = '0;
+      released_vc = -1;
+      if (release_request >= 0) begin
+        released_vc = release_request;
+        circuit_vif.release_held[release_request] = 1'b1;
+        hold[release_request] = 1'b0;
+        unfreed[release_request] += held_flits[release_request].size();
+        held_flits[release_request].delete();
+        tail_held[release_request] = 1'b0;
+        count_releases++;
+        release_request = -1;
+      end
+      if (rewind_request >= 0) begin
+        circuit_vif.rewind[rewind_request] = 1'b1;
+        if (held_flits[rewind_request].size() != 0) begin
+          while (held_flits[rewind_request].size() != 0) begin
+            fifo[rewind_request].push_front(held_flits[rewind_request].pop_back());
+          end
+          held_port[rewind_request] = snap_port[rewind_request];
+          held_switch[rewind_request] = snap_switch[rewind_request];
+          held_qos[rewind_request] = snap_qos[rewind_request];
+          held_age[rewind_request] = snap_age[rewind_request];
+          wait_count[rewind_request] = 0;
+          front_before[rewind_request] = fifo[rewind_request][0];
+          head_before[rewind_request] = 1'b0;
+        end
+        tail_held[rewind_request] = 1'b0;
+        count_rewinds++;
+      end
+      for (int v = 0; v < TB_NVC; v++) begin
+        circuit_vif.hold[v] = hold[v];
+      end
+
+      // Grant a read or a peek
       read_vc = -1;
       if ($urandom_range(99, 0) < read_percent) begin
         for (int v = 0; v < TB_NVC; v++) begin
-          if (fifo[v].size() != 0 && read_enable[v]) candidates.push_back(v);
+          if (fifo[v].size() != 0 && read_enable[v] && !tail_held[v] && v != rewind_request &&
+            v != released_vc) begin
+            candidates.push_back(v);
+          end
         end
         if (candidates.size() != 0) begin
           read_vc = candidates[$urandom_range(candidates.size()-1, 0)];
         end
       end
+      rewind_request = -1;
       ivc_vif.read_valid = (read_vc >= 0);
       ivc_vif.read_vc = (read_vc >= 0) ? VC_W'(read_vc) : VC_W'($urandom_range(TB_NVC - 1, 0));
-      if (read_vc >= 0) begin
-        pending_out.push_back(fifo[read_vc].pop_front());
+      circuit_vif.peek_grant = 1'b0;
+      circuit_vif.peek_vc = VC_W'($urandom_range(TB_NVC - 1, 0));
+      if (read_vc >= 0 && $urandom_range(99, 0) < peek_percent) begin
+        circuit_vif.peek_grant = 1'b1;
+        circuit_vif.peek_vc = VC_W'(read_vc);
+        pending_out.push_back(fifo[read_vc][0]);
+        count_peeks++;
+      end else if (read_vc >= 0) begin
+        flit = fifo[read_vc].pop_front();
+        pending_out.push_back(flit);
+        if (hold[read_vc]) begin
+          if (held_flits[read_vc].size() == 0) begin
+            snap_port[read_vc] = held_port[read_vc];
+            snap_switch[read_vc] = held_switch[read_vc];
+            snap_qos[read_vc] = held_qos[read_vc];
+            snap_age[read_vc] = held_age[read_vc];
+          end
+          held_flits[read_vc].push_back(flit);
+          if (flit.kind[1]) tail_held[read_vc] = 1'b1;
+        end else begin
+          unfreed[read_vc]++;
+        end
         count_reads++;
       end
 
@@ -828,54 +1023,70 @@ package tb_lnc_ibuf_pkg;
         advance_front(v, front_before[v], head_before[v]);
       end
 
-      // Issue a service command or a raw access in order
-      if (active == null && commands.size() != 0 && !access_active && !rdata_pending) begin
-        if (commands[0].raw && slot_model[commands[0].slot] == SLOT_USED) begin
-          void'(commands.pop_front());
-        end else if (commands[0].raw) begin
-          access_active = 1'b1;
-          access_write  = commands[0].raw_write;
-          access_slot   = commands[0].slot;
-          access_data   = random_word();
-          void'(commands.pop_front());
-        end else if (!command_allowed(commands[0])) begin
-          // Drop a command that an earlier one made invalid, as the test
-          // engine must, because the pool would take it as a bad request.
-          void'(commands.pop_front());
-          count_dropped++;
-        end else begin
-          active = commands.pop_front();
-          active_cycles = 0;
-          unique case (active.kind)
-            COMMAND_TAKE: predict_take(active);
-            COMMAND_RETURN: predict_return(active);
-            default: predict_retire(active);
-          endcase
+      if (!engine) begin
+        // Issue a service command or a raw access in order
+        if (active == null && commands.size() != 0 && !access_active && !rdata_pending) begin
+          if (commands[0].raw && slot_model[commands[0].slot] == SLOT_USED) begin
+            void'(commands.pop_front());
+          end else if (commands[0].raw) begin
+            access_active = 1'b1;
+            access_write  = commands[0].raw_write;
+            access_slot   = commands[0].slot;
+            access_data   = random_word();
+            void'(commands.pop_front());
+          end else if (!command_allowed(commands[0])) begin
+            // Drop a command that an earlier one made invalid, as the test
+            // engine must, because the pool would take it as a bad request.
+            void'(commands.pop_front());
+            count_dropped++;
+          end else begin
+            active = commands.pop_front();
+            active_cycles = 0;
+            saved_map = map_slot;
+            saved_state = slot_model;
+            saved_owner_vc = owner_vc;
+            saved_owner_index = owner_index;
+            unique case (active.kind)
+              COMMAND_TAKE: predict_take(active);
+              COMMAND_RETURN: predict_return(active);
+              default: predict_retire(active);
+            endcase
+          end
         end
-      end
-      bist_vif.take_valid = (active != null) && (active.kind == COMMAND_TAKE);
-      bist_vif.return_valid = (active != null) && (active.kind == COMMAND_RETURN);
-      bist_vif.retire_valid = (active != null) && (active.kind == COMMAND_RETIRE);
-      bist_vif.take_slot = (active != null) ? TB_SLOT_AW'(active.slot) : '0;
-      bist_vif.return_slot = bist_vif.take_slot;
-      bist_vif.retire_slot = bist_vif.take_slot;
-      if (active != null) begin
-        active_cycles++;
-        if (active_cycles > 20000) begin
-          fail($sformatf("%s of slot %0d never completes", active.kind.name(), active.slot));
-          active = null;
+        bist_vif.take_valid = (active != null) && (active.kind == COMMAND_TAKE);
+        bist_vif.return_valid = (active != null) && (active.kind == COMMAND_RETURN);
+        bist_vif.retire_valid = (active != null) && (active.kind == COMMAND_RETIRE);
+        bist_vif.take_slot = (active != null) ? TB_SLOT_AW'(active.slot) : '0;
+        bist_vif.take_cancel = 1'b0;
+        if (active != null && active.kind == COMMAND_TAKE && active.cancel_after >= 0 &&
+            active_cycles >= active.cancel_after) begin
+          bist_vif.take_cancel = 1'b1;
+          if (!active.cancelled) begin
+            active.cancelled = 1'b1;
+            active.message_expected = active.shrink_seen;
+            active.message_op = CREDIT_GROW;
+          end
         end
+        bist_vif.return_slot = bist_vif.take_slot;
+        bist_vif.retire_slot = bist_vif.take_slot;
+        if (active != null) begin
+          active_cycles++;
+          if (active_cycles > 20000) begin
+            fail($sformatf("%s of slot %0d never completes", active.kind.name(), active.slot));
+            active = null;
+          end
+        end
+
+        // Hold a raw access
+        bist_vif.access_valid = access_active;
+        bist_vif.access_write = access_write;
+        bist_vif.access_slot = TB_SLOT_AW'(access_slot);
+        bist_vif.access_wdata = access_data;
+
+        // Step the flag check
+        check_vc = (check_vc + 1) % TB_NVC;
+        bist_vif.check_vc = VC_W'(check_vc);
       end
-
-      // Hold a raw access
-      bist_vif.access_valid = access_active;
-      bist_vif.access_write = access_write;
-      bist_vif.access_slot = TB_SLOT_AW'(access_slot);
-      bist_vif.access_wdata = access_data;
-
-      // Step the flag check
-      check_vc = (check_vc + 1) % TB_NVC;
-      bist_vif.check_vc = VC_W'(check_vc);
 
       // Take up the credit that arrived with this cycle's message
       if (credit_arriving >= 0) begin
@@ -883,21 +1094,23 @@ package tb_lnc_ibuf_pkg;
         credit_arriving = -1;
       end
 
-      // Sample the access handshake
-      #1;
-      access_go = access_active && (access_write ? !in_vif.valid : !ivc_vif.read_valid);
-      if (access_active && bist_vif.access_ready !== access_go) begin
-        fail($sformatf("access_ready %b, expected %b", bist_vif.access_ready, access_go));
-      end
-      if (access_go) begin
-        access_active = 1'b0;
-        if (access_write) begin
-          raw_word[access_slot]  = access_data;
-          raw_known[access_slot] = 1'b1;
-        end else begin
-          rdata_pending  = 1'b1;
-          rdata_compare  = raw_known[access_slot];
-          rdata_expected = raw_word[access_slot];
+      if (!engine) begin
+        // Sample the access handshake
+        #1;
+        access_go = access_active && (access_write ? !in_vif.valid : !ivc_vif.read_valid);
+        if (access_active && bist_vif.access_ready !== access_go) begin
+          fail($sformatf("access_ready %b, expected %b", bist_vif.access_ready, access_go));
+        end
+        if (access_go) begin
+          access_active = 1'b0;
+          if (access_write) begin
+            raw_word[access_slot]  = access_data;
+            raw_known[access_slot] = 1'b1;
+          end else begin
+            rdata_pending  = 1'b1;
+            rdata_compare  = raw_known[access_slot];
+            rdata_expected = raw_word[access_slot];
+          end
         end
       end
     endtask
@@ -934,7 +1147,8 @@ package tb_lnc_ibuf_pkg;
         waited++;
         empty = 1'b1;
         for (int v = 0; v < TB_NVC; v++) begin
-          if (fifo[v].size() != 0 || packet_left[v] != 0) empty = 1'b0;
+          if (fifo[v].size() != 0 || packet_left[v] != 0 || unfreed[v] != 0) empty = 1'b0;
+          if (held_flits[v].size() != 0) empty = 1'b0;
         end
       end while ((!empty || busy()) && waited < limit);
       if (!empty || busy()) fail("pool did not drain");

@@ -279,3 +279,45 @@ ibuf_max_ecc_double_TOP := tb_lnc_ibuf
 ibuf_max_ecc_double_SEEDS := 1 2 3
 ibuf_max_ecc_double_PLUSARGS := +test=ecc_double
 ibuf_max_ecc_double_RANDOM_INIT := lnc_ibuf
+
+TESTS += ibuf_circuit
+ibuf_circuit_FLIST := dv/ibuf/tb_lnc_ibuf.f
+ibuf_circuit_TOP := tb_lnc_ibuf
+ibuf_circuit_SEEDS := 1 2 3
+ibuf_circuit_PLUSARGS := +test=circuit
+ibuf_circuit_RANDOM_INIT := lnc_ibuf
+
+TESTS += ibuf_local_circuit
+ibuf_local_circuit_FLIST := dv/ibuf/tb_lnc_ibuf_local.f
+ibuf_local_circuit_TOP := tb_lnc_ibuf
+ibuf_local_circuit_SEEDS := 1 2 3
+ibuf_local_circuit_PLUSARGS := +test=circuit
+ibuf_local_circuit_RANDOM_INIT := lnc_ibuf
+
+TESTS += ibuf_min_circuit
+ibuf_min_circuit_FLIST := dv/ibuf/tb_lnc_ibuf_min.f
+ibuf_min_circuit_TOP := tb_lnc_ibuf
+ibuf_min_circuit_SEEDS := 1 2 3
+ibuf_min_circuit_PLUSARGS := +test=circuit
+ibuf_min_circuit_RANDOM_INIT := lnc_ibuf
+
+TESTS += ibuf_max_circuit
+ibuf_max_circuit_FLIST := dv/ibuf/tb_lnc_ibuf_max.f
+ibuf_max_circuit_TOP := tb_lnc_ibuf
+ibuf_max_circuit_SEEDS := 1 2 3
+ibuf_max_circuit_PLUSARGS := +test=circuit
+ibuf_max_circuit_RANDOM_INIT := lnc_ibuf
+
+TESTS += ibuf_cancel
+ibuf_cancel_FLIST := dv/ibuf/tb_lnc_ibuf.f
+ibuf_cancel_TOP := tb_lnc_ibuf
+ibuf_cancel_SEEDS := 1 2 3
+ibuf_cancel_PLUSARGS := +test=cancel
+ibuf_cancel_RANDOM_INIT := lnc_ibuf
+
+TESTS += ibuf_min_cancel
+ibuf_min_cancel_FLIST := dv/ibuf/tb_lnc_ibuf_min.f
+ibuf_min_cancel_TOP := tb_lnc_ibuf
+ibuf_min_cancel_SEEDS := 1 2 3
+ibuf_min_cancel_PLUSARGS := +test=cancel
+ibuf_min_cancel_RANDOM_INIT := lnc_ibuf

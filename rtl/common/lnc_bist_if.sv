@@ -3,7 +3,8 @@
 interface lnc_bist_if #(
     parameter int unsigned SLOT_AW = 6,
     parameter int unsigned WORD_W  = 273,
-    parameter int unsigned NVC     = 10
+    parameter int unsigned NVC     = 10,
+    parameter int unsigned SIDE_W  = 33
 );
   import lnc_pkg::*;
 
@@ -15,11 +16,15 @@ interface lnc_bist_if #(
   logic                            access_ready;
   logic                            rdata_valid;
   logic [ WORD_W-1:0]              rdata;
+  logic [ SIDE_W-1:0]              access_side_wdata;
+  logic [ SIDE_W-1:0]              side_rdata;
 
   // Service changes, each held until its done pulse
   logic                            take_valid;
   logic [SLOT_AW-1:0]              take_slot;
   logic                            take_done;
+  logic                            take_cancel;
+  logic                            take_skipped;
   logic                            return_valid;
   logic [SLOT_AW-1:0]              return_slot;
   logic                            return_done;
@@ -34,6 +39,7 @@ interface lnc_bist_if #(
   logic [DEPTH_W-1:0]              check_count;
   logic [DEPTH_W-1:0]              check_depth;
   logic [DEPTH_W-1:0]              check_advertised;
+  logic                            fail_port;
 
   // Pool status
   logic [  SLOT_AW:0]              spares_free;
@@ -51,9 +57,13 @@ interface lnc_bist_if #(
       input access_ready,
       input rdata_valid,
       input rdata,
+      output access_side_wdata,
+      input side_rdata,
       output take_valid,
       output take_slot,
       input take_done,
+      output take_cancel,
+      input take_skipped,
       output return_valid,
       output return_slot,
       input return_done,
@@ -66,6 +76,7 @@ interface lnc_bist_if #(
       input check_count,
       input check_depth,
       input check_advertised,
+      output fail_port,
       input spares_free,
       input corrected_valid,
       input corrected_slot,
@@ -82,9 +93,13 @@ interface lnc_bist_if #(
       output access_ready,
       output rdata_valid,
       output rdata,
+      input access_side_wdata,
+      output side_rdata,
       input take_valid,
       input take_slot,
       output take_done,
+      input take_cancel,
+      output take_skipped,
       input return_valid,
       input return_slot,
       output return_done,
@@ -97,6 +112,7 @@ interface lnc_bist_if #(
       output check_count,
       output check_depth,
       output check_advertised,
+      input fail_port,
       output spares_free,
       output corrected_valid,
       output corrected_slot,
@@ -113,9 +129,13 @@ interface lnc_bist_if #(
       input access_ready,
       input rdata_valid,
       input rdata,
+      input access_side_wdata,
+      input side_rdata,
       input take_valid,
       input take_slot,
       input take_done,
+      input take_cancel,
+      input take_skipped,
       input return_valid,
       input return_slot,
       input return_done,
@@ -128,6 +148,7 @@ interface lnc_bist_if #(
       input check_count,
       input check_depth,
       input check_advertised,
+      input fail_port,
       input spares_free,
       input corrected_valid,
       input corrected_slot,

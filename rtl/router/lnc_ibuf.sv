@@ -18,10 +18,13 @@ module lnc_ibuf
     input port_e         in_route_port,
     input logic          in_route_switch,
 
-    lnc_ivc_if.input_unit ivc,
-    lnc_flit_if.tx        out,
-    lnc_credit_if.tx      credit,
-    lnc_bist_if.pool      bist,
+    lnc_ivc_if.input_unit      ivc,
+    lnc_probe_in_if.input_unit circuit,
+    lnc_flit_if.tx             out,
+    lnc_credit_if.tx           credit,
+    lnc_bist_if.pool           bist,
+
+    output logic [NUM_CLASSES*(NUM_VC+NUM_RVC)-1:0] vc_room,
 
     output logic event_corrected,
     output logic event_poisoned,
@@ -44,6 +47,9 @@ module lnc_ibuf
 
   // VC state
   logic [NVC-1:0] write_valid;
+  logic [NVC-1:0] read_free_request;
+  logic [NVC-1:0] free_pending;
+  logic [NVC-1:0] free_grant;
   logic [NVC-1:0][SLOT_AW-1:0] write_slot;
   logic [NVC-1:0] read_valid;
   logic [NVC-1:0][SLOT_AW-1:0] front_slot;
@@ -75,6 +81,13 @@ module lnc_ibuf
   logic slots_exhausted;
   credit_msg_t credit_msg;
 
+  // Slot sideband
+  logic [SIDE_W-1:0] side_q[SLOTS];
+  side_t write_side;
+  logic side_write_en;
+  logic [SIDE_W-1:0] side_write_data;
+  logic [SIDE_W-1:0] side_rdata_q;
+
   // Write path
   head_t in_head;
   logic [CHECK_W-1:0] write_check;
@@ -93,7 +106,7 @@ module lnc_ibuf
   // Read path
   logic read_q;
   logic [VC_W-1:0] read_vc_q;
-  logic [SLOT_AW-1:0] read_slot_q;
+  logic [NVC-1:0][SLOT_AW-1:0] front_slot_q;
   logic access_read_q;
   slot_word_t read_word;
   logic [FLIT_W:0] corrected;
@@ -107,7 +120,7 @@ module lnc_ibuf
   always_comb begin
     for (int unsigned v = 0; v < NVC; v++) begin
       write_valid[v] = in.valid && (in.sb.vc == VC_W'(v));
-      read_valid[v] = ivc.read_valid && (ivc.read_vc == VC_W'(v));
+      read_valid[v] = ivc.read_valid && (ivc.read_vc == VC_W'(v)) && !circuit.peek_grant;
       vc_ring_request[v] = (ring_vc == VC_W'(v)) ? ring_request : RING_NONE;
     end
   end
@@ -122,45 +135,69 @@ module lnc_ibuf
     );
 
     if (ENTRIES > 0) begin : g_ring
+      logic [SLOT_AW-1:0] ring_front_slot;
+      side_t ring_front_side;
+
+      // Vote the sideband of the next front
+      assign ring_front_side = side_vote(side_q[ring_front_slot]);
+
       lnc_ibuf_vc #(
           .ENTRIES   (ENTRIES),
           .SLOT_AW   (SLOT_AW),
           .FIRST_SLOT(FIRST_SLOT)
       ) u_vc (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .write_valid  (write_valid[v]),
-          .write_kind   (in.sb.kind),
-          .write_port   (in_route_port),
-          .write_switch (in_route_switch),
-          .write_qos    (in_head.qos),
-          .write_age    (in_head.age),
-          .write_slot   (write_slot[v]),
-          .read_valid   (read_valid[v]),
-          .front_valid  (ivc.front_valid[v]),
-          .front_kind   (ivc.front_kind[v]),
-          .front_port   (ivc.front_port[v]),
-          .front_prio   (ivc.front_prio[v]),
-          .front_switch (ivc.front_switch[v]),
-          .front_slot   (front_slot[v]),
-          .ring_request (vc_ring_request[v]),
-          .ring_index   (ring_index),
-          .ring_slot    (ring_slot),
-          .ring_op      (vc_ring_op[v]),
-          .ring_applied (vc_ring_applied[v]),
-          .entry_on     (entry_on[v]),
-          .entry_free   (entry_free[v]),
-          .entry_slot   (entry_slot[v]),
-          .read_index   (read_index[v]),
-          .write_index  (write_index[v]),
-          .pointer_empty(pointer_empty[v]),
-          .pointer_full (pointer_full[v]),
-          .count        (count[v]),
-          .ring_size    (ring_size[v]),
-          .flag_error   (flag_error[v])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .write_valid      (write_valid[v]),
+          .write_kind       (in.sb.kind),
+          .write_port       (in_route_port),
+          .write_switch     (in_route_switch),
+          .write_qos        (in_head.qos),
+          .write_age        (in_head.age),
+          .write_slot       (write_slot[v]),
+          .read_valid       (read_valid[v]),
+          .hold             (circuit.hold[v]),
+          .release_held     (circuit.release_held[v]),
+          .rewind           (circuit.rewind[v]),
+          .held_none        (circuit.held_none[v]),
+          .room             (vc_room[v]),
+          .read_free_request(read_free_request[v]),
+          .free_pending     (free_pending[v]),
+          .free_grant       (free_grant[v]),
+          .front_valid      (ivc.front_valid[v]),
+          .front_kind       (ivc.front_kind[v]),
+          .front_port       (ivc.front_port[v]),
+          .front_prio       (ivc.front_prio[v]),
+          .front_switch     (ivc.front_switch[v]),
+          .front_slot       (front_slot[v]),
+          .ring_front_slot  (ring_front_slot),
+          .ring_front_side  (ring_front_side),
+          .ring_request     (vc_ring_request[v]),
+          .ring_index       (ring_index),
+          .ring_slot        (ring_slot),
+          .ring_op          (vc_ring_op[v]),
+          .ring_applied     (vc_ring_applied[v]),
+          .entry_on         (entry_on[v]),
+          .entry_free       (entry_free[v]),
+          .entry_slot       (entry_slot[v]),
+          .read_index       (read_index[v]),
+          .write_index      (write_index[v]),
+          .pointer_empty    (pointer_empty[v]),
+          .pointer_full     (pointer_full[v]),
+          .count            (count[v]),
+          .ring_size        (ring_size[v]),
+          .flag_error       (flag_error[v])
       );
     end else begin : g_no_ring
       assign write_slot[v] = '0;
+      assign circuit.held_none[v] = 1'b1;
+      assign vc_room[v] = 1'b0;
+      assign read_free_request[v] = 1'b0;
+      assign free_pending[v] = 1'b0;
+      logic unused_free_grant;
+
+      // A VC without slots is never granted a free
+      assign unused_free_grant = free_grant[v];
       assign vc_ring_op[v] = RING_NONE;
       assign vc_ring_applied[v] = 1'b1;
       assign ivc.front_valid[v] = 1'b0;
@@ -190,35 +227,39 @@ module lnc_ibuf
       .RVC_DEPTH(RVC_DEPTH),
       .LOCAL    (LOCAL)
   ) u_pool (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .entry_on       (entry_on),
-      .entry_slot     (entry_slot),
-      .ring_size      (ring_size),
-      .ring_request   (ring_request),
-      .ring_vc        (ring_vc),
-      .ring_index     (ring_index),
-      .ring_slot      (ring_slot),
-      .ring_applied   (ring_applied),
-      .read_valid     (ivc.read_valid),
-      .read_vc        (ivc.read_vc),
-      .credit_msg     (credit_msg),
-      .depth          (depth),
-      .take_valid     (bist.take_valid),
-      .take_slot      (bist.take_slot),
-      .take_done      (bist.take_done),
-      .return_valid   (bist.return_valid),
-      .return_slot    (bist.return_slot),
-      .return_done    (bist.return_done),
-      .retire_valid   (bist.retire_valid),
-      .retire_slot    (bist.retire_slot),
-      .retire_done    (bist.retire_done),
-      .spares_free    (bist.spares_free),
-      .retired        (bist.retired),
-      .slots_exhausted(slots_exhausted),
-      .slot_state     (slot_state),
-      .owner_vc       (owner_vc),
-      .owner_index    (owner_index)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .entry_on         (entry_on),
+      .entry_slot       (entry_slot),
+      .ring_size        (ring_size),
+      .ring_request     (ring_request),
+      .ring_vc          (ring_vc),
+      .ring_index       (ring_index),
+      .ring_slot        (ring_slot),
+      .ring_applied     (ring_applied),
+      .read_free_request(read_free_request),
+      .free_pending     (free_pending),
+      .free_grant       (free_grant),
+      .credit_msg       (credit_msg),
+      .depth            (depth),
+      .take_valid       (bist.take_valid),
+      .take_slot        (bist.take_slot),
+      .take_done        (bist.take_done),
+      .take_cancel      (bist.take_cancel),
+      .take_skipped     (bist.take_skipped),
+      .return_valid     (bist.return_valid),
+      .return_slot      (bist.return_slot),
+      .return_done      (bist.return_done),
+      .retire_valid     (bist.retire_valid),
+      .retire_slot      (bist.retire_slot),
+      .retire_done      (bist.retire_done),
+      .spares_free      (bist.spares_free),
+      .retired          (bist.retired),
+      .slots_exhausted  (slots_exhausted),
+      .fail_port        (bist.fail_port),
+      .slot_state       (slot_state),
+      .owner_vc         (owner_vc),
+      .owner_index      (owner_index)
   );
 
   assign ring_op = vc_ring_op[ring_vc];
@@ -266,18 +307,52 @@ module lnc_ibuf
       .rd_data(ram_read_data)
   );
 
+  // Store the sideband of every slot in three copies
+  always_comb begin
+    write_side.kind = in.sb.kind;
+    write_side.port = in_route_port;
+    write_side.route_switch = in_route_switch;
+    write_side.qos = in_head.qos;
+    write_side.age = in_head.age;
+  end
+
+  assign side_write_en   = in.valid || access_write_go;
+  assign side_write_data = in.valid ? {SIDE_COPIES{write_side}} : bist.access_side_wdata;
+
+  always_ff @(posedge clk) begin
+    if (side_write_en) begin
+      side_q[ram_write_slot] <= side_write_data;
+    end
+  end
+
+  // Read the raw sideband with the RAM word
+  always_ff @(posedge clk) begin
+    if (access_read_go) begin
+      side_rdata_q <= side_q[bist.access_slot];
+    end
+  end
+
   // Register the read for the data stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_q <= 1'b0;
       read_vc_q <= '0;
-      read_slot_q <= '0;
       access_read_q <= 1'b0;
     end else begin
       read_q <= ivc.read_valid;
       read_vc_q <= ivc.read_vc;
-      read_slot_q <= ram_read_slot;
       access_read_q <= access_read_go;
+    end
+  end
+
+  // Keep every VC's front slot for one cycle
+  // The slot of a corrected read is looked up after the read, so the late grant
+  // does not reach these registers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      front_slot_q <= '0;
+    end else begin
+      front_slot_q <= front_slot;
     end
   end
 
@@ -314,8 +389,9 @@ module lnc_ibuf
   // Report raw reads and corrected slots
   assign bist.rdata_valid = access_read_q;
   assign bist.rdata = ram_read_data;
+  assign bist.side_rdata = side_rdata_q;
   assign bist.corrected_valid = event_corrected;
-  assign bist.corrected_slot = read_slot_q;
+  assign bist.corrected_slot = front_slot_q[read_vc_q];
 
   // Report the flag check of one VC
   assign bist.check_full = pointer_full[bist.check_vc];

@@ -28,16 +28,26 @@ module lnc_ibuf_chk
     input logic       [ NVC-1:0]              front_switch,
     input logic       [ NVC-1:0][SLOT_AW-1:0] front_slot,
 
-    input logic [NVC-1:0][DEPTH_MAX-1:0]              entry_on,
-    input logic [NVC-1:0][DEPTH_MAX-1:0]              entry_free,
-    input logic [NVC-1:0][DEPTH_MAX-1:0][SLOT_AW-1:0] entry_slot,
-    input logic [NVC-1:0][  INDEX_W-1:0]              read_index,
-    input logic [NVC-1:0][  INDEX_W-1:0]              write_index,
-    input logic [NVC-1:0]                             pointer_empty,
-    input logic [NVC-1:0][  DEPTH_W-1:0]              count,
-    input logic [NVC-1:0][  DEPTH_W-1:0]              ring_size,
-    input logic [NVC-1:0][  DEPTH_W-1:0]              depth,
-    input logic [NVC-1:0]                             flag_error,
+    input logic [ NVC-1:0][DEPTH_MAX-1:0]              entry_on,
+    input logic [ NVC-1:0][DEPTH_MAX-1:0]              entry_free,
+    input logic [ NVC-1:0][DEPTH_MAX-1:0][SLOT_AW-1:0] entry_slot,
+    input logic [ NVC-1:0][  INDEX_W-1:0]              read_index,
+    input logic [ NVC-1:0][  INDEX_W-1:0]              write_index,
+    input logic [ NVC-1:0]                             pointer_empty,
+    input logic [ NVC-1:0][  DEPTH_W-1:0]              count,
+    input logic [ NVC-1:0]                             vc_room,
+    input logic [ NVC-1:0]                             read_free_request,
+    input logic [ NVC-1:0]                             free_pending,
+    input logic [ NVC-1:0]                             free_grant,
+    input logic [ NVC-1:0]                             hold,
+    input logic [ NVC-1:0]                             release_held,
+    input logic [ NVC-1:0]                             rewind,
+    input logic [ NVC-1:0]                             held_none,
+    input logic                                        peek_grant,
+    input logic [VC_W-1:0]                             peek_vc,
+    input logic [ NVC-1:0][  DEPTH_W-1:0]              ring_size,
+    input logic [ NVC-1:0][  DEPTH_W-1:0]              depth,
+    input logic [ NVC-1:0]                             flag_error,
 
     input ring_op_e               ring_op,
     input logic     [   VC_W-1:0] ring_vc,
@@ -134,10 +144,7 @@ module lnc_ibuf_chk
     end
 
     a_depth_matches :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        advertised_q[v] == (DEPTH_W + 1)'(depth[v])
-          + (DEPTH_W + 1)'(message_here && (credit_msg.op == CREDIT_SHRINK))
-          - (DEPTH_W + 1)'(message_here && (credit_msg.op == CREDIT_GROW)))
+    assert property (@(posedge clk) disable iff (!rst_n) advertised_q[v] == (DEPTH_W + 1)'(depth[v]))
     else begin
       failures++;
       $error("advertised depth of VC %0d differs from its messages", v);
@@ -156,6 +163,28 @@ module lnc_ibuf_chk
     else begin
       failures++;
       $error("depth, ring and count out of order on VC %0d", v);
+    end
+
+    a_free_has_flit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_grant[v] |-> free_pending[v] || read_free_request[v])
+    else begin
+      failures++;
+      $error("free granted to VC %0d, which has no flit to free", v);
+    end
+
+    a_room :
+    assert property (@(posedge clk) disable iff (!rst_n) vc_room[v] == (count[v] < ring_size[v]))
+    else begin
+      failures++;
+      $error("vc_room of VC %0d disagrees with its count", v);
+    end
+
+    a_release_without_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) release_held[v] |-> !hold[v])
+    else begin
+      failures++;
+      $error("release of VC %0d while hold stays set", v);
     end
 
     a_flags_agree :
@@ -181,6 +210,7 @@ module lnc_ibuf_chk
     end
 
     // Route state may change only when a head is at the front
+    // A front hidden behind a held tail still loads the next head.
     a_route_at_head :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         rst_n
@@ -188,7 +218,7 @@ module lnc_ibuf_chk
         front_port[v]
     ) || front_switch[v] != $past(
         front_switch[v]
-    )) |-> front_valid[v] && front_kind[v][0])
+    )) |-> (front_valid[v] || !held_none[v]) && front_kind[v][0])
     else begin
       failures++;
       $error("route state of VC %0d changed without a head at the front", v);
@@ -202,7 +232,7 @@ module lnc_ibuf_chk
         $error("VC %0d lost its last slot", v);
       end
 
-      // One-to-one map from entries to used slots
+      // Keep the table a one-to-one map onto healthy slots
       for (genvar i = 0; i < NOMINAL[v]; i++) begin : g_entry
         a_entry_maps_used_slot :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -234,6 +264,22 @@ module lnc_ibuf_chk
       failures++;
       $error("used slot %0d is not mapped by its owner entry", s);
     end
+  end
+
+  // Free at most one slot per cycle, one message per free
+  a_one_free :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(free_grant))
+  else begin
+    failures++;
+    $error("two slots freed in one cycle");
+  end
+
+  a_peek_is_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peek_grant |-> read_grant && read_vc == peek_vc)
+  else begin
+    failures++;
+    $error("peek grant without the read of its VC");
   end
 
   // Keep the datapath on used slots

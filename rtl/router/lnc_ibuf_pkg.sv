@@ -9,6 +9,19 @@ package lnc_ibuf_pkg;
   localparam int unsigned KIND_COPIES = 3;
   localparam int unsigned WAIT_W = 4;
 
+  // Slot sideband, kept in flops in three copies
+  typedef struct packed {
+    logic [AGE_W-1:0] age;
+    logic             qos;
+    logic             route_switch;
+    port_e            port;
+    flit_kind_e       kind;
+  } side_t;
+
+  localparam int unsigned SIDE_FIELDS_W = $bits(side_t);
+  localparam int unsigned SIDE_COPIES = 3;
+  localparam int unsigned SIDE_W = SIDE_COPIES * SIDE_FIELDS_W;
+
   typedef enum logic [1:0] {
     SLOT_SPARE   = 2'd0,
     SLOT_USED    = 2'd1,
@@ -78,6 +91,17 @@ package lnc_ibuf_pkg;
 
   function automatic int unsigned slot_word_w(int unsigned flit_w);
     return flit_w + 1 + slot_check_w(flit_w) + KIND_COPIES * KIND_W;
+  endfunction
+
+  // Vote the three sideband copies bit by bit
+  function automatic side_t side_vote(logic [SIDE_W-1:0] word);
+    logic [SIDE_FIELDS_W-1:0] a;
+    logic [SIDE_FIELDS_W-1:0] b;
+    logic [SIDE_FIELDS_W-1:0] c;
+    a = word[0+:SIDE_FIELDS_W];
+    b = word[SIDE_FIELDS_W+:SIDE_FIELDS_W];
+    c = word[2*SIDE_FIELDS_W+:SIDE_FIELDS_W];
+    return side_t'((a & b) | (a & c) | (b & c));
   endfunction
 
   // Priority class of a waiting head

@@ -26,14 +26,17 @@ module lnc_ibuf_pool
     output logic     [SLOT_AW-1:0] ring_slot,
     input  logic                   ring_applied,
 
-    input  logic                                read_valid,
-    input  logic        [VC_W-1:0]              read_vc,
-    output credit_msg_t                         credit_msg,
-    output logic        [ NVC-1:0][DEPTH_W-1:0] depth,
+    input  logic        [NVC-1:0]              read_free_request,
+    input  logic        [NVC-1:0]              free_pending,
+    output logic        [NVC-1:0]              free_grant,
+    output credit_msg_t                        credit_msg,
+    output logic        [NVC-1:0][DEPTH_W-1:0] depth,
 
     input  logic               take_valid,
     input  logic [SLOT_AW-1:0] take_slot,
     output logic               take_done,
+    input  logic               take_cancel,
+    output logic               take_skipped,
     input  logic               return_valid,
     input  logic [SLOT_AW-1:0] return_slot,
     output logic               return_done,
@@ -43,6 +46,7 @@ module lnc_ibuf_pool
     output logic [  SLOT_AW:0] spares_free,
     output logic [  SLOT_AW:0] retired,
     output logic               slots_exhausted,
+    input  logic               fail_port,
 
     output slot_state_e [SLOTS-1:0]              slot_state,
     output logic        [SLOTS-1:0][   VC_W-1:0] owner_vc,
@@ -51,12 +55,14 @@ module lnc_ibuf_pool
 
   localparam int unsigned ENTRIES_TOTAL = pool_entries(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
   localparam int unsigned TREE_LEAVES = 1 << $clog2(NVC);
+  localparam int unsigned RING_VCS = count_ring_vcs();
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     SEQ_IDLE,
     SEQ_DECIDE,
     SEQ_SWAP,
     SEQ_SHRINK,
+    SEQ_CANCEL,
     SEQ_REMOVE,
     SEQ_INSERT,
     SEQ_GROW,
@@ -109,6 +115,16 @@ module lnc_ibuf_pool
       depths[v] = DEPTH_W'(vc_entries(VC_W'(v), NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL));
     end
     return depths;
+  endfunction
+
+  // VCs that own entries, each needing one healthy slot
+  function automatic int unsigned count_ring_vcs();
+    int unsigned vcs;
+    vcs = 0;
+    for (int unsigned v = 0; v < NVC; v++) begin
+      if (vc_entries(VC_W'(v), NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL) > 0) vcs++;
+    end
+    return vcs;
   endfunction
 
   localparam logic [SLOTS-1:0][VC_W-1:0] OWNER_VC_RESET = reset_owner_vc();
@@ -170,6 +186,7 @@ module lnc_ibuf_pool
   logic [INDEX_W-1:0] target_index_q;
   logic [SLOT_AW-1:0] target_slot_q;
   logic lending_q;
+  logic skipped_q;
   logic exhausted_q;
   logic [SLOT_AW:0] retired_q;
 
@@ -180,6 +197,11 @@ module lnc_ibuf_pool
   logic [VC_W-1:0] grow_vc_q;
   credit_msg_t credit_q;
   credit_msg_t credit_d;
+  logic [NVC-1:0] release_grant;
+  logic release_any;
+  logic grow_go;
+  logic [NVC-1:0] shrink_sent;
+  logic [NVC-1:0] shrink_armed;
 
   // Decision inputs
   slot_state_e command_state;
@@ -292,6 +314,7 @@ module lnc_ibuf_pool
       target_index_q <= '0;
       target_slot_q <= '0;
       lending_q <= 1'b0;
+      skipped_q <= 1'b0;
       exhausted_q <= 1'b0;
       retired_q <= '0;
       for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -309,6 +332,7 @@ module lnc_ibuf_pool
     end else begin
       case (seq_q)
         SEQ_IDLE: begin
+          skipped_q <= 1'b0;
           if (retire_valid) begin
             command_q <= COMMAND_RETIRE;
             command_slot_q <= retire_slot;
@@ -351,7 +375,7 @@ module lnc_ibuf_pool
                   lending_q <= 1'b1;
                   seq_q <= SEQ_SHRINK;
                 end else begin
-                  exhausted_q <= 1'b1;
+                  skipped_q <= 1'b1;
                 end
               end
             end
@@ -378,6 +402,9 @@ module lnc_ibuf_pool
               if ((command_state == SLOT_OUT) || (command_state == SLOT_SPARE)) begin
                 state_q[command_slot_q] <= SLOT_RETIRED;
                 retired_q <= retired_q + 1'b1;
+                if (int'(SLOTS) - int'(retired_q) - 1 < int'(RING_VCS)) begin
+                  exhausted_q <= 1'b1;
+                end
                 for (int unsigned k = 0; k < SPARE_SLOTS; k++) begin
                   if (spare_valid_q[k] && (spare_slot_q[k] == command_slot_q)) begin
                     spare_valid_q[k] <= 1'b0;
@@ -389,12 +416,28 @@ module lnc_ibuf_pool
           endcase
         end
 
+        // Wait for the SHRINK in the message register
         SEQ_SHRINK: begin
-          if (!shrink_pending_q[target_vc_q]) begin
+          if (shrink_sent[target_vc_q]) begin
             if (lending_q) begin
               target_index_q <= donor_index;
             end
             seq_q <= SEQ_REMOVE;
+          end else if (take_cancel) begin
+            skipped_q <= 1'b1;
+            shrink_pending_q[target_vc_q] <= 1'b0;
+            seq_q <= SEQ_CANCEL;
+          end
+        end
+
+        // Give the credit back if the SHRINK left in the cycle of the cancel
+        SEQ_CANCEL: begin
+          if (shrink_sent[target_vc_q]) begin
+            grow_pending_q <= 1'b1;
+            grow_vc_q <= target_vc_q;
+            seq_q <= SEQ_GROW;
+          end else begin
+            seq_q <= SEQ_DONE;
           end
         end
 
@@ -410,6 +453,11 @@ module lnc_ibuf_pool
               state_q[target_entry_slot] <= SLOT_OUT;
               seq_q <= SEQ_DONE;
             end
+          end else if (take_cancel) begin
+            skipped_q <= 1'b1;
+            grow_pending_q <= 1'b1;
+            grow_vc_q <= target_vc_q;
+            seq_q <= SEQ_GROW;
           end
         end
 
@@ -424,6 +472,9 @@ module lnc_ibuf_pool
                 spare_valid_q[k] <= 1'b0;
               end
             end
+            seq_q <= SEQ_DONE;
+          end else if (take_cancel) begin
+            skipped_q <= 1'b1;
             seq_q <= SEQ_DONE;
           end
         end
@@ -453,39 +504,84 @@ module lnc_ibuf_pool
       endcase
 
       // Settle credit side effects
-      if (credit_d.op == CREDIT_SHRINK) begin
-        shrink_pending_q[credit_d.vc] <= 1'b0;
+      if (credit_q.op == CREDIT_SHRINK) begin
+        shrink_pending_q[credit_q.vc] <= 1'b0;
       end
-      if (credit_d.op == CREDIT_GROW) begin
+      if (grow_go) begin
         grow_pending_q <= 1'b0;
+      end
+      if (fail_port) begin
+        exhausted_q <= 1'b1;
       end
     end
   end
 
-  // Form the credit message of a freed slot or a grown VC
-  // A read always wins the channel, so a GROW waits for a cycle without one.
+  // Share the credit channel
+  // A GROW goes first, then the oldest waiting free of the VCs in turn, then the
+  // free of this cycle's read. A read that finds the channel taken frees its
+  // slot later, so no credit is lost and one message leaves per cycle.
+  assign grow_go = grow_pending_q;
+  assign release_any = free_pending != '0;
+
+  lnc_rr_arb #(
+      .N(NVC)
+  ) u_release_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (free_pending),
+      .advance(release_any && !grow_go),
+      .grant  (release_grant)
+  );
+
+  always_comb begin
+    if (grow_go) begin
+      free_grant = '0;
+    end else if (release_any) begin
+      free_grant = release_grant;
+    end else begin
+      free_grant = read_free_request;
+    end
+  end
+
+  // Withhold one credit per SHRINK
+  // The pending flag clears from the message register, off the grant path, so
+  // a SHRINK in the register masks its flag for the cycle until then.
+  always_comb begin
+    for (int unsigned v = 0; v < NVC; v++) begin
+      shrink_sent[v]  = (credit_q.op == CREDIT_SHRINK) && (credit_q.vc == VC_W'(v));
+      shrink_armed[v] = shrink_pending_q[v] && !shrink_sent[v];
+    end
+  end
+
   always_comb begin
     credit_d.op = CREDIT_NONE;
     credit_d.vc = '0;
-    if (read_valid) begin
-      credit_d.op = shrink_pending_q[read_vc] ? CREDIT_SHRINK : CREDIT_RETURN;
-      credit_d.vc = read_vc;
-    end else if (grow_pending_q) begin
+    if (grow_go) begin
       credit_d.op = CREDIT_GROW;
       credit_d.vc = grow_vc_q;
+    end else begin
+      for (int unsigned v = 0; v < NVC; v++) begin
+        if (free_grant[v]) begin
+          credit_d.op = shrink_armed[v] ? CREDIT_SHRINK : CREDIT_RETURN;
+          credit_d.vc = VC_W'(v);
+        end
+      end
     end
   end
 
+  // Apply a depth change from the message register
+  // The message leaves late in the cycle of the read grant, so the advertised
+  // depth follows one cycle later, together with the sender's view of it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit_q <= '{op: CREDIT_NONE, vc: '0};
       depth_q  <= NOMINAL;
     end else begin
       credit_q <= credit_d;
-      if (credit_d.op == CREDIT_SHRINK) begin
-        depth_q[credit_d.vc] <= depth_q[credit_d.vc] - 1'b1;
-      end else if (credit_d.op == CREDIT_GROW) begin
-        depth_q[credit_d.vc] <= depth_q[credit_d.vc] + 1'b1;
+      if (credit_q.op == CREDIT_SHRINK) begin
+        depth_q[credit_q.vc] <= depth_q[credit_q.vc] - 1'b1;
+      end else if (credit_q.op == CREDIT_GROW) begin
+        depth_q[credit_q.vc] <= depth_q[credit_q.vc] + 1'b1;
       end
     end
   end
@@ -494,6 +590,7 @@ module lnc_ibuf_pool
   assign credit_msg = credit_q;
   assign depth = depth_q;
   assign take_done = (seq_q == SEQ_DONE) && (command_q == COMMAND_TAKE);
+  assign take_skipped = take_done && skipped_q;
   assign return_done = (seq_q == SEQ_DONE) && (command_q == COMMAND_RETURN);
   assign retire_done = (seq_q == SEQ_DONE) && (command_q == COMMAND_RETIRE);
   assign slots_exhausted = exhausted_q;

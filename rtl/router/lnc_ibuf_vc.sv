@@ -21,12 +21,25 @@ module lnc_ibuf_vc
 
     input logic read_valid,
 
+    input  logic hold,
+    input  logic release_held,
+    input  logic rewind,
+    output logic held_none,
+    output logic room,
+
+    output logic read_free_request,
+    output logic free_pending,
+    input  logic free_grant,
+
     output logic                     front_valid,
     output flit_kind_e               front_kind,
     output port_e                    front_port,
     output logic       [        1:0] front_prio,
     output logic                     front_switch,
     output logic       [SLOT_AW-1:0] front_slot,
+
+    output logic  [SLOT_AW-1:0] ring_front_slot,
+    input  side_t               ring_front_side,
 
     input  ring_op_e               ring_request,
     input  logic     [INDEX_W-1:0] ring_index,
@@ -63,16 +76,31 @@ module lnc_ibuf_vc
   logic [SLOT_AW-1:0] map_d[ENTRIES];
 
   // Pointers and counts
+  // The occupied run starts at base, holds the flits waiting for their free
+  // (releasing), then the held flits from held_start, then the unread flits
+  // from read up to write.
+  index_t base_q;
+  index_t held_start_q;
   index_t read_q;
   index_t write_q;
+  index_t base_d;
+  index_t held_start_d;
   index_t read_d;
   index_t write_d;
   logic full_q;
   logic full_d;
   logic [DEPTH_W-1:0] count_q;
   logic [DEPTH_W-1:0] count_d;
+  logic [DEPTH_W-1:0] unread_q;
+  logic [DEPTH_W-1:0] unread_d;
+  logic [DEPTH_W-1:0] held_q;
+  logic [DEPTH_W-1:0] held_d;
+  logic [DEPTH_W-1:0] releasing_q;
+  logic [DEPTH_W-1:0] releasing_d;
   logic [DEPTH_W-1:0] ring_size_q;
   logic [DEPTH_W-1:0] ring_size_d;
+  logic room_q;
+  logic tail_held_q;
   index_t insert_after;
   index_t insert_before;
   logic skip;
@@ -80,13 +108,10 @@ module lnc_ibuf_vc
   logic target_free;
   logic target_parked;
   logic target_alone;
-
-  // Entry sideband
-  flit_kind_e sideband_kind[ENTRIES];
-  port_e sideband_port[ENTRIES];
-  logic sideband_switch[ENTRIES];
-  logic sideband_qos[ENTRIES];
-  logic [AGE_W-1:0] sideband_age[ENTRIES];
+  logic rewinding;
+  logic read_held;
+  logic read_deferred;
+  logic free;
 
   // Front state
   logic front_valid_q;
@@ -100,6 +125,14 @@ module lnc_ibuf_vc
   logic [1:0] prio_q;
   index_t ring_front;
   logic age_step;
+
+  // Front of the oldest held flit, restored by a rewind
+  flit_kind_e held_kind_q;
+  logic [SLOT_AW-1:0] held_slot_q;
+  port_e held_port_q;
+  logic held_switch_q;
+  logic held_qos_q;
+  logic [AGE_W-1:0] held_age_q;
 
   // Front state after the edge
   typedef struct packed {
@@ -115,6 +148,8 @@ module lnc_ibuf_vc
   } front_t;
 
   front_t [1:0] front_next;
+  front_t front_rewound;
+  front_t [1:0] front_choice;
   front_t front_d;
 
   // Decide the ring change
@@ -185,51 +220,89 @@ module lnc_ibuf_vc
     endcase
   end
 
+  // Classify the read
+  // A read frees its slot at once only when nothing older waits for a free and
+  // the credit channel is granted. Otherwise it joins the releasing run, or the
+  // held run while hold is set.
+  assign rewinding = rewind && (held_q != '0);
+  assign read_held = read_valid && hold;
+  assign read_free_request = read_valid && !hold && !release_held
+      && (held_q == '0) && (releasing_q == '0);
+  assign read_deferred = read_valid && !hold && !(read_free_request && free_grant);
+  assign free_pending = releasing_q != '0;
+  assign free = free_grant;
+
   // Step pointers
   assign skip = (ring_op == RING_SKIP);
 
   always_comb begin
-    read_d  = read_q;
+    base_d = base_q;
+    held_start_d = held_start_q;
+    read_d = read_q;
     write_d = write_q;
     if (skip) begin
+      base_d  = next_q[base_q];
       read_d  = next_q[read_q];
       write_d = next_q[write_q];
     end
-    if (read_valid) begin
+    if (read_held && (held_q == '0)) begin
+      held_start_d = read_q;
+    end
+    if (rewinding) begin
+      read_d = held_start_q;
+    end else if (read_valid) begin
       read_d = next_d[read_q];
+    end
+    if (free) begin
+      base_d = next_d[base_q];
     end
     if (write_valid) begin
       write_d = next_d[write_q];
     end
     if (ring_op == RING_INSERT) begin
       write_d = op_index;
-      if (pointer_empty && !write_valid) begin
+      if ((unread_q == '0) && !write_valid) begin
         read_d = op_index;
+      end
+      if (pointer_empty && !write_valid) begin
+        base_d = op_index;
       end
     end
   end
 
-  // Track full, occupancy and count
+  // Track the runs, full flag and occupancy
   always_comb begin
     if (ring_op == RING_INSERT) begin
       full_d = 1'b0;
-    end else if (write_valid && !read_valid) begin
-      full_d = (write_d == read_q);
-    end else if (read_valid && !write_valid) begin
+    end else if (write_valid && !free) begin
+      full_d = (write_d == base_q);
+    end else if (free && !write_valid) begin
       full_d = 1'b0;
     end else begin
       full_d = full_q;
     end
 
     occupied_d = occupied_q;
-    if (read_valid) begin
-      occupied_d[read_q] = 1'b0;
+    if (free) begin
+      occupied_d[base_q] = 1'b0;
     end
     if (write_valid) begin
       occupied_d[write_q] = 1'b1;
     end
 
-    count_d = count_q + DEPTH_W'(write_valid) - DEPTH_W'(read_valid);
+    count_d = count_q + DEPTH_W'(write_valid) - DEPTH_W'(free);
+
+    if (rewinding) begin
+      unread_d = unread_q + held_q + DEPTH_W'(write_valid);
+      held_d   = '0;
+    end else begin
+      unread_d = unread_q + DEPTH_W'(write_valid) - DEPTH_W'(read_valid);
+      held_d   = (release_held ? '0 : held_q) + DEPTH_W'(read_held);
+    end
+
+    // A granted free takes the oldest releasing flit, or the read itself
+    releasing_d = releasing_q + (release_held ? held_q : '0) + DEPTH_W'(read_deferred)
+        - DEPTH_W'(free && (releasing_q != '0));
   end
 
   always_ff @(posedge clk) begin
@@ -241,43 +314,70 @@ module lnc_ibuf_vc
       end
       on_q <= '1;
       occupied_q <= '0;
+      base_q <= '0;
+      held_start_q <= '0;
       read_q <= '0;
       write_q <= '0;
       full_q <= 1'b0;
       count_q <= '0;
+      unread_q <= '0;
+      held_q <= '0;
+      releasing_q <= '0;
       ring_size_q <= DEPTH_W'(ENTRIES);
+      room_q <= 1'b1;
+      tail_held_q <= 1'b0;
     end else begin
       next_q <= next_d;
       prev_q <= prev_d;
       map_q <= map_d;
       on_q <= on_d;
       occupied_q <= occupied_d;
+      base_q <= base_d;
+      held_start_q <= held_start_d;
       read_q <= read_d;
       write_q <= write_d;
       full_q <= full_d;
       count_q <= count_d;
+      unread_q <= unread_d;
+      held_q <= held_d;
+      releasing_q <= releasing_d;
       ring_size_q <= ring_size_d;
+      room_q <= count_d < ring_size_d;
+      if (release_held || rewind) begin
+        tail_held_q <= 1'b0;
+      end else if (read_held && front_kind_q[1]) begin
+        tail_held_q <= 1'b1;
+      end
     end
   end
 
-  // Store sideband of the written flit
+  // Keep the front of the first held flit
   always_ff @(posedge clk) begin
-    if (write_valid) begin
-      sideband_kind[write_q] <= write_kind;
-      sideband_port[write_q] <= write_port;
-      sideband_switch[write_q] <= write_switch;
-      sideband_qos[write_q] <= write_qos;
-      sideband_age[write_q] <= write_age;
+    if (!rst_n) begin
+      held_kind_q <= FLIT_BODY;
+      held_slot_q <= SLOT_AW'(FIRST_SLOT);
+      held_port_q <= PORT_LOCAL;
+      held_switch_q <= 1'b0;
+      held_qos_q <= 1'b0;
+      held_age_q <= '0;
+    end else if (read_held && (held_q == '0)) begin
+      held_kind_q <= front_kind_q;
+      held_slot_q <= front_slot_q;
+      held_port_q <= route_port_q;
+      held_switch_q <= route_switch_q;
+      held_qos_q <= route_qos_q;
+      held_age_q <= age_q;
     end
   end
 
   // Prepare the front for both outcomes of the read grant
   // The grant comes late from allocation, so it only selects between two
   // states formed from the registers and the write. The written flit becomes
-  // the front when the VC is empty after this edge's read, and a head that
-  // reaches the front loads the route state.
+  // the front when the VC has no unread flit after this edge's read, and a head
+  // that reaches the front loads the route state from its slot's sideband.
   assign ring_front = next_q[read_q];
-  assign age_step   = front_valid_q && front_kind_q[0] && (wait_q == '1) && (age_q != '1);
+  assign ring_front_slot = map_q[ring_front];
+  assign age_step = front_valid_q && front_kind_q[0] && (wait_q == '1) && (age_q != '1);
 
   for (genvar outcome = 0; outcome < 2; outcome++) begin : g_outcome
     localparam bit READ = outcome == 1;
@@ -285,44 +385,36 @@ module lnc_ibuf_vc
     logic from_input;
     logic from_ring;
     logic load;
-    flit_kind_e new_kind;
-    port_e new_port;
-    logic new_switch;
-    logic new_qos;
-    logic [AGE_W-1:0] new_age;
+    side_t new_side;
     logic [SLOT_AW-1:0] new_slot;
 
-    assign from_input = write_valid && ((count_q == '0) || ((count_q == DEPTH_W'(1)) && READ));
-    assign from_ring  = READ && (count_q > DEPTH_W'(1));
+    assign from_input = write_valid && ((unread_q == '0) || ((unread_q == DEPTH_W'(1)) && READ));
+    assign from_ring  = READ && (unread_q > DEPTH_W'(1));
 
     always_comb begin
       if (from_input) begin
-        new_kind = write_kind;
-        new_port = write_port;
-        new_switch = write_switch;
-        new_qos = write_qos;
-        new_age = write_age;
+        new_side.kind = write_kind;
+        new_side.port = write_port;
+        new_side.route_switch = write_switch;
+        new_side.qos = write_qos;
+        new_side.age = write_age;
         new_slot = map_q[write_q];
       end else begin
-        new_kind = sideband_kind[ring_front];
-        new_port = sideband_port[ring_front];
-        new_switch = sideband_switch[ring_front];
-        new_qos = sideband_qos[ring_front];
-        new_age = sideband_age[ring_front];
-        new_slot = map_q[ring_front];
+        new_side = ring_front_side;
+        new_slot = ring_front_slot;
       end
     end
 
-    assign load = (from_input || from_ring) && new_kind[0];
+    assign load = (from_input || from_ring) && new_side.kind[0];
 
     always_comb begin
-      front_next[outcome].valid = (count_q + DEPTH_W'(write_valid) - DEPTH_W'(READ)) != '0;
-      front_next[outcome].kind = (from_input || from_ring) ? new_kind : front_kind_q;
+      front_next[outcome].valid = (unread_q + DEPTH_W'(write_valid) - DEPTH_W'(READ)) != '0;
+      front_next[outcome].kind = (from_input || from_ring) ? new_side.kind : front_kind_q;
       front_next[outcome].slot = (from_input || from_ring) ? new_slot : front_slot_q;
-      front_next[outcome].port = load ? new_port : route_port_q;
-      front_next[outcome].route_switch = load ? new_switch : route_switch_q;
-      front_next[outcome].qos = load ? new_qos : route_qos_q;
-      front_next[outcome].age = load ? new_age : age_q + AGE_W'(age_step);
+      front_next[outcome].port = load ? new_side.port : route_port_q;
+      front_next[outcome].route_switch = load ? new_side.route_switch : route_switch_q;
+      front_next[outcome].qos = load ? new_side.qos : route_qos_q;
+      front_next[outcome].age = load ? new_side.age : age_q + AGE_W'(age_step);
       if (load) begin
         front_next[outcome].wait_count = '0;
       end else if (front_valid_q && front_kind_q[0]) begin
@@ -334,7 +426,28 @@ module lnc_ibuf_vc
     end
   end
 
-  assign front_d = read_valid ? front_next[1] : front_next[0];
+  // Restore the first held flit
+  always_comb begin
+    front_rewound.valid = 1'b1;
+    front_rewound.kind = held_kind_q;
+    front_rewound.slot = held_slot_q;
+    front_rewound.port = held_port_q;
+    front_rewound.route_switch = held_switch_q;
+    front_rewound.qos = held_qos_q;
+    front_rewound.age = held_age_q;
+    front_rewound.wait_count = '0;
+    front_rewound.prio = prio_class(held_qos_q, held_age_q);
+  end
+
+  // Let the late grant pick last
+  // A read granted in the cycle of a rewind is undone by it, so both outcomes
+  // carry the rewound front. The flit it sent goes to the killed hop.
+  always_comb begin
+    for (int outcome = 0; outcome < 2; outcome++) begin
+      front_choice[outcome] = rewinding ? front_rewound : front_next[outcome];
+    end
+    front_d = read_valid ? front_choice[1] : front_choice[0];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -361,13 +474,16 @@ module lnc_ibuf_vc
   end
 
   // Drive front outputs
-  assign front_valid  = front_valid_q;
+  // A held tail hides the front until the circuit is released or rewound.
+  assign front_valid  = front_valid_q && !tail_held_q;
   assign front_kind   = front_kind_q;
   assign front_port   = route_port_q;
   assign front_prio   = prio_q;
   assign front_switch = route_switch_q;
   assign front_slot   = front_slot_q;
   assign write_slot   = map_q[write_q];
+  assign held_none    = (held_q == '0) && (releasing_q == '0);
+  assign room         = room_q;
 
   // Drive entry status
   always_comb begin
@@ -381,10 +497,11 @@ module lnc_ibuf_vc
     end
   end
 
-  // Compare pointer flags with the count
-  assign pointer_empty = (read_q == write_q) && !full_q;
-  assign pointer_full = (read_q == write_q) && full_q;
-  assign flag_error = (pointer_empty != (count_q == '0)) || (pointer_full != (count_q == ring_size_q));
+  // Compare pointer flags and the runs with the count
+  assign pointer_empty = (base_q == write_q) && !full_q;
+  assign pointer_full = (base_q == write_q) && full_q;
+  assign flag_error = (pointer_empty != (count_q == '0)) || (pointer_full != (count_q == ring_size_q))
+      || (count_q != unread_q + held_q + releasing_q);
 
   assign read_index = INDEX_W'(read_q);
   assign write_index = INDEX_W'(write_q);
