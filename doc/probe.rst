@@ -1,0 +1,284 @@
+Probe unit
+==========
+
+``lnc_probe`` sets up and tears down the circuits of one router. It launches the probe of every packet that switches to circuit mode here, keeps the circuit record of every input recovery VC, owns the recovery VCs of every output, and turns the circuit messages of rules 1 to 20 of *Protocol models* into record updates, probes, messages, binds and switch controls. It sits beside the normal-VC datapath and adds no cycle to a normal hop. Every control it drives into the datapath comes from a register (the binds of switch contexts and of records meet in one OR), and the message and probe queues present flop outputs through a small read multiplexer.
+
+The scheme follows "Hybrid fault-tolerant routing algorithm based on pipelined circuit switching" (sections 3.1.1 and 3.1.2), with the rules that the protocol models settled.
+
+=========================  ===================================================================
+File                       Contents
+=========================  ===================================================================
+lnc_probe.sv               tables, message flags, event pipeline, queues, outputs
+lnc_probe_decide.sv        decision of one pipeline step (combinational)
+lnc_probe_search.sv        candidate order and choice of one search step (combinational)
+lnc_probe_switch.sv        the two switch contexts of one input port
+lnc_probe_fifo.sv          flop queue with two ordered writes per cycle
+lnc_route_cache.sv         16-entry reroute cache
+lnc_probe_pkg.sv           record, output VC, claim and decision types, timing constants
+lnc_probe_chk.sv           unit checker, bound by ``lnc_probe_bind.sv``
+lnc_probe_switch_chk.sv    switch context checker, bound by ``lnc_probe_bind.sv``
+=========================  ===================================================================
+
+``rtl/router/probe.f`` lists the design files in compile order. For simulation, add the two checkers and ``lnc_probe_bind.sv`` after it.
+
+Tables
+------
+
+All tables are flops. With the defaults there are 34 records, 30 output VC entries and 10 claims.
+
+Circuit records
+~~~~~~~~~~~~~~~
+
+A record exists for every recovery VC of every mesh input (24) and for every switch context (10). The index of an input record is ``mesh_index * 6 + class * NUM_RVC + i``, and switch records follow at 24 onward, two per port.
+
+==============  ==================================================================================
+Field           Meaning
+==============  ==================================================================================
+valid           the record belongs to a circuit
+drain           the circuit is over and its input VC is discarded until empty
+owner           message class, msg, source tile, destination tile and return handle of the packet
+attempt         attempt number carried by the probe
+age             age of the packet when it switched, for claims
+out_valid, out  output VC entry that the record holds
+tried           mesh ports tried in this search
+budget          own detour budget
+u               uncommitted hops behind the front (modulo 8 in hold mode)
+ttl             remaining TTL of the attempt
+busy, causes    busy flag and accumulated refusal causes
+hold            hold mode
+committed       the output hop is committed and the input VC is bound to it
+cpl             COMPLETE has passed
+killed          KILL has passed, and the input VC is discarded until ABORT
+indead          the input link is dead
+out_dead        the output link died after COMPLETE
+==============  ==================================================================================
+
+Two monitors sit beside every input record. ``got`` is set once the VC shows a front flit, and ``tail_out`` once a tail is read from it. Both are cleared when a probe creates the record.
+
+Output VC state
+~~~~~~~~~~~~~~~
+
+An entry exists for every recovery VC of every output, the local output included.
+
+==========  =========================================================================
+Field       Meaning
+==========  =========================================================================
+valid       the VC belongs to a circuit
+owner       packet identity, as in the record
+attempt     attempt number
+src         index of the record that holds the VC
+com         the hop is committed
+cpl         COMPLETE was received
+abort_due   KILL was received, and ABORT follows after ``ABORT_DELAY`` cycles
+==========  =========================================================================
+
+Two monitors sit beside every entry. ``flit_sent`` is set by a switch grant of the VC and ``tail_sent`` by the grant of its tail.
+
+A record or entry is freed as rule 9 says. An input record is freed when its tail has been read and COMPLETE has passed, when it sends NACK, or when the ABORT after its KILL arrives. Every freed input record then drains for at least ``DRAIN_CYCLES`` (3) cycles, with ``discard`` set, until its VC shows no front flit, and only then takes the next probe. An output entry is freed when its tail was granted, COMPLETE was received and ``credit_full`` shows every credit back, at once on NACK, after its ABORT is queued on KILL, or when its link dies. A record that is still open when its output entry is freed drops its pointer, so every pointer names an entry that the record owns.
+
+Packet identity
+~~~~~~~~~~~~~~~
+
+Two probes belong to one packet when class, msg, source, destination and return handle agree. A hop held by the same packet and attempt is a loop, and a hop of the same packet with another attempt is busy. The attempt number is three bits and wraps after eight attempts.
+
+Pipeline
+--------
+
+Messages do not enter a queue in front of the pipeline. Each arrival sets a flag of the entry it names, in the cycle it arrives:
+
+===============  ==========================================  ======================================
+Arrival          Flag                                        Bound
+===============  ==========================================  ======================================
+PROBE flit       ``arrival_valid`` and head of the record    one, because the sender holds the hop
+ABORT            ``abort_flag`` of the record                one per circuit on the hop
+ACK(d)           ``ack_count`` and the next d of the entry   K + 1 per hop, d falls by one each time
+COMPLETE, NACK,  ``term_valid`` and the message of the       one, the last message of the hop
+KILL             entry
+===============  ==========================================  ======================================
+
+Up to four messages and four probes are flagged per cycle, and none is lost. The checker asserts every bound.
+
+Every record, switch context and output entry then raises at most one event request, chosen by a fixed order within the entry, and one event per cycle runs through three stages.
+
+=====  ======  =================================================================================
+Stage  Name    Work
+=====  ======  =================================================================================
+1      pick    round-robin choice among the requests of all 64 entries, registered
+2      locate  record of the event, destination, reroute cache lookup, registered
+3      decide  read the record and the output tables, decide, write at the end of the cycle
+=====  ======  =================================================================================
+
+Stage 3 reads the flops directly, so every step sees the writes of every earlier step, which is what the bypass of rule 20 gives. The entry of each step is masked from stage 1 while the step is in stages 2 and 3 and for one cycle after it, until a switch context has seen its outcome. Stage 3 waits while any message queue has room for fewer than two messages, and its step then repeats with the tables as they are.
+
+============  ========================================================================
+Entry         Events, first one first
+============  ========================================================================
+record        ABORT, input link dead, drain done, release, PROBE
+switch        launch
+output entry  ACK, COMPLETE or NACK or KILL, output link dead, ABORT due, release
+============  ========================================================================
+
+Message handling
+----------------
+
+A probe that enters hop m computes u + 1. Outside hold mode, when that exceeds K (``cfg.k_distance``), the record sends ACK(K) back and keeps u = K. At the destination router the local recovery VC of the class is the only candidate and costs no TTL, and COMPLETE goes back behind that ACK. Elsewhere the record searches.
+
+=============  ===================================================================================
+Event          Action
+=============  ===================================================================================
+ACK(0)         commit the output hop, bind the input VC to it (switch: bind the head with hold)
+ACK(d), d > 0  u falls by one, ACK(d - 1) goes back unless the input link is dead
+COMPLETE       commit, fill the reroute cache, bind if not yet bound, pass COMPLETE back
+NACK           free the output entry, take the TTL and busy flag of the NACK, search again
+KILL           ABORT due on the output, pass KILL back and mark the record killed
+ABORT          free a killed record, or pass ABORT on from a completed record and free it
+=============  ===================================================================================
+
+A search takes the first candidate with a free recovery VC. When none is left, a record with the input link dead frees itself, a record with no TTL sends KILL(TTL), a record with u of at least one (or in hold mode) sends NACK and frees itself, and any other record sends KILL(stuck).
+
+The fields of ``circ_msg_t`` are used as follows.
+
+========  =====================================  ==============================================
+Message   ``info``                               ``cause`` and ``cut``
+========  =====================================  ==============================================
+ACK       d                                      zero
+NACK      TTL left                               busy, budget and dead, with {cut, cause.ttl}
+                                                 the low two bits of u - 1
+KILL      kind (stuck 0, TTL 1, dead 2)          busy, budget, dead, ttl for kind TTL, and cut
+COMPLETE  zero                                   zero
+ABORT     zero                                   zero
+========  =====================================  ==============================================
+
+A NACK is sent only with a TTL of at least one, so the TTL cause bit is free in it. Outside hold mode u - 1 is at most three, so the check that the u carried by a NACK equals the receiver's u is exact. In hold mode u counts modulo 8 and the check compares the low two bits.
+
+Candidates
+~~~~~~~~~~
+
+The candidates of a search are the live mesh ports that the record has not tried, without the port its probe came in on. At the switch router no port is left out, so a packet can turn back the way it came. Productive ports come first, then non-productive ports while the own detour budget is above zero. Within each group the port that the reroute cache names for the destination comes first, then ports that do not turn back against a productive direction, then X before Y, then N, E, S, W. A port is refused as dead (link or neighbor router dead), budget, loop (a VC of the same attempt is held there, counted as dead) or busy (no free VC, or a claim by an older packet). A free VC needs every credit back. A busy refusal marks the port tried, sets the busy flag and claims the port unless every holder is the same packet or an older packet holds the claim. A probe costs one unit of TTL and a non-productive hop one unit of the budget it carries.
+
+Claims
+~~~~~~
+
+There is one claim per output port and class, holding the claimant's identity and age. A free VC of a claimed port and class is granted only to the claimant or to an older packet, and the grant clears the claim. The age order is strict: age, then source tile, then tag. A claim times out ``CLAIM_TIMEOUT`` cycles after it was set or renewed.
+
+Switch contexts
+---------------
+
+Every input port has two switch contexts, one per class, so a head of class 1 never waits for a class 0 packet. A context whose class has a normal VC with ``switch_front`` set peeks that head, keeps it, and launches the probe. The two contexts of a port take turns at the peek.
+
+===============  ================================================================================
+Outcome          Action of the context
+===============  ================================================================================
+ACK(0)           ``bind_load`` of the head's VC to the output port and recovery VC, ``hold`` set
+COMPLETE         ``release_held`` with ``hold`` dropped, or in hold mode ``bind_load`` without hold
+KILL not cut     ``rewind`` if bound, backoff, retry in hold mode with the next attempt number
+KILL cut         ``rewind`` if bound, ``hold`` dropped, ``sink_packet`` once the head is back
+no path, DECERR  a notice toward the source for class 0, ``sink_packet`` and a count for class 1
+other failure    backoff, retry in hold mode
+===============  ================================================================================
+
+DECERR comes only from an attempt that met no busy refusal and either found no candidate left or ran out of TTL in hold mode. The notice is a single class 1 flit with ``ptype`` PKT_NOTICE, ``resp`` DECERR, ``dst`` the failed packet's source, ``src`` its destination, ``msg``, ``ret`` and ``qos`` copied, and ``la_port`` and ``fault_ahead`` set for the router after the first hop. Its port is the XY port toward the source. When that port is dead here, the packet is dropped and counted with ``class1_dropped`` instead.
+
+A poisoned head is dropped with ``sink_packet`` and no notice. The input unit already counts the poisoned read.
+
+Backoff and claim timeout
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 16-bit LFSR gives R, from 1 to BACKOFF_LIMIT. Let n be the number of failures with a busy refusal so far.
+
+=============================  =================================================================
+Value                          Cycles
+=============================  =================================================================
+hold bound H                   8 PROBE_TTL + 512
+claim timeout C                8 PROBE_TTL + 4 BACKOFF_LIMIT
+backoff, n of 0 or 1           R
+backoff, n of 2 or more        H + C + R * 2^min(n - 1, 4)
+=============================  =================================================================
+
+From the second busy retry on the backoff exceeds H + C (rule 13). H covers the hold time of a hop in hold mode, 6 n + F cycles, for n up to PROBE_TTL and packets up to 512 flits. C exceeds the attempt time of 6 PROBE_TTL plus a backoff of R, so a claim outlasts the interval between its claimant's first two attempts and every interval after a failure without a busy refusal (rule 14). With the defaults H is 1,536 cycles, C is 1,280 cycles, the first backoff is at most 64 cycles and every backoff from the second busy failure on is at least 2,818 cycles.
+
+Reroute cache
+-------------
+
+``lnc_route_cache`` holds 16 entries of destination and mesh port. COMPLETE fills it at every router it passes, the switch router included. A fill for a destination already present updates that entry. Otherwise it takes the lowest free entry, and with none free it replaces entries in round-robin order, which with the free entries filled in order is the oldest fill. Every ``faults.changed`` pulse flushes it. An entry only moves its port to the front of its group and never makes a dead port a candidate.
+
+Link death
+----------
+
+When an own link dies (``faults.map.own_dead``), every output entry on it raises a death event after its waiting messages. An uncommitted hop counts as NACK(dead) and its record searches on. A committed hop before COMPLETE sends KILL(dead) back, marked cut when a flit was granted onto it. At the switch router the same case is a retry or a cut. After COMPLETE the entry is freed and nothing is sent. The probe queue of the port is flushed.
+
+Every record on a dead input link raises an event. A killed record is freed. A record that received a flit stays until its tail, which the datapath synthesizes, has been read and COMPLETE has passed, and it absorbs COMPLETE. A record without a flit sends ABORT forward and frees itself if COMPLETE had passed, and otherwise waits for the last message from downstream: NACK frees it, COMPLETE and KILL send ABORT forward, and ACKs are absorbed. No message is sent toward a dead link.
+
+Deadlock edges
+--------------
+
+The unit keeps the edges of *Architecture*, "Deadlock freedom", and its checkers assert them.
+
+* A probe never waits. A search either takes a VC or refuses, and a waiting probe arrival is taken within 64 cycles (``a_probe_taken``).
+* Only normal VCs are bound to recovery VCs at a switch router, and only of their own class (``a_bind_target``). Recovery VCs are bound only to recovery VCs of their class, and hold, rewind, sink and release touch normal VCs only (``a_bind_recovery``, ``a_normal_only``).
+* Every recovery output VC has at most one owner (``a_one_owner``, ``a_owner_holds``, ``a_taken_once``).
+* A class 1 head never waits for a class 0 switch context.
+* No arriving message is lost (``a_term_once``, ``a_ack_room``, ``a_abort_once``, ``a_probe_once``, ``a_backward_held``), and the message queues never overflow (``a_txq_room``).
+* A NACK never arrives for a committed hop (``a_nack_uncommitted``), and the u it carries equals the receiver's (``a_nack_u``).
+
+Datapath assumptions
+--------------------
+
+* ``discard`` takes precedence over an active binding of the VC and must clear it. A circuit that ends with no tail in the VC (KILL or ABORT before any flit arrived, or a cut) leaves the VC bound otherwise, and the next circuit's ``bind_load`` finds it active.
+* ``rewind`` clears the VC's active state, and ``hold`` may drop in a later cycle without ``release_held``, after which reads of the rewound flits free them.
+* ``credit_full`` is low from the cycle after a switch grant of the VC until the credit returns.
+
+Timing
+------
+
+Stage 3 is the long path: the record multiplexer, the owner compare against the recovery VCs of four ports, the candidate choice and the table write decode. Stage 1 is a 64-input round-robin arbiter, and stage 2 holds the 16-entry cache compare.
+
+Synthesis of the unit alone at the ASAP7 slow corner, through a flat wrapper with the default parameters, gave these results.
+
+==================================  =====================================================
+Figure                              Result
+==================================  =====================================================
+cells                               46,487
+registers                           10,525
+area                                6,600 um2
+worst slack, ideal clock and wires  -187 ps, stage 3 (record select to output VC write)
+clock with the layout estimate      met, 59 ps to spare at 1,876 ps
+==================================  =====================================================
+
+The margin is thin. If layout misses the clock, register the record read in stage 2 with a bypass of the stage 3 write, as rule 20 describes.
+
+Verification
+------------
+
+``dv/probe`` holds a testbench of ``lnc_probe`` alone at tile (1,1) of a 4 x 4 mesh. It plays the four neighbors, the input units, the allocator and the output units from scripts and compares every message, probe, bind, hold, rewind, sink and notice with the specification. Run a test with ``make test T=<name> BUILD=build/<you>``.
+
+=======================  ========================================================================
+Test                     What it checks
+=======================  ========================================================================
+probe_k0                 K = 0: ACK(0) at once, bind on ACK(0), COMPLETE, release of both ends
+probe_k2                 K = 2: no ACK below K, ACK(1) passed back as ACK(0), ACK(K) at u = K
+probe_nack               NACK to the next productive port, a detour, backtracking with NACK
+probe_busy_claim         busy refusal, claim, claimant served, younger packets refused
+probe_complete_cache     cache fill by COMPLETE, cached port first, flush on a fault map change
+probe_kill_retry         switch router: bind with hold, KILL, rewind, ABORT, retry in hold mode
+probe_switch_complete    switch router: release of held copies on COMPLETE, hop freed by the tail
+probe_kill_cut           KILL marked cut: rewind, then sink, no notice
+probe_busy_retry         refusals at the switch router's own ports, doubling backoff, claim
+probe_ttl_hold           TTL spent in hold mode: DECERR without busy, retry with busy
+probe_decerr             notice for class 0, drop for class 1, drop when the notice port is dead
+probe_turn_back          a switch router's probe leaves by the packet's input port
+probe_destination        local recovery VCs, COMPLETE, busy at the destination, reuse
+probe_dead_uncommitted   output death under an uncommitted hop searches on
+probe_dead_committed     output death under a committed hop: KILL cut, discard until ABORT
+probe_input_dead         input death: ABORT forward on COMPLETE, absorbed COMPLETE after a flit
+model_pipe_no_bypass     two circuits race for one output VC in back-to-back steps
+model_pipe_stall_only    the same behind ACK(1), as in ``dv/tests/cases``
+=======================  ========================================================================
+
+Limitations
+-----------
+
+* From its second busy failure on, a claimant's retries come more than C cycles apart, so its claims can lapse between them. Rules 13 and 14 cannot both hold for one packet at that point, because the backoff must exceed C and C must exceed the backoff. The packet still retries with a growing backoff.
+* A class 0 packet whose notice port is dead here is dropped without a notice, and the initiator's timeout answers.
+* Two packets with equal identity (class, msg, source, destination and return handle) in flight at once are taken for one packet, so a hop of the other one counts as a loop, not busy.
+* The attempt number wraps after eight attempts. A fragment from eight attempts earlier would be taken as a loop.

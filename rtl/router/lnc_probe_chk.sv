@@ -1,0 +1,198 @@
+// Probe unit checker
+
+module lnc_probe_chk #(
+    parameter int unsigned NUM_VC = lnc_pkg::NUM_VC_DEFAULT,
+    parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
+    localparam int unsigned NVC = lnc_pkg::NUM_CLASSES * (NUM_VC + NUM_RVC),
+    localparam int unsigned NRV = lnc_pkg::NUM_CLASSES * NUM_RVC,
+    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV,
+    localparam int unsigned NREC = NREC_IN + lnc_pkg::NUM_PORTS * lnc_pkg::NUM_CLASSES,
+    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV,
+    parameter int unsigned TXQ_DEPTH = 4,
+    parameter int unsigned ARRIVAL_WAIT_MAX = 64
+) (
+    // A checker reads only the fields and bits that its rules need.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] k_distance,
+    input logic fire,
+    input lnc_probe_pkg::decision_t decision,
+    input lnc_probe_pkg::protocol_error_t protocol_error,
+    input lnc_probe_pkg::rec_t [NREC-1:0] rec,
+    input lnc_probe_pkg::ovc_t [NOVC-1:0] out,
+    input logic [3:0] rx_valid,
+    input lnc_pkg::circ_msg_t [3:0] rx_msg,
+    input logic [3:0] probe_valid,
+    input logic [3:0][lnc_pkg::VC_W-1:0] probe_vc,
+    input logic [NREC_IN-1:0] arrival_valid,
+    input logic [NREC_IN-1:0] abort_flag,
+    input logic [NOVC-1:0][lnc_probe_pkg::ACK_COUNT_W-1:0] ack_count,
+    input logic [NOVC-1:0] term_valid,
+    input logic [3:0][$clog2(TXQ_DEPTH+1)-1:0] txq_count,
+    input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] record_bind_load,
+    input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0][lnc_pkg::VC_W-1:0] record_bind_vc,
+    input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] discard_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+  import lnc_pkg::*;
+  import lnc_probe_pkg::*;
+
+  // Decode a recovery VC number into its table index within a port
+  function automatic int rv_index(logic [VC_W-1:0] vc);
+    int offset;
+    offset = int'(vc);
+    if (offset >= int'(NUM_VC + NUM_RVC))
+      return offset - int'(NUM_VC + NUM_RVC) - int'(NUM_VC) + int'(NUM_RVC);
+    return offset - int'(NUM_VC);
+  endfunction
+
+  // Protocol rules of one pipeline step
+  a_nack_uncommitted :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> !protocol_error.nack_committed)
+  else $error("NACK arrived for a committed hop");
+
+  a_nack_u :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> !protocol_error.nack_u_mismatch)
+  else $error("u carried by NACK differs from the record");
+
+  a_ack_switch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire |-> !protocol_error.ack_at_switch && !protocol_error.ack_without_u)
+  else $error("ACK with a distance above zero that no uncommitted hop explains");
+
+  a_foreign :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> !protocol_error.foreign_message)
+  else $error("circuit message for a hop this router does not hold");
+
+  a_kill_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> !protocol_error.kill_after_complete)
+  else $error("KILL after COMPLETE on one hop");
+
+  a_abort_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> !protocol_error.abort_unexpected)
+  else $error("ABORT into a record that is neither killed nor complete");
+
+  a_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> !protocol_error.taken_twice)
+  else $error("output VC %0d given while held", decision.alloc_index);
+
+  // One owner per recovery output VC
+  logic [NOVC-1:0][REC_W-1:0] owners;
+
+  always_comb begin
+    owners = '0;
+    for (int i = 0; i < NREC; i++) begin
+      if (rec[i].valid && rec[i].out_valid) owners[rec[i].out] += REC_W'(1);
+    end
+  end
+
+  for (genvar e = 0; e < NOVC; e++) begin : g_out
+    a_one_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) owners[e] <= REC_W'(1))
+    else $error("output VC entry %0d has %0d owners", e, owners[e]);
+  end
+
+  for (genvar i = 0; i < NREC; i++) begin : g_owner
+    a_owner_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec[i].valid && rec[i].out_valid |->
+          out[rec[i].out].valid && out[rec[i].out].src == REC_W'(i))
+    else $error("record %0d points at output VC %0d, which it does not own", i, rec[i].out);
+  end
+
+  // No arriving message is lost
+  for (genvar m = 0; m < 4; m++) begin : g_arrival
+    logic [OVC_W-1:0] e;
+    logic [$clog2(NREC_IN)-1:0] r;
+    logic [$clog2(NREC_IN)-1:0] rp;
+    assign e  = OVC_W'((m + 1) * NRV + rv_index(rx_msg[m].vc));
+    assign r  = ($clog2(NREC_IN))'(m * NRV + rv_index(rx_msg[m].vc));
+    assign rp = ($clog2(NREC_IN))'(m * NRV + rv_index(probe_vc[m]));
+
+    a_message_vc :
+    assert property (@(posedge clk) disable iff (!rst_n) rx_valid[m] |-> vc_is_recovery(
+        rx_msg[m].vc, NUM_VC, NUM_RVC
+    ))
+    else $error("circuit message on port %0d names normal VC %0d", m, rx_msg[m].vc);
+
+    a_backward_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_valid[m] && rx_msg[m].op != CIRC_ABORT |-> out[e].valid)
+    else $error("%s on port %0d for released hop VC %0d", rx_msg[m].op.name(), m, rx_msg[m].vc);
+
+    a_term_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_valid[m] && rx_msg[m].op inside {CIRC_COMPLETE, CIRC_NACK, CIRC_KILL}
+          |-> !term_valid[e])
+    else
+      $error("second final message on port %0d VC %0d before the first was taken", m, rx_msg[m].vc);
+
+    a_ack_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_valid[m] && rx_msg[m].op == CIRC_ACK |-> ack_count[e] <= ACK_COUNT_W'(k_distance))
+    else $error("more than K + 1 ACKs waiting on port %0d VC %0d", m, rx_msg[m].vc);
+
+    a_abort_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_valid[m] && rx_msg[m].op == CIRC_ABORT |-> !abort_flag[r])
+    else $error("second ABORT on port %0d VC %0d before the first was taken", m, rx_msg[m].vc);
+
+    a_probe_once :
+    assert property (@(posedge clk) disable iff (!rst_n) probe_valid[m] |-> vc_is_recovery(
+        probe_vc[m], NUM_VC, NUM_RVC
+    ) && !arrival_valid[rp])
+    else $error("probe on port %0d VC %0d lost", m, probe_vc[m]);
+
+    a_txq_room :
+    assert property (@(posedge clk) disable iff (!rst_n) txq_count[m] <= ($clog2(
+        TXQ_DEPTH + 1
+    ))'(TXQ_DEPTH))
+    else $error("message queue of port %0d overflowed", m);
+  end
+
+  // A probe is taken within a few cycles: it never waits for a resource
+  for (genvar r = 0; r < NREC_IN; r++) begin : g_wait
+    int waited;
+    always_ff @(posedge clk) begin
+      if (!rst_n || !arrival_valid[r]) waited <= 0;
+      else waited <= waited + 1;
+    end
+
+    a_probe_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) waited < ARRIVAL_WAIT_MAX)
+    else $error("probe of record %0d waited %0d cycles", r, waited);
+  end
+
+  // Recovery resources wait only on recovery resources
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    for (genvar v = 0; v < NVC; v++) begin : g_vc
+      localparam logic [VC_W-1:0] VC = VC_W'(v);
+      if (vc_is_recovery(VC, NUM_VC, NUM_RVC)) begin : g_recovery
+        a_bind_recovery :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            record_bind_load[p][v] |->
+              vc_is_recovery(
+            record_bind_vc[p][v], NUM_VC, NUM_RVC
+        ) && vc_class(
+            record_bind_vc[p][v], NUM_VC, NUM_RVC
+        ) == vc_class(
+            VC, NUM_VC, NUM_RVC
+        ))
+        else $error("port %0d recovery VC %0d bound to VC %0d", p, v, record_bind_vc[p][v]);
+      end else begin : g_normal
+        a_no_record_bind :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !record_bind_load[p][v] && !discard_q[p][v])
+        else $error("circuit record controls normal VC %0d of port %0d", v, p);
+      end
+    end
+  end
+
+  // Every step fits the message queues
+  a_step_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && decision.up_first && decision.forward |-> decision.up_mesh != decision.forward_mesh)
+  else $error("one step queued three messages on port %0d", decision.up_mesh);
+
+endmodule

@@ -1,0 +1,721 @@
+// Decision of one probe pipeline step
+
+module lnc_probe_decide #(
+    parameter int unsigned NUM_VC = lnc_pkg::NUM_VC_DEFAULT,
+    parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
+    localparam int unsigned NRV = lnc_pkg::NUM_CLASSES * NUM_RVC,
+    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV
+) (
+    input lnc_pkg::coord_t tile,
+    input logic [lnc_pkg::TTL_W-1:0] probe_ttl,
+    input logic [lnc_pkg::DETOUR_W-1:0] detour_limit,
+    input logic [2:0] k_distance,
+    input logic [3:0] dead,
+    input logic [3:0] own_dead,
+
+    // Event and the entries it names
+    input lnc_probe_pkg::event_e kind,
+    input logic is_switch,
+    input logic [lnc_probe_pkg::REC_W-1:0] rec_index,
+    input lnc_probe_pkg::rec_t rec_read,
+    input logic [2:0] rec_port,
+    input logic rec_class,
+    input logic [lnc_pkg::VC_W-1:0] rec_vc,
+    input logic rec_got,
+    input logic rec_tail_out,
+    // Only the identity and search fields of a head are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lnc_pkg::head_t arrival,
+    input lnc_pkg::head_t context_head,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [lnc_pkg::ATTEMPT_W-1:0] context_attempt,
+    input logic [lnc_probe_pkg::OVC_W-1:0] out_index,
+    input logic [2:0] out_port,
+    input logic [lnc_pkg::VC_W-1:0] out_vc,
+    input logic out_flit_sent,
+    input logic [2:0] ack_d,
+    input lnc_pkg::circ_msg_t term,
+    input logic cached,
+    input logic [1:0] cached_index,
+
+    // Output VC tables
+    input lnc_probe_pkg::ovc_t [NOVC-1:0] table_out,
+    input logic [NOVC-1:0][2:0] table_port,
+    input logic [NOVC-1:0][lnc_pkg::VC_W-1:0] table_vc,
+    input logic [NOVC-1:0] credit_full,
+    input logic [NOVC-1:0] tail_sent,
+    input lnc_probe_pkg::claim_t [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES-1:0] claim,
+
+    output lnc_probe_pkg::decision_t decision,
+    output lnc_probe_pkg::protocol_error_t error
+);
+  import lnc_pkg::*;
+  import lnc_probe_pkg::*;
+
+  localparam int unsigned VC_INDEX_W = $clog2(NUM_RVC + 1);
+
+  rec_t view;
+  logic ack_first;
+  logic at_destination;
+  logic search_step;
+  ovc_t out_read;
+  logic rec_out_valid;
+  logic [REC_W-1:0] rec_out_src;
+  logic rec_owns_out;
+  logic out_owned;
+  logic [2:0] rec_out_port;
+  logic [VC_W-1:0] rec_out_vc;
+
+  // Search inputs and results
+  logic [3:0][NUM_RVC-1:0] vc_ready;
+  logic [3:0][NUM_RVC-1:0] vc_held;
+  logic [3:0][NUM_RVC-1:0] vc_same_attempt;
+  logic [3:0][NUM_RVC-1:0] vc_same_packet;
+  logic [3:0] claim_valid;
+  logic [3:0] claim_ours;
+  logic [3:0] claim_older;
+  logic taken;
+  logic out_of_ttl;
+  logic [1:0] take_index;
+  logic [VC_INDEX_W-1:0] take_vc;
+  logic take_productive;
+  logic [3:0] tried_next;
+  logic refused_busy;
+  cause_t search_causes;
+  logic [3:0] claim_set;
+  logic [3:0] claim_clear;
+
+  // Local recovery VCs at the destination
+  logic [NUM_RVC-1:0] local_ready;
+  logic [NUM_RVC-1:0] local_foreign;
+  logic local_grantable;
+  logic local_claim_older;
+
+  assign out_read = table_out[out_index];
+  assign rec_out_valid = table_out[rec_read.out].valid;
+  assign rec_out_src = table_out[rec_read.out].src;
+  assign rec_out_port = table_port[rec_read.out];
+  assign rec_out_vc = table_vc[rec_read.out];
+  assign rec_owns_out = rec_read.valid && rec_read.out_valid && rec_read.out == out_index;
+  assign out_owned = out_read.valid && out_read.src == rec_index;
+
+  // Messages
+  function automatic circ_msg_t message(circ_op_e op, logic [VC_W-1:0] vc);
+    circ_msg_t msg;
+    msg = '0;
+    msg.op = op;
+    msg.vc = vc;
+    return msg;
+  endfunction
+
+  // Prepare the record as the event sees it
+  always_comb begin
+    logic [UNCOMMITTED_W-1:0] entered;
+    view = rec_read;
+    ack_first = 1'b0;
+    entered = arrival.uncommitted + 1'b1;
+    case (kind)
+      EV_PROBE: begin
+        view = '0;
+        view.valid = 1'b1;
+        view.owner = '{arrival.mclass, arrival.msg, arrival.src, arrival.dst, arrival.ret};
+        view.attempt = arrival.attempt;
+        view.age = arrival.age;
+        view.budget = arrival.detour;
+        view.ttl = arrival.ttl;
+        view.busy = arrival.busy;
+        view.hold = arrival.hold;
+        view.u = entered;
+
+        // Commit hop m - K once u would pass K
+        if (!arrival.hold && (arrival.uncommitted >= UNCOMMITTED_W'(k_distance))) begin
+          ack_first = 1'b1;
+          view.u = UNCOMMITTED_W'(k_distance);
+        end
+      end
+      EV_LAUNCH: begin
+        view = '0;
+        view.valid = 1'b1;
+        view.owner = '{
+            context_head.mclass,
+            context_head.msg,
+            context_head.src,
+            context_head.dst,
+            context_head.ret
+        };
+        view.attempt = context_attempt;
+        view.age = context_head.age;
+        view.budget = detour_limit;
+        view.ttl = probe_ttl;
+        view.hold = context_attempt != '0;
+      end
+      EV_TERM: begin
+        if (term.op == CIRC_NACK) begin
+          view.ttl = term.info;
+          view.busy = rec_read.busy || term.cause.busy;
+          view.causes.busy = rec_read.causes.busy || term.cause.busy;
+          view.causes.budget = rec_read.causes.budget || term.cause.budget;
+          view.causes.dead = rec_read.causes.dead || term.cause.dead;
+          view.out_valid = 1'b0;
+        end
+      end
+      EV_DEAD: begin
+        if (!out_read.com) begin
+          view.causes.dead = 1'b1;
+          view.out_valid   = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  assign at_destination = view.owner.dst == tile;
+
+  // Recovery VCs of the probe's class at every mesh port
+  for (genvar m = 0; m < 4; m++) begin : g_port
+    for (genvar i = 0; i < NUM_RVC; i++) begin : g_vc
+      logic [OVC_W-1:0] e;
+      assign e = OVC_W'((m + 1) * NRV + i) + (rec_class ? OVC_W'(NUM_RVC) : '0);
+      assign vc_ready[m][i] = !table_out[e].valid && credit_full[e];
+      assign vc_held[m][i] = table_out[e].valid;
+      assign vc_same_packet[m][i] = table_out[e].valid && table_out[e].owner == view.owner;
+      assign vc_same_attempt[m][i] = vc_same_packet[m][i] && table_out[e].attempt == view.attempt;
+    end
+    assign claim_valid[m] = claim[m+1][rec_class].valid;
+    assign claim_ours[m] = claim[m+1][rec_class].owner == view.owner;
+    assign claim_older[m] = rank_of(
+        claim[m+1][rec_class].age,
+        claim[m+1][rec_class].owner.src,
+        claim[m+1][rec_class].owner.ret.tag
+    ) > rank_of(
+        view.age, view.owner.src, view.owner.ret.tag
+    );
+  end
+
+  for (genvar i = 0; i < NUM_RVC; i++) begin : g_local
+    logic [OVC_W-1:0] e;
+    assign e = OVC_W'(i) + (rec_class ? OVC_W'(NUM_RVC) : '0);
+    assign local_ready[i] = !table_out[e].valid && credit_full[e];
+    assign local_foreign[i] = table_out[e].valid && table_out[e].owner != view.owner;
+  end
+
+  assign local_claim_older = rank_of(
+      claim[PORT_LOCAL][rec_class].age,
+      claim[PORT_LOCAL][rec_class].owner.src,
+      claim[PORT_LOCAL][rec_class].owner.ret.tag
+  ) > rank_of(
+      view.age, view.owner.src, view.owner.ret.tag
+  );
+  assign local_grantable = !claim[PORT_LOCAL][rec_class].valid
+      || claim[PORT_LOCAL][rec_class].owner == view.owner || !local_claim_older;
+
+  lnc_probe_search #(
+      .NUM_RVC(NUM_RVC)
+  ) u_search (
+      .tile           (tile),
+      .dst            (view.owner.dst),
+      .in_valid       (!is_switch),
+      .in_index       (2'(rec_port - 3'd1)),
+      .tried          (view.tried),
+      .budget         (view.budget),
+      .ttl            (view.ttl),
+      .cached_valid   (cached),
+      .cached_index   (cached_index),
+      .dead           (dead),
+      .vc_ready       (vc_ready),
+      .vc_held        (vc_held),
+      .vc_same_attempt(vc_same_attempt),
+      .vc_same_packet (vc_same_packet),
+      .claim_valid    (claim_valid),
+      .claim_ours     (claim_ours),
+      .claim_older    (claim_older),
+      .taken          (taken),
+      .out_of_ttl     (out_of_ttl),
+      .take_index     (take_index),
+      .take_vc        (take_vc),
+      .take_productive(take_productive),
+      .tried_next     (tried_next),
+      .refused_busy   (refused_busy),
+      .causes         (search_causes),
+      .claim_set      (claim_set),
+      .claim_clear    (claim_clear)
+  );
+
+  // Decide and write
+  always_comb begin
+    rec_t r;
+    logic busy_total;
+    logic back;
+    logic back_no_ttl;
+    logic free_record;
+    logic [VC_INDEX_W-1:0] local_pick;
+    logic local_found;
+    head_t probe;
+    circ_msg_t up;
+    logic up_valid;
+
+    decision = '0;
+    error = '0;
+    r = view;
+    busy_total = 1'b0;
+    back = 1'b0;
+    back_no_ttl = 1'b0;
+    free_record = 1'b0;
+    search_step = 1'b0;
+    up = '0;
+    up_valid = 1'b0;
+    local_pick = '0;
+    local_found = 1'b0;
+    probe = '0;
+
+    decision.up_mesh = 2'(rec_port - 3'd1);
+    decision.claim_class = rec_class;
+    decision.claim_data.valid = 1'b1;
+    decision.claim_data.owner = view.owner;
+    decision.claim_data.age = view.age;
+
+    if (ack_first) begin
+      decision.up_first = 1'b1;
+      decision.up_first_msg = message(CIRC_ACK, rec_vc);
+      decision.up_first_msg.info = CIRC_INFO_W'(k_distance);
+    end
+
+    case (kind)
+      // Accept a probe, at the destination or on the way
+      EV_PROBE: begin
+        decision.rec_we = 1'b1;
+        decision.init_rec = 1'b1;
+        decision.clear_arrival = 1'b1;
+        if (at_destination) begin
+          for (int i = NUM_RVC - 1; i >= 0; i--) begin
+            if (local_ready[i]) begin
+              local_pick  = VC_INDEX_W'(i);
+              local_found = local_grantable;
+            end
+          end
+          if (local_found) begin
+            decision.alloc_we = 1'b1;
+            decision.alloc_index = OVC_W'(int'(rec_class) * NUM_RVC) + OVC_W'(local_pick);
+            decision.alloc_data.valid = 1'b1;
+            decision.alloc_data.owner = view.owner;
+            decision.alloc_data.attempt = view.attempt;
+            decision.alloc_data.src = rec_index;
+            decision.alloc_data.com = 1'b1;
+            decision.alloc_data.cpl = 1'b1;
+            decision.claim_clear[PORT_LOCAL] = 1'b1;
+            r.out_valid = 1'b1;
+            r.out = decision.alloc_index;
+            r.committed = 1'b1;
+            r.cpl = 1'b1;
+            up = message(CIRC_COMPLETE, rec_vc);
+            up_valid = 1'b1;
+            decision.bind_valid = 1'b1;
+            decision.bind_in_port = port_e'(rec_port);
+            decision.bind_in_vc = rec_vc;
+            decision.bind_out_port = PORT_LOCAL;
+            decision.bind_out_vc = recovery_vc(rec_class, int'(local_pick), NUM_VC, NUM_RVC);
+          end else begin
+            r.busy = 1'b1;
+            r.causes.busy = 1'b1;
+            decision.claim_set[PORT_LOCAL] = (local_foreign != '0)
+                && !(claim[PORT_LOCAL][rec_class].valid && !local_grantable);
+            back = 1'b1;
+          end
+        end else begin
+          search_step = 1'b1;
+        end
+      end
+
+      EV_LAUNCH: search_step = 1'b1;
+
+      // Pass an ACK back or commit the output hop
+      EV_ACK: begin
+        decision.consume_ack = 1'b1;
+        if (!out_owned || !rec_owns_out) begin
+          error.foreign_message = 1'b1;
+        end else if (ack_d == '0) begin
+          decision.mod_we = 1'b1;
+          decision.mod_index = out_index;
+          decision.mod_data = out_read;
+          decision.mod_data.com = 1'b1;
+          if (is_switch) begin
+            decision.act = 1'b1;
+            decision.act_kind = ACT_COMMIT;
+          end else if (rec_owns_out && !r.killed && !r.committed) begin
+            decision.rec_we = 1'b1;
+            r.committed = 1'b1;
+            decision.bind_valid = 1'b1;
+          end
+        end else if (is_switch) begin
+          error.ack_at_switch = 1'b1;
+        end else begin
+          error.ack_without_u = rec_read.u == '0;
+          decision.rec_we = 1'b1;
+          r.u = rec_read.u - 1'b1;
+          if (!rec_read.indead) begin
+            up = message(CIRC_ACK, rec_vc);
+            up.info = CIRC_INFO_W'(ack_d - 1'b1);
+            up_valid = 1'b1;
+          end
+        end
+      end
+
+      EV_TERM: begin
+        decision.clear_term = 1'b1;
+        decision.mod_index  = out_index;
+        decision.mod_data   = '0;
+        if (!out_owned || !rec_owns_out) begin
+          error.foreign_message = 1'b1;
+        end else begin
+          decision.mod_we = 1'b1;
+          decision.rec_we = 1'b1;
+          case (term.op)
+            CIRC_COMPLETE: begin
+              decision.mod_data = out_read;
+              decision.mod_data.com = 1'b1;
+              decision.mod_data.cpl = 1'b1;
+              decision.fill = out_port != 3'(PORT_LOCAL);
+              decision.fill_dst = out_read.owner.dst;
+              decision.fill_index = 2'(out_port - 3'd1);
+              if (is_switch) begin
+                decision.act = 1'b1;
+                decision.act_kind = ACT_COMPLETE;
+                r.valid = 1'b0;
+              end else begin
+                r.cpl = 1'b1;
+                if (r.indead && !rec_got) begin
+                  decision.mod_data = '0;
+                  decision.forward = !own_dead[out_port-1];
+                  decision.forward_mesh = 2'(out_port - 3'd1);
+                  decision.forward_msg = message(CIRC_ABORT, out_vc);
+                  free_record = 1'b1;
+                end else begin
+                  if (!r.committed) begin
+                    r.committed = 1'b1;
+                    decision.bind_valid = 1'b1;
+                  end
+                  if (!r.indead) begin
+                    up = message(CIRC_COMPLETE, rec_vc);
+                    up_valid = 1'b1;
+                  end
+                end
+              end
+            end
+
+            CIRC_NACK: begin
+              error.nack_committed  = out_read.com;
+              error.nack_u_mismatch = {term.cut, term.cause.ttl} != rec_read.u[1:0];
+              if (!is_switch && rec_read.indead) begin
+                free_record = 1'b1;
+              end else begin
+                search_step = 1'b1;
+              end
+            end
+
+            CIRC_KILL: begin
+              error.kill_after_complete = out_read.cpl;
+              decision.mod_data = out_read;
+              decision.mod_data.abort_due = 1'b1;
+              r.out_valid = 1'b0;
+              busy_total = rec_read.busy || term.cause.busy;
+              if (is_switch) begin
+                decision.act = 1'b1;
+                r.valid = 1'b0;
+                if (term.cut) begin
+                  decision.act_kind = ACT_CUT;
+                end else if (kill_kind_e'(term.info[1:0]) == KILL_TTL && rec_read.hold
+                             && !busy_total) begin
+                  decision.act_kind = ACT_DECERR;
+                end else begin
+                  decision.act_kind = busy_total ? ACT_RETRY_BUSY : ACT_RETRY;
+                end
+              end else if (rec_read.indead) begin
+                free_record = 1'b1;
+              end else begin
+                up = term;
+                up.vc = rec_vc;
+                up.cause.busy = busy_total;
+                up.cause.budget = term.cause.budget || rec_read.causes.budget;
+                up.cause.dead = term.cause.dead || rec_read.causes.dead;
+                up_valid = 1'b1;
+                r.killed = 1'b1;
+                r.busy = busy_total;
+                decision.kill = 1'b1;
+              end
+            end
+
+            default: error.foreign_message = 1'b1;
+          endcase
+        end
+      end
+
+      // Close the hop of a dead output link
+      EV_DEAD: begin
+        if (out_read.valid) begin
+          decision.mod_we = 1'b1;
+          decision.mod_index = out_index;
+          decision.mod_data = '0;
+        end
+        if (out_read.valid && out_owned && rec_owns_out && !out_read.abort_due) begin
+          decision.rec_we = 1'b1;
+          if (!out_read.com) begin
+            if (!is_switch && rec_read.indead) begin
+              free_record = 1'b1;
+            end else begin
+              search_step = 1'b1;
+            end
+          end else if (!out_read.cpl) begin
+            r.out_valid = 1'b0;
+            if (is_switch) begin
+              decision.act = 1'b1;
+              decision.act_kind = out_flit_sent ? ACT_CUT
+                                                : (rec_read.busy ? ACT_RETRY_BUSY : ACT_RETRY);
+              r.valid = 1'b0;
+            end else if (rec_read.indead) begin
+              free_record = 1'b1;
+            end else begin
+              up = message(CIRC_KILL, rec_vc);
+              up.cause = rec_read.causes;
+              up.cause.dead = 1'b1;
+              up.cause.busy = rec_read.busy;
+              up.cut = out_flit_sent;
+              up.info = CIRC_INFO_W'(KILL_DEAD);
+              up_valid = 1'b1;
+              r.killed = 1'b1;
+              decision.kill = 1'b1;
+            end
+          end else begin
+            r.out_valid = 1'b0;
+            r.out_dead  = 1'b1;
+          end
+        end
+      end
+
+      // Free a killed record, or pass ABORT along a completed one
+      EV_ABORT: begin
+        decision.clear_abort = 1'b1;
+        if (rec_read.valid) begin
+          decision.rec_we = 1'b1;
+          free_record = 1'b1;
+          if (!rec_read.killed) begin
+            error.abort_unexpected = !rec_read.cpl;
+            if (rec_read.out_valid && rec_out_valid && rec_out_src == rec_index) begin
+              decision.mod_we = 1'b1;
+              decision.mod_index = rec_read.out;
+              decision.mod_data = '0;
+              decision.forward = rec_out_port != 3'(PORT_LOCAL) && !own_dead[rec_out_port-1];
+              decision.forward_mesh = 2'(rec_out_port - 3'd1);
+              decision.forward_msg = message(CIRC_ABORT, rec_out_vc);
+            end
+          end
+        end else begin
+          error.abort_unexpected = 1'b1;
+        end
+      end
+
+      EV_INDEAD: begin
+        if (rec_read.valid) begin
+          decision.rec_we = 1'b1;
+          r.indead = 1'b1;
+          if (rec_read.killed) begin
+            free_record = 1'b1;
+          end else if (!rec_got && (rec_read.cpl || rec_read.out_dead)) begin
+            free_record = 1'b1;
+            if (rec_read.out_valid && rec_out_valid && rec_out_src == rec_index) begin
+              decision.mod_we = 1'b1;
+              decision.mod_index = rec_read.out;
+              decision.mod_data = '0;
+              decision.forward = rec_out_port != 3'(PORT_LOCAL) && !own_dead[rec_out_port-1];
+              decision.forward_mesh = 2'(rec_out_port - 3'd1);
+              decision.forward_msg = message(CIRC_ABORT, rec_out_vc);
+            end
+          end
+        end
+      end
+
+      EV_DRAIN: begin
+        if (rec_read.drain && !rec_read.valid) begin
+          decision.rec_we = 1'b1;
+          r.drain = 1'b0;
+        end
+      end
+
+      EV_RELEASE: begin
+        if (rec_read.valid && !rec_read.killed && rec_read.cpl && rec_tail_out) begin
+          decision.rec_we = 1'b1;
+          free_record = 1'b1;
+        end
+      end
+
+      EV_ABORT_SEND: begin
+        if (out_read.valid && out_read.abort_due) begin
+          decision.mod_we = 1'b1;
+          decision.mod_index = out_index;
+          decision.mod_data = '0;
+          decision.forward = out_port != 3'(PORT_LOCAL) && !own_dead[out_port-1];
+          decision.forward_mesh = 2'(out_port - 3'd1);
+          decision.forward_msg = message(CIRC_ABORT, out_vc);
+        end
+      end
+
+      // Free a finished hop and let its record forget it
+      EV_OVC_RELEASE: begin
+        if (out_read.valid && !out_read.abort_due && out_read.cpl && tail_sent[out_index]
+            && credit_full[out_index]) begin
+          decision.mod_we = 1'b1;
+          decision.mod_index = out_index;
+          decision.mod_data = '0;
+          if (out_owned && rec_owns_out) begin
+            decision.rec_we = 1'b1;
+            r.out_valid = 1'b0;
+          end
+        end
+      end
+
+      default: ;
+    endcase
+
+    // Take the next candidate or fail the step
+    if (search_step) begin
+      decision.rec_we = 1'b1;
+      r.tried = tried_next;
+      r.busy = view.busy || refused_busy;
+      r.causes.ttl = view.causes.ttl || search_causes.ttl;
+      r.causes.busy = view.causes.busy || search_causes.busy;
+      r.causes.budget = view.causes.budget || search_causes.budget;
+      r.causes.dead = view.causes.dead || search_causes.dead;
+      for (int m = 0; m < 4; m++) begin
+        decision.claim_set[m+1]   = claim_set[m];
+        decision.claim_clear[m+1] = claim_clear[m];
+      end
+      if (taken) begin
+        decision.alloc_we = 1'b1;
+        decision.alloc_index = OVC_W'((int'(take_index) + 1) * NRV + int'(rec_class) * NUM_RVC)
+            + OVC_W'(take_vc);
+        decision.alloc_data.valid = 1'b1;
+        decision.alloc_data.owner = view.owner;
+        decision.alloc_data.attempt = view.attempt;
+        decision.alloc_data.src = rec_index;
+        r.out_valid = 1'b1;
+        r.out = decision.alloc_index;
+        r.committed = 1'b0;
+        r.ttl = view.ttl - 1'b1;
+
+        probe.ttl = r.ttl;
+        probe.detour = take_productive ? view.budget : view.budget - 1'b1;
+        probe.uncommitted = r.u;
+        probe.hold = r.hold;
+        probe.busy = r.busy;
+        probe.attempt = r.attempt;
+        probe.msg = r.owner.msg;
+        probe.ret = r.owner.ret;
+        probe.ptype = PKT_PROBE;
+        probe.la_port = PORT_LOCAL;
+        probe.age = r.age;
+        probe.mclass = r.owner.mclass;
+        probe.src = r.owner.src;
+        probe.dst = r.owner.dst;
+        decision.probe = 1'b1;
+        decision.probe_mesh = take_index;
+        decision.probe_vc = recovery_vc(rec_class, int'(take_vc), NUM_VC, NUM_RVC);
+        decision.probe_head = probe;
+        if (is_switch) begin
+          decision.act = 1'b1;
+          decision.act_kind = ACT_SENT;
+          decision.launched = 1'b1;
+        end
+      end else if (is_switch) begin
+        // Only a search that no busy VC touched can prove the destination unreachable
+        decision.act = 1'b1;
+        r.valid = 1'b0;
+        if (!r.busy && (!out_of_ttl || r.hold)) begin
+          decision.act_kind = ACT_DECERR;
+        end else begin
+          decision.act_kind = r.busy ? ACT_RETRY_BUSY : ACT_RETRY;
+        end
+      end else begin
+        back = 1'b1;
+        back_no_ttl = out_of_ttl;
+      end
+    end
+
+    // Backtrack, or kill a front that cannot
+    if (back) begin
+      decision.rec_we = 1'b1;
+      if (r.indead) begin
+        free_record = 1'b1;
+      end else if (back_no_ttl || r.ttl == '0) begin
+        up = message(CIRC_KILL, rec_vc);
+        up.cause = r.causes;
+        up.cause.ttl = 1'b1;
+        up.cause.busy = r.busy;
+        up.info = CIRC_INFO_W'(KILL_TTL);
+        up_valid = 1'b1;
+        r.killed = 1'b1;
+        r.out_valid = 1'b0;
+        decision.kill = 1'b1;
+      end else if (r.hold || r.u != '0) begin
+        up = message(CIRC_NACK, rec_vc);
+        up.cause = r.causes;
+        up.cause.busy = r.busy;
+        {up.cut, up.cause.ttl} = 2'(r.u - 1'b1);
+        up.info = r.ttl - 1'b1;
+        up_valid = 1'b1;
+        free_record = 1'b1;
+        decision.nack = 1'b1;
+      end else begin
+        up = message(CIRC_KILL, rec_vc);
+        up.cause = r.causes;
+        up.cause.ttl = 1'b0;
+        up.cause.busy = r.busy;
+        up.info = CIRC_INFO_W'(KILL_STUCK);
+        up_valid = 1'b1;
+        r.killed = 1'b1;
+        r.out_valid = 1'b0;
+        decision.kill = 1'b1;
+      end
+    end
+
+    // Free the record and let its VC drain
+    if (free_record) begin
+      decision.rec_we = 1'b1;
+      r.valid = 1'b0;
+      r.drain = 1'b1;
+      r.killed = 1'b0;
+      r.out_valid = 1'b0;
+    end
+
+    // Queue the message for the input link behind an ACK of this step
+    if (up_valid && !is_switch) begin
+      if (decision.up_first) begin
+        decision.up_second = 1'b1;
+        decision.up_second_msg = up;
+      end else begin
+        decision.up_first = 1'b1;
+        decision.up_first_msg = up;
+      end
+    end
+
+    // Bind the input VC once its output hop is committed
+    if (decision.bind_valid && !is_switch && kind != EV_PROBE) begin
+      decision.bind_in_port = port_e'(rec_port);
+      decision.bind_in_vc = rec_vc;
+      decision.bind_out_port = port_e'(out_port);
+      decision.bind_out_vc = out_vc;
+    end
+    if (is_switch) begin
+      decision.bind_valid = 1'b0;
+      decision.act_port = port_e'(out_port);
+      decision.act_vc = out_vc;
+      if (decision.alloc_we) begin
+        decision.act_port = port_e'(int'(take_index) + 1);
+        decision.act_vc   = decision.probe_vc;
+      end
+    end
+
+    error.taken_twice = decision.alloc_we && table_out[decision.alloc_index].valid
+        && !(decision.mod_we && decision.mod_index == decision.alloc_index);
+    decision.rec_data = r;
+  end
+
+endmodule

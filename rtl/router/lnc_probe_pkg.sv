@@ -1,0 +1,180 @@
+// Circuit setup definitions
+
+package lnc_probe_pkg;
+  import lnc_pkg::*;
+
+  // Table sizes at the largest VC count
+  localparam int unsigned REC_W = 6;
+  localparam int unsigned OVC_W = 5;
+  localparam int unsigned ACK_COUNT_W = 3;
+
+  // Retry, drain and ABORT timing, in cycles
+  localparam int unsigned BACKOFF_W = 16;
+  localparam int unsigned BACKOFF_SHIFT_MAX = 4;
+  localparam int unsigned HOLD_SLACK = 512;
+  localparam int unsigned DRAIN_CYCLES = 3;
+  localparam int unsigned ABORT_DELAY = 4;
+  localparam int unsigned COOLDOWN_CYCLES = 4;
+
+  // Packet identity of a circuit
+  typedef struct packed {
+    logic        mclass;
+    msg_e        msg;
+    coord_t      src;
+    coord_t      dst;
+    ret_handle_t ret;
+  } owner_t;
+
+  // Pipeline events, one per entry and cycle
+  typedef enum logic [3:0] {
+    EV_NONE,
+    EV_ABORT,
+    EV_INDEAD,
+    EV_DRAIN,
+    EV_RELEASE,
+    EV_PROBE,
+    EV_LAUNCH,
+    EV_ACK,
+    EV_TERM,
+    EV_DEAD,
+    EV_ABORT_SEND,
+    EV_OVC_RELEASE
+  } event_e;
+
+  // KILL kind, carried in circ.info
+  typedef enum logic [1:0] {
+    KILL_STUCK = 2'd0,
+    KILL_TTL   = 2'd1,
+    KILL_DEAD  = 2'd2
+  } kill_kind_e;
+
+  // Outcome of a pipeline step for a switch context
+  typedef enum logic [2:0] {
+    ACT_SENT       = 3'd0,
+    ACT_COMMIT     = 3'd1,
+    ACT_COMPLETE   = 3'd2,
+    ACT_RETRY      = 3'd3,
+    ACT_RETRY_BUSY = 3'd4,
+    ACT_DECERR     = 3'd5,
+    ACT_CUT        = 3'd6
+  } action_e;
+
+  // Circuit record of an input recovery VC or a switch context
+  typedef struct packed {
+    logic                     valid;
+    logic                     drain;
+    owner_t                   owner;
+    logic [ATTEMPT_W-1:0]     attempt;
+    logic [AGE_W-1:0]         age;
+    logic                     out_valid;
+    logic [OVC_W-1:0]         out;
+    logic [3:0]               tried;
+    logic [DETOUR_W-1:0]      budget;
+    logic [UNCOMMITTED_W-1:0] u;
+    logic [TTL_W-1:0]         ttl;
+    logic                     busy;
+    cause_t                   causes;
+    logic                     hold;
+    logic                     committed;
+    logic                     cpl;
+    logic                     killed;
+    logic                     indead;
+    logic                     out_dead;
+  } rec_t;
+
+  // Upstream end of a hop
+  typedef struct packed {
+    logic                 valid;
+    owner_t               owner;
+    logic [ATTEMPT_W-1:0] attempt;
+    logic [REC_W-1:0]     src;
+    logic                 com;
+    logic                 cpl;
+    logic                 abort_due;
+  } ovc_t;
+
+  // Claim of the recovery VCs of one class at one output
+  typedef struct packed {
+    logic             valid;
+    owner_t           owner;
+    logic [AGE_W-1:0] age;
+  } claim_t;
+
+  // Table writes, messages and outcomes of one pipeline step
+  typedef struct packed {
+    logic                 rec_we;
+    rec_t                 rec_data;
+    logic                 init_rec;
+    logic                 mod_we;
+    logic [OVC_W-1:0]     mod_index;
+    ovc_t                 mod_data;
+    logic                 alloc_we;
+    logic [OVC_W-1:0]     alloc_index;
+    ovc_t                 alloc_data;
+    logic                 clear_abort;
+    logic                 clear_arrival;
+    logic                 consume_ack;
+    logic                 clear_term;
+    logic                 up_first;
+    circ_msg_t            up_first_msg;
+    logic                 up_second;
+    circ_msg_t            up_second_msg;
+    logic [1:0]           up_mesh;
+    logic                 forward;
+    circ_msg_t            forward_msg;
+    logic [1:0]           forward_mesh;
+    logic                 probe;
+    logic [1:0]           probe_mesh;
+    logic [VC_W-1:0]      probe_vc;
+    head_t                probe_head;
+    logic                 bind_valid;
+    port_e                bind_in_port;
+    logic [VC_W-1:0]      bind_in_vc;
+    port_e                bind_out_port;
+    logic [VC_W-1:0]      bind_out_vc;
+    logic                 act;
+    action_e              act_kind;
+    port_e                act_port;
+    logic [VC_W-1:0]      act_vc;
+    logic                 fill;
+    coord_t               fill_dst;
+    logic [1:0]           fill_index;
+    logic [NUM_PORTS-1:0] claim_set;
+    logic [NUM_PORTS-1:0] claim_clear;
+    logic                 claim_class;
+    claim_t               claim_data;
+    logic                 launched;
+    logic                 nack;
+    logic                 kill;
+  } decision_t;
+
+  // Protocol errors seen by a pipeline step
+  typedef struct packed {
+    logic nack_committed;
+    logic nack_u_mismatch;
+    logic ack_at_switch;
+    logic ack_without_u;
+    logic foreign_message;
+    logic kill_after_complete;
+    logic abort_unexpected;
+    logic taken_twice;
+  } protocol_error_t;
+
+  // Strict age order: the older packet has the larger rank
+  function automatic logic [AGE_W+2*COORD_W+TAG_W-1:0] rank_of(logic [AGE_W-1:0] age, coord_t src,
+                                                               logic [TAG_W-1:0] tag);
+    return {age, src, tag};
+  endfunction
+
+  // Mesh ports that bring a packet closer to its destination
+  function automatic logic [3:0] productive_ports(coord_t here, coord_t dst);
+    logic [3:0] ports;
+    ports = '0;
+    ports[mesh_index(PORT_NORTH)] = dst.y < here.y;
+    ports[mesh_index(PORT_EAST)] = dst.x > here.x;
+    ports[mesh_index(PORT_SOUTH)] = dst.y > here.y;
+    ports[mesh_index(PORT_WEST)] = dst.x < here.x;
+    return ports;
+  endfunction
+
+endpackage
