@@ -128,20 +128,23 @@ Ports of one tile
 
 ``lnc_tile_axi`` is the tile of the memory build and is placed NT times by ``lnc_mesh_axi``. It has one copy of every per-tile group above (``clk_tile``, ``rst_tile_n``, ``s_axi_*``, ``m_axi_*``, ``s_apb_*``, ``irq``), the mesh clock and reset, and the following. ``lnc_tile_axis`` is the same with the stream ports.
 
-==================  ===  ====================  ======  ===============================================================
-Signal              Dir  Width                 Clock   Description
-==================  ===  ====================  ======  ===============================================================
-tile                in   ``lnc_pkg::coord_t``  static  this tile's coordinates {y, x}
-fuse_tile_dead      in   1                     static  this tile is fused off
-fuse_link_dead      in   [3:0]                 static  own link dead, by mesh index (0 north, 1 east, 2 south, 3 west)
-fuse_neighbor_dead  in   [3:0]                 static  neighbor tile at that mesh index is fused off or absent
-link_rx_valid       in   [3:0]                 mesh    a link word arrives from the neighbor
-link_rx_word        in   [3:0][LINK_W-1:0]     mesh    link word from the neighbor
-link_tx_valid       out  [3:0]                 mesh    a link word leaves toward the neighbor
-link_tx_word        out  [3:0][LINK_W-1:0]     mesh    link word toward the neighbor
-==================  ===  ====================  ======  ===============================================================
+=======================  ===  ====================  ======  ==========================================================================
+Signal                   Dir  Width                 Clock   Description
+=======================  ===  ====================  ======  ==========================================================================
+tile                     in   ``lnc_pkg::coord_t``  static  this tile's coordinates {y, x}
+fuse_tile_dead           in   1                     static  this tile is fused off
+fuse_link_dead           in   [3:0]                 static  own link dead, by mesh index (0 north, 1 east, 2 south, 3 west)
+fuse_neighbor_dead       in   [3:0]                 static  neighbor tile at that mesh index is fused off or absent
+fuse_neighbor_link_dead  in   [3:0][3:0]            static  [p][q]: link q of the neighbor at mesh index p is dead
+link_rx_valid            in   [3:0]                 mesh    a link word arrives from the neighbor
+link_rx_word             in   [3:0][LINK_W-1:0]     mesh    link word from the neighbor
+link_tx_valid            out  [3:0]                 mesh    a link word leaves toward the neighbor
+link_tx_word             out  [3:0][LINK_W-1:0]     mesh    link word toward the neighbor
+=======================  ===  ====================  ======  ==========================================================================
 
-LINK_W is ``lnc_pkg::link_word_w(FLIT_W)`` (317 at the default width). The top joins ``link_tx_*`` of one tile to ``link_rx_*`` of its neighbor at the opposite mesh index. It drives ``fuse_link_dead`` high for a link whose fuse is set, for a link to a fused-off tile and for a port at the mesh edge, and ties the edge ports' ``link_rx_valid`` low. ``link_tx_*`` is driven from the sending tile's registers through the CRC logic and captured by the neighbor's input register at the next edge, so a link is a one-cycle path between tiles.
+LINK_W is ``lnc_pkg::link_word_w(FLIT_W)`` (317 at the default width). The top joins ``link_tx_*`` of one tile to ``link_rx_*`` of its neighbor at the opposite mesh index. It drives ``fuse_link_dead`` high for a link whose fuse is set, for a link to a fused-off tile and for a port at the mesh edge, and ties the edge ports' ``link_rx_valid`` low. A missing or fused-off neighbor is given with all four of its links dead in ``fuse_neighbor_link_dead``, and a live one with its own ``fuse_link_dead``. ``link_tx_*`` is driven from the sending tile's registers through the CRC logic and captured by the neighbor's input register at the next edge, so a link is a one-cycle path between tiles.
+
+Inside the tile, the router's fault manager (``lnc_fmgr``) holds the fault map. The router takes the fuses and the FAULT_SET bits, and it gives the fault map, its router-dead state and the status of its slot pools to the registers. The router-dead state also tells the NI to complete new requests with DECERR, both for a fused-off tile and for a tile whose local slot pool has failed.
 
 Memory build operation
 ----------------------
@@ -294,6 +297,8 @@ Offset  Name               Access  Contents
 0x020   NI_TIMEOUT         RW      NI transaction timeout
 0x040   FAULT_MAP          RO      link and router fault state
 0x044   FAULT_SET          RW      links marked dead by software
+0x04C   FAULT_STATUS       W1C     the fault state changed
+0x050   FAULT_ENABLE       RW      fault state interrupt enable
 0x080   SLOT_STATUS0 to 4  RO      slot pool status of input port 0 to 4 (0x080 + 4p)
 0x0A0   VC_DEPTH_p_n       RO      current VC depths of input port p (0x0A0 + 0x10p + 4n)
 0x100   CNT_CRC_ERROR      RO      CRC errors
@@ -308,6 +313,11 @@ Offset  Name               Access  Contents
 0x124   CNT_THRESHOLD      RW      counter interrupt threshold
 0x140   INT_STATUS         W1C     interrupt status
 0x144   INT_ENABLE         RW      interrupt enable
+0x160   CNT_PROBE          RO      probes launched
+0x164   CNT_NACK           RO      NACKs sent
+0x168   CNT_KILL           RO      KILLs sent
+0x16C   CNT_NOTICE         RO      DECERR notices sent
+0x170   CNT_DROPPED        RO      class 1 packets dropped
 ======  =================  ======  ======================================================
 
 Ports are numbered as in ``lnc_pkg::port_e`` (0 local, 1 north, 2 east, 3 south, 4 west). Fields with one bit per mesh port use the mesh index (bit 0 north, 1 east, 2 south, 3 west). North is the neighbor at y - 1.
@@ -392,7 +402,7 @@ When a slot test takes longer than BIST_PERIOD, the next test starts as soon as 
 Bits   Field              Access  Reset  Description
 =====  =================  ======  =====  ======================================================================
 31:24  reserved           RO      0
-23:16  ERROR_THRESHOLD    RW      16     a link dies when its CRC errors plus replays in one window exceed this
+23:16  ERROR_THRESHOLD    RW      16     a link dies when its CRC errors plus replays in the window exceed this
 15:8   REPLAY_TIMEOUT     RW      24     cycles the oldest unacknowledged word waits before a replay
 7:0    HEARTBEAT_TIMEOUT  RW      64     cycles without a good word before a link dies
 =====  =================  ======  =====  ======================================================================
@@ -405,6 +415,8 @@ Bits   Field         Access  Reset  Description
 31:16  reserved      RO      0
 15:0   ERROR_WINDOW  RW      4096   length of the window for ERROR_THRESHOLD
 =====  ============  ======  =====  ========================================
+
+Each side of a link counts its receiver's CRC errors plus its transmitter's replays in sub-windows of S = ceil(ERROR_WINDOW / 8) cycles, which follow each other from the mesh reset. The side declares the link dead in the cycle after the count of the current sub-window and the eight before it exceeds ERROR_THRESHOLD. Because any ERROR_WINDOW consecutive cycles lie inside those nine sub-windows, more than ERROR_THRESHOLD errors within ERROR_WINDOW cycles always kill the link, wherever they fall. Errors more than 9S - 1 cycles apart never count together, so the window can reach up to 9S cycles (4,608 at the default of 4,096). A write to ERROR_WINDOW takes effect in the current sub-window and keeps the counts already made, except that writing 0 clears them.
 
 **NI_TIMEOUT** (0x020, reset 0x0000_1000)
 
@@ -420,19 +432,21 @@ Values below the round-trip time of the network are accepted and make transactio
 Fault state
 ~~~~~~~~~~~
 
-**FAULT_MAP** (0x040). Bits 23:0 hold the router's ``lnc_pkg::fault_map_t`` unchanged. A port at the edge of the mesh reads as a dead link, and a missing neighbor reads as a dead router with four dead links. The reset value follows the fuses (``fuse_tile_dead``, ``fuse_link_dead_h``, ``fuse_link_dead_v``) and the mesh edge.
+The fault map of a tile is kept by the router's fault manager. It starts from the fuses, sampled during the mesh reset, and only adds deaths until the next mesh reset. A link dies in operation when its link layer declares it dead (heartbeat or error threshold), when the input pool of its port fails, when FAULT_SET marks it, when the neighbor reports it dead, or when the router dies. The router dies when its local input pool fails. It then reports its death and four dead links to its neighbors and kills its four links 32 cycles later, so the tile becomes unreachable and its NI completes new requests with DECERR.
 
-=====  ====================  ======  =====  =========================================================
+Every change of a router's own state (its router-dead bit and its four link-dead bits) is sent to each neighbor whose link is live, in an ``FSTATE`` message on the link's control channel. A neighbor that receives it enters the four link bits and the router bit in its NEIGHBOR_DEAD and NEIGHBOR_ROUTER_DEAD fields. A message that names the shared link dead, or the sender dead, kills the shared link at the receiving side too.
+
+**FAULT_MAP** (0x040). Bits 23:0 hold the router's ``lnc_pkg::fault_map_t`` unchanged. A port at the edge of the mesh reads as a dead link, and a missing neighbor reads as a dead router with four dead links. The reset value follows the fuses (``fuse_tile_dead``, ``fuse_link_dead_h``, ``fuse_link_dead_v``) and the mesh edge. A bit that is set stays set until the mesh reset.
+
+=====  ====================  ======  =====  ============================================================
 Bits   Field                 Access  Reset  Description
-=====  ====================  ======  =====  =========================================================
+=====  ====================  ======  =====  ============================================================
 31:25  reserved              RO      0
-24     ROUTER_DEAD           RO      fuse   this tile is fused dead
+24     ROUTER_DEAD           RO      fuse   this router is fused off or its local input pool has failed
 23:20  OWN_DEAD              RO      fuses  own link dead, one bit per mesh port
 19:16  NEIGHBOR_ROUTER_DEAD  RO      fuses  the neighbor router at each mesh port is dead
 15:0   NEIGHBOR_DEAD         RO      fuses  bit 4p + q: link q of the neighbor at mesh port p is dead
-=====  ====================  ======  =====  =========================================================
-
-OWN_DEAD is the union of fuses, in-field detection (heartbeat, error threshold, failed slot pool), death reported by the neighbor and FAULT_SET. A bit that is set stays set until the mesh reset.
+=====  ====================  ======  =====  ============================================================
 
 **FAULT_SET** (0x044, reset 0x0000_0000)
 
@@ -444,6 +458,36 @@ Bits  Field      Access  Reset  Description
 ====  =========  ======  =====  ===========================================
 
 Writing 1 kills the link exactly as an in-field detection does, with the link-death rules of *Architecture* and a LINK_DIED interrupt. Writing 0 afterwards changes the read value only, because a dead link stays dead until the mesh reset.
+
+**FAULT_STATUS** (0x04C, reset 0x0000_0000) and **FAULT_ENABLE** (0x050, reset 0x0000_0000)
+
+====  ========  =======================  =====  ========================================================
+Bits  Field     Access                   Reset  Description
+====  ========  =======================  =====  ========================================================
+31:1  reserved  RO                       0
+0     CHANGED   W1C (status), RW         0      FAULT_MAP changed in operation, neighbor fields included
+====  ========  =======================  =====  ========================================================
+
+CHANGED is never set by the fuses at the mesh reset. When FAULT_MAP changes in the cycle of a write of 1 to CHANGED, the bit stays set.
+
+Propagation bound
+~~~~~~~~~~~~~~~~~
+
+The table gives the longest time, in mesh cycles, from a cause to the fault map of each router that routes by it, when no word of the messages involved is corrupted. The cause is the cycle in which the fault manager sees it: the link layer's dead status, the FAULT_SET bit in the mesh domain, the pool's failed status or an arriving ``FSTATE``. A router routes by a link when the link is its own or belongs to a neighbor.
+
+=============================================  ================================  ==============================
+Cause                                          Routers                           Bound
+=============================================  ================================  ==============================
+a link dies at one side                        that side                         1
+                                               that side's neighbors             8
+                                               the far side                      HEARTBEAT_TIMEOUT + 8
+                                               the far side's neighbors          HEARTBEAT_TIMEOUT + 16
+a router's local pool fails                    the dead router                   1 (ROUTER_DEAD), 34 (OWN_DEAD)
+                                               its neighbors (all three fields)  8
+                                               their neighbors                   16
+=============================================  ================================  ==============================
+
+The far side of a link learns of its death by heartbeat loss, because a dead side sends nothing. A router's own state reaches its neighbors' maps in four cycles when the link's circuit queue is empty, and the bound allows for one message ahead of it. Each replay of a message word on the way adds up to REPLAY_TIMEOUT + 12 cycles. If the death notice of a router is lost, its neighbors see their links to it die by heartbeat within 32 + HEARTBEAT_TIMEOUT + 8 cycles, and their NEIGHBOR_ROUTER_DEAD bit for it stays clear.
 
 Slot pools and VC depths
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -495,18 +539,25 @@ CNT_LINK_DEATH  RO      0      own links that died in operation (fuse faults are
 CNT_DECERR      RO      0      transactions completed with DECERR at this tile's initiator port
 CNT_SLVERR      RO      0      transactions completed with SLVERR at this tile's initiator port
 CNT_TIMEOUT     RO      0      transaction tags that reached NI_TIMEOUT
+CNT_PROBE       RO      0      probes launched by this router as a switch router
+CNT_NACK        RO      0      NACK messages sent by this router
+CNT_KILL        RO      0      KILL messages sent by this router
+CNT_NOTICE      RO      0      DECERR notices sent by this router
+CNT_DROPPED     RO      0      class 1 packets dropped by this router for an unreachable destination
 ==============  ======  =====  ================================================================
+
+Counters 0 to 7 are at 0x100 + 4i (CNT_CRC_ERROR to CNT_TIMEOUT), and counters 8 to 12 at 0x160 + 4(i - 8) (CNT_PROBE to CNT_DROPPED).
 
 CNT_DECERR and CNT_SLVERR count one per transaction (one B, or one R burst), whatever the cause, including responses passed through from the target. In the stream build they count the error notices received by the sending NI, and CNT_TIMEOUT counts the segments the receiving NI skipped.
 
 **CNT_CLEAR** (0x120, reset 0x0000_0000)
 
-====  ========  ======  =====  ============================================================
-Bits  Field     Access  Reset  Description
-====  ========  ======  =====  ============================================================
-31:8  reserved  RO      0
-7:0   CLEAR     W1C     0      writing 1 to bit i clears counter i (0x100 + 4i), reads as 0
-====  ========  ======  =====  ============================================================
+=====  ========  ======  =====  ============================================
+Bits   Field     Access  Reset  Description
+=====  ========  ======  =====  ============================================
+31:13  reserved  RO      0
+12:0   CLEAR     W1C     0      writing 1 to bit i clears counter i, reads 0
+=====  ========  ======  =====  ============================================
 
 An event in the cycle in which its counter is cleared is not counted.
 
@@ -523,7 +574,7 @@ COUNTER_LIMIT is set in the cycle in which any event counter goes from below THR
 Interrupts
 ~~~~~~~~~~
 
-The tile's interrupt is ``irq = |(INT_STATUS & INT_ENABLE)``. It is formed in the mesh domain and synchronized to the tile clock, so ``irq[t]`` follows a change of either register after two to three tile clock cycles. It is low while either domain is in reset. A status bit is set by an event in operation, never by the fuses at reset. When an event and a write of 1 to its bit fall in the same cycle, the bit stays set.
+The tile's interrupt is ``irq = |(INT_STATUS & INT_ENABLE) | (FAULT_STATUS & FAULT_ENABLE)``. It is formed in the mesh domain and synchronized to the tile clock, so ``irq[t]`` follows a change of either register after two to three tile clock cycles. It is low while either domain is in reset. A status bit is set by an event in operation, never by the fuses at reset. When an event and a write of 1 to its bit fall in the same cycle, the bit stays set.
 
 **INT_STATUS** (0x140, reset 0x0000_0000) and **INT_ENABLE** (0x144, reset 0x0000_0000)
 

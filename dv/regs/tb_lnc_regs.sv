@@ -170,8 +170,9 @@ module tb_lnc_regs;
   endtask
 
   task automatic read_counters_and_status();
-    for (int i = 0; i < COUNTERS; i++) env.read(CNT_BASE + 12'(4 * i));
+    for (int i = 0; i < COUNTERS; i++) env.read(counter_addr(i));
     env.read(INT_STATUS);
+    env.read(FAULT_STATUS);
   endtask
 
   task automatic test_counters();
@@ -206,7 +207,7 @@ module tb_lnc_regs;
     $display("[%0t] saturation checked", $time);
 
     // A threshold of 0 never raises COUNTER_LIMIT
-    env.write(CNT_CLEAR, 32'hFF);
+    env.write(CNT_CLEAR, CLEAR_ALL);
     env.write(INT_STATUS, 32'h1F);
     env.write(CNT_THRESHOLD, 0);
     env.event_percent = 50;
@@ -215,7 +216,7 @@ module tb_lnc_regs;
     if (env.model.status[3]) env.fail("model raised COUNTER_LIMIT with threshold 0");
 
     // Threshold crossed by a jump of several events
-    env.write(CNT_CLEAR, 32'hFF);
+    env.write(CNT_CLEAR, CLEAR_ALL);
     env.write(INT_STATUS, 32'h1F);
     env.write(CNT_THRESHOLD, 3);
     preset_counters(32'd2, 2);
@@ -223,6 +224,40 @@ module tb_lnc_regs;
     read_counters_and_status();
     env.check_irq("threshold");
     $display("[%0t] threshold checked", $time);
+  endtask
+
+  // Fault state changes raise FAULT_STATUS and, when enabled, irq
+  task automatic test_fault();
+    env.write(FAULT_ENABLE, 32'h1);
+    env.read(FAULT_STATUS);
+    env.check_irq("after reset");
+    for (int round = 0; round < 20; round++) begin
+      if (round % 5 == 0) new_clocks();
+      if (round % 4 == 3) begin
+        env.live.router_dead = 1'b1;
+      end else begin
+        env.live.fault_map[$urandom_range(23)] = 1'b1;
+      end
+      env.drive_live();
+      repeat (3) @(posedge vif.clk_mesh);
+      env.read(FAULT_MAP);
+      env.read(FAULT_STATUS);
+      env.check_irq($sformatf("round %0d after a fault", round));
+      if ($urandom_range(1)) env.write(FAULT_ENABLE, 32'($urandom_range(1)));
+      env.write(FAULT_STATUS, $urandom);
+      env.read(FAULT_STATUS);
+      env.check_irq($sformatf("round %0d after the clear", round));
+      env.write(FAULT_SET, $urandom);
+      env.write(FAULT_ENABLE, 32'h1);
+    end
+    mesh_reset(10);
+    env.model.reset();
+    env.live_reset();
+    settle();
+    env.read(FAULT_STATUS);
+    env.read(FAULT_MAP);
+    env.check_irq("after the mesh reset");
+    $display("[%0t] fault state interrupt checked", $time);
   endtask
 
   // Read every read-write register
@@ -344,6 +379,7 @@ module tb_lnc_regs;
     regs_model updated = new();
     write_random_rw(addr, data);
     if (addr == INT_ENABLE || addr == FAULT_SET) data = data ^ 32'h0000_001F;
+    if (addr == FAULT_ENABLE) data = data ^ 32'h0000_0001;
     prior.copy_from(env.model);
     env.model.access(1, addr, data, env.live, unused, unused_error);
     updated.copy_from(env.model);
@@ -450,6 +486,7 @@ module tb_lnc_regs;
     case (test_name)
       "access": test_access();
       "counters": test_counters();
+      "fault": test_fault();
       "reset": test_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -37,7 +37,8 @@ package tb_lnc_regs_pkg;
   localparam int RETIRED_W = 8;
   localparam int PORTS = 5;
   localparam int MESH_PORTS = 4;
-  localparam int COUNTERS = 8;
+  localparam int COUNTERS = 13;
+  localparam int LINK_COUNTERS = 8;
   localparam int ACCESS_TIMEOUT = 400;
 
   // Register map of the specification
@@ -51,6 +52,8 @@ package tb_lnc_regs_pkg;
   localparam bit [11:0] NI_TIMEOUT = 12'h020;
   localparam bit [11:0] FAULT_MAP = 12'h040;
   localparam bit [11:0] FAULT_SET = 12'h044;
+  localparam bit [11:0] FAULT_STATUS = 12'h04C;
+  localparam bit [11:0] FAULT_ENABLE = 12'h050;
   localparam bit [11:0] SLOT_STATUS = 12'h080;
   localparam bit [11:0] VC_DEPTH_BASE = 12'h0A0;
   localparam bit [11:0] CNT_BASE = 12'h100;
@@ -58,6 +61,8 @@ package tb_lnc_regs_pkg;
   localparam bit [11:0] CNT_THRESHOLD = 12'h124;
   localparam bit [11:0] INT_STATUS = 12'h140;
   localparam bit [11:0] INT_ENABLE = 12'h144;
+  localparam bit [11:0] PROBE_CNT_BASE = 12'h160;
+  localparam bit [31:0] CLEAR_ALL = 32'h0000_1FFF;
 
   localparam bit [31:0] ROUTE_MASK = 32'h00FF_7FFF;
   localparam bit [31:0] BIST_MASK = 32'h80FF_FFFF;
@@ -67,7 +72,7 @@ package tb_lnc_regs_pkg;
   localparam bit [31:0] INT_MASK = 32'h0000_001F;
 
   // Read-write registers with their reset values
-  localparam bit [11:0] RW_ADDRS[8] = '{
+  localparam bit [11:0] RW_ADDRS[9] = '{
       ROUTE_CFG,
       BIST_CFG,
       LINK_CFG,
@@ -75,8 +80,15 @@ package tb_lnc_regs_pkg;
       NI_TIMEOUT,
       FAULT_SET,
       CNT_THRESHOLD,
-      INT_ENABLE
+      INT_ENABLE,
+      FAULT_ENABLE
   };
+
+  // Address of counter i
+  function automatic bit [11:0] counter_addr(int i);
+    if (i < LINK_COUNTERS) return CNT_BASE + 12'(4 * i);
+    return PROBE_CNT_BASE + 12'(4 * (i - LINK_COUNTERS));
+  endfunction
 
   // Inputs that read-only registers show
   typedef struct {
@@ -102,6 +114,7 @@ package tb_lnc_regs_pkg;
     bit slverr;
     bit timeout;
     bit late_response;
+    bit [4:0] probe;
   } events_t;
 
   function automatic int ones(bit [7:0] value);
@@ -122,6 +135,8 @@ package tb_lnc_regs_pkg;
     bit [31:0] count[COUNTERS];
     bit [4:0] status;
     bit [4:0] enable;
+    bit fault_status;
+    bit fault_enable;
 
     function new();
       reset();
@@ -138,6 +153,8 @@ package tb_lnc_regs_pkg;
       foreach (count[i]) count[i] = 0;
       status = 0;
       enable = 0;
+      fault_status = 0;
+      fault_enable = 0;
     endfunction
 
     function void copy_from(regs_model other);
@@ -151,6 +168,8 @@ package tb_lnc_regs_pkg;
       count = other.count;
       status = other.status;
       enable = other.enable;
+      fault_status = other.fault_status;
+      fault_enable = other.fault_enable;
     endfunction
 
     function bit is_recovery(int vc);
@@ -181,6 +200,8 @@ package tb_lnc_regs_pkg;
         NI_TIMEOUT: value = ni_timeout;
         FAULT_MAP: value = {7'd0, live.router_dead, live.fault_map};
         FAULT_SET: value = fault_set;
+        FAULT_STATUS: value = 32'(fault_status);
+        FAULT_ENABLE: value = 32'(fault_enable);
         CNT_CLEAR: value = 0;
         CNT_THRESHOLD: value = threshold;
         INT_STATUS: value = status;
@@ -207,6 +228,11 @@ package tb_lnc_regs_pkg;
           if (addr[1:0] == 0 && addr >= CNT_BASE && addr < CNT_BASE + 32) begin
             mapped = 1;
             value  = count[(addr-CNT_BASE)/4];
+          end
+          if (addr[1:0] == 0 && addr >= PROBE_CNT_BASE &&
+              addr < PROBE_CNT_BASE + 4 * (COUNTERS - LINK_COUNTERS)) begin
+            mapped = 1;
+            value  = count[LINK_COUNTERS+(addr-PROBE_CNT_BASE)/4];
           end
         end
       endcase
@@ -238,6 +264,8 @@ package tb_lnc_regs_pkg;
         end
         INT_STATUS: status = status & ~wdata[4:0];
         INT_ENABLE: enable = wdata[4:0];
+        FAULT_STATUS: if (wdata[0]) fault_status = 0;
+        FAULT_ENABLE: fault_enable = wdata[0];
         default: ;
       endcase
     endfunction
@@ -254,6 +282,7 @@ package tb_lnc_regs_pkg;
       increment[5] = ev.decerr;
       increment[6] = ev.slverr;
       increment[7] = ev.timeout;
+      for (int i = 0; i < 5; i++) increment[8+i] = ev.probe[4-i];
       for (int i = 0; i < COUNTERS; i++) begin
         longint next = longint'(count[i]) + increment[i];
         if (next > 64'hFFFF_FFFF) next = 64'hFFFF_FFFF;
@@ -268,7 +297,7 @@ package tb_lnc_regs_pkg;
     endfunction
 
     function bit irq();
-      return |(status & enable);
+      return |(status & enable) || (fault_status && fault_enable);
     endfunction
 
     function lnc_pkg::mesh_cfg_t cfg();
@@ -409,7 +438,11 @@ package tb_lnc_regs_pkg;
       drive_live();
     endtask
 
+    // A change of the fault state out of reset raises FAULT_STATUS
     task drive_live();
+      if (vif.rst_mesh_n && {live.router_dead, live.fault_map} != {vif.router_dead, vif.fault_map}) begin
+        model.fault_status = 1;
+      end
       vif.tile <= live.tile;
       vif.fault_map <= live.fault_map;
       vif.router_dead <= live.router_dead;
@@ -465,6 +498,7 @@ package tb_lnc_regs_pkg;
           ev.slverr = ($urandom_range(99) < event_percent);
           ev.timeout = ($urandom_range(99) < event_percent / 2);
           ev.late_response = 1'($urandom);
+          for (int i = 0; i < 5; i++) ev.probe[i] = ($urandom_range(99) < event_percent);
         end
         vif.router_events.crc_error <= ev.crc_error;
         vif.router_events.replay <= ev.replay;
@@ -477,6 +511,7 @@ package tb_lnc_regs_pkg;
         vif.ni_events.slverr <= ev.slverr;
         vif.ni_events.timeout <= ev.timeout;
         vif.ni_events.late_response <= ev.late_response;
+        vif.router_events.probe <= lnc_pkg::probe_events_t'(ev.probe);
         @(posedge vif.clk_mesh);
         if (vif.rst_mesh_n) model.step(ev);
       end
@@ -572,6 +607,8 @@ package tb_lnc_regs_pkg;
         NI_TIMEOUT,
         FAULT_MAP,
         FAULT_SET,
+        FAULT_STATUS,
+        FAULT_ENABLE,
         CNT_CLEAR,
         CNT_THRESHOLD,
         INT_STATUS,
@@ -580,7 +617,7 @@ package tb_lnc_regs_pkg;
       for (int p = 0; p < PORTS; p++) addrs.push_back(SLOT_STATUS + 12'(4 * p));
       for (int p = 0; p < PORTS; p++)
       for (int n = 0; n < 3; n++) addrs.push_back(VC_DEPTH_BASE + 12'(16 * p + 4 * n));
-      for (int i = 0; i < COUNTERS; i++) addrs.push_back(CNT_BASE + 12'(4 * i));
+      for (int i = 0; i < COUNTERS; i++) addrs.push_back(counter_addr(i));
     endfunction
 
     // Reset values, with the literal values of the specification
@@ -600,8 +637,10 @@ package tb_lnc_regs_pkg;
       literal[INT_STATUS] = 0;
       literal[INT_ENABLE] = 0;
       literal[FAULT_MAP] = 0;
+      literal[FAULT_STATUS] = 0;
+      literal[FAULT_ENABLE] = 0;
       for (int p = 0; p < PORTS; p++) literal[SLOT_STATUS+12'(4*p)] = 32'h0000_0002;
-      for (int i = 0; i < COUNTERS; i++) literal[CNT_BASE+12'(4*i)] = 0;
+      for (int i = 0; i < COUNTERS; i++) literal[counter_addr(i)] = 0;
       if (NUM_VC == 2 && NUM_RVC == 3 && VC_DEPTH == 8 && RVC_DEPTH == 4 && FLIT_W == 256) begin
         literal[BUILD_INFO] = 32'h0408_E100;
         literal[VC_DEPTH_BASE] = 32'h0000_0808;

@@ -18,3 +18,10 @@ regs_reset_TOP := tb_lnc_regs
 regs_reset_SEEDS := 1 2 3
 regs_reset_PLUSARGS := +test=reset
 regs_reset_RANDOM_INIT := lnc_regs
+
+TESTS += regs_fault
+regs_fault_FLIST := dv/regs/tb_lnc_regs.f
+regs_fault_TOP := tb_lnc_regs
+regs_fault_SEEDS := 1 2
+regs_fault_PLUSARGS := +test=fault
+regs_fault_RANDOM_INIT := lnc_regs

@@ -33,7 +33,9 @@ module lnc_regs_file
 
   localparam int unsigned ADDR_W = 12;
   localparam int unsigned DATA_W = 32;
-  localparam int unsigned NUM_COUNTERS = 8;
+  localparam int unsigned NUM_COUNTERS = 13;
+  localparam int unsigned LINK_COUNTERS = 8;
+  localparam int unsigned COUNTER_AW = $clog2(NUM_COUNTERS);
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned INCREMENT_W = 3;
   localparam int unsigned NUM_INTERRUPTS = 5;
@@ -57,6 +59,8 @@ module lnc_regs_file
   localparam addr_t ADDR_NI_TIMEOUT = 12'h020;
   localparam addr_t ADDR_FAULT_MAP = 12'h040;
   localparam addr_t ADDR_FAULT_SET = 12'h044;
+  localparam addr_t ADDR_FAULT_STATUS = 12'h04C;
+  localparam addr_t ADDR_FAULT_ENABLE = 12'h050;
   localparam addr_t ADDR_SLOT_STATUS = 12'h080;
   localparam addr_t ADDR_VC_DEPTH = 12'h0A0;
   localparam addr_t ADDR_COUNTERS = 12'h100;
@@ -64,6 +68,7 @@ module lnc_regs_file
   localparam addr_t ADDR_CNT_THRESHOLD = 12'h124;
   localparam addr_t ADDR_INT_STATUS = 12'h140;
   localparam addr_t ADDR_INT_ENABLE = 12'h144;
+  localparam addr_t ADDR_PROBE_COUNTERS = 12'h160;
 
   localparam addr_t SLOT_STATUS_STRIDE = 12'h004;
   localparam addr_t VC_DEPTH_PORT_STRIDE = 12'h010;
@@ -80,7 +85,12 @@ module lnc_regs_file
     CNT_LINK_DEATH = 4,
     CNT_DECERR     = 5,
     CNT_SLVERR     = 6,
-    CNT_TIMEOUT    = 7
+    CNT_TIMEOUT    = 7,
+    CNT_PROBE      = 8,
+    CNT_NACK       = 9,
+    CNT_KILL       = 10,
+    CNT_NOTICE     = 11,
+    CNT_DROPPED    = 12
   } counter_e;
 
   // Interrupt bits
@@ -138,6 +148,12 @@ module lnc_regs_file
   logic [NUM_INTERRUPTS-1:0] status_set;
   logic [NUM_INTERRUPTS-1:0] enable_q;
   logic [NUM_INTERRUPTS-1:0] enable_next;
+  logic [DATA_W-1:0] fault_state;
+  logic [DATA_W-1:0] fault_state_q;
+  logic fault_status_q;
+  logic fault_status_next;
+  logic fault_enable_q;
+  logic fault_enable_next;
 
   addr_t addr;
   data_t wdata;
@@ -155,7 +171,8 @@ module lnc_regs_file
   int unsigned vc_port;
   int unsigned vc_register;
   int unsigned slot_port;
-  int unsigned counter_index;
+  logic [COUNTER_AW-1:0] counter_index;
+  counter_t [(1 << COUNTER_AW)-1:0] count_view;
 
   // Count set bits of an event vector
   function automatic logic [INCREMENT_W-1:0] count_ones(logic [NUM_PORTS-1:0] bits);
@@ -211,7 +228,12 @@ module lnc_regs_file
   assign vc_port = int'(COORD_W'(addr[7:4] - ADDR_VC_DEPTH[7:4]));
   assign vc_register = int'(addr[3:2]);
   assign slot_port = int'(addr[4:2]);
-  assign counter_index = int'(addr[4:2]);
+  assign counter_index = (addr >= ADDR_PROBE_COUNTERS)
+      ? COUNTER_AW'(LINK_COUNTERS) + COUNTER_AW'(addr[4:2]) : COUNTER_AW'(addr[4:2]);
+
+  // Pad the counters to a power of two for the read multiplexer
+  assign count_view = (COUNTER_W << COUNTER_AW)'(count_q);
+  assign fault_state = {7'd0, router_dead, fault_map};
 
   // Read the addressed register
   always_comb begin
@@ -268,12 +290,19 @@ module lnc_regs_file
         end
         ADDR_FAULT_MAP: begin
           mapped = 1'b1;
-          read_data[24] = router_dead;
-          read_data[23:0] = fault_map;
+          read_data = fault_state;
         end
         ADDR_FAULT_SET: begin
           mapped = 1'b1;
           read_data[3:0] = fault_set_q;
+        end
+        ADDR_FAULT_STATUS: begin
+          mapped = 1'b1;
+          read_data[0] = fault_status_q;
+        end
+        ADDR_FAULT_ENABLE: begin
+          mapped = 1'b1;
+          read_data[0] = fault_enable_q;
         end
         ADDR_CNT_CLEAR: begin
           mapped = 1'b1;
@@ -301,9 +330,13 @@ module lnc_regs_file
             mapped = 1'b1;
             read_data = depth_status[vc_port][vc_register];
           end else if (addr >= ADDR_COUNTERS &&
-                       addr < ADDR_COUNTERS + addr_t'(NUM_COUNTERS) * COUNTER_STRIDE) begin
+                       addr < ADDR_COUNTERS + addr_t'(LINK_COUNTERS) * COUNTER_STRIDE) begin
             mapped = 1'b1;
-            read_data = count_q[counter_index];
+            read_data = count_view[counter_index];
+          end else if (addr >= ADDR_PROBE_COUNTERS && addr < ADDR_PROBE_COUNTERS +
+                       addr_t'(NUM_COUNTERS - LINK_COUNTERS) * COUNTER_STRIDE) begin
+            mapped = 1'b1;
+            read_data = count_view[counter_index];
           end
         end
       endcase
@@ -390,6 +423,11 @@ module lnc_regs_file
   assign increment[CNT_DECERR] = INCREMENT_W'(ni_events.decerr);
   assign increment[CNT_SLVERR] = INCREMENT_W'(ni_events.slverr);
   assign increment[CNT_TIMEOUT] = INCREMENT_W'(ni_events.timeout);
+  assign increment[CNT_PROBE] = INCREMENT_W'(cfg_bus.events.probe.launched);
+  assign increment[CNT_NACK] = INCREMENT_W'(cfg_bus.events.probe.nack);
+  assign increment[CNT_KILL] = INCREMENT_W'(cfg_bus.events.probe.kill);
+  assign increment[CNT_NOTICE] = INCREMENT_W'(cfg_bus.events.probe.decerr_notice);
+  assign increment[CNT_DROPPED] = INCREMENT_W'(cfg_bus.events.probe.class1_dropped);
 
   assign count_clear = (write_enable && addr == ADDR_CNT_CLEAR) ? wdata[NUM_COUNTERS-1:0] : '0;
 
@@ -439,6 +477,24 @@ module lnc_regs_file
     end
   end
 
+  // Note every change of the fault state
+  // The copy follows the state through the mesh reset, so the fuses loaded
+  // there raise nothing.
+  always_comb begin
+    fault_status_next = fault_status_q || (fault_state != fault_state_q);
+    fault_enable_next = fault_enable_q;
+    if (write_enable && addr == ADDR_FAULT_STATUS && wdata[0]) begin
+      fault_status_next = fault_state != fault_state_q;
+    end
+    if (write_enable && addr == ADDR_FAULT_ENABLE) begin
+      fault_enable_next = wdata[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fault_state_q <= fault_state;
+  end
+
   // Register the interrupt from next-state values
   // This keeps the line a flop output for the tile synchronizer without adding
   // a mesh cycle of delay.
@@ -446,11 +502,15 @@ module lnc_regs_file
     if (!rst_n) begin
       status_q <= '0;
       enable_q <= '0;
+      fault_status_q <= 1'b0;
+      fault_enable_q <= 1'b0;
       irq <= 1'b0;
     end else begin
       status_q <= status_next;
       enable_q <= enable_next;
-      irq <= |(status_next & enable_next);
+      fault_status_q <= fault_status_next;
+      fault_enable_q <= fault_enable_next;
+      irq <= |(status_next & enable_next) || (fault_status_next && fault_enable_next);
     end
   end
 

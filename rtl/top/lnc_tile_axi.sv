@@ -133,15 +133,11 @@ module lnc_tile_axi #(
 
   logic mesh_rst_n;
   logic tile_rst_n;
-  fault_map_t fuse_map;
   fault_map_t fault_map;
-  logic tile_dead;
+  logic router_dead;
   router_events_t router_events;
   ni_events_t ni_events;
-  logic [NUM_MESH_PORTS-1:0] link_dead;
   logic [NUM_MESH_PORTS-1:0] soft_link_dead;
-  logic [NUM_MESH_PORTS-1:0] link_down;
-  logic [NUM_MESH_PORTS-1:0] link_died;
   logic [NUM_PORTS-1:0] port_failed;
   logic [NUM_PORTS-1:0][SPARES_W-1:0] spares_free;
   logic [NUM_PORTS-1:0][RETIRED_W-1:0] retired;
@@ -166,33 +162,8 @@ module lnc_tile_axi #(
       .rst_n   (tile_rst_n)
   );
 
-  // Build the fault map from the fuses
-  // A missing neighbor arrives with all four links dead, and a live one with
-  // its fused links and its own mesh edge.
-  always_comb begin
-    fuse_map = '0;
-    fuse_map.own_dead = fuse_link_dead | {NUM_MESH_PORTS{fuse_tile_dead}};
-    fuse_map.neighbor_router_dead = fuse_neighbor_dead;
-    fuse_map.neighbor_dead = fuse_neighbor_link_dead;
-  end
-
-  // Sample the fuses during the mesh reset, then collect own link deaths
-  // A link that is already in the map never counts as a death, so fused and
-  // edge links stay out of the counter and a link dies exactly once.
-  assign link_down = link_dead | soft_link_dead;
-
-  always_ff @(posedge clk_mesh) begin
-    if (!mesh_rst_n) begin
-      fault_map <= fuse_map;
-      tile_dead <= fuse_tile_dead;
-      link_died <= '0;
-    end else begin
-      fault_map.own_dead <= fault_map.own_dead | link_down;
-      link_died <= link_down & ~fault_map.own_dead;
-    end
-  end
-
   // Router
+  // The link layer's own status is already part of the fault map.
   lnc_router #(
       .FLIT_W   (FLIT_W),
       .NUM_VC   (NUM_VC),
@@ -200,28 +171,34 @@ module lnc_tile_axi #(
       .VC_DEPTH (VC_DEPTH),
       .RVC_DEPTH(RVC_DEPTH)
   ) u_router (
-      .clk          (clk_mesh),
-      .rst_n        (mesh_rst_n),
-      .tile         (tile),
-      .cfg          (cfg_bus.cfg),
-      .fault_map    (fault_map),
-      .events       (router_events),
-      .link_dead    (link_dead),
-      .link_rx_valid(link_rx_valid),
-      .link_rx_word (link_rx_word),
-      .link_tx_valid(link_tx_valid),
-      .link_tx_word (link_tx_word),
-      .inject       (inject),
-      .inject_credit(inject_credit),
-      .eject        (eject),
-      .eject_credit (eject_credit)
+      .clk                    (clk_mesh),
+      .rst_n                  (mesh_rst_n),
+      .tile                   (tile),
+      .cfg                    (cfg_bus.cfg),
+      .fuse_tile_dead         (fuse_tile_dead),
+      .fuse_link_dead         (fuse_link_dead),
+      .fuse_neighbor_dead     (fuse_neighbor_dead),
+      .fuse_neighbor_link_dead(fuse_neighbor_link_dead),
+      .soft_link_dead         (soft_link_dead),
+      .fault_map              (fault_map),
+      .router_dead            (router_dead),
+      .events                 (router_events),
+      .link_dead              (),
+      .slot_spares_free       (spares_free),
+      .slot_retired           (retired),
+      .slot_port_failed       (port_failed),
+      .vc_depths              (vc_depths),
+      .link_rx_valid          (link_rx_valid),
+      .link_rx_word           (link_rx_word),
+      .link_tx_valid          (link_tx_valid),
+      .link_tx_word           (link_tx_word),
+      .inject                 (inject),
+      .inject_credit          (inject_credit),
+      .eject                  (eject),
+      .eject_credit           (eject_credit)
   );
 
-  // Report own link deaths from the fault map
-  always_comb begin
-    cfg_bus.events = router_events;
-    cfg_bus.events.link_died = link_died;
-  end
+  assign cfg_bus.events = router_events;
 
   // Network interface
   lnc_axi_ni #(
@@ -240,7 +217,7 @@ module lnc_tile_axi #(
       .clk_tile     (clk_tile),
       .rst_tile_n   (tile_rst_n),
       .tile         (tile),
-      .tile_dead    (tile_dead),
+      .tile_dead    (router_dead),
       .cfg          (cfg_bus.cfg),
       .events       (ni_events),
       .s_axi_awid   (s_axi_awid),
@@ -323,29 +300,6 @@ module lnc_tile_axi #(
       .eject_credit (eject_credit)
   );
 
-  // Slot pool status the router does not report yet
-  always_ff @(posedge clk_mesh) begin
-    if (!mesh_rst_n) begin
-      port_failed <= '0;
-    end else begin
-      port_failed <= port_failed | router_events.port_failed;
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      spares_free[p] = SPARES_W'(SPARE_SLOTS);
-      retired[p] = '0;
-      for (int v = 0; v < PORT_VCS; v++) begin
-        if ((p == int'(PORT_LOCAL)) && vc_is_recovery(VC_W'(v), NUM_VC, NUM_RVC)) begin
-          vc_depths[p][v] = '0;
-        end else begin
-          vc_depths[p][v] = DEPTH_W'(vc_depth(VC_W'(v), NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH));
-        end
-      end
-    end
-  end
-
   // Registers
   lnc_regs #(
       .MESH_X   (MESH_X),
@@ -376,7 +330,7 @@ module lnc_tile_axi #(
       .cfg_bus         (cfg_bus),
       .ni_events       (ni_events),
       .fault_map       (fault_map),
-      .router_dead     (tile_dead),
+      .router_dead     (router_dead),
       .soft_link_dead  (soft_link_dead),
       .slot_spares_free(spares_free),
       .slot_retired    (retired),

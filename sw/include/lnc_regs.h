@@ -14,6 +14,8 @@
 #define LNC_NI_TIMEOUT        0x020u
 #define LNC_FAULT_MAP         0x040u
 #define LNC_FAULT_SET         0x044u
+#define LNC_FAULT_STATUS      0x04Cu
+#define LNC_FAULT_ENABLE      0x050u
 #define LNC_SLOT_STATUS(p)    (0x080u + 4u * (p))
 #define LNC_VC_DEPTH(p, n)    (0x0A0u + 0x10u * (p) + 4u * (n))
 #define LNC_CNT_CRC_ERROR     0x100u
@@ -24,7 +26,12 @@
 #define LNC_CNT_DECERR        0x114u
 #define LNC_CNT_SLVERR        0x118u
 #define LNC_CNT_TIMEOUT       0x11Cu
-#define LNC_CNT(i)            (0x100u + 4u * (i))
+#define LNC_CNT_PROBE         0x160u
+#define LNC_CNT_NACK          0x164u
+#define LNC_CNT_KILL          0x168u
+#define LNC_CNT_NOTICE        0x16Cu
+#define LNC_CNT_DROPPED       0x170u
+#define LNC_CNT(i)            ((i) < 8u ? 0x100u + 4u * (i) : 0x160u + 4u * ((i) - 8u))
 #define LNC_CNT_CLEAR         0x120u
 #define LNC_CNT_THRESHOLD     0x124u
 #define LNC_INT_STATUS        0x140u
@@ -33,7 +40,7 @@
 /* Counts */
 #define LNC_PORTS             5u
 #define LNC_VC_DEPTH_REGS     3u
-#define LNC_COUNTERS          8u
+#define LNC_COUNTERS          13u
 
 /* ID */
 #define LNC_ID_RESET          0x4C4E0001u
@@ -123,6 +130,10 @@
 #define LNC_FAULT_SET_LINK_DEAD_SHIFT 0u
 #define LNC_FAULT_SET_LINK_DEAD_MASK  0x0000000Fu
 
+/* FAULT_STATUS (write 1 to clear) and FAULT_ENABLE */
+#define LNC_FAULT_STATUS_RESET        0x00000000u
+#define LNC_FAULT_CHANGED             (1u << 0)
+
 /* SLOT_STATUS */
 #define LNC_SLOT_STATUS_RESET              0x00000002u
 #define LNC_SLOT_STATUS_PORT_FAILED_SHIFT  31u
@@ -137,7 +148,7 @@
 #define LNC_VC_DEPTH_MASK(i)          (0x1Fu << (8u * (i)))
 
 /* Counters */
-#define LNC_CNT_CLEAR_MASK            0x000000FFu
+#define LNC_CNT_CLEAR_MASK            0x00001FFFu
 #define LNC_CNT_CLEAR_BIT(i)          (1u << (i))
 #define LNC_CNT_THRESHOLD_RESET       0xFFFFFFFFu
 #define LNC_CNT_MAX                   0xFFFFFFFFu

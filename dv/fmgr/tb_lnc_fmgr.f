@@ -1,0 +1,10 @@
+-f rtl/common/defs.f
+-f rtl/common/common.f
+-f rtl/router/link.f
+-f rtl/router/fmgr.f
+-f rtl/common/common_chk.f
+rtl/router/lnc_link_chk.sv
+rtl/router/lnc_link_bind.sv
+rtl/router/lnc_fmgr_chk.sv
+rtl/router/lnc_fmgr_bind.sv
+dv/fmgr/tb_lnc_fmgr.sv

@@ -1,0 +1,1 @@
+rtl/router/lnc_fmgr.sv

@@ -1,0 +1,150 @@
+// Fault manager checker
+
+module lnc_fmgr_chk #(
+    parameter int unsigned NOTICE_CYCLES = 32
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input lnc_pkg::coord_t                                   tile,
+    input logic                                              fuse_tile_dead,
+    input logic                [                        3:0] fuse_link_dead,
+    input logic                [                        3:0] soft_link_dead,
+    input logic                [                        3:0] link_dead,
+    input logic                [     lnc_pkg::NUM_PORTS-1:0] port_failed,
+    input logic                [                        3:0] force_dead,
+    input lnc_pkg::circ_msg_t  [lnc_pkg::NUM_MESH_PORTS-1:0] rx_msg,
+    input lnc_pkg::circ_msg_t  [lnc_pkg::NUM_MESH_PORTS-1:0] tx_msg,
+    input logic                [lnc_pkg::NUM_MESH_PORTS-1:0] tx_ready,
+    input lnc_pkg::fault_map_t                               map,
+    input logic                                              changed,
+    input logic                                              router_dead,
+    input logic                [                        3:0] link_died
+);
+  import lnc_pkg::*;
+
+  logic running;
+  fstate_t own_state;
+
+  // Skip the first cycle out of reset, where $past sees the reset values
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    own_state = '0;
+    own_state.router_dead = router_dead;
+    own_state.link_dead = map.own_dead | {NUM_MESH_PORTS{router_dead}};
+  end
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {map, changed, router_dead, link_died, force_dead}
+  ))
+  else $error("unknown fault manager output");
+
+  a_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> ((map & $past(
+      map
+  )) == $past(
+      map
+  )) && (router_dead || !$past(
+      router_dead
+  )) && ((force_dead & $past(
+      force_dead
+  )) == $past(
+      force_dead
+  )))
+  else $error("a dead link or router came back before reset");
+
+  a_changed :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> changed == (map != $past(map)))
+  else $error("changed %0b does not match the map change", changed);
+
+  a_link_died :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running |-> link_died == (map.own_dead & ~$past(
+      map.own_dead
+  )))
+  else $error("link_died %b does not match the new own deaths", link_died);
+
+  a_fused :
+  assert property (@(posedge clk) disable iff (!rst_n) !running |->
+      ((force_dead & fuse_link_dead) == fuse_link_dead) && (router_dead == fuse_tile_dead)
+      && (!fuse_tile_dead || (&map.own_dead && &force_dead)))
+  else $error("fuses not applied after reset");
+
+  a_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((tile.x != '0) || map.own_dead[3]) && ((tile.y != '0) || map.own_dead[0]))
+  else $error("edge port of tile (%0d, %0d) is not dead", tile.x, tile.y);
+
+  a_local_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) port_failed[PORT_LOCAL] |=> router_dead)
+  else $error("failed local pool did not kill the router");
+
+  a_router_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      router_dead [* (NOTICE_CYCLES + 2)] |-> &force_dead)
+  else $error("dead router still has a live link");
+
+  a_rx_ops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_msg[0].op inside {CIRC_NONE, CIRC_FSTATE} && rx_msg[1].op inside {CIRC_NONE, CIRC_FSTATE}
+      && rx_msg[2].op inside {CIRC_NONE, CIRC_FSTATE}
+      && rx_msg[3].op inside {CIRC_NONE, CIRC_FSTATE})
+  else $error("circuit message other than FSTATE reached the fault manager");
+
+  for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_link
+    fstate_t info;
+    assign info = fstate_t'(rx_msg[m].info);
+
+    a_own_dead :
+    assert property (@(posedge clk) disable iff (!rst_n) link_dead[m] |=> map.own_dead[m])
+    else $error("link %0d died and is not in the map", m);
+
+    a_force :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        soft_link_dead[m] || port_failed[m+1] |=> force_dead[m] && map.own_dead[m])
+    else $error("link %0d not forced dead for FAULT_SET or a failed pool", m);
+
+    a_force_mapped :
+    assert property (@(posedge clk) disable iff (!rst_n) force_dead[m] |-> map.own_dead[m])
+    else $error("link %0d forced dead but live in the map", m);
+
+    a_received :
+    assert property (@(posedge clk) disable iff (!rst_n) rx_msg[m].op == CIRC_FSTATE |=>
+        ((map.neighbor_dead[m] & $past(
+        info.link_dead
+    )) == $past(
+        info.link_dead
+    )) && (map.neighbor_router_dead[m] || !$past(
+        info.router_dead
+    )) && (map.own_dead[m] || !$past(
+        info.link_dead[m^2] || info.router_dead
+    )))
+    else $error("fault state from neighbor %0d not entered in the map", m);
+
+    a_tx_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tx_msg[m].op != CIRC_NONE |-> tx_msg[m].op == CIRC_FSTATE
+        && fstate_t'(tx_msg[m].info) == own_state)
+    else $error("fault state sent on link %0d is not the current state", m);
+
+    a_tx_on_change :
+    assert property (@(posedge clk) disable iff (!rst_n) running && (own_state != $past(
+        own_state
+    )) && !map.own_dead[m] |-> tx_msg[m].op == CIRC_FSTATE)
+    else $error("own state changed and no message toward link %0d", m);
+
+    a_tx_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (tx_msg[m].op != CIRC_NONE) && !tx_ready[m] |=> (tx_msg[m].op != CIRC_NONE)
+        || map.own_dead[m])
+    else $error("fault-state message on link %0d withdrawn before it was taken", m);
+  end
+
+endmodule
