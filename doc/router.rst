@@ -1,7 +1,7 @@
 Router
 ======
 
-``lnc_router`` is one five-port mesh router. Each mesh port has an ``lnc_link``, and every input port has an ``lnc_route`` and an ``lnc_ibuf``. One ``lnc_alloc`` allocates VCs and the switch for all ports, and ``lnc_xbar`` holds the crossbar and the five output units. The local port has no link layer, so the network interface writes straight into the local input buffer and reads the local output register.
+``lnc_router`` is one five-port mesh router. Each mesh port has an ``lnc_link``, and every input port has an ``lnc_route``, an ``lnc_ibuf`` and an ``lnc_bist``. One ``lnc_alloc`` allocates VCs and the switch for all ports, and ``lnc_xbar`` holds the crossbar and the five output units. ``lnc_fmgr`` keeps the fault map, and ``lnc_probe`` sets up and tears down circuits through the controls described in `Circuits`_. The local port has no link layer, so the network interface writes straight into the local input buffer and reads the local output register.
 
 A head flit takes three cycles in the router and one on the link, so a hop takes four cycles at zero load.
 
@@ -14,44 +14,66 @@ Cycle  Stage  Work
 4      LT     link word formed from the output register and sent
 =====  =====  ==================================================================================
 
+A circuit adds no cycle to this pipeline. Its data flits take the same stages, and a probe flit is written into the output register in the cycle after its grant slot.
+
 You find the unit files in ``rtl/router/router.f``. For simulation, add ``common_chk.f``, the macro models and the ``_chk`` and ``_bind`` files of every unit, as ``dv/router/tb_lnc_router.f`` does.
 
 Ports
 -----
 
-==============================  ============================  =============================================
-Port                            Type                          Use
-==============================  ============================  =============================================
-tile                            in, ``coord_t``               this router's coordinates, static
-cfg                             in, ``mesh_cfg_t``            link timeouts and thresholds
-fault_map                       in, ``fault_map_t``           dead links here and at the four neighbors
-events                          out, ``router_events_t``      one-cycle pulses, registered
-link_dead                       out, 4                        link of mesh port N, E, S, W is dead
-link_rx_valid, link_rx_word     in, 4 x (1, LINK_W)           words from the neighbors
-link_tx_valid, link_tx_word     out, 4 x (1, LINK_W)          words to the neighbors
-inject                          ``lnc_flit_if.rx``            flits from the NI into the local input buffer
-inject_credit                   ``lnc_credit_if.tx``          credits of the local input buffer, normal VCs
-eject                           ``lnc_flit_if.tx``            local output register toward the NI
-eject_credit                    ``lnc_credit_if.rx``          credits from the NI for all VCs of both classes
-==============================  ============================  =============================================
+============================  ===============================  ==================================================
+Port                          Type                             Use
+============================  ===============================  ==================================================
+tile                          in, ``coord_t``                  this router's coordinates, static
+cfg                           in, ``mesh_cfg_t``               link, probe and buffer test settings
+fuse_tile_dead                in                               this tile is fused dead
+fuse_link_dead                in, 4                            own link of mesh port N, E, S, W is fused dead
+fuse_neighbor_dead            in, 4                            neighbor router is fused dead
+fuse_neighbor_link_dead       in, 4 x 4                        fused dead links of each neighbor
+soft_link_dead                in, 4                            link killed by software (FAULT_SET)
+fault_map                     out, ``fault_map_t``             dead links here and at the four neighbors
+router_dead                   out                              this router is dead
+events                        out, ``router_events_t``         one-cycle pulses, registered
+link_dead                     out, 4                           the link layer of mesh port N, E, S, W is dead
+slot_spares_free              out, 5 x 3                       free spare slots of each input pool
+slot_retired                  out, 5 x 8                       retired slots of each input pool
+slot_port_failed              out, 5                           input pool has failed
+vc_depths                     out, 5 x NVC x ``DEPTH_W``       advertised depth of every input VC
+link_rx_valid, link_rx_word   in, 4 x (1, LINK_W)              words from the neighbors
+link_tx_valid, link_tx_word   out, 4 x (1, LINK_W)             words to the neighbors
+inject                        ``lnc_flit_if.rx``               flits from the NI into the local input buffer
+inject_credit                 ``lnc_credit_if.tx``             credits of the local input buffer, normal VCs
+eject                         ``lnc_flit_if.tx``               local output register toward the NI
+eject_credit                  ``lnc_credit_if.rx``             credits from the NI for all VCs of both classes
+============================  ===============================  ==================================================
+
+The fuses are sampled during reset. A mesh edge is fused as a dead link toward a dead neighbor, and a missing neighbor shows all four of its links dead. ``events.link_died`` comes from ``lnc_fmgr``, ``events.probe`` from ``lnc_probe`` and ``events.slot_retired`` from ``lnc_bist``.
+
+Each link's received circuit messages are split by op. CIRC_FSTATE goes to ``lnc_fmgr`` and every other op to ``lnc_probe``, and both keep their ready high. ``lnc_circ_mux`` shares each link's transmit queue, with ``lnc_fmgr`` first. Each source holds its message until its own ready, so no message is dropped.
 
 Route computation
 -----------------
 
 ``lnc_route`` is combinational. For a head it reads ``la_port`` as the output port here, computes the XY port that the next router will use from the neighbor's coordinates, writes it back into ``la_port`` and increments the age, which saturates at 15. The XY port is computed for all four neighbors in parallel and then selected, so the rewrite is only a multiplexer deep.
 
-The head's ``fault_ahead`` bit is set when the next router's port leads into a link that the neighbor map (``fault_map.neighbor_dead``) shows as dead. ``route_switch`` is raised for a data or notice head on a normal VC when its output port is dead here (``own_dead`` or ``neighbor_router_dead``) or when the head arrives with ``fault_ahead`` set. Probes and flits on recovery VCs never switch. The fault map's ``changed`` flag is kept for the reroute cache.
+The head's ``fault_ahead`` bit is set when the next router's port leads into a link that the neighbor map (``fault_map.neighbor_dead``) shows as dead. ``route_switch`` is raised for a data or notice head on a normal VC when its output port is dead here (``own_dead`` or ``neighbor_router_dead``) or when the head arrives with ``fault_ahead`` set. Probes and flits on recovery VCs never switch.
+
+A PROBE flit (kind SINGLE, ``ptype`` PKT_PROBE, on a recovery VC) is taken out of stage 1. It appears on ``arrive_valid``, ``arrive_vc`` and ``arrive_head`` of the port's ``lnc_probe_in_if`` with its head as received, and it is never written to the pool.
+
+``lnc_route`` also tracks every VC whose head has been written and whose tail has not. Once its input link is dead, it writes a tail into each such VC, one per cycle and only while the pool's ``vc_room`` shows a free entry. The tail has kind TAIL, poison set and all data bits zero. It closes wormhole packets and circuits that had received a flit, and it uses the write port because a dead link delivers nothing. The local port's route never writes such tails.
 
 Allocation
 ----------
 
 Both allocators are separable, with input arbitration and then output arbitration, and every arbiter is an ``lnc_prio_rr_arb`` on the 2-bit ``front_prio`` class. A higher class always wins, and within a class the arbiter is round-robin.
 
-``lnc_alloc`` keeps the route state of every input VC: idle, or active with its output port and output VC. The state is loaded only from a head at the front of the VC, when that head wins a VC, and is cleared when the tail is granted the switch. A head whose ``front_switch`` is set is not allocated and stays in its VC.
+``lnc_alloc`` keeps the route state of every input VC: idle, or active with its output port and output VC. The state is loaded from a head at the front of the VC when that head wins a VC, or by a bind from ``lnc_probe``, and it is cleared when the tail is granted the switch. A normal head whose ``front_switch`` is set, or whose output port is dead now, is not allocated and stays in its VC until ``lnc_probe`` acts on it.
 
-VC allocation. A head competes only with heads that want a VC of the same group at the same output. The groups are class 0 normal, class 0 recovery, class 1 normal and class 1 recovery, and a head on a VC of one group is given a VC of the same group. Every input port has one arbiter per output and group among its waiting heads, every output has one arbiter per group among the input ports, and a last arbiter picks one group, because an output grants at most one VC per cycle. A head requests only while its output has a free VC of its group, and the output prefers a free VC that also has a credit. Because each group keeps its own pointers, grants in a group whose VCs free up often never pass over a head that waits for a scarce recovery VC.
+Recovery VCs belong to circuits. A head on a recovery input VC is never VC-allocated and waits for its bind, and an output never offers a recovery VC to VC allocation, so normal heads get normal VCs only.
 
-Switch allocation. Every input port picks one VC among the active VCs whose output VC has a credit (non-speculative) and the waiting heads whose port has a free VC with a credit (speculative). Every output port then picks one input port. A speculative request is dropped at an output whenever any input VC has a non-speculative request for that output, and a speculative grant is kept only if the same head won its VC in the same cycle. The grant drives ``read_valid`` and ``read_vc`` of the input port and ``st_*`` of the output port. ``port_ready`` is applied after output arbitration, because it arrives late from the link.
+VC allocation. A head competes only with heads that want a VC of the same group at the same output. The groups are class 0 normal, class 0 recovery, class 1 normal and class 1 recovery, and a head on a VC of one group is given a VC of the same group. Only the two normal groups receive VCs, so the arbiters of the recovery groups stay idle. Every input port has one arbiter per output and group among its waiting heads, every output has one arbiter per group among the input ports, and a last arbiter picks one group, because an output grants at most one VC per cycle. A head requests only while its output has a free VC of its group, and the output prefers a free VC that also has a credit. Because each group keeps its own pointers, grants in one class never pass over a head that waits for a VC of the other.
+
+Switch allocation. Every input port picks one VC among the active VCs whose output VC has a credit (non-speculative), the waiting heads whose port has a free VC with a credit (speculative) and the VCs whose front flit is to be dropped (see `Circuits`_). A drop winner reads its flit at once and requests no output. Every output port then picks one input port. A speculative request is dropped at an output whenever any input VC has a non-speculative request for that output, and a speculative grant is kept only if the same head won its VC in the same cycle. The grant drives ``read_valid`` and ``read_vc`` of the input port and ``st_*`` of the output port. ``port_ready`` is applied after output arbitration, because it arrives late from the link.
 
 A pointer moves only when its winner is served, with one exception: the input switch arbiter also moves past a speculative winner that failed, so a head that keeps losing VC allocation cannot hold back body flits of other VCs.
 
@@ -69,30 +91,73 @@ CREDIT_SHRINK   unchanged           minus one
 CREDIT_GROW     plus one            plus one
 ==============  ==================  ===================
 
-``credit_ok`` and ``vc_free`` are registered and updated at the grant edge, so back-to-back grants of one VC never exceed its credits. A normal VC is free again once its tail is granted, while the downstream buffer may still hold the end of that packet. A recovery VC is free only after its tail is granted and its counter is back at the depth. The local output unit serves all VCs of both classes, and its ``port_ready`` is always high. A mesh output unit passes the link's ``tx_ready`` as ``port_ready``.
+``credit_ok``, ``vc_free`` and ``credit_full`` are registered and updated at the grant edge, so back-to-back grants of one VC never exceed its credits. A normal VC is free again once its tail is granted, while the downstream buffer may still hold the end of that packet. ``credit_full`` of a VC is set while its counter equals its advertised depth, and ``lnc_probe`` reads it on ``lnc_probe_out_if`` to release a circuit's output VC. The local output unit serves all VCs of both classes, and its ``port_ready`` is always high. A mesh output unit passes the link's ``tx_ready`` as ``port_ready``.
+
+A probe flit takes no credit. While ``send_valid`` is high at an output, the allocator grants nothing there, and in the first cycle in which the link is ready the output unit raises ``send_ready`` and registers the probe. The probe goes into the output register in the next cycle, which the missing grant has left free, with kind SINGLE, poison clear, ``send_head`` in bits 63:0 and zeros above. A waiting probe therefore waits only for the link, whatever the load.
+
+Circuits
+--------
+
+``lnc_probe`` drives the controls of each input port on ``lnc_probe_in_if``, and ``lnc_alloc`` and ``lnc_ibuf`` carry them out. A peek, a sink, a notice and the bind of a normal VC are given only for a VC whose front is a switching head, which ``lnc_alloc`` shows on ``switch_front``. A recovery VC can be bound while it is still empty.
+
+==============  ============================================================================================
+Control         Effect
+==============  ============================================================================================
+switch_front    registered, set while a normal VC's front head must switch and the VC is not active, sinking or discarding
+peek            the front slot is read without popping it, ahead of the port's switch requests, and ``peek_head`` and ``peek_poison`` follow one cycle after ``peek_grant``
+bind_load       the VC becomes active toward ``bind_port`` on ``bind_vc`` without VC allocation, and its flits then use ``bind_vc``'s credits
+hold            reads free no slot and return no credit, and the VC shows no front once the held tail is read
+release_held    every held slot is freed and its credit returned
+rewind          the read position returns to the held head, and the VC's route state is cleared at the same edge
+sink_packet     the VC's flits are read and dropped through the tail
+discard         every flit at the VC's front is read and dropped while the level is high
+notice          the head requests a class 1 normal VC at ``notice_port`` and is replaced in stage 3 by ``notice_head`` as a SINGLE flit, the output VC is freed as after a tail, and the rest of a multi-flit packet is sunk
+==============  ============================================================================================
+
+``lnc_alloc`` registers the peek, notice and discard requests of the probe unit before they reach arbitration, so a request is served at the earliest in the cycle after it is raised. A waiting peek masks the port's switch requests for one cycle, so it cannot starve. The peek and notice substitution sit in the router's read tap between ``lnc_ibuf`` and ``lnc_xbar``. The tap keeps ``notice_head`` from the cycle of ``notice_sent``, because the probe unit may change it in the next cycle.
+
+When an output port dies, every active input VC routed to it has the rest of its packet read and dropped through its tail, unless the VC is held. A held VC waits for ``lnc_probe`` to rewind it, or to release it and let it drop.
 
 Verification
 ------------
 
 The allocator has its own testbench (``dv/alloc``), in which a model of the input fronts and of the output units drives ``lnc_alloc`` and checks every grant. The router testbench (``dv/router``) places one router at tile (1, 1) of a 4 x 4 mesh. Real ``lnc_link`` instances play the four neighbors, and the testbench acts as the neighbors' output units and input buffers and as the NI. Each source keeps one lane of packets per VC and sends them back to back, single-flit packets included. The scoreboard checks that every packet arrives once, intact, with its head rewritten as specified, in order per input VC and output port, and that no downstream VC overflows.
 
-=====================  ===================================================================================
-Test                   What it checks
-=====================  ===================================================================================
-alloc_random           random fronts, prios, credit delays, port readiness and switching heads
-alloc_saturate         the same at full input load with slow credit returns
-alloc_fair             equal classes at full load with prompt credits
-alloc_priority         four inputs of classes 0 to 3 on one output finish in class order
-router_latency         zero-load head latency of every kind of hop
-router_random          random traffic on all five ports, including recovery VCs
-router_back_to_back    every packet of a port on one VC, half of them single-flit
-router_saturate        full input load with slow downstream buffers
-router_fault           ``fault_ahead`` marks, and heads held at a dead port while other traffic flows
-=====================  ===================================================================================
+=======================  ===================================================================================
+Test                     What it checks
+=======================  ===================================================================================
+alloc_random             random fronts, prios, credit delays, port readiness, switching heads and recovery binds
+alloc_saturate           the same at full input load with slow credit returns
+alloc_fair               equal classes at full load with prompt credits
+alloc_priority           four inputs of classes 0 to 3 on one output finish in class order
+alloc_group_priority     normal groups of distinct classes ask for one output in the same cycle
+router_latency           zero-load head latency of every kind of hop
+router_random            random traffic on the normal VCs of all five ports
+router_back_to_back      every packet of a port on one VC, half of them single-flit
+router_saturate          full input load with slow downstream buffers
+router_fault             ``fault_ahead`` marks, and heads held with ``switch_front`` at a port killed in operation
+router_circuit_bind      a peek of a switching head, then a normal VC and two recovery VCs bound, one before its flits arrive
+router_circuit_hold      a held packet returns no credit until ``release_held``
+router_circuit_rewind    a rewound packet shows its head again and leaves whole on a second bind
+router_circuit_sink      a sunk packet and a discarded recovery VC leave nothing and return every credit
+router_circuit_notice    a three-flit class 0 packet replaced by one notice flit on a class 1 VC
+router_circuit_probe     a probe flit sent through a fully loaded output without a credit, and one taken out of stage 1
+router_circuit_cut       the rest of a worm dropped when its output link dies
+router_circuit_close     an open packet closed by a poisoned tail when its input link dies
+=======================  ===================================================================================
 
-The allocator tests check one-hot grants, grants only to valid and eligible fronts, no grant without credit or readiness, a VC handed out only while free and to a head of its group, speculative grants only beside no non-speculative request, route state that stays fixed inside a packet, class priority, and that every credit and VC comes back after the drain. Early reuse of normal VCs, recovery grants and speculative grants must each occur. A front flit whose class is below the top ages to the top class after 48 cycles in the testbench, as ``lnc_ibuf`` ages waiting heads, and a test fails when any front flit waits 400 cycles. In alloc_saturate, six of ten VCs are recovery VCs with 4 to 20 cycle credit returns, so heads queue for them, and the bound there is 800 cycles.
+The router_fault and router_circuit tests replace ``lnc_probe`` by a testbench model (``dv/router/tb_probe_model.sv``), whose controls the test scripts set through ``tb_circuit_pkg``. They capture the output flits instead of scoring them and check the credits that the router returns upstream.
 
-The checker modules hold the same rules as concurrent assertions (``lnc_alloc_chk``, ``lnc_alloc_in_chk``, ``lnc_alloc_out_chk``), together with the credit counter range, credit messages for a full VC and the flit presence in cycle 3 (``lnc_xbar_out_chk``), and the head rewrite (``lnc_route_chk``).
+The allocator tests check one-hot grants, grants only to valid and eligible fronts, no grant without credit or readiness, a VC handed out only while free and to a head of its group, speculative grants only beside no non-speculative request, route state that stays fixed inside a packet, class priority, and that every credit and VC comes back after the drain. The testbench binds recovery heads in place of the probe unit, oldest first, to a free recovery VC of their class. Early reuse of normal VCs, recovery binds and speculative grants must each occur. A front flit whose class is below the top ages to the top class after 48 cycles in the testbench, as ``lnc_ibuf`` ages waiting heads, and a test fails when any front flit waits 400 cycles. In alloc_saturate, six of ten VCs are recovery VCs with 4 to 20 cycle credit returns, so heads queue for them, and the bound there is 800 cycles.
+
+The checker modules hold the same rules as concurrent assertions (``lnc_alloc_chk``, ``lnc_alloc_in_chk``, ``lnc_alloc_out_chk``), together with the credit counter range, credit messages for a full VC and the flit presence in cycle 3 (``lnc_xbar_out_chk``), and the head rewrite (``lnc_route_chk``). The circuit rules they check are listed below.
+
+* A switching head is read only by a peek, a drop, a notice or once it is bound.
+* No recovery VC is VC-allocated, at an input or at an output.
+* A bind comes only for a VC with ``switch_front`` or an idle recovery VC, and it names a recovery VC.
+* A switch read of a recovery VC goes to exactly the port and VC of its bind.
+* A probe flit is taken only in a cycle without a switch grant at its output, on a recovery VC, and never passes through the switch.
+* A probe is never written to the pool, and a flit is written without an input flit only as a poisoned tail after the link died.
 
 Measured results
 ----------------

@@ -1,6 +1,7 @@
 rtl/common/lnc_pkg.sv
 rtl/common/lnc_ivc_if.sv
 rtl/common/lnc_ovc_if.sv
+rtl/common/lnc_probe_in_if.sv
 rtl/common/lnc_prio_rr_arb.sv
 rtl/common/lnc_arb_chk.sv
 rtl/common/lnc_arb_bind.sv

@@ -21,6 +21,7 @@ module tb_lnc_alloc;
 
   lnc_ivc_if #(.NVC(NVC)) ivc[NUM_PORTS] ();
   lnc_ovc_if #(.NVC(NVC)) ovc[NUM_PORTS] ();
+  lnc_probe_in_if #(.NVC(NVC)) circuit[NUM_PORTS] ();
 
   always #5 clk = ~clk;
 
@@ -36,10 +37,14 @@ module tb_lnc_alloc;
       .NUM_VC (NUM_VC),
       .NUM_RVC(NUM_RVC)
   ) dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ivc  (ivc),
-      .ovc  (ovc)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ivc       (ivc),
+      .ovc       (ovc),
+      .circuit   (circuit),
+      .hold      ('0),
+      .port_dead ('0),
+      .probe_send('0)
   );
 
   // Connect the flat model signals
@@ -52,6 +57,17 @@ module tb_lnc_alloc;
     assign ovc[p].vc_free = drive.vc_free[p];
     assign ovc[p].credit_ok = drive.credit_ok[p];
     assign ovc[p].port_ready = drive.port_ready[p];
+    assign circuit[p].peek_valid = 1'b0;
+    assign circuit[p].peek_vc = '0;
+    assign circuit[p].bind_load = drive.bind_load[p];
+    assign circuit[p].bind_port = drive.bind_port[p];
+    assign circuit[p].bind_vc = drive.bind_vc[p];
+    assign circuit[p].rewind = '0;
+    assign circuit[p].sink_packet = '0;
+    assign circuit[p].discard = '0;
+    assign circuit[p].notice_valid = 1'b0;
+    assign circuit[p].notice_vc = '0;
+    assign circuit[p].notice_port = PORT_LOCAL;
     assign sample.read_valid[p] = ivc[p].read_valid;
     assign sample.read_vc[p] = ivc[p].read_vc;
     assign sample.va_valid[p] = ovc[p].va_valid;
@@ -106,11 +122,11 @@ module tb_lnc_alloc;
     drain(env);
     $display("%s: %0d packets, %0d flits, %0d VC grants (%0d speculative), longest wait %0d", name,
              env.next_packet, env.flits_out, env.va_grants, env.spec_grants, env.max_wait);
-    $display("%s: %0d normal VCs reused before their credits were back, %0d recovery grants", name,
+    $display("%s: %0d normal VCs reused before their credits were back, %0d recovery binds", name,
              env.normal_reuse, env.recovery_reuse);
     if (env.spec_grants == 0) env.fail("no speculative grant was seen");
     if (env.normal_reuse == 0) env.fail("no normal VC was reused early");
-    if (env.recovery_reuse == 0) env.fail("no recovery VC was granted");
+    if (env.recovery_reuse == 0) env.fail("no recovery VC was bound");
     if (env.switch_blocked == 0) env.fail("no switching head was held");
     if (knobs.check_groups) begin
       $display("%s: %0d VC grants beside a group of another class", name, env.group_contests);
@@ -182,11 +198,12 @@ module tb_lnc_alloc;
     alloc_knobs knobs = new();
     run_group_round(PORT_LOCAL, '{'{PORT_NORTH, 0, 3}, '{PORT_EAST, 2, 0}}, 0);
     run_group_round(PORT_LOCAL, '{'{PORT_NORTH, 0, 0}, '{PORT_EAST, 2, 3}}, 2);
-    run_group_round(PORT_WEST, '{'{PORT_NORTH, 1, 1}, '{PORT_SOUTH, 3, 2}}, 3);
-    run_group_round(PORT_WEST, '{'{PORT_NORTH, 1, 2}, '{PORT_SOUTH, 3, 1}}, 1);
+    run_group_round(PORT_WEST, '{'{PORT_NORTH, 0, 1}, '{PORT_SOUTH, 2, 2}}, 2);
+    run_group_round(PORT_WEST, '{'{PORT_NORTH, 0, 2}, '{PORT_SOUTH, 2, 1}}, 0);
+    // Recovery heads are bound, so the normal group of the top class wins.
     run_group_round(
         PORT_LOCAL,
-        '{'{PORT_NORTH, 0, 1}, '{PORT_EAST, 1, 0}, '{PORT_SOUTH, 2, 2}, '{PORT_WEST, 3, 3}}, 3);
+        '{'{PORT_NORTH, 0, 1}, '{PORT_EAST, 1, 0}, '{PORT_SOUTH, 2, 2}, '{PORT_WEST, 3, 3}}, 2);
     run_group_round(
         PORT_LOCAL,
         '{'{PORT_NORTH, 0, 3}, '{PORT_EAST, 1, 2}, '{PORT_SOUTH, 2, 1}, '{PORT_WEST, 3, 0}}, 0);
@@ -211,7 +228,7 @@ module tb_lnc_alloc;
         knobs.ready_percent = 75;
         knobs.credit_delay_min = 4;
         knobs.credit_delay_max = 20;
-        // Six of ten VCs are recovery VCs, which are reused only after all
+        // Six of ten VCs are recovery VCs, which are bound again only after all
         // credits return, so heads queue for them well beyond the random test.
         knobs.starve_bound = 2 * STARVE_BOUND;
         run_random(knobs, "saturate");

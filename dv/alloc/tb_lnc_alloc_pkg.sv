@@ -24,6 +24,9 @@ package tb_lnc_alloc_pkg;
     logic [NUM_PORTS-1:0][NVC-1:0]             vc_free;
     logic [NUM_PORTS-1:0][NVC-1:0]             credit_ok;
     logic [NUM_PORTS-1:0]                      port_ready;
+    logic [NUM_PORTS-1:0][NVC-1:0]             bind_load;
+    port_e [NUM_PORTS-1:0][NVC-1:0]            bind_port;
+    logic [NUM_PORTS-1:0][NVC-1:0][VC_W-1:0]   bind_vc;
   } drive_t;
 
   // Grants sampled from the allocator in one cycle
@@ -107,6 +110,11 @@ package tb_lnc_alloc_pkg;
     int first_group[NUM_PORTS];
     int group_contests;
 
+    // Recovery VCs are bound by the model as the probe unit would
+    bit bind_now[NUM_PORTS][NVC];
+    int bind_out_port[NUM_PORTS][NVC];
+    int bind_out_vc[NUM_PORTS][NVC];
+
     function new(alloc_knobs knobs);
       this.knobs = knobs;
       for (int o = 0; o < NUM_PORTS; o++) begin
@@ -144,7 +152,7 @@ package tb_lnc_alloc_pkg;
         flit.port = route;
         flit.prio = prio;
         flit.switch_hold = 0;
-        if (k == 0 && ($urandom_range(99) < knobs.switch_percent)) begin
+        if (k == 0 && !is_recovery(vc) && ($urandom_range(99) < knobs.switch_percent)) begin
           flit.switch_hold = $urandom_range(40, 5);
         end
         flit.packet = next_packet;
@@ -202,7 +210,44 @@ package tb_lnc_alloc_pkg;
           d.credit_ok[o][w] = counter[o][w] > 0;
         end
       end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NVC; v++) begin
+          d.bind_load[i][v] = bind_now[i][v];
+          d.bind_port[i][v] = port_e'(bind_out_port[i][v]);
+          d.bind_vc[i][v]   = VC_W'(bind_out_vc[i][v]);
+        end
+      end
       return d;
+    endfunction
+
+    // Bind recovery heads to a free recovery VC of their class at their port
+    // The head that has waited longest is bound first, as a fair probe unit would.
+    function void bind_recovery();
+      int heads[$];
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NVC; v++) begin
+          if (!is_recovery(v) || active[i][v] || bind_now[i][v] || queue[i][v].size() == 0)
+            continue;
+          if (queue[i][v][0].kind[0]) heads.push_back(i * NVC + v);
+        end
+      end
+      heads.shuffle();
+      heads.rsort(x) with (wait_cycles[x/NVC][x%NVC]);
+      foreach (heads[k]) begin
+        int i = heads[k] / NVC;
+        int v = heads[k] % NVC;
+        int o = int'(queue[i][v][0].port);
+        for (int w = 0; w < NVC; w++) begin
+          if (!is_recovery(w) || group_of(w) != group_of(v)) continue;
+          if (allocated[o][w] || counter[o][w] != depth[o][w]) continue;
+          allocated[o][w] = 1'b1;
+          bind_now[i][v] = 1'b1;
+          bind_out_port[i][v] = o;
+          bind_out_vc[i][v] = w;
+          recovery_reuse++;
+          break;
+        end
+      end
     endfunction
 
     // Non-speculative requests at one output that the model can see
@@ -273,7 +318,9 @@ package tb_lnc_alloc_pkg;
         for (int i = 0; i < NUM_PORTS; i++) begin
           for (int v = 0; v < NVC; v++) begin
             if (!current.front_valid[i][v] || !current.front_kind[i][v][0] || active[i][v]
-                || current.front_switch[i][v]) begin
+                || current.front_switch[i][v] || is_recovery(
+                    v
+                )) begin
               continue;
             end
             if (int'(current.front_port[i][v]) != o || !free_in[group_of(v)]) continue;
@@ -316,7 +363,9 @@ package tb_lnc_alloc_pkg;
       for (int i = 0; i < NUM_PORTS; i++) begin
         for (int v = 0; v < NVC; v++) begin
           if (current.front_valid[i][v] && current.front_kind[i][v][0] && !active[i][v]
-              && !current.front_switch[i][v]) begin
+              && !current.front_switch[i][v] && !is_recovery(
+                  v
+              )) begin
             heads_before[current.front_port[i][v]][group_of(v)]++;
           end
         end
@@ -352,7 +401,13 @@ package tb_lnc_alloc_pkg;
         if (!current.port_ready[o]) fail($sformatf("output %0d granted while not ready", o));
         if (s.st_tail[o] != flit.kind[1]) fail($sformatf("output %0d tail mark wrong", o));
         check_priority(s, o, i, int'(current.front_prio[i][v]));
-        if (flit.kind[0]) begin
+        if (flit.kind[0] && is_recovery(v)) begin
+          if (!active[i][v] || active_port[i][v] != o || active_vc[i][v] != w) begin
+            fail($sformatf("recovery head %0d.%0d left on %0d vc %0d outside its bind", i, v, o, w
+                 ));
+          end
+          if (flit.kind[1]) active[i][v] = 1'b0;
+        end else if (flit.kind[0]) begin
           bit spec = s.va_valid[o] && int'(s.va_vc[o]) == w;
           if (current.front_switch[i][v]) fail($sformatf("switching head %0d.%0d granted", i, v));
           if (active[i][v]) fail($sformatf("head of active vc %0d.%0d", i, v));
@@ -464,6 +519,17 @@ package tb_lnc_alloc_pkg;
           end
         end
       end
+      // Take the binds of this cycle and place new ones
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int v = 0; v < NVC; v++) begin
+          if (!bind_now[i][v]) continue;
+          bind_now[i][v] = 1'b0;
+          active[i][v] = 1'b1;
+          active_port[i][v] = bind_out_port[i][v];
+          active_vc[i][v] = bind_out_vc[i][v];
+        end
+      end
+      bind_recovery();
       if (knobs.inject) inject_random();
 
       cycle++;

@@ -14,3 +14,4 @@ rtl/router/lnc_xbar_bind.sv
 dv/mesh/tb_mesh_if.sv
 dv/mesh/tb_mesh_pkg.sv
 dv/mesh/tb_mesh.sv
+-f dv/checkers/credit_chk.f

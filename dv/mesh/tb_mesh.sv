@@ -51,6 +51,7 @@ module tb_mesh #(
   logic [3:0] link_tx_valid[TILES];
   logic [3:0][LINK_W-1:0] link_tx_word[TILES];
   logic [3:0] link_dead[TILES];
+  logic [3:0] mesh_edge[TILES];
   router_events_t events[TILES];
 
   for (genvar y = 0; y < MESH_Y; y++) begin : g_row
@@ -64,7 +65,14 @@ module tb_mesh #(
       lnc_credit_if eject_credit ();
       logic [3:0] link_rx_valid;
       logic [3:0][LINK_W-1:0] link_rx_word;
+      logic [3:0][3:0] neighbor_edge;
       coord_t tile;
+      fault_map_t fault_map;
+      logic router_dead;
+      logic [NUM_PORTS-1:0][2:0] slot_spares_free;
+      logic [NUM_PORTS-1:0][7:0] slot_retired;
+      logic [NUM_PORTS-1:0] slot_port_failed;
+      logic [NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES*(NUM_VC+NUM_RVC)-1:0][DEPTH_W-1:0] vc_depths;
 
       assign tile.x = COORD_W'(x);
       assign tile.y = COORD_W'(y);
@@ -78,6 +86,15 @@ module tb_mesh #(
       assign bus.eject_valid[TILE] = eject.valid;
       assign bus.eject_sb[TILE] = eject.sb;
       assign bus.eject_data[TILE] = FLIT_W_MAX'(eject.data);
+
+      // Fuse the mesh edge as dead links toward dead neighbors
+      // A missing neighbor shows all four of its links dead, and a live one
+      // shows its own edge links.
+      assign mesh_edge[TILE] = ~INTERIOR;
+      assign neighbor_edge[0] = (y > 0) ? mesh_edge[(y>0)?TILE-MESH_X : TILE] : 4'hf;
+      assign neighbor_edge[1] = (x < MESH_X - 1) ? mesh_edge[(x<MESH_X-1)?TILE+1 : TILE] : 4'hf;
+      assign neighbor_edge[2] = (y < MESH_Y - 1) ? mesh_edge[(y<MESH_Y-1)?TILE+MESH_X:TILE] : 4'hf;
+      assign neighbor_edge[3] = (x > 0) ? mesh_edge[(x>0)?TILE-1 : TILE] : 4'hf;
 
       // Take each link from the neighbor's opposite port and idle the edges
       if (y > 0) begin : g_north
@@ -116,21 +133,31 @@ module tb_mesh #(
           .VC_DEPTH (VC_DEPTH),
           .RVC_DEPTH(RVC_DEPTH)
       ) u_router (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .tile         (tile),
-          .cfg          (MESH_CFG_RESET),
-          .fault_map    ('0),
-          .events       (events[TILE]),
-          .link_dead    (link_dead[TILE]),
-          .link_rx_valid(link_rx_valid),
-          .link_rx_word (link_rx_word),
-          .link_tx_valid(link_tx_valid[TILE]),
-          .link_tx_word (link_tx_word[TILE]),
-          .inject       (inject),
-          .inject_credit(inject_credit),
-          .eject        (eject),
-          .eject_credit (eject_credit)
+          .clk                    (clk),
+          .rst_n                  (rst_n),
+          .tile                   (tile),
+          .cfg                    (MESH_CFG_RESET),
+          .fuse_tile_dead         (1'b0),
+          .fuse_link_dead         (~INTERIOR),
+          .fuse_neighbor_dead     (~INTERIOR),
+          .fuse_neighbor_link_dead(neighbor_edge),
+          .soft_link_dead         (4'b0),
+          .fault_map              (fault_map),
+          .router_dead            (router_dead),
+          .events                 (events[TILE]),
+          .link_dead              (link_dead[TILE]),
+          .slot_spares_free       (slot_spares_free),
+          .slot_retired           (slot_retired),
+          .slot_port_failed       (slot_port_failed),
+          .vc_depths              (vc_depths),
+          .link_rx_valid          (link_rx_valid),
+          .link_rx_word           (link_rx_word),
+          .link_tx_valid          (link_tx_valid[TILE]),
+          .link_tx_word           (link_tx_word[TILE]),
+          .inject                 (inject),
+          .inject_credit          (inject_credit),
+          .eject                  (eject),
+          .eject_credit           (eject_credit)
       );
 
       // Check that no link dies and no slot fails in a fault-free mesh

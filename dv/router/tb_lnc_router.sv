@@ -27,7 +27,16 @@ module tb_lnc_router;
   logic [3:0][LINK_W-1:0] link_rx_word;
   logic [3:0] link_tx_valid;
   logic [3:0][LINK_W-1:0] link_tx_word;
-  fault_map_t fault_map = '0;
+  fault_map_t fault_map;
+  logic router_dead;
+  logic [3:0][3:0] fuse_neighbor_links = '0;
+  logic [3:0] soft_link_dead = '0;
+  logic [NUM_PORTS-1:0][2:0] slot_spares_free;
+  logic [NUM_PORTS-1:0][7:0] slot_retired;
+  logic [NUM_PORTS-1:0] slot_port_failed;
+  logic [NUM_PORTS-1:0][NVC-1:0][DEPTH_W-1:0] vc_depths;
+  router_events_t allowed_events = '0;
+  bit links_may_die = 1'b0;
 
   lnc_flit_if #(.FLIT_W(FLIT_W)) inject ();
   lnc_credit_if inject_credit ();
@@ -67,21 +76,31 @@ module tb_lnc_router;
       .VC_DEPTH (VC_DEPTH),
       .RVC_DEPTH(RVC_DEPTH)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tile         (TILE),
-      .cfg          (MESH_CFG_RESET),
-      .fault_map    (fault_map),
-      .events       (events),
-      .link_dead    (link_dead),
-      .link_rx_valid(link_rx_valid),
-      .link_rx_word (link_rx_word),
-      .link_tx_valid(link_tx_valid),
-      .link_tx_word (link_tx_word),
-      .inject       (inject),
-      .inject_credit(inject_credit),
-      .eject        (eject),
-      .eject_credit (eject_credit)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .tile                   (TILE),
+      .cfg                    (MESH_CFG_RESET),
+      .fuse_tile_dead         (1'b0),
+      .fuse_link_dead         (4'b0),
+      .fuse_neighbor_dead     (4'b0),
+      .fuse_neighbor_link_dead(fuse_neighbor_links),
+      .soft_link_dead         (soft_link_dead),
+      .fault_map              (fault_map),
+      .router_dead            (router_dead),
+      .events                 (events),
+      .link_dead              (link_dead),
+      .slot_spares_free       (slot_spares_free),
+      .slot_retired           (slot_retired),
+      .slot_port_failed       (slot_port_failed),
+      .vc_depths              (vc_depths),
+      .link_rx_valid          (link_rx_valid),
+      .link_rx_word           (link_rx_word),
+      .link_tx_valid          (link_tx_valid),
+      .link_tx_word           (link_tx_word),
+      .inject                 (inject),
+      .inject_credit          (inject_credit),
+      .eject                  (eject),
+      .eject_credit           (eject_credit)
   );
 
   // Local port
@@ -136,11 +155,11 @@ module tb_lnc_router;
   // Check every link event stays quiet
   always @(posedge clk) begin
     if (rst_n && cycle > RESET_CYCLES + SETTLE_CYCLES) begin
-      if (events != '0) begin
+      if ((events & ~allowed_events) != '0) begin
         failures++;
         $error("unexpected router event %h", events);
       end
-      if (link_dead != '0) begin
+      if (link_dead != '0 && !links_may_die) begin
         failures++;
         $error("link died: %b", link_dead);
       end
@@ -269,18 +288,25 @@ module tb_lnc_router;
   endtask
 
   // Mark heads toward dead links and hold heads whose port died here
+  // The neighbor link fuses are set before reset. The east link is then
+  // killed through soft_link_dead, and heads toward it must show switch_front
+  // while the idle probe model leaves them at the front.
   task automatic run_fault(router_knobs knobs);
     router_env env = new(knobs);
     router_packet stuck[$];
-    env.faults.neighbor_dead = $urandom();
-    fault_map <= env.faults;
+    int switching;
+    env.faults.neighbor_dead = fuse_neighbor_links;
     for (int c = 1; c <= RUN_CYCLES / 4; c++) run_cycle(env);
     drain(env);
 
     // Kill the east link here and send heads into it
+    allowed_events.link_died = '1;
+    links_may_die = 1'b1;
+    soft_link_dead[mesh_index(PORT_EAST)] <= 1'b1;
     env.faults.own_dead[mesh_index(PORT_EAST)] = 1'b1;
-    fault_map <= env.faults;
-    run_cycle(env);
+    repeat (LATENCY_GAP) run_cycle(env);
+    if (!fault_map.own_dead[mesh_index(PORT_EAST)])
+      env.fail("east link missing from the fault map");
     stuck.push_back(env.add_packet(
                     PORT_WEST, normal_vc(1'b0, 1, NUM_VC, NUM_RVC), 3, '{x: 4'd3, y: 4'd2}));
     stuck.push_back(env.add_packet(
@@ -295,15 +321,509 @@ module tb_lnc_router;
     repeat (LATENCY_GAP * 10) run_cycle(env);
     if (env.held.size() != stuck.size()) env.fail("a head toward a dead port was not held");
     if (env.by_id.size() != 0) env.fail("traffic beside the held heads did not arrive");
-    $display("fault: %0d heads held at the dead port, other traffic delivered", env.held.size());
+    switching = 0;
+    foreach (stuck[k]) begin
+      if (switch_front_of(stuck[k].in_port, stuck[k].in_vc)) switching++;
+    end
+    if (switching != stuck.size()) begin
+      env.fail($sformatf("%0d of %0d held heads show switch_front", switching, stuck.size()));
+    end
+    $display("fault: %0d heads held at the dead port with switch_front, other traffic delivered",
+             env.held.size());
     report(env, "fault");
   endtask
 
-  initial begin
+  // ---------------------------------------------------------------- circuit tests
+  // The probe model passes the script's controls from tb_circuit_pkg to the
+  // router, and the environment captures output flits instead of scoring them.
+
+  bit env_running = 1'b0;
+  int circuit_errors = 0;
+
+  function automatic bit switch_front_of(int port, int vc);
+    case (port)
+      0: return dut.pin[0].switch_front[vc];
+      1: return dut.pin[1].switch_front[vc];
+      2: return dut.pin[2].switch_front[vc];
+      3: return dut.pin[3].switch_front[vc];
+      default: return dut.pin[4].switch_front[vc];
+    endcase
+  endfunction
+
+  function automatic bit held_none_of(int port, int vc);
+    case (port)
+      0: return dut.pin[0].held_none[vc];
+      1: return dut.pin[1].held_none[vc];
+      2: return dut.pin[2].held_none[vc];
+      3: return dut.pin[3].held_none[vc];
+      default: return dut.pin[4].held_none[vc];
+    endcase
+  endfunction
+
+  function automatic bit front_valid_of(int port, int vc);
+    case (port)
+      0: return dut.ivc[0].front_valid[vc];
+      1: return dut.ivc[1].front_valid[vc];
+      2: return dut.ivc[2].front_valid[vc];
+      3: return dut.ivc[3].front_valid[vc];
+      default: return dut.ivc[4].front_valid[vc];
+    endcase
+  endfunction
+
+  function automatic bit credit_full_of(int port, int vc);
+    case (port)
+      0: return dut.pout[0].credit_full[vc];
+      1: return dut.pout[1].credit_full[vc];
+      2: return dut.pout[2].credit_full[vc];
+      3: return dut.pout[3].credit_full[vc];
+      default: return dut.pout[4].credit_full[vc];
+    endcase
+  endfunction
+
+  function automatic bit vc_free_of(int port, int vc);
+    case (port)
+      0: return dut.ovc[0].vc_free[vc];
+      1: return dut.ovc[1].vc_free[vc];
+      2: return dut.ovc[2].vc_free[vc];
+      3: return dut.ovc[3].vc_free[vc];
+      default: return dut.ovc[4].vc_free[vc];
+    endcase
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    if (!ok) begin
+      circuit_errors++;
+      $error("cycle %0d: %s", cycle, text);
+    end
+  endfunction
+
+  // Run the environment beside the script
+  task automatic start_env(router_env env);
+    env_running = 1'b1;
+    fork
+      while (env_running) run_cycle(env);
+    join_none
+    @(posedge clk);
+  endtask
+
+  task automatic stop_env();
+    env_running = 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  function automatic router_env circuit_env();
     router_knobs knobs = new();
+    router_env   env;
+    knobs.inject = 1'b0;
+    knobs.capture = 1'b1;
+    env = new(knobs);
+    return env;
+  endfunction
+
+  // Wait for the switching head of one VC
+  task automatic wait_switch(int port, int vc, string what);
+    int waited = 0;
+    while (!switch_front_of(
+        port, vc
+    ) && waited < 60) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(switch_front_of(port, vc), $sformatf(
+          "%s: no switch_front on port %0d VC %0d", what, port, vc));
+  endtask
+
+  task automatic pulse_bind(int port, int vc, port_e out_port, int out_vc);
+    tb_circuit_pkg::bind_port[port][vc] <= out_port;
+    tb_circuit_pkg::bind_vc[port][vc]   <= VC_W'(out_vc);
+    tb_circuit_pkg::bind_load[port][vc] <= 1'b1;
+    @(posedge clk);
+    tb_circuit_pkg::bind_load[port][vc] <= 1'b0;
+  endtask
+
+  // Count the captured flits of one packet at one port and VC (any VC if negative)
+  function automatic int flits_of(router_env env, router_packet packet, int port, int vc);
+    int count = 0;
+    int index = 0;
+    foreach (env.captured[k]) begin
+      if (env.captured[k].port != port || (vc >= 0 && int'(env.captured[k].sb.vc) != vc)) continue;
+      if (env.captured[k].data[ID_LSB+:ID_W] != ID_W'(packet.id)) continue;
+      if (env.captured[k].data[INDEX_LSB+:INDEX_W] != INDEX_W'(index)) continue;
+      if (env.captured[k].sb.kind[1] != (index == packet.length - 1)) continue;
+      if (env.captured[k].sb.poison) continue;
+      count++;
+      index++;
+    end
+    return count;
+  endfunction
+
+  function automatic int flits_at(router_env env, int port);
+    int count = 0;
+    foreach (env.captured[k]) if (env.captured[k].port == port) count++;
+    return count;
+  endfunction
+
+  task automatic expect_credits(router_env env, int port, int vc, string what);
+    int waited = 0;
+    while (env.credits[port][vc] != env.depth[port][vc] && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(env.credits[port][vc] == env.depth[port][vc], $sformatf(
+          "%s: port %0d VC %0d holds %0d of %0d credits",
+          what,
+          port,
+          vc,
+          env.credits[port][vc],
+          env.depth[port][vc]
+          ));
+  endtask
+
+  // Peek at a switching head of the west port and check the tapped head
+  task automatic peek_west(int vc, head_t expected);
+    int waited = 0;
+    bit granted = 1'b0;
+    bit seen = 1'b0;
+    tb_circuit_pkg::peek_vc[PORT_WEST] <= VC_W'(vc);
+    tb_circuit_pkg::peek_valid[PORT_WEST] <= 1'b1;
+    while (!granted && waited < 10) begin
+      @(negedge clk);
+      granted = dut.pin[4].peek_grant;
+      @(posedge clk);
+      waited++;
+    end
+    tb_circuit_pkg::peek_valid[PORT_WEST] <= 1'b0;
+    check(granted, "peek never granted");
+    @(negedge clk);
+    seen = dut.pin[4].peek_head_valid;
+    check(seen && dut.pin[4].peek_head == expected && !dut.pin[4].peek_poison,
+          "peek_head differs from the stored head or came late");
+    @(posedge clk);
+    @(negedge clk);
+    check(!dut.pin[4].peek_head_valid, "peek_head_valid longer than one cycle");
+    @(posedge clk);
+  endtask
+
+  // Bind a switching normal VC and two recovery VCs
+  task automatic run_circuit_bind();
+    router_env env = circuit_env();
+    router_packet packet;
+    int vc = normal_vc(1'b0, 0, NUM_VC, NUM_RVC);
+    int rvc_out = recovery_vc(1'b0, 0, NUM_VC, NUM_RVC);
+    int rvc_in = recovery_vc(1'b1, 1, NUM_VC, NUM_RVC);
+    start_env(env);
+
+    $display("circuit_bind: peek and bind a normal VC at the switch router");
+    packet = env.add_packet(PORT_WEST, vc, 3, '{x: 4'd3, y: 4'd1}, 1'b1);
+    wait_switch(PORT_WEST, vc, "bind");
+    repeat (10) @(posedge clk);
+    check(env.captured.size() == 0, "a switching head left before its bind");
+    peek_west(vc, packet.expected[0][HEAD_W-1:0]);
+    repeat (5) @(posedge clk);
+    check(switch_front_of(PORT_WEST, vc), "peek popped the switching head");
+    pulse_bind(PORT_WEST, vc, PORT_NORTH, rvc_out);
+    repeat (2) @(posedge clk);
+    check(!switch_front_of(PORT_WEST, vc), "switch_front stayed high after the bind");
+    repeat (30) @(posedge clk);
+    check(flits_of(env, packet, PORT_NORTH, rvc_out) == 3, "bound packet did not leave whole");
+    expect_credits(env, PORT_WEST, vc, "bind");
+    repeat (20) @(posedge clk);
+    check(credit_full_of(PORT_NORTH, rvc_out), "credit_full did not return");
+
+    $display("circuit_bind: recovery VC bound while empty");
+    pulse_bind(PORT_WEST, rvc_in, PORT_SOUTH, recovery_vc(1'b1, 2, NUM_VC, NUM_RVC));
+    packet = env.add_packet(PORT_WEST, rvc_in, 2, '{x: 4'd1, y: 4'd3});
+    repeat (30) @(posedge clk);
+    check(flits_of(env, packet, PORT_SOUTH, recovery_vc(1'b1, 2, NUM_VC, NUM_RVC)) == 2,
+          "packet on a recovery VC bound in advance did not leave");
+
+    $display("circuit_bind: recovery head waits for its bind");
+    rvc_in = recovery_vc(1'b0, 1, NUM_VC, NUM_RVC);
+    packet = env.add_packet(PORT_WEST, rvc_in, 2, '{x: 4'd3, y: 4'd1});
+    repeat (30) @(posedge clk);
+    check(flits_at(env, PORT_EAST) == 0, "recovery head was VC-allocated");
+    pulse_bind(PORT_WEST, rvc_in, PORT_EAST, recovery_vc(1'b0, 1, NUM_VC, NUM_RVC));
+    repeat (30) @(posedge clk);
+    check(flits_of(env, packet, PORT_EAST, recovery_vc(1'b0, 1, NUM_VC, NUM_RVC)) == 2,
+          "recovery packet did not leave after its bind");
+    expect_credits(env, PORT_WEST, rvc_in, "recovery bind");
+    stop_env();
+  endtask
+
+  // Hold a bound packet, then release it or rewind it
+  task automatic run_circuit_hold(bit do_rewind);
+    router_env env = circuit_env();
+    router_packet packet;
+    int vc = normal_vc(1'b0, 1, NUM_VC, NUM_RVC);
+    int rvc = recovery_vc(1'b0, 2, NUM_VC, NUM_RVC);
+    string name = do_rewind ? "circuit_rewind" : "circuit_hold";
+    start_env(env);
+
+    packet = env.add_packet(PORT_WEST, vc, 3, '{x: 4'd3, y: 4'd1}, 1'b1);
+    wait_switch(PORT_WEST, vc, name);
+    tb_circuit_pkg::hold[PORT_WEST][vc] <= 1'b1;
+    pulse_bind(PORT_WEST, vc, PORT_NORTH, rvc);
+    repeat (30) @(posedge clk);
+    check(flits_of(env, packet, PORT_NORTH, rvc) == 3, $sformatf(
+          "%s: held packet did not leave", name));
+    check(env.credits[PORT_WEST][vc] == env.depth[PORT_WEST][vc] - 3, $sformatf(
+          "%s: %0d credits returned while held",
+          name,
+          env.credits[PORT_WEST][vc] - (env.depth[PORT_WEST][vc] - 3)
+          ));
+    check(!front_valid_of(PORT_WEST, vc), $sformatf("%s: front shown after the held tail", name));
+    check(!held_none_of(PORT_WEST, vc), $sformatf("%s: held_none high with held slots", name));
+
+    if (do_rewind) begin
+      $display("%s: rewind to the head and send it again on another port", name);
+      tb_circuit_pkg::rewind[PORT_WEST][vc] <= 1'b1;
+      @(posedge clk);
+      tb_circuit_pkg::rewind[PORT_WEST][vc] <= 1'b0;
+      wait_switch(PORT_WEST, vc, name);
+      repeat (5) @(posedge clk);
+      check(flits_of(env, packet, PORT_EAST, rvc) == 0, "rewound head left before its bind");
+      pulse_bind(PORT_WEST, vc, PORT_EAST, rvc);
+      repeat (30) @(posedge clk);
+      check(flits_of(env, packet, PORT_EAST, rvc) == 3, "rewound packet did not leave again");
+    end
+
+    $display("%s: release the held slots", name);
+    tb_circuit_pkg::release_held[PORT_WEST][vc] <= 1'b1;
+    tb_circuit_pkg::hold[PORT_WEST][vc] <= 1'b0;
+    @(posedge clk);
+    tb_circuit_pkg::release_held[PORT_WEST][vc] <= 1'b0;
+    expect_credits(env, PORT_WEST, vc, name);
+    check(held_none_of(PORT_WEST, vc), $sformatf("%s: held_none low after the release", name));
+    stop_env();
+  endtask
+
+  // Sink one switching packet and discard a recovery VC
+  task automatic run_circuit_sink();
+    router_env env = circuit_env();
+    router_packet packet;
+    int vc = normal_vc(1'b1, 0, NUM_VC, NUM_RVC);
+    int rvc = recovery_vc(1'b0, 0, NUM_VC, NUM_RVC);
+    start_env(env);
+
+    $display("circuit_sink: sink a four-flit packet");
+    packet = env.add_packet(PORT_WEST, vc, 4, '{x: 4'd3, y: 4'd1}, 1'b1);
+    wait_switch(PORT_WEST, vc, "sink");
+    tb_circuit_pkg::sink_packet[PORT_WEST][vc] <= 1'b1;
+    @(posedge clk);
+    tb_circuit_pkg::sink_packet[PORT_WEST][vc] <= 1'b0;
+    expect_credits(env, PORT_WEST, vc, "sink");
+    packet = env.add_packet(PORT_WEST, vc, 2, '{x: 4'd1, y: 4'd1});
+    repeat (30) @(posedge clk);
+    check(env.captured.size() == 2 && flits_of(env, packet, PORT_LOCAL, -1) == 2,
+          "sunk packet left, or the VC did not serve the next one");
+
+    $display("circuit_sink: discard a recovery VC");
+    tb_circuit_pkg::discard[PORT_WEST][rvc] <= 1'b1;
+    void'(env.add_packet(PORT_WEST, rvc, 3, '{x: 4'd3, y: 4'd1}));
+    void'(env.add_packet(PORT_WEST, rvc, 1, '{x: 4'd3, y: 4'd1}));
+    repeat (40) @(posedge clk);
+    expect_credits(env, PORT_WEST, rvc, "discard");
+    check(env.captured.size() == 2, "a discarded flit left the router");
+    tb_circuit_pkg::discard[PORT_WEST][rvc] <= 1'b0;
+    stop_env();
+  endtask
+
+  // Replace a three-flit class 0 packet by an error notice
+  task automatic run_circuit_notice();
+    router_env env = circuit_env();
+    router_packet packet;
+    head_t notice;
+    int vc = normal_vc(1'b0, 0, NUM_VC, NUM_RVC);
+    int sent = 0;
+    int waited = 0;
+    start_env(env);
+
+    packet = env.add_packet(PORT_LOCAL, vc, 3, '{x: 4'd3, y: 4'd1}, 1'b1);
+    wait_switch(PORT_LOCAL, vc, "notice");
+    notice = '0;
+    notice.ptype = PKT_NOTICE;
+    notice.mclass = 1'b1;
+    notice.resp = RESP_DECERR;
+    notice.dst = '{x: 4'd1, y: 4'd0};
+    notice.src = TILE;
+    notice.la_port = PORT_NORTH;
+    notice.ret = ret_handle_t'(11'h5a5);
+    tb_circuit_pkg::notice_vc[PORT_LOCAL] <= VC_W'(vc);
+    tb_circuit_pkg::notice_port[PORT_LOCAL] <= PORT_NORTH;
+    tb_circuit_pkg::notice_head[PORT_LOCAL] <= notice;
+    tb_circuit_pkg::notice_valid[PORT_LOCAL] <= 1'b1;
+    while (sent == 0 && waited < 60) begin
+      @(negedge clk);
+      if (dut.pin[0].notice_sent) sent++;
+      @(posedge clk);
+      waited++;
+    end
+    tb_circuit_pkg::notice_valid[PORT_LOCAL] <= 1'b0;
+    check(sent == 1, "notice_sent never pulsed");
+    repeat (30) @(posedge clk);
+    expect_credits(env, PORT_LOCAL, vc, "notice");
+    check(env.captured.size() == 1, $sformatf("%0d flits left for a notice", env.captured.size()));
+    if (env.captured.size() != 0) begin
+      captured_t flit = env.captured[0];
+      check(flit.port == PORT_NORTH && flit.sb.kind == FLIT_SINGLE && !flit.sb.poison,
+            "notice left on the wrong port or with the wrong kind");
+      check(vc_class(flit.sb.vc, NUM_VC, NUM_RVC) && !vc_is_recovery(flit.sb.vc, NUM_VC, NUM_RVC),
+            $sformatf("notice on VC %0d, not a class 1 normal VC", flit.sb.vc));
+      check(flit.data == FLIT_W'(notice), "notice flit differs from notice_head");
+      repeat (5) @(posedge clk);
+      check(vc_free_of(PORT_NORTH, flit.sb.vc), "notice did not free its output VC");
+    end
+    stop_env();
+  endtask
+
+  // Send a probe flit through a fully loaded output
+  task automatic run_circuit_probe();
+    router_env env = circuit_env();
+    head_t probe;
+    int rvc = recovery_vc(1'b0, 1, NUM_VC, NUM_RVC);
+    int waited = 0;
+    int taken = 0;
+    int data_flits = 0;
+    int probes = 0;
+    int ports[4] = '{PORT_LOCAL, PORT_WEST, PORT_NORTH, PORT_SOUTH};
+    start_env(env);
+
+    // Load the east output from four inputs
+    for (int k = 0; k < 5; k++) begin
+      foreach (ports[i]) begin
+        coord_t dst = '{x: 4'd3, y: 4'd1};
+        if (ports[i] == PORT_NORTH) dst = '{x: 4'd1, y: 4'd1};
+        if (ports[i] == PORT_SOUTH) dst = '{x: 4'd1, y: 4'd1};
+        if (ports[i] == PORT_LOCAL || ports[i] == PORT_WEST) begin
+          void'(env.add_packet(
+                ports[i], normal_vc(1'($urandom_range(1)), k % NUM_VC, NUM_VC, NUM_RVC), 4, dst));
+        end
+      end
+    end
+    repeat (15) @(posedge clk);
+    probe = '0;
+    probe.ptype = PKT_PROBE;
+    probe.ttl = 8'd100;
+    probe.dst = '{x: 4'd3, y: 4'd2};
+    probe.src = TILE;
+    tb_circuit_pkg::send_vc[PORT_EAST] <= VC_W'(rvc);
+    tb_circuit_pkg::send_head[PORT_EAST] <= probe;
+    tb_circuit_pkg::send_valid[PORT_EAST] <= 1'b1;
+    while (taken == 0 && waited < 20) begin
+      @(negedge clk);
+      if (dut.pout[PORT_EAST].send_ready) taken++;
+      check(credit_full_of(PORT_EAST, rvc), "probe VC lost a credit");
+      @(posedge clk);
+      waited++;
+    end
+    tb_circuit_pkg::send_valid[PORT_EAST] <= 1'b0;
+    $display("circuit_probe: probe taken after %0d cycles under load", waited);
+    check(taken == 1, "probe flit not taken within 20 cycles");
+
+    // A probe arriving from the south is taken out of stage 1
+    begin
+      router_packet arrival;
+      int arrivals = 0;
+      arrival = env.add_packet(PORT_SOUTH, rvc, 1, '{x: 4'd1, y: 4'd0});
+      arrival.sent[0][HEAD_W-1:0] = probe;
+      for (int c = 0; c < 30; c++) begin
+        @(negedge clk);
+        if (dut.pin[3].arrive_valid) begin
+          arrivals++;
+          check(int'(dut.pin[3].arrive_vc) == rvc && dut.pin[3].arrive_head == probe,
+                "probe arrival differs");
+        end
+        check(!front_valid_of(PORT_SOUTH, rvc), "probe written to the pool");
+        @(posedge clk);
+      end
+      check(arrivals == 1, $sformatf("%0d probe arrivals, expected 1", arrivals));
+    end
+    repeat (200) @(posedge clk);
+    foreach (env.captured[k]) begin
+      head_t head = head_t'(env.captured[k].data[HEAD_W-1:0]);
+      if (env.captured[k].port != PORT_EAST) continue;
+      if (env.captured[k].sb.kind == FLIT_SINGLE && head.ptype == PKT_PROBE) begin
+        probes++;
+        check(int'(env.captured[k].sb.vc) == rvc && env.captured[k].data == FLIT_W'(probe),
+              "probe flit differs from send_head");
+      end else begin
+        data_flits++;
+      end
+    end
+    check(probes == 1, $sformatf("%0d probe flits left", probes));
+    check(data_flits == 40, $sformatf("%0d of 40 data flits left on the east port", data_flits));
+    check(credit_full_of(PORT_EAST, rvc), "probe VC credits changed");
+    stop_env();
+  endtask
+
+  // Drop the rest of a worm whose output link dies
+  task automatic run_circuit_cut();
+    router_env env = circuit_env();
+    router_packet packet;
+    int vc = normal_vc(1'b0, 0, NUM_VC, NUM_RVC);
+    int sent_before;
+    env.knobs.free_delay_min = 100000;
+    env.knobs.free_delay_max = 100000;
+    start_env(env);
+
+    packet = env.add_packet(PORT_WEST, vc, 12, '{x: 4'd3, y: 4'd1});
+    repeat (40) @(posedge clk);
+    sent_before = flits_at(env, PORT_EAST);
+    check(sent_before == VC_DEPTH, $sformatf(
+          "%0d flits left before the cut, expected %0d", sent_before, VC_DEPTH));
+    allowed_events.link_died = '1;
+    links_may_die = 1'b1;
+    soft_link_dead[mesh_index(PORT_EAST)] <= 1'b1;
+    expect_credits(env, PORT_WEST, vc, "cut");
+    check(flits_at(env, PORT_EAST) == sent_before, "flits left on the dead port");
+    packet = env.add_packet(PORT_WEST, vc, 2, '{x: 4'd1, y: 4'd1});
+    repeat (30) @(posedge clk);
+    check(flits_of(env, packet, PORT_LOCAL, -1) == 2, "VC did not serve a packet after the cut");
+    stop_env();
+  endtask
+
+  // Close an open packet with a poisoned tail once its input link dies
+  task automatic run_circuit_close();
+    router_env env = circuit_env();
+    router_packet packet;
+    int vc = normal_vc(1'b1, 1, NUM_VC, NUM_RVC);
+    int waited = 0;
+    int count;
+    captured_t last;
+    start_env(env);
+
+    packet = env.add_packet(PORT_WEST, vc, 40, '{x: 4'd3, y: 4'd1});
+    while (flits_at(
+        env, PORT_EAST
+    ) < 5 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    allowed_events.link_died = '1;
+    links_may_die = 1'b1;
+    soft_link_dead[mesh_index(PORT_WEST)] <= 1'b1;
+    repeat (100) @(posedge clk);
+    count = flits_at(env, PORT_EAST);
+    check(count > 5 && count < 40, $sformatf("%0d flits of 40 left", count));
+    last = env.captured[env.captured.size()-1];
+    check(last.port == PORT_EAST && last.sb.kind == FLIT_TAIL && last.sb.poison && last.data == '0,
+          "packet not closed by a poisoned tail");
+    check(flits_of(env, packet, PORT_EAST, int'(last.sb.vc)) == count - 1,
+          "flits before the tail differ");
+    check(vc_free_of(PORT_EAST, int'(last.sb.vc)), "closed packet kept its output VC");
+    $display("circuit_close: %0d flits, then a poisoned tail", count - 1);
+    stop_env();
+  endtask
+
+  initial begin
+    router_knobs knobs;
     string test;
+    knobs = new();
     if (!$value$plusargs("test=%s", test)) test = "random";
     $display("tb_lnc_router: test %s", test);
+    if (test == "fault") begin
+      for (int m = 0; m < NUM_MESH_PORTS; m++) fuse_neighbor_links[m] = 4'($urandom());
+    end
     reset_dut();
     case (test)
       "random": begin
@@ -327,8 +847,17 @@ module tb_lnc_router;
       "latency": begin
         run_latency();
       end
+      "circuit_bind": run_circuit_bind();
+      "circuit_hold": run_circuit_hold(1'b0);
+      "circuit_rewind": run_circuit_hold(1'b1);
+      "circuit_sink": run_circuit_sink();
+      "circuit_notice": run_circuit_notice();
+      "circuit_probe": run_circuit_probe();
+      "circuit_cut": run_circuit_cut();
+      "circuit_close": run_circuit_close();
       default: $fatal(1, "unknown test %s", test);
     endcase
+    failures += circuit_errors;
     if (failures != 0) $fatal(1, "FAIL router_%s with %0d errors", test, failures);
     $display("PASS router_%s", test);
     $finish;

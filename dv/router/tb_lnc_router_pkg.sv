@@ -40,16 +40,24 @@ package tb_lnc_router_pkg;
     int start_cycle;
   endclass
 
+  // One flit seen at an output in capture mode
+  typedef struct {
+    int port;
+    int cycle;
+    flit_sb_t sb;
+    logic [FLIT_W-1:0] data;
+  } captured_t;
+
   // Test knobs
   class router_knobs;
     int inject_percent = 10;
     int max_length = 5;
     int single_percent = 30;
-    int recovery_percent = 10;
     int free_delay_min = 1;
     int free_delay_max = 6;
     bit one_vc = 1'b0;
     bit inject = 1'b1;
+    bit capture = 1'b0;
   endclass
 
   // Sources, sinks and scoreboard around one router
@@ -87,6 +95,9 @@ package tb_lnc_router_pkg;
     int b2b_heads;
     int latency_sum;
     int latency_max;
+
+    // Flits recorded in capture mode, where the scoreboard is off
+    captured_t captured[$];
 
     // Outputs toward the router for the next cycle
     flits_t drive_flits;
@@ -223,11 +234,7 @@ package tb_lnc_router_pkg;
     function int pick_vc(int in_port);
       int   vc;
       logic mclass = $urandom_range(1);
-      if (in_port != int'(PORT_LOCAL) && $urandom_range(99) < knobs.recovery_percent) begin
-        vc = recovery_vc(mclass, $urandom_range(NUM_RVC - 1), NUM_VC, NUM_RVC);
-      end else begin
-        vc = normal_vc(mclass, $urandom_range(NUM_VC - 1), NUM_VC, NUM_RVC);
-      end
+      vc = normal_vc(mclass, $urandom_range(NUM_VC - 1), NUM_VC, NUM_RVC);
       return knobs.one_vc ? normal_vc(1'b0, 0, NUM_VC, NUM_RVC) : vc;
     endfunction
 
@@ -235,6 +242,14 @@ package tb_lnc_router_pkg;
     function void receive(int out_port, flit_sb_t sb, logic [FLIT_W-1:0] data);
       int vc = int'(sb.vc);
       router_packet packet;
+      head_t head = head_t'(data[HEAD_W-1:0]);
+      // A probe flit takes no slot downstream and returns no credit.
+      if (knobs.capture && sb.kind == FLIT_SINGLE && is_recovery(
+              vc
+          ) && head.ptype == PKT_PROBE) begin
+        captured.push_back('{port: out_port, cycle: cycle, sb: sb, data: data});
+        return;
+      end
       flits_received++;
       if (vc >= NVC) begin
         fail($sformatf("port %0d flit on vc %0d", out_port, vc));
@@ -248,6 +263,10 @@ package tb_lnc_router_pkg;
       free_due[out_port].push_back(cycle + $urandom_range(knobs.free_delay_max, knobs.free_delay_min
                                    ));
       free_vc[out_port].push_back(vc);
+      if (knobs.capture) begin
+        captured.push_back('{port: out_port, cycle: cycle, sb: sb, data: data});
+        return;
+      end
       if (sb.poison) fail($sformatf("port %0d poisoned flit", out_port));
 
       if (sb.kind[0]) begin

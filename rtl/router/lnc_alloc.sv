@@ -8,7 +8,11 @@ module lnc_alloc #(
     input logic clk,
     input logic rst_n,
     lnc_ivc_if.allocator ivc[lnc_pkg::NUM_PORTS],
-    lnc_ovc_if.allocator ovc[lnc_pkg::NUM_PORTS]
+    lnc_ovc_if.allocator ovc[lnc_pkg::NUM_PORTS],
+    lnc_probe_in_if.allocator circuit[lnc_pkg::NUM_PORTS],
+    input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] hold,
+    input logic [lnc_pkg::NUM_PORTS-1:0] port_dead,
+    input logic [lnc_pkg::NUM_PORTS-1:0] probe_send
 );
   import lnc_pkg::*;
 
@@ -52,6 +56,9 @@ module lnc_alloc #(
         .clk          (clk),
         .rst_n        (rst_n),
         .ivc          (ivc[i]),
+        .circuit      (circuit[i]),
+        .hold         (hold[i]),
+        .port_dead    (port_dead),
         .credit_ok    (credit_ok),
         .cand_valid   (cand_valid),
         .cand_credit  (cand_credit),
@@ -97,6 +104,7 @@ module lnc_alloc #(
         .clk        (clk),
         .rst_n      (rst_n),
         .ovc        (ovc[o]),
+        .probe_send (probe_send[o]),
         .cand_valid (cand_valid[o]),
         .cand_credit(cand_credit[o]),
         .va_req     (va_req_at[o]),

@@ -11,7 +11,8 @@ bind lnc_alloc lnc_alloc_chk #(
 );
 
 bind lnc_alloc_in lnc_alloc_in_chk #(
-    .NVC(NVC)
+    .NUM_VC (NUM_VC),
+    .NUM_RVC(NUM_RVC)
 ) u_alloc_in_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -23,11 +24,26 @@ bind lnc_alloc_in lnc_alloc_in_chk #(
     .active      (active),
     .out_port_hot(out_port_hot),
     .out_vc      (out_vc),
-    .va_won      (va_won)
+    .va_won      (va_won),
+    .sa_granted  (sa_granted),
+    .peek_grant  (peek_grant),
+    .peek_vc     (peek_vc_q),
+    .switch_front(switch_front_q),
+    .sinking     (sinking),
+    .drop_mode   (drop_mode),
+    .hold        (hold),
+    .bind_load   (circuit.bind_load),
+    .bind_port   (circuit.bind_port),
+    .bind_vc     (circuit.bind_vc),
+    .rewind      (circuit.rewind),
+    .sink_packet (circuit.sink_packet),
+    .notice_q    (notice_q),
+    .notice_sent (notice_sent)
 );
 
 bind lnc_alloc_out lnc_alloc_out_chk #(
-    .NVC(NVC)
+    .NUM_VC (NUM_VC),
+    .NUM_RVC(NUM_RVC)
 ) u_alloc_out_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -40,5 +56,6 @@ bind lnc_alloc_out lnc_alloc_out_chk #(
     .st_vc      (ovc.st_vc),
     .st_grant   (st_grant),
     .sa_spec    (sa_spec),
-    .nonspec_any(nonspec_any)
+    .nonspec_any(nonspec_any),
+    .probe_send (probe_send)
 );

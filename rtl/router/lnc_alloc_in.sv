@@ -11,8 +11,13 @@ module lnc_alloc_in #(
     input logic clk,
     input logic rst_n,
 
-    // Input VC fronts
+    // Input VC fronts and their circuit control
     lnc_ivc_if.allocator ivc,
+    lnc_probe_in_if.allocator circuit,
+    input logic [NVC-1:0] hold,
+
+    // Output ports that are dead now
+    input logic [lnc_pkg::NUM_PORTS-1:0] port_dead,
 
     // Output unit state
     input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] credit_ok,
@@ -37,6 +42,9 @@ module lnc_alloc_in #(
 );
   import lnc_pkg::*;
 
+  // Class 1 normal VCs, the group of every notice
+  localparam logic [GROUP_W-1:0] NOTICE_GROUP = 2'b10;
+
   // Per-VC route state
   // The output port and VC are also kept one-hot, so that the credit of a
   // waiting body flit is selected without a decoder in front of arbitration.
@@ -53,7 +61,6 @@ module lnc_alloc_in #(
   logic [NVC-1:0] nonspec_req;
   logic [NVC-1:0] sa_req;
   logic [NUM_PORTS-1:0][NVC-1:0] sa_req_port;
-  logic [NVC-1:0][NUM_PORTS-1:0] head_hot;
   logic [NUM_PORTS-1:0][GROUPS-1:0][NVC-1:0] va_req_to;
   logic [NUM_PORTS-1:0][GROUPS-1:0][NVC-1:0] va_grant;
   logic [NVC-1:0] va_won;
@@ -61,6 +68,32 @@ module lnc_alloc_in #(
   logic [NVC-1:0] sa_grant;
   logic [NUM_PORTS-1:0][NVC-1:0] nonspec_at;
   logic [VC_W-1:0] read_vc;
+
+  // Circuit state of every VC
+  logic [NVC-1:0] normal;
+  logic [NVC-1:0] head_dead;
+  logic [NVC-1:0] active_dead;
+  logic [NVC-1:0] switch_now;
+  logic [NVC-1:0] switch_front_q;
+  logic [NVC-1:0] sinking;
+  logic [NVC-1:0] discard_q;
+  logic [NVC-1:0] drop_mode;
+  logic [NVC-1:0] drop_req;
+  logic [NVC-1:0] tail_out;
+  logic [NVC-1:0][NUM_PORTS-1:0] bind_hot;
+  logic [NVC-1:0][NUM_PORTS-1:0] request_hot;
+  logic [NVC-1:0][GROUP_W-1:0] request_group;
+  logic drop_won;
+  logic switch_read;
+  logic [NVC-1:0] read_pop;
+
+  // Probe requests, registered at the port
+  logic peek_q;
+  logic [VC_W-1:0] peek_vc_q;
+  logic peek_grant;
+  logic [NVC-1:0] notice_q;
+  logic [NUM_PORTS-1:0] notice_hot_q;
+  logic notice_sent;
 
   // Turn the output state around to index it by group or VC
   logic [GROUPS-1:0][NUM_PORTS-1:0] cand_valid_by_group;
@@ -86,6 +119,8 @@ module lnc_alloc_in #(
   endfunction
 
   // Form requests of every VC
+  // A notice replaces the head's own route by a class 1 normal VC at the
+  // notice port, and the notice flit frees its output VC as a tail does.
   for (genvar v = 0; v < NVC; v++) begin : g_request
     port_e head_port;
     logic [NUM_PORTS-1:0] head_onehot;
@@ -94,28 +129,45 @@ module lnc_alloc_in #(
     assign group[v] = {
       vc_class(VC_W'(v), NUM_VC, NUM_RVC), vc_is_recovery(VC_W'(v), NUM_VC, NUM_RVC)
     };
+    assign normal[v] = !vc_is_recovery(VC_W'(v), NUM_VC, NUM_RVC);
     assign head_port = ivc.front_port[v];
     assign port_known[v] = head_port < PORT_W'(NUM_PORTS);
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
       assign head_onehot[p] = head_port == port_e'(p);
+      assign bind_hot[v][p] = circuit.bind_port[v] == port_e'(p);
       assign credit_at[p] = (out_vc_hot[v] & credit_ok[p]) != '0;
       assign nonspec_at[p][v] = nonspec_req[v] && out_port_hot[v][p];
       for (genvar g = 0; g < GROUPS; g++) begin : g_group
-        assign va_req_to[p][g][v] = va_req[v] && head_onehot[p] && group[v] == GROUP_W'(g);
+        assign va_req_to[p][g][v] = va_req[v] && request_hot[v][p]
+            && request_group[v] == GROUP_W'(g);
       end
-      assign sa_req_port[p][v] = active[v] ? out_port_hot[v][p] : head_onehot[p];
+      assign sa_req_port[p][v] = active[v] ? out_port_hot[v][p] : request_hot[v][p];
     end
 
-    assign head_hot[v] = head_onehot;
+    assign request_hot[v] = notice_q[v] ? notice_hot_q : head_onehot;
+    assign request_group[v] = notice_q[v] ? NOTICE_GROUP : group[v];
+    assign head_dead[v] = (head_onehot & port_dead) != '0;
+    assign active_dead[v] = (out_port_hot[v] & port_dead) != '0;
 
-    assign waiting[v] = ivc.front_valid[v] && ivc.front_kind[v][0] && !active[v]
-        && !ivc.front_switch[v] && port_known[v];
-    assign va_req[v] = waiting[v] && ((head_onehot & cand_valid_by_group[group[v]]) != '0);
-    assign spec_req[v] = waiting[v] && ((head_onehot & cand_credit_by_group[group[v]]) != '0);
-    assign nonspec_req[v] = ivc.front_valid[v] && active[v]
+    // Switching heads wait for the probe unit
+    assign switch_now[v] = ivc.front_valid[v] && ivc.front_kind[v][0] && normal[v] && !active[v]
+        && !sinking[v] && !discard_q[v] && (ivc.front_switch[v] || head_dead[v]);
+
+    // Drop reads: a sunk packet, a discarded VC, or a worm cut by a dead port
+    assign drop_mode[v] = sinking[v] || discard_q[v] || (active[v] && active_dead[v] && !hold[v]);
+    assign drop_req[v] = ivc.front_valid[v] && drop_mode[v];
+
+    assign waiting[v] = ivc.front_valid[v] && ivc.front_kind[v][0] && normal[v] && !active[v]
+        && !sinking[v] && !discard_q[v]
+        && (notice_q[v] || (!ivc.front_switch[v] && !head_dead[v] && port_known[v]));
+    assign va_req[v] = waiting[v] && ((request_hot[v] & cand_valid_by_group[request_group[v]]) != '0);
+    assign spec_req[v] = waiting[v]
+        && ((request_hot[v] & cand_credit_by_group[request_group[v]]) != '0);
+    assign nonspec_req[v] = ivc.front_valid[v] && active[v] && !drop_mode[v] && !active_dead[v]
         && ((out_port_hot[v] & credit_at) != '0);
-    assign sa_req[v] = spec_req[v] || nonspec_req[v];
+    assign sa_req[v] = (spec_req[v] || nonspec_req[v] || drop_req[v]) && !peek_q;
+    assign tail_out[v] = ivc.front_kind[v][1] || notice_q[v];
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_nonspec
@@ -162,9 +214,11 @@ module lnc_alloc_in #(
     end
   end
 
-  // Arbitrate among VCs for the switch
+  // Arbitrate among VCs for the switch and for drop reads
   // A speculative winner moves the pointer even when it fails, so a head that
-  // keeps losing VC allocation cannot hold back body flits of other VCs.
+  // keeps losing VC allocation cannot hold back body flits of other VCs. A drop
+  // read competes like a switch request, so a discarded VC cannot starve the
+  // other VCs of the port.
   lnc_prio_rr_arb #(
       .N      (NVC),
       .CLASS_W(PRIO_W)
@@ -173,7 +227,7 @@ module lnc_alloc_in #(
       .rst_n    (rst_n),
       .req      (sa_req),
       .req_class(ivc.front_prio),
-      .advance  (sa_granted || sa_spec),
+      .advance  (sa_granted || sa_spec || drop_won),
       .grant    (sa_grant)
   );
 
@@ -181,7 +235,7 @@ module lnc_alloc_in #(
   assign sa_prio = top_prio(sa_req, ivc.front_prio);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sa_port
-    assign sa_req_to[p] = (sa_grant & sa_req_port[p]) != '0;
+    assign sa_req_to[p] = (sa_grant & sa_req_port[p] & ~drop_req) != '0;
   end
 
   always_comb begin
@@ -190,31 +244,106 @@ module lnc_alloc_in #(
     sa_vc   = '0;
     read_vc = '0;
     for (int v = 0; v < NVC; v++) begin
-      sa_spec |= sa_grant[v] && !active[v];
-      sa_tail |= sa_grant[v] && ivc.front_kind[v][1];
+      sa_spec |= sa_grant[v] && !active[v] && !drop_req[v];
+      sa_tail |= sa_grant[v] && tail_out[v];
       sa_vc |= sa_grant[v] ? out_vc[v] : '0;
       read_vc |= sa_grant[v] ? VC_W'(v) : '0;
     end
   end
 
-  assign ivc.read_valid = sa_granted;
-  assign ivc.read_vc = read_vc;
+  assign drop_won = (sa_grant & drop_req) != '0;
 
-  // Load route state at a head, clear it after the tail
+  // Read the winner, a drop or a peek
+  // A waiting peek masks every switch request of the port, so it is served in
+  // the cycle after it is registered and cannot starve.
+  assign peek_grant = peek_q && ivc.front_valid[peek_vc_q];
+  assign ivc.read_valid = sa_granted || drop_won || peek_grant;
+  assign ivc.read_vc = peek_q ? peek_vc_q : read_vc;
+  assign circuit.peek_grant = peek_grant;
+
+  assign switch_read = sa_granted || drop_won;
+  assign notice_sent = sa_granted && ((sa_grant & notice_q) != '0);
+  assign circuit.notice_sent = notice_sent;
+
+  always_comb begin
+    for (int v = 0; v < NVC; v++) read_pop[v] = switch_read && sa_grant[v];
+  end
+
+  // Register the probe unit's requests
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peek_q <= 1'b0;
+      peek_vc_q <= '0;
+      notice_q <= '0;
+      notice_hot_q <= '0;
+      discard_q <= '0;
+    end else begin
+      peek_q <= circuit.peek_valid && !peek_grant;
+      peek_vc_q <= circuit.peek_vc;
+      for (int v = 0; v < NVC; v++) begin
+        notice_q[v] <= circuit.notice_valid && circuit.notice_vc == VC_W'(v) && !notice_sent;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        notice_hot_q[p] <= circuit.notice_port == port_e'(p);
+      end
+      discard_q <= circuit.discard;
+    end
+  end
+
+  // Show heads that must switch
+  // The flag is formed from the state after the edge, so that it falls in the
+  // cycle after a bind, a sink or a notice grant.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      switch_front_q <= '0;
+    end else begin
+      switch_front_q <= switch_now & ~circuit.bind_load & ~circuit.sink_packet & ~va_won
+          & ~read_pop;
+    end
+  end
+
+  assign circuit.switch_front = switch_front_q;
+
+  // Load route state at a head or a bind, clear it after the tail
   for (genvar v = 0; v < NVC; v++) begin : g_state
+    logic tail_read;
+
+    assign tail_read = read_pop[v] && tail_out[v];
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         active[v] <= 1'b0;
         out_vc[v] <= '0;
         out_port_hot[v] <= '0;
         out_vc_hot[v] <= '0;
-      end else if (sa_granted && sa_grant[v] && ivc.front_kind[v][1]) begin
+      end else if (circuit.rewind[v] || discard_q[v]) begin
+        active[v] <= 1'b0;
+      end else if (circuit.bind_load[v]) begin
+        active[v] <= 1'b1;
+        out_vc[v] <= circuit.bind_vc[v];
+        out_port_hot[v] <= bind_hot[v];
+        out_vc_hot[v] <= NVC'(1) << circuit.bind_vc[v];
+      end else if (tail_read) begin
         active[v] <= 1'b0;
       end else if (va_won[v]) begin
         active[v] <= 1'b1;
         out_vc[v] <= va_won_vc[v];
-        out_port_hot[v] <= head_hot[v];
+        out_port_hot[v] <= request_hot[v];
         out_vc_hot[v] <= NVC'(1) << va_won_vc[v];
+      end
+    end
+
+    // Sink a packet through its tail
+    // A notice sent for a multi-flit head leaves the rest of its packet here.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        sinking[v] <= 1'b0;
+      end else if (circuit.sink_packet[v]) begin
+        sinking[v] <= 1'b1;
+      end else if (notice_sent && sa_grant[v]) begin
+        sinking[v] <= !ivc.front_kind[v][1];
+      end else if (tail_read) begin
+        sinking[v] <= 1'b0;
       end
     end
   end

@@ -11,8 +11,9 @@ module lnc_alloc_out #(
     input logic clk,
     input logic rst_n,
 
-    // Output unit
+    // Output unit and a waiting probe flit
     lnc_ovc_if.allocator ovc,
+    input logic probe_send,
 
     // Free VC of every group
     output logic [GROUPS-1:0] cand_valid,
@@ -43,6 +44,7 @@ module lnc_alloc_out #(
   logic [NUM_PORTS-1:0] sa_eligible;
   logic [NUM_PORTS-1:0] sa_grant;
   logic [NUM_PORTS-1:0] spec_ok;
+  logic switch_ready;
 
   // Pick lowest set bit
   function automatic logic [NVC-1:0] lowest_one(logic [NVC-1:0] vector);
@@ -50,15 +52,16 @@ module lnc_alloc_out #(
   endfunction
 
   // Find a free VC in every group, preferring one with credit
+  // Recovery VCs belong to the probe unit and are never offered here.
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     logic [NVC-1:0] members;
 
     for (genvar v = 0; v < NVC; v++) begin : g_member
-      assign members[v] = {vc_class(
+      assign members[v] = !vc_is_recovery(
           VC_W'(v), NUM_VC, NUM_RVC
-      ), vc_is_recovery(
+      ) && {vc_class(
           VC_W'(v), NUM_VC, NUM_RVC
-      )} == GROUP_W'(g);
+      ), 1'b0} == GROUP_W'(g);
     end
 
     assign group_free[g]  = ovc.vc_free & members;
@@ -155,6 +158,11 @@ module lnc_alloc_out #(
   // parallel with input arbitration.
   assign sa_eligible = sa_req & ~(sa_spec &{NUM_PORTS{nonspec_any}});
 
+  // Leave the grant free for a waiting probe flit
+  // The probe goes out in the output register's next cycle, so it waits at
+  // most for the link to be ready and never for the inputs.
+  assign switch_ready = ovc.port_ready && !probe_send;
+
   lnc_prio_rr_arb #(
       .N      (NUM_PORTS),
       .CLASS_W(PRIO_W)
@@ -163,14 +171,14 @@ module lnc_alloc_out #(
       .rst_n    (rst_n),
       .req      (sa_eligible),
       .req_class(sa_prio),
-      .advance  (ovc.port_ready),
+      .advance  (switch_ready),
       .grant    (sa_grant)
   );
 
   // Keep a speculative grant only if the same head won a VC
   // Port readiness is applied last because it comes from the link's replay
   // state and reaches the allocator late.
-  assign st_grant = sa_grant & (~sa_spec | spec_ok) & {NUM_PORTS{ovc.port_ready}};
+  assign st_grant = sa_grant & (~sa_spec | spec_ok) & {NUM_PORTS{switch_ready}};
 
   always_comb begin
     logic [PORT_W-1:0] in_port_bits;

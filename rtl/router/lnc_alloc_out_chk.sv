@@ -1,7 +1,9 @@
 // Allocator output stage checker
 
 module lnc_alloc_out_chk #(
-    parameter int unsigned NVC = 10
+    parameter int unsigned NUM_VC = lnc_pkg::NUM_VC_DEFAULT,
+    parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
+    localparam int unsigned NVC = lnc_pkg::NUM_CLASSES * (NUM_VC + NUM_RVC)
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -14,8 +16,10 @@ module lnc_alloc_out_chk #(
     input logic [     lnc_pkg::VC_W-1:0] st_vc,
     input logic [lnc_pkg::NUM_PORTS-1:0] st_grant,
     input logic [lnc_pkg::NUM_PORTS-1:0] sa_spec,
-    input logic                          nonspec_any
+    input logic                          nonspec_any,
+    input logic                          probe_send
 );
+  import lnc_pkg::*;
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -39,5 +43,16 @@ module lnc_alloc_out_chk #(
   a_spec_masked :
   assert property (@(posedge clk) disable iff (!rst_n) (st_grant & sa_spec) != '0 |-> !nonspec_any)
   else $error("speculative grant beside a non-speculative request");
+
+  // Recovery VCs belong to the probe unit
+  a_va_normal :
+  assert property (@(posedge clk) disable iff (!rst_n) va_valid |-> !vc_is_recovery(
+      va_vc, NUM_VC, NUM_RVC
+  ))
+  else $error("recovery VC %0d handed out by VC allocation", va_vc);
+
+  a_probe_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_send |-> !st_valid)
+  else $error("switch grant beside a waiting probe flit");
 
 endmodule

@@ -6,15 +6,26 @@ module lnc_router #(
     parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
     parameter int unsigned VC_DEPTH = lnc_pkg::VC_DEPTH_DEFAULT,
     parameter int unsigned RVC_DEPTH = lnc_pkg::RVC_DEPTH_DEFAULT,
-    localparam int unsigned LINK_W = lnc_pkg::link_word_w(FLIT_W)
+    localparam int unsigned LINK_W = lnc_pkg::link_word_w(FLIT_W),
+    localparam int unsigned NVC = lnc_pkg::NUM_CLASSES * (NUM_VC + NUM_RVC)
 ) (
     input logic clk,
     input logic rst_n,
     input lnc_pkg::coord_t tile,
     input lnc_pkg::mesh_cfg_t cfg,
-    input lnc_pkg::fault_map_t fault_map,
+    input logic fuse_tile_dead,
+    input logic [3:0] fuse_link_dead,
+    input logic [3:0] fuse_neighbor_dead,
+    input logic [3:0][3:0] fuse_neighbor_link_dead,
+    input logic [3:0] soft_link_dead,
+    output lnc_pkg::fault_map_t fault_map,
+    output logic router_dead,
     output lnc_pkg::router_events_t events,
     output logic [3:0] link_dead,
+    output logic [lnc_pkg::NUM_PORTS-1:0][2:0] slot_spares_free,
+    output logic [lnc_pkg::NUM_PORTS-1:0][7:0] slot_retired,
+    output logic [lnc_pkg::NUM_PORTS-1:0] slot_port_failed,
+    output logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0][lnc_pkg::DEPTH_W-1:0] vc_depths,
     input logic [3:0] link_rx_valid,
     input logic [3:0][LINK_W-1:0] link_rx_word,
     output logic [3:0] link_tx_valid,
@@ -27,26 +38,32 @@ module lnc_router #(
   import lnc_pkg::*;
   import lnc_ibuf_pkg::*;
 
-  localparam int unsigned NVC = NUM_CLASSES * (NUM_VC + NUM_RVC);
   localparam int unsigned WORD_W = slot_word_w(FLIT_W);
 
   // Flits at each stage, indexed by router port
   lnc_flit_if #(.FLIT_W(FLIT_W)) arrival[NUM_PORTS] ();
   lnc_flit_if #(.FLIT_W(FLIT_W)) routed[NUM_PORTS] ();
   lnc_flit_if #(.FLIT_W(FLIT_W)) read_out[NUM_PORTS] ();
+  lnc_flit_if #(.FLIT_W(FLIT_W)) switched[NUM_PORTS] ();
   lnc_flit_if #(.FLIT_W(FLIT_W)) departure[NUM_PORTS] ();
 
   // Credits toward the upstream sender and from the downstream receiver
   lnc_credit_if upstream_credit[NUM_PORTS] ();
   lnc_credit_if downstream_credit[NUM_PORTS] ();
 
-  // Allocation state
+  // Allocation state and circuit control
   lnc_ivc_if #(.NVC(NVC)) ivc[NUM_PORTS] ();
   lnc_ovc_if #(.NVC(NVC)) ovc[NUM_PORTS] ();
+  lnc_probe_in_if #(.NVC(NVC)) pin[NUM_PORTS] ();
+  lnc_probe_out_if #(.NVC(NVC)) pout[NUM_PORTS] ();
 
   // Link side channels
   lnc_circ_if tx_circ[NUM_MESH_PORTS] ();
   lnc_circ_if rx_circ[NUM_MESH_PORTS] ();
+  lnc_circ_if tx_fstate[NUM_MESH_PORTS] ();
+  lnc_circ_if rx_fstate[NUM_MESH_PORTS] ();
+  lnc_circ_if tx_probe[NUM_MESH_PORTS] ();
+  lnc_circ_if rx_probe[NUM_MESH_PORTS] ();
   lnc_link_ctl_if link_ctl[NUM_MESH_PORTS] ();
   lnc_fault_if faults ();
 
@@ -56,23 +73,49 @@ module lnc_router #(
   logic [NUM_PORTS-1:0] poisoned;
   logic [NUM_PORTS-1:0] port_failed;
   logic [NUM_PORTS-1:0] port_failed_q;
+  logic [NUM_PORTS-1:0] retired;
+  logic [NUM_PORTS-1:0] port_dead;
+  logic [NUM_PORTS-1:0] input_dead;
+  logic [NUM_PORTS-1:0][NVC-1:0] vc_room;
+  logic [NUM_PORTS-1:0][NVC-1:0] hold;
+  logic [NUM_PORTS-1:0] probe_send;
   logic [NUM_MESH_PORTS-1:0] link_ready;
   logic [NUM_MESH_PORTS-1:0] crc_error;
   logic [NUM_MESH_PORTS-1:0] replay;
-  logic [NUM_MESH_PORTS-1:0] dead_q;
-  fault_map_t fault_map_q;
+  logic [NUM_MESH_PORTS-1:0] force_dead;
+  logic [NUM_MESH_PORTS-1:0] link_died;
+  probe_events_t probe_events;
 
-  // Distribute the fault map
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fault_map_q <= '0;
-    end else begin
-      fault_map_q <= fault_map;
-    end
+  // Keep the fault state
+  lnc_fmgr u_fmgr (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .tile                   (tile),
+      .fuse_tile_dead         (fuse_tile_dead),
+      .fuse_link_dead         (fuse_link_dead),
+      .fuse_neighbor_dead     (fuse_neighbor_dead),
+      .fuse_neighbor_link_dead(fuse_neighbor_link_dead),
+      .soft_link_dead         (soft_link_dead),
+      .link_dead              (link_dead),
+      .port_failed            (port_failed),
+      .force_dead             (force_dead),
+      .rx_fstate              (rx_fstate),
+      .tx_fstate              (tx_fstate),
+      .faults                 (faults),
+      .router_dead            (router_dead),
+      .link_died              (link_died)
+  );
+
+  assign fault_map = faults.map;
+
+  // Mark output ports that are dead now
+  assign port_dead[PORT_LOCAL] = 1'b0;
+  assign input_dead[PORT_LOCAL] = 1'b0;
+
+  for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_port_dead
+    assign port_dead[m+1]  = faults.map.own_dead[m] || faults.map.neighbor_router_dead[m];
+    assign input_dead[m+1] = link_dead[m];
   end
-
-  assign faults.map = fault_map;
-  assign faults.changed = fault_map != fault_map_q;
 
   // Connect the local port to the network interface
   assign arrival[PORT_LOCAL].valid = inject.valid;
@@ -88,10 +131,18 @@ module lnc_router #(
   for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_link
     localparam int P = m + 1;
 
-    // Circuit messages wait for the probe unit
-    assign tx_circ[m].msg = '{op: CIRC_NONE, default: '0};
-    assign rx_circ[m].ready = 1'b1;
-    assign link_ctl[m].force_dead = port_failed[P];
+    // Split received messages between the fault manager and the probe unit
+    assign rx_fstate[m].msg = rx_circ[m].msg.op == CIRC_FSTATE ? rx_circ[m].msg : '0;
+    assign rx_probe[m].msg  = rx_circ[m].msg.op == CIRC_FSTATE ? '0 : rx_circ[m].msg;
+    assign rx_circ[m].ready = rx_fstate[m].ready && rx_probe[m].ready;
+
+    lnc_circ_mux u_circ_mux (
+        .fstate(tx_fstate[m]),
+        .probe (tx_probe[m]),
+        .link  (tx_circ[m])
+    );
+
+    assign link_ctl[m].force_dead = force_dead[m];
 
     lnc_link #(
         .FLIT_W(FLIT_W),
@@ -119,27 +170,16 @@ module lnc_router #(
     assign link_dead[m] = link_ctl[m].dead;
   end
 
-  // Route and buffer every input port
+  // Route, buffer and test every input port
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_input
     localparam bit LOCAL = p == PORT_LOCAL;
 
     lnc_bist_if #(
         .SLOT_AW(slot_addr_w(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL)),
-        .WORD_W (WORD_W)
+        .WORD_W (WORD_W),
+        .NVC    (NVC),
+        .SIDE_W (SIDE_W)
     ) bist ();
-
-    // Hold the test port idle until the test engine is placed
-    assign bist.access_valid = 1'b0;
-    assign bist.access_write = 1'b0;
-    assign bist.access_slot = '0;
-    assign bist.access_wdata = '0;
-    assign bist.take_valid = 1'b0;
-    assign bist.take_slot = '0;
-    assign bist.return_valid = 1'b0;
-    assign bist.return_slot = '0;
-    assign bist.retire_valid = 1'b0;
-    assign bist.retire_slot = '0;
-    assign bist.check_vc = '0;
 
     lnc_route #(
         .FLIT_W (FLIT_W),
@@ -153,7 +193,10 @@ module lnc_router #(
         .in          (arrival[p]),
         .out         (routed[p]),
         .route_port  (route_port[p]),
-        .route_switch(route_switch[p])
+        .route_switch(route_switch[p]),
+        .circuit     (pin[p]),
+        .vc_room     (vc_room[p]),
+        .link_dead   (input_dead[p])
     );
 
     lnc_ibuf #(
@@ -173,21 +216,108 @@ module lnc_router #(
         .out            (read_out[p]),
         .credit         (upstream_credit[p]),
         .bist           (bist),
+        .circuit        (pin[p]),
+        .vc_room        (vc_room[p]),
         .event_corrected(corrected[p]),
         .event_poisoned (poisoned[p]),
         .port_failed    (port_failed[p])
     );
+
+    lnc_bist #(
+        .FLIT_W   (FLIT_W),
+        .NUM_VC   (NUM_VC),
+        .NUM_RVC  (NUM_RVC),
+        .VC_DEPTH (VC_DEPTH),
+        .RVC_DEPTH(RVC_DEPTH),
+        .LOCAL    (LOCAL)
+    ) u_bist (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .cfg          (cfg),
+        .bist         (bist),
+        .event_retired(retired[p])
+    );
+
+    // Report the pool status
+    assign slot_spares_free[p] = 3'(bist.spares_free);
+    assign slot_retired[p] = 8'(bist.retired);
+    assign slot_port_failed[p] = bist.port_failed;
+    assign vc_depths[p] = bist.depths;
+    assign hold[p] = pin[p].hold;
+
+    // Tap the read flit for peeks and notices
+    // The notice head is kept from the grant, because the probe unit may
+    // change it in the cycle after notice_sent.
+    logic  peek_q;
+    logic  notice_q;
+    head_t notice_head_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        peek_q <= 1'b0;
+        notice_q <= 1'b0;
+        notice_head_q <= '0;
+      end else begin
+        peek_q   <= pin[p].peek_grant;
+        notice_q <= pin[p].notice_sent;
+        if (pin[p].notice_sent) notice_head_q <= pin[p].notice_head;
+      end
+    end
+
+    assign pin[p].peek_head_valid = peek_q;
+    assign pin[p].peek_head = head_t'(read_out[p].data[HEAD_W-1:0]);
+    assign pin[p].peek_poison = read_out[p].sb.poison;
+
+    always_comb begin
+      switched[p].valid = read_out[p].valid;
+      switched[p].sb = read_out[p].sb;
+      switched[p].data = read_out[p].data;
+      if (notice_q) begin
+        switched[p].sb.kind = FLIT_SINGLE;
+        switched[p].sb.poison = 1'b0;
+        switched[p].data = FLIT_W'(notice_head_q);
+      end
+    end
   end
 
+  // Set up circuits
+  lnc_probe #(
+      .NUM_VC   (NUM_VC),
+      .NUM_RVC  (NUM_RVC),
+      .VC_DEPTH (VC_DEPTH),
+      .RVC_DEPTH(RVC_DEPTH)
+  ) u_probe (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tile   (tile),
+      .cfg    (cfg),
+      .faults (faults),
+      .rx_circ(rx_probe),
+      .tx_circ(tx_probe),
+      .pin    (pin),
+      .pout   (pout),
+      .ivc    (ivc),
+      .ovc    (ovc),
+      .events (probe_events)
+  );
+
   // Allocate VCs and the switch
+  for (genvar q = 0; q < NUM_PORTS; q++) begin : g_probe_send
+    assign probe_send[q] = pout[q].send_valid;
+  end
+
   lnc_alloc #(
       .NUM_VC (NUM_VC),
       .NUM_RVC(NUM_RVC)
   ) u_alloc (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ivc  (ivc),
-      .ovc  (ovc)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ivc       (ivc),
+      .ovc       (ovc),
+      .circuit   (pin),
+      .hold      (hold),
+      .port_dead (port_dead),
+      .probe_send(probe_send)
   );
 
   // Cross the switch
@@ -200,28 +330,29 @@ module lnc_router #(
   ) u_xbar (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in        (read_out),
+      .in        (switched),
       .ovc       (ovc),
       .credit    (downstream_credit),
       .link_ready(link_ready),
-      .out       (departure)
+      .out       (departure),
+      .circuit   (pout)
   );
 
   // Register events as single-cycle pulses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dead_q <= '0;
       port_failed_q <= '0;
       events <= '0;
     end else begin
-      dead_q <= link_dead;
       port_failed_q <= port_failed;
+      events.probe <= probe_events;
       events.crc_error <= crc_error;
       events.replay <= replay;
-      events.link_died <= link_dead & ~dead_q;
+      events.link_died <= link_died;
       events.corrected <= corrected;
       events.poisoned <= poisoned;
       events.port_failed <= port_failed & ~port_failed_q;
+      events.slot_retired <= retired;
     end
   end
 

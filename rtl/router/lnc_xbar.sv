@@ -13,7 +13,8 @@ module lnc_xbar #(
     lnc_ovc_if.output_unit ovc[lnc_pkg::NUM_PORTS],
     lnc_credit_if.rx credit[lnc_pkg::NUM_PORTS],
     input logic [lnc_pkg::NUM_MESH_PORTS-1:0] link_ready,
-    lnc_flit_if.tx out[lnc_pkg::NUM_PORTS]
+    lnc_flit_if.tx out[lnc_pkg::NUM_PORTS],
+    lnc_probe_out_if.datapath circuit[lnc_pkg::NUM_PORTS]
 );
   import lnc_pkg::*;
 
@@ -48,7 +49,8 @@ module lnc_xbar #(
         .ovc     (ovc[o]),
         .credit  (credit[o]),
         .ready   (ready[o]),
-        .out     (out[o])
+        .out     (out[o]),
+        .circuit (circuit[o])
     );
   end
 

@@ -1,7 +1,9 @@
 // Crossbar checker binds
 
 bind lnc_xbar_out lnc_xbar_out_chk #(
-    .NVC(NVC)
+    .FLIT_W (FLIT_W),
+    .NUM_VC (NUM_VC),
+    .NUM_RVC(NUM_RVC)
 ) u_xbar_out_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -15,5 +17,11 @@ bind lnc_xbar_out lnc_xbar_out_chk #(
     .credit_msg  (credit.msg),
     .allocated   (allocated),
     .counter     (counter),
-    .depth       (depth)
+    .depth       (depth),
+    .in_sb       (in_sb),
+    .in_data     (in_data),
+    .probe_take  (probe_take),
+    .probe_vc    (circuit.send_vc),
+    .probe_q     (probe_q),
+    .ready       (ready)
 );

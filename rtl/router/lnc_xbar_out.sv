@@ -21,8 +21,9 @@ module lnc_xbar_out #(
     lnc_credit_if.rx credit,
     input logic ready,
 
-    // Output register
-    lnc_flit_if.tx out
+    // Output register and probe flits
+    lnc_flit_if.tx out,
+    lnc_probe_out_if.datapath circuit
 );
   import lnc_pkg::*;
 
@@ -37,6 +38,13 @@ module lnc_xbar_out #(
   logic [NVC-1:0][DEPTH_W-1:0] depth;
   logic [NVC-1:0] vc_free_q;
   logic [NVC-1:0] credit_ok_q;
+
+  // Probe flit for stage 3
+  logic probe_take;
+  logic probe_q;
+  logic [VC_W-1:0] probe_vc_q;
+  head_t probe_head_q;
+  logic [NVC-1:0] credit_full_q;
 
   // Output register
   logic out_valid_q;
@@ -117,12 +125,14 @@ module lnc_xbar_out #(
         depth[w] <= RESET_DEPTH;
         vc_free_q[w] <= 1'b1;
         credit_ok_q[w] <= 1'b1;
+        credit_full_q[w] <= 1'b1;
       end else begin
         allocated[w] <= allocated_next;
         counter[w] <= counter_next;
         depth[w] <= depth_next;
         credit_ok_q[w] <= credit_ok_next;
         vc_free_q[w] <= !allocated_next && (!RECOVERY || full_next);
+        credit_full_q[w] <= full_next;
       end
     end
   end
@@ -130,13 +140,34 @@ module lnc_xbar_out #(
   assign ovc.vc_free = vc_free_q;
   assign ovc.credit_ok = credit_ok_q;
   assign ovc.port_ready = ready;
+  assign circuit.credit_full = credit_full_q;
 
-  // Select the granted input and rewrite the VC
+  // Take a probe flit in a cycle the allocator leaves free
+  // The allocator grants nothing here while send_valid is high, so the probe
+  // uses the output register in the next cycle and takes no credit.
+  assign probe_take = circuit.send_valid && ready;
+  assign circuit.send_ready = probe_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_q <= 1'b0;
+      probe_vc_q <= '0;
+      probe_head_q <= '0;
+    end else begin
+      probe_q <= probe_take;
+      if (probe_take) begin
+        probe_vc_q   <= circuit.send_vc;
+        probe_head_q <= circuit.send_head;
+      end
+    end
+  end
+
+  // Select the granted input or the probe and rewrite the VC
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= st_valid_q;
+      out_valid_q <= st_valid_q || probe_q;
     end
   end
 
@@ -146,6 +177,11 @@ module lnc_xbar_out #(
       out_sb_q.poison <= in_sb[st_in_port_q].poison;
       out_sb_q.vc <= st_vc_q;
       out_data_q <= in_data[st_in_port_q];
+    end else if (probe_q) begin
+      out_sb_q.kind <= FLIT_SINGLE;
+      out_sb_q.poison <= 1'b0;
+      out_sb_q.vc <= probe_vc_q;
+      out_data_q <= FLIT_W'(probe_head_q);
     end
   end
 

@@ -1,7 +1,10 @@
 // Output unit checker
 
 module lnc_xbar_out_chk #(
-    parameter int unsigned NVC = 10
+    parameter int unsigned FLIT_W = lnc_pkg::FLIT_W_DEFAULT,
+    parameter int unsigned NUM_VC = lnc_pkg::NUM_VC_DEFAULT,
+    parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
+    localparam int unsigned NVC = lnc_pkg::NUM_CLASSES * (NUM_VC + NUM_RVC)
 ) (
     input logic                                                                clk,
     input logic                                                                rst_n,
@@ -15,7 +18,13 @@ module lnc_xbar_out_chk #(
     input lnc_pkg::credit_msg_t                                                credit_msg,
     input logic                 [               NVC-1:0]                       allocated,
     input logic                 [               NVC-1:0][lnc_pkg::DEPTH_W-1:0] counter,
-    input logic                 [               NVC-1:0][lnc_pkg::DEPTH_W-1:0] depth
+    input logic                 [               NVC-1:0][lnc_pkg::DEPTH_W-1:0] depth,
+    input lnc_pkg::flit_sb_t    [lnc_pkg::NUM_PORTS-1:0]                       in_sb,
+    input logic                 [lnc_pkg::NUM_PORTS-1:0][          FLIT_W-1:0] in_data,
+    input logic                                                                probe_take,
+    input logic                 [     lnc_pkg::VC_W-1:0]                       probe_vc,
+    input logic                                                                probe_q,
+    input logic                                                                ready
 );
   import lnc_pkg::*;
 
@@ -35,6 +44,31 @@ module lnc_xbar_out_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       credit_msg.op != CREDIT_NONE |-> credit_msg.vc < VC_W'(NVC))
   else $error("credit for unknown VC %0d", credit_msg.vc);
+
+  head_t granted_head;
+
+  assign granted_head = head_t'(in_data[st_in_port_q][HEAD_W-1:0]);
+
+  // Probe flits use a free grant slot, a recovery VC and no credit
+  a_probe_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_take |-> !st_valid && ready)
+  else $error("probe flit taken beside a switch grant or toward a busy link");
+
+  a_probe_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_q |-> !st_valid_q)
+  else $error("probe flit and a switched flit in one cycle");
+
+  a_probe_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_take |-> vc_is_recovery(
+      probe_vc, NUM_VC, NUM_RVC
+  ))
+  else $error("probe flit on normal VC %0d", probe_vc);
+
+  a_probe_not_switched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_valid_q && in_sb[st_in_port_q].kind == FLIT_SINGLE
+      |-> granted_head.ptype != PKT_PROBE)
+  else $error("probe flit took a switch grant and a credit");
 
   for (genvar w = 0; w < NVC; w++) begin : g_vc
     a_counter_range :
