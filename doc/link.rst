@@ -58,7 +58,9 @@ In every cycle the transmitter sends at most one word, chosen in this order:
 
 A new word takes its flit from the head of the skid queue, or straight from ``tx_flit`` when the queue is empty, so a flit leaves in the cycle it arrives and a hop takes four cycles. Flits that arrive during a replay or while the buffer holds eight unacknowledged words wait in the four-entry skid queue. ``ctl.tx_ready`` is registered and is high only while the queue has three free entries, because a flit granted in cycle t reaches ``tx_flit`` in cycle t + 2 behind at most two earlier grants. Without errors the queue stays empty and ``tx_ready`` stays high.
 
-Circuit messages enter a two-entry queue, and ``tx_circ.ready`` is high while it has room. Credit messages are never refused. Each VC keeps a count of pending returns and up to two pending depth changes, with the returns that came before, between and after them, so returns and SHRINK or GROW of one VC leave in the order they arrived. A round-robin arbiter over the VCs loads one message into a staging register, and a message that finds nothing pending goes straight to the staging register, so it leaves one cycle after it arrives. Messages of different VCs can be reordered.
+Circuit messages enter a two-entry queue, and ``tx_circ.ready`` is high while it has room. Credit messages are never refused. Each VC keeps a count of pending returns and a signed net depth change. A round-robin arbiter over the VCs loads one message into a staging register, taking a RETURN of the chosen VC before its SHRINK or GROW. A message that finds nothing pending goes straight to the staging register and leaves one cycle after it arrives.
+
+Because the output unit applies RETURN as counter + 1, SHRINK as depth - 1 and GROW as depth + 1 and counter + 1, a SHRINK and a GROW of one VC have together the effect of one RETURN, in either order. A SHRINK that arrives while the net change of its VC is positive, or a GROW while it is negative, therefore moves the net change one step toward zero and adds a return. The sender ends with the counter and depth it would have reached with every message sent alone, and its counter stays between 0 and its depth after every message it applies. Messages can leave in another order than they arrived, within a VC as well as across VCs.
 
 Sequence and acknowledgment rules
 ---------------------------------
@@ -86,10 +88,10 @@ Link death
 A link is declared dead when any of the following holds:
 
 * no CRC-good word has arrived for HEARTBEAT_TIMEOUT cycles
-* the CRC errors of the receiver plus the replays of the transmitter in one window of ERROR_WINDOW cycles exceed ERROR_THRESHOLD
-* ``ctl.force_dead`` is high in a cycle
+* the CRC errors of the receiver plus the replays of the transmitter within the error window exceed ERROR_THRESHOLD
+* ``ctl.force_dead`` is high in a cycle (the fault manager raises it for FAULT_SET, a fuse, a failed input pool, a death reported by the neighbor and a dead router)
 
-Error windows are consecutive and do not slide, so a burst split across a window boundary can reach almost twice ERROR_THRESHOLD before the link dies. An ERROR_WINDOW of 0 disables the error count.
+The error window slides in steps of one sub-window of S = ceil(ERROR_WINDOW / 8) cycles, as *Interface* specifies under ERROR_WINDOW. The link keeps the error count of each of the last eight sub-windows in a ring, the count of the current one and their running sum. At the end of a sub-window it stores the current count in the ring in place of the oldest and subtracts the oldest from the sum. The link dies in the cycle after the sum exceeds ERROR_THRESHOLD. The counts are nine bits wide, which is enough because the link dies one cycle after the sum passes the threshold (at most 255) and then reports no more errors. An ERROR_WINDOW of 0 disables the error count and clears it.
 
 A dead side sends nothing, so the neighbor's heartbeat timer expires within HEARTBEAT_TIMEOUT cycles and both sides report the death. A dead side delivers nothing more on ``rx_flit``, ``rx_credit`` and ``rx_circ``, and it accepts and drops everything offered to it, so ``tx_ready`` and ``tx_circ.ready`` are high. ``ctl.dead`` stays high until reset. The words in the replay buffer and the skid queue are lost.
 
@@ -100,7 +102,7 @@ Settings
 
 REPLAY_TIMEOUT must be at least 8 to avoid replays on a healthy link, because an acknowledgment takes four cycles. HEARTBEAT_TIMEOUT must be at least 8 and larger than REPLAY_TIMEOUT, as :doc:`interface` states. Replays count toward ERROR_THRESHOLD, so a line that loses acknowledgments often will die at the default threshold even though no word was corrupted.
 
-At most two SHRINK or GROW messages of one VC may wait in the link at a time, counting those not yet delivered to the neighbor. A third one is lost and flagged by the checker. Pending returns of one VC are counted up to 63.
+Pending returns of one VC are counted up to 63 and the net depth change ranges from -32 to +31. Under the credit rules of :doc:`architecture` neither limit can be reached, because both stay below the largest depth (31). A message beyond them, or for a VC at or above NVC, is lost and flagged by the checker.
 
 Timing
 ------
@@ -118,11 +120,12 @@ Checker
 * the receiver accepts words in consecutive order and delivers only accepted words
 * a dead link neither transmits nor delivers, and stays dead
 * the skid queue never overflows, no credit message is lost, and the circuit consumer is ready
+* the error count equals the current sub-window's count plus the eight in the ring
 
 Tests
 -----
 
-The testbench (``dv/link``) joins two links back to back through a channel model that can flip one to three bits of a word, drop words, drop only heartbeat words, or cut the wire, independently in each direction. Both sides send random flits, credits (with SHRINK and GROW) and circuit messages, and a flit is granted only while ``tx_ready`` is high and is offered two cycles later. A scoreboard per direction checks that flits and circuit messages arrive intact, in order and exactly once, and that the credit messages of each VC keep their order. Every test starts from random flop values.
+The testbench (``dv/link``) joins two links back to back through a channel model that can flip one to three bits of a word, drop words, drop only heartbeat words, or cut the wire, independently in each direction. Both sides send random flits, credits (with SHRINK and GROW) and circuit messages, and a flit is granted only while ``tx_ready`` is high and is offered two cycles later. A scoreboard per direction checks that flits and circuit messages arrive intact, in order and exactly once, and that every credit message has its effect. The credit model follows the rules of the input pool (a RETURN or SHRINK only for an occupied slot, depth between 1 and 16) and spends credits at the far side. Each delivered message must match one that was sent, with a RETURN standing for either a RETURN or a SHRINK and GROW pair of its VC. After every message the sender's counter must lie between 0 and its depth, and counter plus occupied slots plus pending credits must equal the advertised depth. After a drain the sender's depth and counter must agree with the input pool. Every test starts from random flop values.
 
 ================  =====================================================================================================
 Test              What it shows
@@ -145,6 +148,12 @@ heartbeat_death   one direction cut; the far side dies within HEARTBEAT_TIMEOUT 
 error_death       10% of words corrupted in one direction; the first side dies within two error windows and the other
                   within HEARTBEAT_TIMEOUT + 4 cycles after it
 force_dead        ``force_dead`` on one side; that side dies at once and the other follows within HEARTBEAT_TIMEOUT + 4
+error_window      ERROR_THRESHOLD (12) corrupted words leave the link alive; after they have aged out, 13 corrupted
+                  words around the fourth edge of ERROR_WINDOW (512) from reset kill it within three cycles of the last
+                  one, and the far side follows
+credit_changes    patterns of three and more SHRINK and GROW of one VC with returns between, at one message per cycle, on
+                  a clean line and then with 2% of words flipped and 2% dropped, followed by 4,000 cycles of random
+                  messages on that VC; at least three depth changes must be pending at once and every effect must arrive
 ================  =====================================================================================================
 
 In the crc_replay test the link keeps about 94% of the flit rate with one word in a hundred corrupted.

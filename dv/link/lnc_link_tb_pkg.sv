@@ -11,7 +11,7 @@ package lnc_link_tb_pkg;
   localparam int unsigned TB_LINK_W = link_word_w(TB_FLIT_W);
   localparam int unsigned TB_VCS = 1 << VC_W;
   localparam int unsigned CREDITS_PER_VC = 8;
-  localparam int unsigned CHANGES_PER_VC = 2;
+  localparam int unsigned DEPTH_MAX = 16;
 
   function automatic bit coin();
     return $urandom_range(1) == 1;
@@ -34,7 +34,15 @@ package lnc_link_tb_pkg;
   class link_scoreboard;
     string name;
     flit_rec_t flits[$];
-    credit_op_e credits[TB_VCS][$];
+    int returns_pending[TB_VCS];
+    int shrinks_pending[TB_VCS];
+    int grows_pending[TB_VCS];
+    int advertised[TB_VCS];
+    int occupied[TB_VCS];
+    int counter[TB_VCS];
+    int depth[TB_VCS];
+    longint changes_sent = 0;
+    int changes_pending_max = 0;
     circ_msg_t circs[$];
     bit check_latency = 0;
     longint flits_sent = 0;
@@ -46,6 +54,7 @@ package lnc_link_tb_pkg;
 
     function new(string name);
       this.name = name;
+      flush();
     endfunction
 
     function void fail(string text);
@@ -53,32 +62,96 @@ package lnc_link_tb_pkg;
       $error("%s: %s", name, text);
     endfunction
 
-    function int changes_waiting(int vc);
-      int count = 0;
-      for (int i = 0; i < credits[vc].size(); i++) begin
-        if (credits[vc][i] != CREDIT_RETURN) count++;
-      end
-      return count;
+    function int pending(int vc);
+      return returns_pending[vc] + shrinks_pending[vc] + grows_pending[vc];
     endfunction
 
     function bit empty();
       if (flits.size() != 0 || circs.size() != 0) return 0;
       for (int v = 0; v < TB_VCS; v++) begin
-        if (credits[v].size() != 0) return 0;
+        if (pending(v) != 0) return 0;
       end
       return 1;
     endfunction
 
+    // Return the credit model to its reset state
     function void flush();
       flits.delete();
       circs.delete();
-      for (int v = 0; v < TB_VCS; v++) credits[v].delete();
+      for (int v = 0; v < TB_VCS; v++) begin
+        returns_pending[v] = 0;
+        shrinks_pending[v] = 0;
+        grows_pending[v] = 0;
+        advertised[v] = CREDITS_PER_VC;
+        occupied[v] = 0;
+        counter[v] = CREDITS_PER_VC;
+        depth[v] = CREDITS_PER_VC;
+      end
     endfunction
 
     function int credits_waiting();
       int count = 0;
-      for (int v = 0; v < TB_VCS; v++) count += credits[v].size();
+      for (int v = 0; v < TB_VCS; v++) count += pending(v);
       return count;
+    endfunction
+
+    // Check whether the input pool may send this message now
+    function bit credit_allowed(credit_msg_t msg);
+      case (msg.op)
+        CREDIT_RETURN: return occupied[msg.vc] > 0;
+        CREDIT_SHRINK: return occupied[msg.vc] > 0 && advertised[msg.vc] > 1;
+        CREDIT_GROW: return advertised[msg.vc] < DEPTH_MAX;
+        default: return 0;
+      endcase
+    endfunction
+
+    // Apply a message at the input pool
+    function void sent_credit(credit_msg_t msg);
+      case (msg.op)
+        CREDIT_RETURN: begin
+          occupied[msg.vc]--;
+          returns_pending[msg.vc]++;
+        end
+        CREDIT_SHRINK: begin
+          occupied[msg.vc]--;
+          advertised[msg.vc]--;
+          shrinks_pending[msg.vc]++;
+          changes_sent++;
+        end
+        CREDIT_GROW: begin
+          advertised[msg.vc]++;
+          grows_pending[msg.vc]++;
+          changes_sent++;
+        end
+        default: ;
+      endcase
+      if (shrinks_pending[msg.vc] + grows_pending[msg.vc] > changes_pending_max) begin
+        changes_pending_max = shrinks_pending[msg.vc] + grows_pending[msg.vc];
+      end
+    endfunction
+
+    // Spend a credit at the sender, as a flit that lands in the pool
+    function void spend_credit(int vc);
+      if (counter[vc] > 0) begin
+        counter[vc]--;
+        occupied[vc]++;
+      end
+    endfunction
+
+    // Check every VC after the link has drained
+    function void check_credits();
+      for (int v = 0; v < TB_VCS; v++) begin
+        if (depth[v] != advertised[v] || counter[v] + occupied[v] != advertised[v]) begin
+          fail($sformatf(
+               "vc %0d drained with depth %0d counter %0d occupied %0d, advertised %0d",
+               v,
+               depth[v],
+               counter[v],
+               occupied[v],
+               advertised[v]
+               ));
+        end
+      end
     endfunction
 
     // Compare deliveries with the oldest expected item
@@ -114,16 +187,56 @@ package lnc_link_tb_pkg;
       flits_received++;
     endfunction
 
+    // Match a delivered message against those sent
+    // A RETURN may stand for a SHRINK and a GROW of its VC that the link merged.
     function void got_credit(credit_msg_t msg);
-      credit_op_e expected;
-      if (credits[msg.vc].size() == 0) begin
-        fail($sformatf("credit %s for vc %0d with none outstanding", msg.op.name(), msg.vc));
-        return;
+      int v = int'(msg.vc);
+      bit known = 1;
+      case (msg.op)
+        CREDIT_RETURN: begin
+          if (returns_pending[v] > 0) begin
+            returns_pending[v]--;
+          end else if (shrinks_pending[v] > 0 && grows_pending[v] > 0) begin
+            shrinks_pending[v]--;
+            grows_pending[v]--;
+          end else begin
+            known = 0;
+          end
+          counter[v]++;
+        end
+        CREDIT_SHRINK: begin
+          if (shrinks_pending[v] > 0) shrinks_pending[v]--;
+          else known = 0;
+          depth[v]--;
+        end
+        default: begin
+          if (grows_pending[v] > 0) grows_pending[v]--;
+          else known = 0;
+          depth[v]++;
+          counter[v]++;
+        end
+      endcase
+      if (!known) begin
+        fail($sformatf("credit %s for vc %0d was never sent", msg.op.name(), v));
       end
-      expected = credits[msg.vc].pop_front();
-      if (expected != msg.op) begin
+      if (counter[v] < 0 || counter[v] > depth[v]) begin
         fail($sformatf(
-             "vc %0d credit %s delivered, expected %s", msg.vc, msg.op.name(), expected.name()));
+             "vc %0d counter %0d outside 0..%0d after %s", v, counter[v], depth[v], msg.op.name()));
+      end
+      if (counter[v] + occupied[v] + returns_pending[v] + grows_pending[v] != advertised[v]
+          || depth[v] + grows_pending[v] - shrinks_pending[v] != advertised[v]) begin
+        fail($sformatf(
+             "vc %0d after %s: counter %0d depth %0d occupied %0d, %0d/%0d/%0d pending, advertised %0d",
+             v,
+             msg.op.name(),
+             counter[v],
+             depth[v],
+             occupied[v],
+             returns_pending[v],
+             shrinks_pending[v],
+             grows_pending[v],
+             advertised[v]
+             ));
       end
       credits_received++;
     endfunction
@@ -152,6 +265,9 @@ package lnc_link_tb_pkg;
     int flit_percent = 0;
     int credit_percent = 0;
     int change_percent = 10;
+    int spend_percent = 50;
+    int credit_vc = -1;
+    credit_op_e credit_script[$];
     int circ_percent = 0;
     bit granted[2];
     flit_rec_t granted_flit[2];
@@ -224,19 +340,28 @@ package lnc_link_tb_pkg;
         granted_flit[0] = random_flit();
       end
 
-      // Credit within the VC's budget
+      // Spend credits at the far side
+      for (int v = 0; v < TB_VCS; v++) begin
+        if (enabled && ($urandom_range(99) < spend_percent)) scoreboard.spend_credit(v);
+      end
+
+      // Send a scripted or random message the pool allows
       credit = '0;
-      if (enabled && ($urandom_range(99) < credit_percent)) begin
-        credit.vc = VC_W'($urandom_range(TB_VCS - 1));
+      if (enabled && credit_script.size() != 0) begin
+        credit.vc = VC_W'(credit_vc);
+        credit.op = credit_script[0];
+        if (scoreboard.credit_allowed(credit)) void'(credit_script.pop_front());
+        else credit.op = CREDIT_NONE;
+      end else if (enabled && ($urandom_range(99) < credit_percent)) begin
+        credit.vc = VC_W'((credit_vc < 0) ? $urandom_range(TB_VCS - 1) : credit_vc);
         if ($urandom_range(99) < change_percent) begin
           credit.op = coin() ? CREDIT_SHRINK : CREDIT_GROW;
-          if (scoreboard.changes_waiting(credit.vc) >= CHANGES_PER_VC) credit.op = CREDIT_NONE;
         end else begin
           credit.op = CREDIT_RETURN;
         end
-        if (scoreboard.credits[credit.vc].size() >= CREDITS_PER_VC) credit.op = CREDIT_NONE;
-        if (credit.op != CREDIT_NONE) scoreboard.credits[credit.vc].push_back(credit.op);
+        if (!scoreboard.credit_allowed(credit)) credit.op = CREDIT_NONE;
       end
+      scoreboard.sent_credit(credit);
       vif.tx_credit_msg = (credit.op == CREDIT_NONE) ? '0 : credit;
 
       // Circuit message held until taken
@@ -297,6 +422,7 @@ package lnc_link_tb_pkg;
     int drop_permille = 0;
     int drop_heartbeat_permille = 0;
     bit cut = 0;
+    int flip_next = 0;
     longint words = 0;
     longint flipped = 0;
     longint dropped = 0;
@@ -312,6 +438,7 @@ package lnc_link_tb_pkg;
       drop_permille = 0;
       drop_heartbeat_permille = 0;
       cut = 0;
+      flip_next = 0;
     endfunction
 
     // Decide the fault of this cycle's word, called after the transmitter settles
@@ -328,7 +455,8 @@ package lnc_link_tb_pkg;
         if (ctl.replay_req) replay_requests++;
         if ($urandom_range(999) < drop_permille) drop = 1;
         if (ctl.heartbeat && ($urandom_range(999) < drop_heartbeat_permille)) drop = 1;
-        if (!drop && ($urandom_range(999) < flip_permille)) begin
+        if (!drop && (flip_next > 0 || $urandom_range(999) < flip_permille)) begin
+          if (flip_next > 0) flip_next--;
           bits = $urandom_range(3, 1);
           for (int i = 0; i < bits; i++) mask[$urandom_range(TB_LINK_W-1)] = 1'b1;
           flipped++;
@@ -472,6 +600,8 @@ package lnc_link_tb_pkg;
                   ));
       end else begin
         $display("[%0d] drained in %0d cycles", link_clock::cycle, waited);
+        to_b.check_credits();
+        to_a.check_credits();
       end
     endtask
 
@@ -754,6 +884,157 @@ package lnc_link_tb_pkg;
       wait_cycles(200);
     endtask
 
+    // Corrupt one word from a to b in each of the next cycles that carry one
+    task automatic corrupt_words(input int count, input int spacing, output longint last);
+      for (int i = 0; i < count; i++) begin
+        wire_ab.flip_next = 1;
+        while (wire_ab.flip_next != 0 && !side_a.dead) wait_cycles(1);
+        last = link_clock::cycle;
+        wait_cycles(spacing);
+      end
+    endtask
+
+    // Errors split across an edge of ERROR_WINDOW
+    // Exactly ERROR_THRESHOLD errors must leave the link alive. One more, split
+    // so that neither consecutive window holds more than the threshold, must
+    // kill it, because the window slides.
+    task automatic test_error_window();
+      localparam int THRESHOLD = 12;
+      localparam int WINDOW = 512;
+      localparam int SPACING = 6;
+      longint released;
+      longint edge_cycle;
+      longint last;
+      cfg.error_threshold = 8'(THRESHOLD);
+      cfg.error_window = 16'(WINDOW);
+      cfg.replay_timeout = 8'd100;
+      reset();
+      released = link_clock::cycle;
+      set_traffic(source_a, 100, 20, 10);
+      set_traffic(source_b, 30, 20, 10);
+
+      // Stay alive at the threshold
+      wait_cycles(100);
+      corrupt_words(THRESHOLD, SPACING, last);
+      wait_cycles(200);
+      $display("[%0d] %0d errors seen by b, %0d replays by a", link_clock::cycle,
+               monitor_b.crc_errors, monitor_a.replays);
+      expect_true(monitor_b.crc_errors == THRESHOLD, $sformatf(
+                  "%0d CRC errors for %0d corrupted words", monitor_b.crc_errors, THRESHOLD));
+      expect_alive();
+
+      // Let those errors leave every window, then straddle an edge
+      edge_cycle = released + 4 * WINDOW;
+      while (link_clock::cycle < edge_cycle - (THRESHOLD / 2 + 1) * (SPACING + 2)) wait_cycles(1);
+      $display("[%0d] burst of %0d errors around the window edge at %0d", link_clock::cycle,
+               THRESHOLD + 1, edge_cycle);
+      corrupt_words(THRESHOLD + 1, SPACING, last);
+      wait_cycles(20);
+      $display("[%0d] burst ended at %0d, b saw %0d CRC errors in all", link_clock::cycle, last,
+               monitor_b.crc_errors);
+      expect_true(monitor_b.dead_cycle >= 0 || monitor_a.dead_cycle >= 0,
+                  "burst split across a window edge did not kill the link");
+      if (monitor_b.dead_cycle >= 0) begin
+        expect_true(
+            monitor_b.dead_cycle >= last && monitor_b.dead_cycle <= last + 3, $sformatf(
+            "b died %0d cycles after the last error, expected 0 to 3", monitor_b.dead_cycle - last
+            ));
+      end
+      wait_cycles(4 * cfg.heartbeat_timeout);
+      expect_true(monitor_a.dead_cycle >= 0 && monitor_b.dead_cycle >= 0,
+                  "death not symmetric after the error burst");
+    endtask
+
+    // Load a source with depth change patterns on one VC
+    function void script_changes(link_source source, int vc, int repeats);
+      string patterns[10] = '{
+          "SRSRS",
+          "GRGRG",
+          "SSSS",
+          "GGGG",
+          "SGSG",
+          "GSGS",
+          "SRGRSRG",
+          "SSSGGG",
+          "GGGSSS",
+          "SRSRSRSRGRGRGRGR"
+      };
+      source.credit_vc = vc;
+      for (int r = 0; r < repeats; r++) begin
+        foreach (patterns[p]) begin
+          for (int i = 0; i < patterns[p].len(); i++) begin
+            case (patterns[p][i])
+              "S": source.credit_script.push_back(CREDIT_SHRINK);
+              "G": source.credit_script.push_back(CREDIT_GROW);
+              default: source.credit_script.push_back(CREDIT_RETURN);
+            endcase
+          end
+        end
+      end
+    endfunction
+
+    // Wait until both sources have sent their scripts
+    task automatic finish_scripts(int limit);
+      int waited = 0;
+      while (waited < limit
+             && (source_a.credit_script.size() != 0 || source_b.credit_script.size() != 0)) begin
+        wait_cycles(1);
+        waited++;
+      end
+      expect_true(source_a.credit_script.size() == 0 && source_b.credit_script.size() == 0,
+                  $sformatf("scripts not sent after %0d cycles", limit));
+    endtask
+
+    // Runs of depth changes on one VC at one message per cycle
+    task automatic test_credit_changes();
+      localparam int REPEATS = 20;
+      localparam int RANDOM_CYCLES = 4000;
+      int vc_a = $urandom_range(TB_VCS - 1);
+      int vc_b = $urandom_range(TB_VCS - 1);
+      cfg.error_threshold = 8'd255;
+      cfg.error_window = 16'd1024;
+      reset();
+      set_traffic(source_a, 100, 100, 20);
+      set_traffic(source_b, 100, 100, 20);
+      source_a.spend_percent = 100;
+      source_b.spend_percent = 100;
+
+      // Send the patterns on a clean line
+      $display("[%0d] patterns on vc %0d (a->b) and vc %0d (b->a), clean line", link_clock::cycle,
+               vc_a, vc_b);
+      script_changes(source_a, vc_a, REPEATS);
+      script_changes(source_b, vc_b, REPEATS);
+      finish_scripts(20000);
+      report("clean patterns");
+
+      // Send them again while replays hold the messages back
+      $display("[%0d] patterns with flips and drops", link_clock::cycle);
+      wire_ab.flip_permille = 20;
+      wire_ab.drop_permille = 20;
+      wire_ba.flip_permille = 20;
+      wire_ba.drop_permille = 20;
+      script_changes(source_a, vc_a, REPEATS);
+      script_changes(source_b, vc_b, REPEATS);
+      finish_scripts(40000);
+      report("faulty patterns");
+
+      // Send random messages on the same VCs
+      $display("[%0d] random changes for %0d cycles", link_clock::cycle, RANDOM_CYCLES);
+      source_a.change_percent = 50;
+      source_b.change_percent = 50;
+      source_a.spend_percent  = 60;
+      source_b.spend_percent  = 60;
+      wait_cycles(RANDOM_CYCLES);
+      drain(2000);
+      $display("[%0d] depth changes sent %0d/%0d, at most %0d/%0d of one VC pending",
+               link_clock::cycle, to_b.changes_sent, to_a.changes_sent, to_b.changes_pending_max,
+               to_a.changes_pending_max);
+      expect_true(to_b.changes_pending_max >= 3 && to_a.changes_pending_max >= 3,
+                  "never three depth changes of one VC pending");
+      expect_true(monitor_a.replays > 0 && monitor_b.replays > 0, "faults caused no replay");
+      expect_alive();
+    endtask
+
     // Death on request
     task automatic test_force_dead();
       longint start;
@@ -789,6 +1070,8 @@ package lnc_link_tb_pkg;
         "heartbeat_death": test_heartbeat_death();
         "error_death": test_error_death();
         "force_dead": test_force_dead();
+        "error_window": test_error_window();
+        "credit_changes": test_credit_changes();
         default: $fatal(1, "unknown test '%s'", name);
       endcase
       report("end");

@@ -76,3 +76,17 @@ link_random_w512_TOP := tb_lnc_link
 link_random_w512_SEEDS := 1 2
 link_random_w512_PLUSARGS := +test=random_w512
 link_random_w512_RANDOM_INIT := lnc_link
+
+TESTS += link_error_window
+link_error_window_FLIST := dv/link/tb_lnc_link.f
+link_error_window_TOP := tb_lnc_link
+link_error_window_SEEDS := 1 2 3
+link_error_window_PLUSARGS := +test=error_window
+link_error_window_RANDOM_INIT := lnc_link
+
+TESTS += link_credit_changes
+link_credit_changes_FLIST := dv/link/tb_lnc_link.f
+link_credit_changes_TOP := tb_lnc_link
+link_credit_changes_SEEDS := 1 2 3
+link_credit_changes_PLUSARGS := +test=credit_changes
+link_credit_changes_RANDOM_INIT := lnc_link

@@ -25,8 +25,11 @@ module lnc_link #(
 );
   import lnc_pkg::*;
 
-  localparam int unsigned ERROR_W = 8;
+  localparam int unsigned ERROR_W = 9;
   localparam int unsigned WINDOW_W = 16;
+  localparam int unsigned BUCKETS = 8;
+  localparam int unsigned BUCKET_AW = $clog2(BUCKETS);
+  localparam int unsigned BUCKET_W = WINDOW_W - BUCKET_AW + 1;
   localparam int unsigned TIMER_W = 8;
 
   logic dead;
@@ -61,10 +64,15 @@ module lnc_link #(
 
   logic [TIMER_W-1:0] silence_timer;
   logic silence_expired;
-  logic [WINDOW_W-1:0] window_timer;
-  logic window_end;
+  logic [BUCKET_W-1:0] bucket_length;
+  logic [BUCKET_W-1:0] bucket_timer;
+  logic bucket_end;
+  logic [BUCKET_AW-1:0] bucket_oldest;
+  logic [ERROR_W-1:0] bucket_count[BUCKETS];
+  logic [ERROR_W-1:0] current_count;
+  logic [1:0] new_errors;
   logic [ERROR_W-1:0] error_count;
-  logic [ERROR_W:0] error_sum;
+  logic [ERROR_W-1:0] error_next;
   logic errors_exceeded;
 
   // Send a heartbeat four times per timeout
@@ -152,30 +160,54 @@ module lnc_link #(
     end
   end
 
-  // Count errors in fixed windows
-  // The window restarts at its end instead of sliding, so a burst split by a
-  // window edge can reach twice the threshold before the link is declared dead.
-  assign window_end = ({1'b0, window_timer} + 1'b1) >= {1'b0, cfg.error_window};
-  assign error_sum = {1'b0, error_count} + (ERROR_W + 1)'(crc_error) + (ERROR_W + 1)'(replay_start);
-  assign errors_exceeded = error_count > cfg.error_threshold;
+  // Count errors over a sliding window of sub-windows
+  // The sum covers the current sub-window and the eight before it, so any
+  // ERROR_WINDOW consecutive cycles are inside it and errors at most
+  // 9 * bucket_length - 1 cycles apart can add up.
+  assign bucket_length = BUCKET_W'((({1'b0, cfg.error_window} + (WINDOW_W + 1)'(BUCKETS - 1))
+      >> BUCKET_AW));
+  assign bucket_end = (bucket_timer + 1'b1) >= bucket_length;
+  assign new_errors = 2'(crc_error) + 2'(replay_start);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || window_end) begin
-      window_timer <= '0;
+    if (!rst_n || bucket_end) begin
+      bucket_timer <= '0;
     end else begin
-      window_timer <= window_timer + 1'b1;
+      bucket_timer <= bucket_timer + 1'b1;
+    end
+  end
+
+  // Retire the oldest sub-window at each sub-window end
+  // The sum cannot wrap, because the link dies one cycle after it passes
+  // ERROR_THRESHOLD and a dead link reports no errors.
+  always_comb begin
+    error_next = error_count + ERROR_W'(new_errors);
+    if (bucket_end) begin
+      error_next = error_next - bucket_count[bucket_oldest];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || window_end) begin
-      error_count <= '0;
-    end else if (error_sum[ERROR_W]) begin
-      error_count <= '1;
+    if (!rst_n || cfg.error_window == '0) begin
+      error_count   <= '0;
+      current_count <= '0;
+      bucket_oldest <= '0;
+      for (int b = 0; b < BUCKETS; b++) begin
+        bucket_count[b] <= '0;
+      end
     end else begin
-      error_count <= error_sum[ERROR_W-1:0];
+      error_count <= error_next;
+      if (bucket_end) begin
+        bucket_count[bucket_oldest] <= current_count + ERROR_W'(new_errors);
+        bucket_oldest <= bucket_oldest + 1'b1;
+        current_count <= '0;
+      end else begin
+        current_count <= current_count + ERROR_W'(new_errors);
+      end
     end
   end
+
+  assign errors_exceeded = error_count > ERROR_W'(cfg.error_threshold);
 
   // Declare the link dead until reset
   always_ff @(posedge clk) begin

@@ -20,5 +20,8 @@ bind lnc_link lnc_link_chk #(
     .rx_circ_msg    (rx_circ.msg),
     .rx_circ_ready  (rx_circ.ready),
     .skid_overflow  (skid_overflow),
-    .credit_overflow(credit_overflow)
+    .credit_overflow(credit_overflow),
+    .error_count    (error_count),
+    .current_count  (current_count),
+    .bucket_count   (bucket_count)
 );

@@ -21,7 +21,10 @@ module lnc_link_chk #(
     input lnc_pkg::circ_msg_t                        rx_circ_msg,
     input logic                                      rx_circ_ready,
     input logic                                      skid_overflow,
-    input logic                                      credit_overflow
+    input logic                                      credit_overflow,
+    input logic                 [               8:0] error_count,
+    input logic                 [               8:0] current_count,
+    input logic                 [               8:0] bucket_count   [8]
 );
   import lnc_pkg::*;
 
@@ -40,6 +43,16 @@ module lnc_link_chk #(
       || (rx_circ_msg.op != CIRC_NONE);
   assign outstanding = next_seq - base_seq;
   assign send_offset = send_seq - base_seq;
+
+  logic [8:0] window_sum;
+
+  // Add up the sub-window counts
+  always_comb begin
+    window_sum = current_count;
+    for (int b = 0; b < 8; b++) begin
+      window_sum = window_sum + bucket_count[b];
+    end
+  end
 
   // Count new words and accepted words
   always_ff @(posedge clk) begin
@@ -117,8 +130,12 @@ module lnc_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !skid_overflow)
   else $error("flit arrived with the skid queue full");
 
+  a_error_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) error_count == window_sum)
+  else $error("error count %0d differs from the sub-window sum %0d", error_count, window_sum);
+
   a_credit_room :
   assert property (@(posedge clk) disable iff (!rst_n) !credit_overflow)
-  else $error("credit message lost: counter full, third depth change or VC out of range");
+  else $error("credit message lost: pending count full or VC out of range");
 
 endmodule

@@ -15,16 +15,17 @@ module lnc_link_credit #(
   import lnc_pkg::*;
 
   localparam int unsigned COUNT_W = DEPTH_W + 1;
+  localparam int unsigned CHANGE_W = DEPTH_W + 1;
+  localparam logic [CHANGE_W-1:0] CHANGE_MAX = {1'b0, {(CHANGE_W - 1) {1'b1}}};
+  localparam logic [CHANGE_W-1:0] CHANGE_MIN = {1'b1, {(CHANGE_W - 1) {1'b0}}};
 
-  // Pending messages of one VC, oldest first
-  // Returns of one VC are interchangeable, so only their count is kept. A depth
-  // change splits the returns into those sent before it and those after it.
+  // Pending messages of one VC
+  // A SHRINK and a GROW of one VC, in either order, act on the sender exactly
+  // as one RETURN does, so such a pair is stored as a return. What remains is
+  // a count of returns and a signed net depth change (two's complement).
   typedef struct packed {
-    logic [COUNT_W-1:0] returns_first;
-    credit_op_e         change_first;
-    logic [COUNT_W-1:0] returns_second;
-    credit_op_e         change_second;
-    logic [COUNT_W-1:0] returns_third;
+    logic [COUNT_W-1:0]  returns;
+    logic [CHANGE_W-1:0] change;
   } pending_t;
 
   pending_t [NVC-1:0] pending;
@@ -42,8 +43,7 @@ module lnc_link_credit #(
 
   // Pick one VC with a message
   for (genvar v = 0; v < NVC; v++) begin : g_sendable
-    assign sendable[v] = (pending[v].returns_first != '0)
-        || (pending[v].change_first != CREDIT_NONE);
+    assign sendable[v] = (pending[v].returns != '0) || (pending[v].change != '0);
   end
 
   assign any_sendable = sendable != '0;
@@ -59,12 +59,19 @@ module lnc_link_credit #(
       .grant  (grant)
   );
 
+  // Send returns ahead of depth changes
   always_comb begin
     grant_msg = '0;
     for (int v = 0; v < NVC; v++) begin
       if (grant[v]) begin
         grant_msg.vc = VC_W'(v);
-        grant_msg.op = (pending[v].returns_first != '0) ? CREDIT_RETURN : pending[v].change_first;
+        if (pending[v].returns != '0) begin
+          grant_msg.op = CREDIT_RETURN;
+        end else if (pending[v].change[CHANGE_W-1]) begin
+          grant_msg.op = CREDIT_SHRINK;
+        end else begin
+          grant_msg.op = CREDIT_GROW;
+        end
       end
     end
   end
@@ -72,42 +79,48 @@ module lnc_link_credit #(
   // Send a new message at once when nothing waits
   assign bypass = refill && !any_sendable && in_valid;
 
-  // Pop the granted VC, then append the new message
+  // Pop the granted VC, then merge the new message
   always_comb begin
     pending_next = pending;
     overflow_vc  = '0;
     for (int v = 0; v < NVC; v++) begin
       if (refill && grant[v]) begin
-        if (pending[v].returns_first != '0) begin
-          pending_next[v].returns_first = pending[v].returns_first - 1'b1;
+        if (pending[v].returns != '0) begin
+          pending_next[v].returns = pending[v].returns - 1'b1;
+        end else if (pending[v].change[CHANGE_W-1]) begin
+          pending_next[v].change = pending[v].change + 1'b1;
         end else begin
-          pending_next[v].returns_first  = pending[v].returns_second;
-          pending_next[v].change_first   = pending[v].change_second;
-          pending_next[v].returns_second = pending[v].returns_third;
-          pending_next[v].change_second  = CREDIT_NONE;
-          pending_next[v].returns_third  = '0;
+          pending_next[v].change = pending[v].change - 1'b1;
         end
       end
 
       if (in_valid && !bypass && (in_msg.vc == VC_W'(v))) begin
-        if (in_msg.op == CREDIT_RETURN) begin
-          if (pending_next[v].change_first == CREDIT_NONE) begin
-            overflow_vc[v] = pending_next[v].returns_first == '1;
-            pending_next[v].returns_first = pending_next[v].returns_first + 1'b1;
-          end else if (pending_next[v].change_second == CREDIT_NONE) begin
-            overflow_vc[v] = pending_next[v].returns_second == '1;
-            pending_next[v].returns_second = pending_next[v].returns_second + 1'b1;
-          end else begin
-            overflow_vc[v] = pending_next[v].returns_third == '1;
-            pending_next[v].returns_third = pending_next[v].returns_third + 1'b1;
+        case (in_msg.op)
+          CREDIT_SHRINK: begin
+            if (pending_next[v].change[CHANGE_W-1] || (pending_next[v].change == '0)) begin
+              overflow_vc[v] = pending_next[v].change == CHANGE_MIN;
+              pending_next[v].change = pending_next[v].change - 1'b1;
+            end else begin
+              overflow_vc[v] = pending_next[v].returns == '1;
+              pending_next[v].change = pending_next[v].change - 1'b1;
+              pending_next[v].returns = pending_next[v].returns + 1'b1;
+            end
           end
-        end else if (pending_next[v].change_first == CREDIT_NONE) begin
-          pending_next[v].change_first = in_msg.op;
-        end else if (pending_next[v].change_second == CREDIT_NONE) begin
-          pending_next[v].change_second = in_msg.op;
-        end else begin
-          overflow_vc[v] = 1'b1;
-        end
+          CREDIT_GROW: begin
+            if (!pending_next[v].change[CHANGE_W-1]) begin
+              overflow_vc[v] = pending_next[v].change == CHANGE_MAX;
+              pending_next[v].change = pending_next[v].change + 1'b1;
+            end else begin
+              overflow_vc[v] = pending_next[v].returns == '1;
+              pending_next[v].change = pending_next[v].change + 1'b1;
+              pending_next[v].returns = pending_next[v].returns + 1'b1;
+            end
+          end
+          default: begin
+            overflow_vc[v] = pending_next[v].returns == '1;
+            pending_next[v].returns = pending_next[v].returns + 1'b1;
+          end
+        endcase
       end
     end
   end
