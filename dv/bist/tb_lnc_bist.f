@@ -6,6 +6,8 @@
 -f rtl/router/ibuf.f
 rtl/router/lnc_ibuf_chk.sv
 rtl/router/lnc_ibuf_bind.sv
+rtl/router/lnc_bist_chk.sv
+rtl/router/lnc_bist_bind.sv
 dv/ibuf/tb_lnc_ibuf_if.sv
 dv/ibuf/tb_lnc_ibuf_pkg.sv
 dv/bist/tb_lnc_bist.sv

@@ -3,6 +3,15 @@
 -f rtl/common/common_chk.f
 rtl/router/lnc_ibuf_chk.sv
 rtl/router/lnc_ibuf_bind.sv
+rtl/router/lnc_bist_chk.sv
+rtl/router/lnc_bist_bind.sv
+rtl/router/lnc_fmgr_chk.sv
+rtl/router/lnc_fmgr_bind.sv
+rtl/router/lnc_probe_chk.sv
+rtl/router/lnc_probe_switch_chk.sv
+rtl/router/lnc_probe_bind.sv
+rtl/router/lnc_route_chk.sv
+rtl/router/lnc_route_bind.sv
 rtl/router/lnc_link_chk.sv
 rtl/router/lnc_link_bind.sv
 rtl/router/lnc_alloc_chk.sv
