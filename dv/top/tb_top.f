@@ -8,6 +8,13 @@ rtl/router/lnc_alloc_out_chk.sv
 rtl/router/lnc_alloc_bind.sv
 rtl/router/lnc_ibuf_chk.sv
 rtl/router/lnc_ibuf_bind.sv
+rtl/router/lnc_bist_chk.sv
+rtl/router/lnc_bist_bind.sv
+rtl/router/lnc_fmgr_chk.sv
+rtl/router/lnc_fmgr_bind.sv
+rtl/router/lnc_probe_chk.sv
+rtl/router/lnc_probe_switch_chk.sv
+rtl/router/lnc_probe_bind.sv
 rtl/router/lnc_link_chk.sv
 rtl/router/lnc_link_bind.sv
 rtl/router/lnc_route_chk.sv

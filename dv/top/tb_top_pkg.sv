@@ -1,16 +1,28 @@
 // Top testbench transactions, reference model and scoreboard
 
+`ifndef TB_TOP_MESH_X
+`define TB_TOP_MESH_X 4
+`endif
+`ifndef TB_TOP_MESH_Y
+`define TB_TOP_MESH_Y 4
+`endif
+
 package tb_top_pkg;
 
-  localparam int unsigned MESH_X = 4;
-  localparam int unsigned MESH_Y = 4;
+  localparam int unsigned MESH_X = `TB_TOP_MESH_X;
+  localparam int unsigned MESH_Y = `TB_TOP_MESH_Y;
   localparam int unsigned NT = MESH_X * MESH_Y;
   localparam int unsigned ADDR_W = 40;
   localparam int unsigned TILE_LSB = 32;
   localparam int unsigned BUS_BYTES = 8;
   localparam int unsigned BUS_MASK = BUS_BYTES - 1;
   localparam int unsigned PAGE_BYTES = 4096;
-  localparam int unsigned PAGES_PER_AREA = 256;
+  localparam int unsigned OWNER_W = NT > 16 ? 6 : 4;
+  localparam int unsigned OFFSET_W = 28 - OWNER_W;
+  localparam int unsigned PAGES_PER_AREA = NT > 16 ? 64 : 256;
+  localparam int unsigned FLIT_W = lnc_pkg::FLIT_W_DEFAULT;
+  localparam int unsigned LINK_W = lnc_pkg::link_word_w(FLIT_W);
+  localparam int unsigned LONGEST_PACKET = 87;
 
   typedef bit [ADDR_W-1:0] addr_t;
 
@@ -24,7 +36,7 @@ package tb_top_pkg;
   localparam bit [1:0] BURST_WRAP = 2'd2;
 
   // Address areas inside a tile, offset bits 31:28
-  // Bits 27:24 name the initiator that owns the area, so a request seen at a
+  // Bits 27:24 (27:22 above 16 tiles) name the initiator that owns the area, so a request seen at a
   // target port tells its source.
   typedef enum bit [3:0] {
     AREA_PATTERN = 4'h0,
@@ -67,8 +79,8 @@ package tb_top_pkg;
     addr = '0;
     addr[TILE_LSB+:8] = tile_field;
     addr[31:28] = area;
-    addr[27:24] = 4'(owner);
-    addr[23:0] = 24'(page * PAGE_BYTES + offset);
+    addr[OFFSET_W+:OWNER_W] = OWNER_W'(owner);
+    addr[OFFSET_W-1:0] = OFFSET_W'(page * PAGE_BYTES + offset);
     return addr;
   endfunction
 
@@ -91,7 +103,7 @@ package tb_top_pkg;
   endfunction
 
   function automatic int owner_of(addr_t addr);
-    return int'(addr[27:24]);
+    return int'(addr[OFFSET_W+:OWNER_W]);
   endfunction
 
   // Content of memory that was never written
@@ -143,6 +155,184 @@ package tb_top_pkg;
       end
       return -1;
     endfunction
+
+    // Offered load and packet latency, NI to NI as for the latency figure
+    static bit     measuring = 0;
+    static longint flits[2][NT];
+    static longint last_flit[2] = '{-1, -1};
+    static longint latency_sum;
+    static longint latency_count;
+    static longint latency_worst;
+    static longint measure_start;
+    static longint open_heads[bit [63:0]][$];
+
+    static function void start_measure();
+      foreach (flits[side, t]) flits[side][t] = 0;
+      latency_sum = 0;
+      latency_count = 0;
+      latency_worst = 0;
+      open_heads.delete();
+      measure_start = tb_clock::mesh_cycle;
+      measuring = 1;
+    endfunction
+
+    // Fields that stay the same from inject to eject
+    static function bit [63:0] packet_key(bit [63:0] flit_head);
+      lnc_pkg::head_t fields = lnc_pkg::head_t'(flit_head);
+      return 64'({fields.ptype, fields.msg, fields.ret, fields.mclass, fields.src, fields.dst});
+    endfunction
+
+    static function void flit(bit eject, int tile, bit is_head, bit [63:0] data);
+      bit [63:0] key;
+      last_flit[eject] = tb_clock::mesh_cycle;
+      if (!measuring) return;
+      flits[eject][tile]++;
+      if (!is_head) return;
+      key = packet_key(data);
+      if (!eject) begin
+        open_heads[key].push_back(tb_clock::mesh_cycle);
+      end else if (open_heads.exists(key) && open_heads[key].size() != 0) begin
+        longint latency = tb_clock::mesh_cycle - open_heads[key].pop_front() + 2;
+        latency_sum += latency;
+        latency_count++;
+        if (latency > latency_worst) latency_worst = latency;
+      end
+    endfunction
+
+    static function real mean_latency();
+      return latency_count == 0 ? 0.0 : real'(latency_sum) / real'(latency_count);
+    endfunction
+
+    // Flits injected per tile and mesh cycle since the start of the measurement
+    static function real offered_load();
+      longint total = 0;
+      longint cycles = tb_clock::mesh_cycle - measure_start;
+      for (int t = 0; t < NT; t++) total += flits[0][t];
+      return cycles <= 0 ? 0.0 : real'(total) / real'(cycles) / real'(NT);
+    endfunction
+  endclass
+
+  // Link words as they arrive at each tile, with replays counted once
+  class link_watch;
+    static bit        seq_known[NT][4];
+    static bit [3:0]  seq_next[NT][4];
+    static longint    flits;
+    static longint    probes;
+    static longint    nack_busy;
+    static longint    nack_other;
+    static longint    kills;
+    static longint    kills_cut;
+    static longint    completes;
+    static longint    aborts;
+    static longint    last_flit = -1;
+
+    // Links crossed by one packet, by receiving tile and port
+    static bit        watching;
+    static bit [7:0]  watch_source;
+    static bit [7:0]  watch_target;
+    static bit        watch_write;
+    static int        crossed_tile[$];
+    static int        crossed_port[$];
+    static bit        open[NT][4];
+    static bit [3:0]  open_vc[NT][4];
+    static int        body_flits[NT][4];
+    static bit        tail_seen[NT][4];
+
+    static function void clear_counts();
+      flits = 0;
+      probes = 0;
+      nack_busy = 0;
+      nack_other = 0;
+      kills = 0;
+      kills_cut = 0;
+      completes = 0;
+      aborts = 0;
+    endfunction
+
+    static function void forget(int tile, int port);
+      seq_known[tile][port] = 0;
+      open[tile][port] = 0;
+    endfunction
+
+    static function void watch(int source, int target, bit write);
+      watching = 1;
+      watch_source = tile_field(source);
+      watch_target = tile_field(target);
+      watch_write = write;
+      crossed_tile.delete();
+      crossed_port.delete();
+      foreach (open[t, p]) begin
+        open[t][p] = 0;
+        body_flits[t][p] = 0;
+        tail_seen[t][p] = 0;
+      end
+    endfunction
+
+    static function void word(int tile, int port, lnc_pkg::link_ctl_t ctl, bit [63:0] data);
+      lnc_pkg::head_t fields = lnc_pkg::head_t'(data);
+      bit sequenced = ctl.has_flit || ctl.credit.op != lnc_pkg::CREDIT_NONE || ctl.circ.op != lnc_pkg::CIRC_NONE;
+      if (!sequenced) return;
+
+      // Skip replayed words
+      if (seq_known[tile][port] && ctl.seq != seq_next[tile][port]) return;
+      seq_known[tile][port] = 1;
+      seq_next[tile][port] = ctl.seq + 4'd1;
+
+      // Count circuit messages
+      case (ctl.circ.op)
+        lnc_pkg::CIRC_NACK: begin
+          if (ctl.circ.cause.busy) nack_busy++;
+          else nack_other++;
+        end
+        lnc_pkg::CIRC_KILL: begin
+          kills++;
+          if (ctl.circ.cut) kills_cut++;
+        end
+        lnc_pkg::CIRC_COMPLETE: completes++;
+        lnc_pkg::CIRC_ABORT: aborts++;
+        default: ;
+      endcase
+      if (!ctl.has_flit) return;
+      flits++;
+      last_flit = tb_clock::mesh_cycle;
+      if (ctl.sb.kind inside {lnc_pkg::FLIT_HEAD, lnc_pkg::FLIT_SINGLE} && fields.ptype == lnc_pkg::PKT_PROBE) begin
+        probes++;
+        return;
+      end
+
+      // Follow the watched packet
+      if (!watching) return;
+      if (ctl.sb.kind inside {lnc_pkg::FLIT_HEAD, lnc_pkg::FLIT_SINGLE}) begin
+        if (fields.ptype == lnc_pkg::PKT_DATA && fields.src == watch_source && fields.dst == watch_target &&
+            fields.ret.write == watch_write && fields.mclass == 1'b0) begin
+          open[tile][port] = ctl.sb.kind == lnc_pkg::FLIT_HEAD;
+          open_vc[tile][port] = ctl.sb.vc;
+          body_flits[tile][port] = 0;
+          tail_seen[tile][port] = ctl.sb.kind == lnc_pkg::FLIT_SINGLE;
+          crossed_tile.push_back(tile);
+          crossed_port.push_back(port);
+        end
+      end else if (open[tile][port] && ctl.sb.vc == open_vc[tile][port]) begin
+        body_flits[tile][port]++;
+        if (ctl.sb.kind == lnc_pkg::FLIT_TAIL) begin
+          tail_seen[tile][port] = 1;
+          open[tile][port] = 0;
+        end
+      end
+    endfunction
+  endclass
+
+  // Forces on the link wires between tiles, by receiving tile and mesh port
+  class link_force;
+    static bit     cut[NT][4];
+    static int     flip_bits[NT][4];
+    static longint flipped[NT][4];
+
+    static function longint total_flipped();
+      longint total = 0;
+      foreach (flipped[t, p]) total += flipped[t][p];
+      return total;
+    endfunction
   endclass
 
   // One AXI transaction at an initiator port
@@ -190,6 +380,9 @@ package tb_top_pkg;
     bit            reset_hit;
     bit            timeout_expected;
     bit            fifo_read;
+    bit            unreachable;
+    bit            cut_hit;
+    bit [1:0]      normal_resp[];
 
     // Observation
     longint        queued_cycle = -1;
@@ -334,6 +527,9 @@ package tb_top_pkg;
     bit       tile_dead[NT];
     bit       link_dead_h[(MESH_X-1)*MESH_Y];
     bit       link_dead_v[MESH_X*(MESH_Y-1)];
+    bit       link_killed_h[(MESH_X-1)*MESH_Y];
+    bit       link_killed_v[MESH_X*(MESH_Y-1)];
+    int       component[NT];
     bit [7:0] shadow[addr_t];
     bit       tainted_page[addr_t];
     int       write_busy[addr_t];
@@ -349,6 +545,14 @@ package tb_top_pkg;
       foreach (tile_dead[t]) tile_dead[t] = 0;
       foreach (link_dead_h[i]) link_dead_h[i] = 0;
       foreach (link_dead_v[i]) link_dead_v[i] = 0;
+      clear_kills();
+    endfunction
+
+    // Links killed in operation come back only with the mesh reset
+    function void clear_kills();
+      foreach (link_killed_h[i]) link_killed_h[i] = 0;
+      foreach (link_killed_v[i]) link_killed_v[i] = 0;
+      refresh();
     endfunction
 
     function void reset_fifo_counts();
@@ -369,10 +573,152 @@ package tb_top_pkg;
       endcase
       if (nx < 0 || ny < 0 || nx >= MESH_X || ny >= MESH_Y) return 0;
       if (tile_dead[tile] || tile_dead[tile_of(nx, ny)]) return 0;
-      if (direction == 1) return !link_dead_h[y * (MESH_X - 1) + x];
-      if (direction == 3) return !link_dead_h[y * (MESH_X - 1) + nx];
-      if (direction == 2) return !link_dead_v[y * MESH_X + x];
-      return !link_dead_v[ny * MESH_X + x];
+      if (direction == 1) return !link_dead_h[y * (MESH_X - 1) + x] && !link_killed_h[y * (MESH_X - 1) + x];
+      if (direction == 3) return !link_dead_h[y * (MESH_X - 1) + nx] && !link_killed_h[y * (MESH_X - 1) + nx];
+      if (direction == 2) return !link_dead_v[y * MESH_X + x] && !link_killed_v[y * MESH_X + x];
+      return !link_dead_v[ny * MESH_X + x] && !link_killed_v[ny * MESH_X + x];
+    endfunction
+
+    // Neighbor in one direction, or -1 at the mesh edge
+    function int neighbor_of(int tile, int direction);
+      int nx = tile_x(tile) + (direction == 1) - (direction == 3);
+      int ny = tile_y(tile) + (direction == 2) - (direction == 0);
+      if (nx < 0 || ny < 0 || nx >= MESH_X || ny >= MESH_Y) return -1;
+      return tile_of(nx, ny);
+    endfunction
+
+    function int distance(int from, int to);
+      int dx = tile_x(from) - tile_x(to);
+      int dy = tile_y(from) - tile_y(to);
+      return (dx < 0 ? -dx : dx) + (dy < 0 ? -dy : dy);
+    endfunction
+
+    // XY direction from one tile toward another, or -1 when there
+    function int xy_direction(int from, int to);
+      if (tile_x(to) > tile_x(from)) return 1;
+      if (tile_x(to) < tile_x(from)) return 3;
+      if (tile_y(to) > tile_y(from)) return 2;
+      if (tile_y(to) < tile_y(from)) return 0;
+      return -1;
+    endfunction
+
+    // Mark or clear a link by its fuse or in operation, from either end
+    function void set_link(int tile, int direction, bit dead, bit killed);
+      int there = neighbor_of(tile, direction);
+      int low = direction == 0 || direction == 3 ? there : tile;
+      if (there < 0) return;
+      if (direction == 1 || direction == 3) begin
+        if (killed) link_killed_h[tile_y(low) * (MESH_X - 1) + tile_x(low)] = dead;
+        else link_dead_h[tile_y(low) * (MESH_X - 1) + tile_x(low)] = dead;
+      end else begin
+        if (killed) link_killed_v[tile_y(low) * MESH_X + tile_x(low)] = dead;
+        else link_dead_v[tile_y(low) * MESH_X + tile_x(low)] = dead;
+      end
+      refresh();
+    endfunction
+
+    // Label the connected parts over live links and live routers
+    function void refresh();
+      int queue[$];
+      int label = 0;
+      foreach (component[t]) component[t] = -1;
+      for (int start = 0; start < NT; start++) begin
+        if (tile_dead[start] || component[start] >= 0) continue;
+        component[start] = label;
+        queue.push_back(start);
+        while (queue.size() != 0) begin
+          int here = queue.pop_front();
+          for (int direction = 0; direction < 4; direction++) begin
+            int there = neighbor_of(here, direction);
+            if (there < 0 || !link_live(here, direction) || component[there] >= 0) continue;
+            component[there] = label;
+            queue.push_back(there);
+          end
+        end
+        label++;
+      end
+    endfunction
+
+    // A path by any live links and routers, whatever the routing
+    function bit connected(int source, int target);
+      if (source < 0 || target < 0 || tile_dead[source] || tile_dead[target]) return 0;
+      return component[source] == component[target];
+    endfunction
+
+    function bit mesh_connected();
+      foreach (component[t]) if (!tile_dead[t] && component[t] != 0) return 0;
+      return 1;
+    endfunction
+
+    // First router on the XY path whose XY port is dead, or the target
+    function int switch_router(int source, int target);
+      int here = source;
+      while (here != target) begin
+        int direction = xy_direction(here, target);
+        if (!link_live(here, direction)) return here;
+        here = neighbor_of(here, direction);
+      end
+      return target;
+    endfunction
+
+    // Fewest non-productive hops a probe from the switch router needs, 0 also
+    // on a live XY path, -1 when the target cannot be reached
+    function int detour_need(int source, int target);
+      int start;
+      int cost[NT];
+      int queue[$];
+      if (!connected(source, target)) return -1;
+      start = switch_router(source, target);
+      if (start == target) return 0;
+      foreach (cost[t]) cost[t] = NT * 4;
+      cost[start] = 0;
+      queue.push_back(start);
+      while (queue.size() != 0) begin
+        int here = queue.pop_front();
+        for (int direction = 0; direction < 4; direction++) begin
+          int there = neighbor_of(here, direction);
+          int step;
+          if (there < 0 || !link_live(here, direction)) continue;
+          step = distance(there, target) < distance(here, target) ? 0 : 1;
+          if (cost[here] + step >= cost[there]) continue;
+          cost[there] = cost[here] + step;
+          if (step == 0) queue.push_front(there);
+          else queue.push_back(there);
+        end
+      end
+      return cost[target];
+    endfunction
+
+    // XY path of the request or the response meets a fault
+    function bit path_meets_fault(int source, int target);
+      if (source < 0 || target < 0) return 0;
+      if (!connected(source, target)) return 1;
+      return switch_router(source, target) != target || switch_router(target, source) != source;
+    endfunction
+
+    // Largest detour need over every connected pair
+    function int worst_detour();
+      int worst = 0;
+      for (int source = 0; source < NT; source++) begin
+        for (int target = 0; target < NT; target++) begin
+          int need = detour_need(source, target);
+          if (need > worst) worst = need;
+        end
+      end
+      return worst;
+    endfunction
+
+    function string describe_faults();
+      string text = "";
+      foreach (tile_dead[t]) if (tile_dead[t]) text = {text, $sformatf(" tile %0d fused off;", t)};
+      for (int t = 0; t < NT; t++) begin
+        for (int direction = 1; direction <= 2; direction++) begin
+          int there = neighbor_of(t, direction);
+          if (there < 0 || tile_dead[t] || tile_dead[there] || link_live(t, direction)) continue;
+          text = {text, $sformatf(" link %0d-%0d;", t, there)};
+        end
+      end
+      return text == "" ? " none" : text;
     endfunction
 
     // XY path over live links; detours around faults are not modelled yet
@@ -461,15 +807,32 @@ package tb_top_pkg;
       foreach (txn.expected_resp[k]) txn.expected_resp[k] = OKAY;
       txn.expect_land = 0;
       txn.timeout_expected = 0;
+      txn.unreachable = 0;
 
       // Answer at the source NI
       if (tile_dead[txn.source] || txn.target < 0) begin
         foreach (txn.expected_resp[k]) txn.expected_resp[k] = DECERR;
+        txn.normal_resp = txn.expected_resp;
         return;
       end
       txn.expect_land = 1;
+      predict_target(txn);
+      txn.normal_resp = txn.expected_resp;
 
-      // Answer at the target slave
+      // Answer at the switch router by an error notice
+      if (!connected(txn.source, txn.target)) begin
+        foreach (txn.expected_resp[k]) txn.expected_resp[k] = DECERR;
+        txn.expect_land = 0;
+        txn.timeout_expected = 0;
+        txn.unreachable = 1;
+      end
+    endfunction
+
+    // Response and data of the target slave
+    function void predict_target(axi_txn txn);
+      int beats = txn.beats();
+      area_e area = area_of(txn.addr);
+      bit counted = connected(txn.source, txn.target);
       if (area == AREA_SILENT) begin
         foreach (txn.expected_resp[k]) txn.expected_resp[k] = SLVERR;
         txn.timeout_expected = 1;
@@ -493,7 +856,7 @@ package tb_top_pkg;
         txn.expected_data[k] = '0;
         if (area == AREA_FIFO) begin
           txn.expected_data[k] = 64'(fifo_next[txn.target]);
-          fifo_next[txn.target]++;
+          if (counted) fifo_next[txn.target]++;
           txn.expected_mask[k] = 8'hFF;
           txn.fifo_read = 1;
         end else begin
@@ -529,6 +892,8 @@ package tb_top_pkg;
     int            in_flight[NT];
     bit            target_reset_window[NT];
     bit            mesh_reset_window;
+    longint        cut_until = -1;
+    int            cut_marked;
     int            errors;
     int            completed;
     int            accepted;
@@ -597,6 +962,7 @@ package tb_top_pkg;
       txn.accept_cycle = tb_clock::mesh_cycle;
       if (mesh_reset_window) txn.reset_hit = 1;
       if (txn.target >= 0 && target_reset_window[txn.target]) txn.reset_hit = 1;
+      if (tb_clock::mesh_cycle <= cut_until) mark_cut(txn);
       by_key[key_of(txn)] = txn;
       if (txn.write) begin
         write_order[txn.source][txn.id].push_back(txn);
@@ -613,10 +979,51 @@ package tb_top_pkg;
     endfunction
 
     // Response allowed for one beat or one B
+    // A transaction that a link death can cut may end with SLVERR, with
+    // DECERR once its target is cut off, or as if nothing had happened.
     function bit resp_allowed(axi_txn txn, int k, bit [1:0] resp, bit uniform);
       if (resp == txn.expected_resp[k]) return 1;
-      if (txn.reset_hit && resp == SLVERR && uniform) return 1;
+      if ((txn.reset_hit || txn.cut_hit) && resp == SLVERR && uniform) return 1;
+      if (txn.cut_hit && resp == txn.normal_resp[k]) return 1;
+      if (txn.cut_hit && resp == DECERR && !model.connected(txn.source, txn.target)) return 1;
+      if (txn.unreachable && resp == SLVERR && uniform) return 1;
       return 0;
+    endfunction
+
+    // Transactions whose path meets a fault when a link dies
+    function void mark_cut(axi_txn txn);
+      if (txn.cut_hit || txn.done || txn.abandoned || txn.target < 0 || model.tile_dead[txn.source]) return;
+      if (!model.path_meets_fault(txn.source, txn.target)) return;
+      txn.cut_hit = 1;
+      cut_marked++;
+    endfunction
+
+    function void mark_cut_outstanding();
+      foreach (by_key[key]) mark_cut(by_key[key]);
+    endfunction
+
+    // An unreachable target answers SLVERR only by the NI timeout
+    function void check_unreachable(axi_txn txn, bit [1:0] resp);
+      longint answered = txn.write ? tb_clock::mesh_cycle : txn.first_beat_cycle;
+      if (!txn.unreachable || txn.cut_hit || resp != SLVERR) return;
+      if (answered - txn.accept_cycle + 8 < longint'(ni_timeout)) begin
+        fail($sformatf("%s to an unreachable tile answered SLVERR after %0d mesh cycles, before NI_TIMEOUT %0d",
+                       txn.describe(), answered - txn.accept_cycle, ni_timeout));
+      end
+    endfunction
+
+    // Every beat of an error burst carries one response
+    function void check_uniform(int tile, axi_txn txn);
+      bit normal = !txn.unreachable;
+      if (!(txn.cut_hit || txn.unreachable)) return;
+      foreach (txn.got_resp[b]) if (txn.got_resp[b] != txn.normal_resp[b]) normal = 0;
+      if (normal) return;
+      foreach (txn.got_resp[b]) begin
+        if (txn.got_resp[b] != txn.got_resp[0]) begin
+          fail($sformatf("tile %0d: mixed %s burst for %s", tile, resp_name(txn.got_resp[0]), txn.describe()));
+          break;
+        end
+      end
     endfunction
 
     function void finish(axi_txn txn);
@@ -655,7 +1062,8 @@ package tb_top_pkg;
                        txn.reset_hit ? " or SLVERR" : ""));
       end
       if (txn.timeout_expected) check_timeout_window(txn);
-      if (resp != OKAY && txn.expect_land && txn.land_count == 0) model.taint(txn);
+      check_unreachable(txn, resp);
+      if (resp != OKAY && (txn.expect_land || txn.cut_hit) && txn.land_count == 0) model.taint(txn);
       finish(txn);
     endfunction
 
@@ -706,6 +1114,8 @@ package tb_top_pkg;
             if (txn.got_resp[b] != SLVERR) fail($sformatf("tile %0d: mixed SLVERR burst for %s", tile, txn.describe()));
           end
         end
+        if (!txn.reset_hit) check_uniform(tile, txn);
+        check_unreachable(txn, txn.got_resp[0]);
         if (txn.timeout_expected) check_timeout_window(txn);
         finish(txn);
         r_current[tile] = null;
@@ -799,7 +1209,7 @@ package tb_top_pkg;
       first_why = "";
       for (int i = 0; i < to_target[source][seen.tile].size(); i++) begin
         axi_txn txn = to_target[source][seen.tile][i];
-        if (!txn.write || txn.land_count != 0 || !txn.expect_land) continue;
+        if (!txn.write || txn.land_count != 0 || !(txn.expect_land || txn.cut_hit)) continue;
         if (!same_fields(txn, seen.addr, seen.len, seen.size, seen.burst, seen.lock, seen.cache, seen.prot,
                          seen.qos))
           continue;
@@ -830,7 +1240,7 @@ package tb_top_pkg;
       for (int i = 0; i < source_writes[txn.source][txn.id].size(); i++) begin
         axi_txn earlier = source_writes[txn.source][txn.id][i];
         if (earlier == txn) break;
-        if (earlier.abandoned || earlier.target < 0) continue;
+        if (earlier.abandoned || earlier.target < 0 || earlier.cut_hit) continue;
         if (earlier.land_count == 0 && !earlier.done && earlier.expect_land) begin
           fail($sformatf("%s reached its target before the earlier %s", txn.describe(), earlier.describe()));
         end else if (earlier.land_count != 0 && earlier.target_b_cycle < 0 && !earlier.done) begin
@@ -861,7 +1271,7 @@ package tb_top_pkg;
       end
       for (int i = 0; i < to_target[source][seen.tile].size(); i++) begin
         axi_txn txn = to_target[source][seen.tile][i];
-        if (txn.write || txn.land_count != 0 || !txn.expect_land) continue;
+        if (txn.write || txn.land_count != 0 || !(txn.expect_land || txn.cut_hit)) continue;
         if (!same_fields(txn, seen.addr, seen.len, seen.size, seen.burst, seen.lock, seen.cache, seen.prot,
                          seen.qos))
           continue;
@@ -882,7 +1292,7 @@ package tb_top_pkg;
       for (int i = 0; i < to_target[match.source][match.target].size(); i++) begin
         axi_txn earlier = to_target[match.source][match.target][i];
         if (earlier == match) break;
-        if (earlier.write || earlier.id != match.id || earlier.abandoned || earlier.reset_hit) continue;
+        if (earlier.write || earlier.id != match.id || earlier.abandoned || earlier.reset_hit || earlier.cut_hit) continue;
         if (earlier.land_count == 0 && earlier.expect_land && !earlier.done) begin
           fail($sformatf("%s reached its target before the earlier %s", match.describe(), earlier.describe()));
         end
@@ -900,10 +1310,10 @@ package tb_top_pkg;
           missing++;
           continue;
         end
-        if (txn.done && txn.expect_land && !txn.reset_hit && !txn.abandoned && txn.land_count == 0) begin
+        if (txn.done && txn.expect_land && !txn.reset_hit && !txn.cut_hit && !txn.abandoned && txn.land_count == 0) begin
           fail($sformatf("%s completed but never reached its target", txn.describe()));
         end
-        if (!txn.expect_land && txn.land_count != 0 && !txn.reset_hit) begin
+        if (!txn.expect_land && txn.land_count != 0 && !txn.reset_hit && !txn.cut_hit) begin
           fail($sformatf("%s reached its target although it should not", txn.describe()));
         end
       end

@@ -20,6 +20,8 @@ package tb_top_test_pkg;
   localparam bit [11:0] REG_SLOT_STATUS = 12'h080;
   localparam bit [11:0] REG_VC_DEPTH = 12'h0A0;
   localparam bit [11:0] REG_CNT_CRC_ERROR = 12'h100;
+  localparam bit [11:0] REG_CNT_REPLAY = 12'h104;
+  localparam bit [11:0] REG_CNT_LINK_DEATH = 12'h110;
   localparam bit [11:0] REG_CNT_DECERR = 12'h114;
   localparam bit [11:0] REG_CNT_SLVERR = 12'h118;
   localparam bit [11:0] REG_CNT_TIMEOUT = 12'h11C;
@@ -29,6 +31,8 @@ package tb_top_test_pkg;
   localparam bit [11:0] REG_INT_ENABLE = 12'h144;
 
   localparam bit [31:0] SHORT_ROUTE_CFG = 32'h0010_2620;
+  localparam string COUNTER_NAMES[8] = '{"CNT_CRC_ERROR", "CNT_REPLAY", "CNT_CORRECTED", "CNT_POISONED",
+                                         "CNT_LINK_DEATH", "CNT_DECERR", "CNT_SLVERR", "CNT_TIMEOUT"};
 
   typedef enum {
     ACCESS_RO,
@@ -64,6 +68,9 @@ package tb_top_test_pkg;
     longint        stall_limit = 40000;
     longint        report_every = 10000;
     int            generators_running;
+    bit            pick_through_faults = 1;
+    int unsigned   probe_ttl = 128;
+    int unsigned   backoff_limit = 64;
 
     function new(string name, tile_vif_t vifs[NT], mesh_vif_t mesh);
       this.name = name;
@@ -108,6 +115,79 @@ package tb_top_test_pkg;
       foreach (model.tile_dead[t]) mesh.fuse_tile_dead[t] = model.tile_dead[t];
       foreach (model.link_dead_h[i]) mesh.fuse_link_dead_h[i] = model.link_dead_h[i];
       foreach (model.link_dead_v[i]) mesh.fuse_link_dead_v[i] = model.link_dead_v[i];
+      model.refresh();
+    endfunction
+
+    // Bounds of the specification at the current ROUTE_CFG
+    function longint decerr_bound();
+      return 8 * (MESH_X + MESH_Y - 2) + 28 * probe_ttl + 2 * backoff_limit + 16;
+    endfunction
+
+    function longint drain_bound();
+      return 4 * (MESH_X + MESH_Y - 2) + probe_ttl * (backoff_limit + 12) + LONGEST_PACKET;
+    endfunction
+
+    // Cut both directions of a link on its wires; the link then dies by its heartbeat
+    function void cut_link(int tile, int direction);
+      int there = model.neighbor_of(tile, direction);
+      if (there < 0) return;
+      link_force::cut[tile][direction] = 1;
+      link_force::cut[there][(direction+2)%4] = 1;
+      model.set_link(tile, direction, 1, 1);
+    endfunction
+
+    // Kill links in operation and widen the expectations of what they can cut
+    // Requests accepted within a settling time after the cut can still enter
+    // the link before either end declares it dead, so they may be cut too.
+    function void kill_links(int tiles[$], int directions[$], string what);
+      foreach (tiles[i]) cut_link(tiles[i], directions[i]);
+      scoreboard.mark_cut_outstanding();
+      foreach (masters[t]) begin
+        foreach (masters[t].aw_queue[i]) scoreboard.mark_cut(masters[t].aw_queue[i]);
+        foreach (masters[t].ar_queue[i]) scoreboard.mark_cut(masters[t].ar_queue[i]);
+        if (masters[t].aw_current != null) scoreboard.mark_cut(masters[t].aw_current);
+        if (masters[t].ar_current != null) scoreboard.mark_cut(masters[t].ar_current);
+      end
+      scoreboard.cut_until = tb_clock::mesh_cycle + 1000;
+      note($sformatf("%s killed, %0d transactions may be cut, faults now:%s", what, scoreboard.cut_marked,
+                     model.describe_faults()));
+    endfunction
+
+    function void kill_link(int tile, int direction, string what);
+      int tiles[$];
+      int directions[$];
+      tiles.push_back(tile);
+      directions.push_back(direction);
+      kill_links(tiles, directions, what);
+    endfunction
+
+    // Draw dead links for the fuses until the mesh stays connected with short detours
+    function bit draw_dead_links(int count, int max_detour);
+      repeat (100) begin
+        int drawn = 0;
+        model.clear_faults();
+        while (drawn < count) begin
+          int tile = $urandom_range(0, NT - 1);
+          int direction = chance(50) ? 1 : 2;
+          if (model.neighbor_of(tile, direction) < 0 || !model.link_live(tile, direction)) continue;
+          model.set_link(tile, direction, 1, 0);
+          drawn++;
+        end
+        if (model.mesh_connected() && model.worst_detour() <= max_detour) return 1;
+      end
+      fail($sformatf("no pattern of %0d dead links keeps the mesh connected within %0d detours", count, max_detour));
+      return 0;
+    endfunction
+
+    // Live tiles other than one excluded tile are still connected
+    function bit others_connected(int excluded);
+      int anchor = -1;
+      for (int t = 0; t < NT; t++) begin
+        if (t == excluded || model.tile_dead[t]) continue;
+        if (anchor < 0) anchor = t;
+        else if (!model.connected(anchor, t)) return 0;
+      end
+      return 1;
     endfunction
 
     // Per-tile sampling and driving
@@ -384,14 +464,58 @@ package tb_top_test_pkg;
       masters[txn.source].send(txn);
     endfunction
 
+    // Any connected tile, also behind a fault, unless XY paths are asked for
     function int random_target(int source);
       int target;
       repeat (64) begin
         target = $urandom_range(0, NT - 1);
-        if (model.round_trip(source, target)) return target;
+        if (pick_through_faults ? model.connected(source, target) : model.round_trip(source, target)) return target;
       end
       return -1;
     endfunction
+
+    // Short transaction without randomize(), which is slow in the simulator
+    function axi_txn make_quick(int source, int target, area_e area, bit write, int max_beats);
+      axi_txn txn = new();
+      int page;
+      txn.write = write;
+      txn.source = source;
+      txn.id = 8'(pick_id());
+      txn.burst = chance(80) ? BURST_INCR : BURST_WRAP;
+      txn.size = chance(70) ? 3'd3 : 3'($urandom_range(0, 2));
+      txn.len = txn.burst == BURST_WRAP ? (chance(50) ? 8'd1 : 8'd3) : 8'($urandom_range(0, max_beats - 1));
+      txn.qos = 4'($urandom_range(0, 15));
+      txn.cache = 4'($urandom_range(0, 15));
+      txn.prot = 3'($urandom_range(0, 7));
+      txn.lock = 1'b0;
+      page = free_page(source, target, area, write, !write && area == AREA_DATA);
+      if (page < 0) page = 0;
+      txn.addr = make_addr(tile_field(target), area, source, page, txn.pick_offset(1));
+      if (write) txn.fill_data();
+      return txn;
+    endfunction
+
+    // Open-loop traffic of one initiator at a set rate, with a stream of its own
+    // The stream is seeded per tile, so a second run with the same seed offers
+    // the same transactions at the same times.
+    task automatic paced_traffic(int source, int count, real per_mesh_cycle, int seed, int hot, int hot_percent);
+      real per_tile_cycle = per_mesh_cycle * 2500.0 / 1876.0;
+      int unsigned threshold = int'(per_tile_cycle * 1000000.0);
+      process::self().srandom(seed);
+      generators_running++;
+      for (int i = 0; i < count; i++) begin
+        int target;
+        bit write;
+        while ($urandom_range(0, 999999) >= threshold) @(posedge vifs[source].clk);
+        while (scoreboard.in_flight[source] >= 48) @(posedge vifs[source].clk);
+        target = hot >= 0 && chance(hot_percent) && model.connected(source, hot) ? hot : random_target(source);
+        write = chance(50);
+        if (target < 0) target = source;
+        send(make_quick(source, target, write || chance(50) ? AREA_DATA : AREA_PATTERN, write, 8));
+        @(posedge vifs[source].clk);
+      end
+      generators_running--;
+    endtask
 
     // One random request of the all-to-all mix
     function axi_txn random_request(int source, bit with_errors);
@@ -468,6 +592,101 @@ package tb_top_test_pkg;
       scoreboard.final_check();
       note(scoreboard.summary());
     endfunction
+
+    // Write one register in every tile and read it back
+    task automatic write_all(bit [11:0] addr, bit [31:0] value, string what);
+      fork
+        begin
+          for (int t = 0; t < NT; t++) begin
+            fork
+              automatic int tile = t;
+              begin
+                reg_write(tile, addr, value);
+                reg_check(tile, addr, value, what);
+              end
+            join_none
+          end
+          wait fork;
+        end
+      join
+    endtask
+
+    // Read every event counter of every tile
+    task automatic read_counters(ref bit [31:0] counts[NT][8]);
+      bit [31:0] values[NT][8];
+      fork
+        begin
+          for (int t = 0; t < NT; t++) begin
+            fork
+              automatic int tile = t;
+              begin
+                for (int i = 0; i < 8; i++) begin
+                  bit [31:0] rdata;
+                  bit slverr;
+                  reg_access(tile, 0, 12'(32'(REG_CNT_CRC_ERROR) + 4 * i), 0, rdata, slverr);
+                  if (slverr) fail($sformatf("tile %0d read of %s got PSLVERR", tile, COUNTER_NAMES[i]));
+                  values[tile][i] = rdata;
+                end
+              end
+            join_none
+          end
+          wait fork;
+        end
+      join
+      counts = values;
+    endtask
+
+    // Print the counters that the register map has, summed over the tiles
+    function void print_counters(bit [31:0] counts[NT][8]);
+      string line = "";
+      for (int i = 0; i < 8; i++) begin
+        longint total = 0;
+        for (int t = 0; t < NT; t++) total += counts[t][i];
+        line = {line, $sformatf(" %s %0d", COUNTER_NAMES[i], total)};
+      end
+      note($sformatf("counters over all tiles:%s", line));
+    endfunction
+
+    function longint counter_total(bit [31:0] counts[NT][8], int index);
+      longint total = 0;
+      for (int t = 0; t < NT; t++) total += counts[t][index];
+      return total;
+    endfunction
+
+    // Circuit traffic seen on the link wires
+    // The register map has no probe counter, so the refusals that a router
+    // settles inside itself are not visible. What crosses the links is.
+    function void print_probe_traffic(string what);
+      real refused = link_watch::probes == 0 ? 0.0 :
+          real'(link_watch::nack_busy) / real'(link_watch::probes);
+      note($sformatf("%s: %0d probe hops, NACK %0d busy and %0d other, KILL %0d (%0d cut), COMPLETE %0d, ABORT %0d",
+                     what, link_watch::probes, link_watch::nack_busy, link_watch::nack_other, link_watch::kills,
+                     link_watch::kills_cut, link_watch::completes, link_watch::aborts));
+      note($sformatf("%s: busy NACKs per probe hop %0.3f (the register map has no probe refusal counter)", what,
+                     refused));
+    endfunction
+
+    // Wait until one transaction has completed, within a limit
+    task automatic wait_done(axi_txn txn, longint limit, string what);
+      longint start = tb_clock::mesh_cycle;
+      while (!txn.done && tb_clock::mesh_cycle - start < limit) wait_mesh(1);
+      if (!txn.done) fail($sformatf("%s: %s got no response within %0d mesh cycles", what, txn.describe(), limit));
+    endtask
+
+    // No flit may move once the drain bound has passed after the last injection
+    task automatic check_drain(string what);
+      longint last = head_probe::last_flit[0];
+      longint bound = drain_bound();
+      longint moved;
+      while (tb_clock::mesh_cycle < last + bound + 100) wait_mesh(50);
+      moved = link_watch::last_flit > head_probe::last_flit[1] ? link_watch::last_flit : head_probe::last_flit[1];
+      if (moved > last + bound) begin
+        fail($sformatf("%s: a flit moved at cycle %0d, %0d cycles after the last injection, drain bound %0d", what,
+                       moved, moved - last, bound));
+      end
+      note($sformatf("%s: last flit moved %0d cycles after the last injection, drain bound %0d", what, moved - last,
+                     bound));
+    endtask
   endclass
 
   // Every test of the top
@@ -485,8 +704,19 @@ package tb_top_test_pkg;
     endfunction
 
     task automatic run();
+      string test = name;
+
+      // Every transaction ends by NI_TIMEOUT, so a long silence in the fault tests is a hang
+      if (name.substr(0, 2) == "uc1" || name.substr(0, 2) == "uc3") begin
+        env.stall_limit = 8000;
+        env.report_every = 1000;
+      end
+      if (test.len() > 4 && test.substr(test.len() - 4, test.len() - 1) == "_8x8") begin
+        test = test.substr(0, test.len() - 5);
+        if (MESH_X != 8 || MESH_Y != 8) $fatal(1, "test top_%s needs the 8 x 8 build", name);
+      end
       env.start();
-      case (name)
+      case (test)
         "smoke": smoke();
         "random": random_traffic(count(40), 1);
         "random_init": random_traffic(count(30), 0);
@@ -505,6 +735,11 @@ package tb_top_test_pkg;
         "reset_order": reset_order();
         "fused_tile": fused_tile();
         "error_counters": error_counters();
+        "uc1_fuses": uc1_fuses(0);
+        "uc1_fuses_hotspot": uc1_fuses(1);
+        "uc1_kill": uc1_kill();
+        "uc3_crc", "uc3_crc_long": uc3_crc();
+        "uc3_cut": uc3_cut();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.finish();
@@ -1272,9 +1507,481 @@ package tb_top_test_pkg;
       env.wait_mesh(200);
     endtask
 
+
+    // Offered load of use case 1, in transactions per tile and mesh cycle
+    // A transaction of 1 to 8 beats costs about 3.2 flits at 256 bits,
+    // its request and response together.
+    function real uc1_rate();
+      real load = 0.1;
+      int unsigned percent;
+      if ($value$plusargs("load_percent=%d", percent)) load = real'(percent) / 100.0;
+      return load / 3.2;
+    endfunction
+
+    // Paced traffic from every live tile, with the latency of every packet
+    task automatic traffic_phase(string what, int per_tile, real rate, int base, int hot, int hot_percent,
+                                 output real mean, output real load);
+      head_probe::start_measure();
+      link_watch::clear_counts();
+      for (int t = 0; t < NT; t++) begin
+        if (env.model.tile_dead[t]) continue;
+        fork
+          automatic int source = t;
+          env.paced_traffic(source, per_tile, rate, base + source, hot, hot_percent);
+        join_none
+      end
+      env.wait_mesh(2);
+      env.wait_generators();
+      load = head_probe::offered_load();
+      env.wait_quiet(what);
+      head_probe::measuring = 0;
+      mean = head_probe::mean_latency();
+      env.note($sformatf("%s: offered %0.3f flits per tile and cycle, %0d packets, mean latency %0.1f, worst %0d mesh cycles",
+                         what, load, head_probe::latency_count, mean, head_probe::latency_worst));
+    endtask
+
+    // Shorter probe budgets bring the DECERR and drain bounds within a short run
+    task automatic short_route_all();
+      env.short_drain();
+      env.probe_ttl = 32;
+      env.backoff_limit = 16;
+    endtask
+
+    // Use case 1 with dead links from the fuses at boot
+    task automatic uc1_fuses(bit hotspot);
+      int dead_links = NT >= 64 ? 6 : 2;
+      int per_tile = count(NT >= 64 ? 40 : 30);
+      real rate = uc1_rate();
+      int base = $urandom();
+      int pattern_seed = $urandom();
+      int hot = hotspot ? tile_of(MESH_X / 2, MESH_Y / 2) : -1;
+      int hot_percent = NT >= 64 ? 10 : 30;
+      real clean_mean;
+      real clean_load;
+      real faulty_mean;
+      real faulty_load;
+      real ratio;
+      bit [31:0] counts[NT][8];
+
+      // Measure the fault-free mesh
+      env.full_speed_ports();
+      env.reset_all();
+      env.note($sformatf("%0d transactions per tile at %0.4f per mesh cycle%s", per_tile, rate,
+                         hotspot ? $sformatf(", %0d%% to tile %0d", hot_percent, hot) : ""));
+      traffic_phase("fault-free", per_tile, rate, base, hot, hot_percent, clean_mean, clean_load);
+
+      // Fuse dead links and offer the same traffic again
+      process::self().srandom(pattern_seed);
+      if (!env.draw_dead_links(dead_links, 2)) return;
+      env.apply_fuses();
+      env.note($sformatf("fuses:%s", env.model.describe_faults()));
+      env.mesh_reset(20);
+      env.wait_mesh(50);
+      traffic_phase($sformatf("%0d dead links", dead_links), per_tile, rate, base, hot, hot_percent, faulty_mean,
+                    faulty_load);
+      env.print_probe_traffic("dead links");
+
+      // Compare the means
+      ratio = clean_mean == 0.0 ? 0.0 : faulty_mean / clean_mean;
+      env.note($sformatf("mean latency %0.1f fault-free, %0.1f with %0d dead links, ratio %0.2f (target at most 2 on 8 x 8)",
+                         clean_mean, faulty_mean, dead_links, ratio));
+      // Hold the ratio to its target where the specification sets it, on 8 x 8
+      if (clean_mean == 0.0 || (NT >= 64 && ratio > 2.0)) begin
+        env.fail($sformatf("mean latency with %0d dead links is %0.2f times the fault-free mean, target at most 2",
+                           dead_links, ratio));
+      end
+      env.read_counters(counts);
+      env.print_counters(counts);
+      if (env.counter_total(counts, 4) != 0) env.fail("a link died in a run without deaths in operation");
+
+      decerr_targets(NT < 64);
+    endtask
+
+    // A fused-off router and a cut-off tile as destinations, one request at a time
+    task automatic decerr_targets(bit short_route);
+      bit saved_h[(MESH_X-1)*MESH_Y] = env.model.link_dead_h;
+      bit saved_v[MESH_X*(MESH_Y-1)] = env.model.link_dead_v;
+      int fused = -1;
+      int cut_off = -1;
+      int sources[$];
+      int through = -1;
+
+      // Pick both tiles so that the rest stays connected
+      repeat (200) begin
+        int f = $urandom_range(0, NT - 1);
+        int c = $urandom_range(0, NT - 1);
+        if (f == c) continue;
+        env.model.link_dead_h = saved_h;
+        env.model.link_dead_v = saved_v;
+        env.model.tile_dead[f] = 1;
+        for (int d = 0; d < 4; d++) env.model.set_link(c, d, 1, 0);
+        if (env.others_connected(c) && env.model.worst_detour() <= 3) begin
+          fused = f;
+          cut_off = c;
+          break;
+        end
+        env.model.tile_dead[f] = 0;
+        env.model.refresh();
+      end
+      if (fused < 0) begin
+        env.fail("no fused-off and cut-off tile keep the rest of the mesh connected");
+        return;
+      end
+      env.apply_fuses();
+      env.note($sformatf("tile %0d fused off, tile %0d cut off, fuses:%s", fused, cut_off, env.model.describe_faults()));
+      env.mesh_reset(20);
+      env.wait_mesh(50);
+      if (short_route) short_route_all();
+      env.note($sformatf("DECERR bound %0d mesh cycles", env.decerr_bound()));
+
+      // Requests from three live tiles, from the cut-off tile, and to itself
+      while (sources.size() < 3) begin
+        int t = $urandom_range(0, NT - 1);
+        if (t != fused && t != cut_off && !(t inside {sources})) sources.push_back(t);
+      end
+      foreach (sources[i]) begin
+        decerr_check(sources[i], fused, i % 2 == 0);
+        decerr_check(sources[i], cut_off, i % 2 == 1);
+      end
+      decerr_check(cut_off, sources[0], 0);
+      decerr_check(cut_off, fused, 1);
+      single(cut_off, cut_off, 1, "cut-off tile to its own target");
+
+      // A detour between connected tiles at zero load
+      for (int s = 0; s < NT && through < 0; s++) begin
+        for (int t = 0; t < NT; t++) begin
+          if (env.model.connected(s, t) && env.model.switch_router(s, t) != t) begin
+            single(s, t, 0, "read around the faults");
+            single(s, t, 1, "write around the faults");
+            through = s;
+            break;
+          end
+        end
+      end
+    endtask
+
+    // One transaction alone, with the outcome the model predicts
+    task automatic single(int source, int target, bit write, string what);
+      axi_txn txn = env.make_quick(source, target, AREA_DATA, write, 4);
+      env.send(txn);
+      env.wait_done(txn, 20000, what);
+      env.wait_quiet($sformatf("%s, tile %0d to tile %0d", what, source, target));
+    endtask
+
+    // DECERR within the bound: request head on inject to notice head on eject,
+    // and the AXI handshake to the response with 150 cycles for both crossings
+    task automatic decerr_check(int source, int target, bit write);
+      axi_txn txn = env.make_quick(source, target, AREA_DATA, write, 4);
+      lnc_pkg::msg_e msg = write ? lnc_pkg::MSG_WRITE_REQ : lnc_pkg::MSG_READ_REQ;
+      longint bound = env.decerr_bound();
+      longint sent;
+      longint noticed = -1;
+      longint answered;
+      head_probe::clear();
+      head_probe::enabled = 1;
+      env.send(txn);
+      if (!txn.unreachable) env.fail($sformatf("tile %0d is reachable from tile %0d in the model", target, source));
+      env.wait_done(txn, 30000, "unreachable target");
+      env.wait_quiet($sformatf("%s from tile %0d to unreachable tile %0d", write ? "write" : "read", source, target));
+      head_probe::enabled = 0;
+      sent = head_probe::find(0, source, source, target, msg);
+      for (int i = 0; i < head_probe::head[1][source].size(); i++) begin
+        lnc_pkg::head_t fields = lnc_pkg::head_t'(head_probe::head[1][source][i]);
+        if (fields.ptype == lnc_pkg::PKT_NOTICE && head_probe::cycle[1][source][i] >= sent) begin
+          noticed = head_probe::cycle[1][source][i];
+          break;
+        end
+      end
+      answered = (write ? txn.response_cycle : txn.first_beat_cycle) - txn.accept_cycle;
+      if (sent < 0 || noticed < 0) begin
+        env.fail($sformatf("%s: request head at cycle %0d, no error notice ejected at tile %0d", txn.describe(), sent,
+                           source));
+        return;
+      end
+      env.note($sformatf("DECERR %0d mesh cycles NI to NI, %0d at the ports, bound %0d", noticed - sent + 2, answered,
+                         bound));
+      if (noticed - sent + 2 > bound) begin
+        env.fail($sformatf("%s: error notice %0d mesh cycles after the request head, DECERR bound %0d", txn.describe(),
+                           noticed - sent + 2, bound));
+      end
+      if (answered > bound + 150) begin
+        env.fail($sformatf("%s: DECERR %0d mesh cycles after the request was accepted, bound %0d plus 150",
+                           txn.describe(), answered, bound));
+      end
+    endtask
+
+    // Use case 1 in operation: links and a router die under traffic
+    task automatic uc1_kill();
+      int per_tile = count(NT >= 64 ? 40 : 30);
+      int link_count = NT >= 64 ? 4 : 2;
+      int router = -1;
+      int link_tiles[$];
+      int link_directions[$];
+      int tiles[$];
+      int directions[$];
+
+      // Draw the deaths so that the rest stays connected
+      repeat (200) begin
+        link_tiles.delete();
+        link_directions.delete();
+        router = $urandom_range(0, NT - 1);
+        while (link_tiles.size() < link_count) begin
+          int t = $urandom_range(0, NT - 1);
+          int d = chance(50) ? 1 : 2;
+          int there = env.model.neighbor_of(t, d);
+          if (there < 0 || t == router || there == router || !env.model.link_live(t, d)) continue;
+          env.model.set_link(t, d, 1, 1);
+          link_tiles.push_back(t);
+          link_directions.push_back(d);
+        end
+        for (int d = 0; d < 4; d++) env.model.set_link(router, d, 1, 1);
+        if (env.others_connected(router) && env.model.worst_detour() <= 3) begin
+          env.model.clear_kills();
+          break;
+        end
+        env.model.clear_kills();
+        router = -1;
+      end
+      if (router < 0) begin
+        env.fail("no deaths keep the rest of the mesh connected");
+        return;
+      end
+
+      env.reset_all();
+      if (NT < 64) short_route_all();
+      env.randomize_ports();
+      begin
+        string links = "";
+        foreach (link_tiles[i]) begin
+          links = {links, $sformatf(" %0d-%0d", link_tiles[i], env.model.neighbor_of(link_tiles[i], link_directions[i]))};
+        end
+        env.note($sformatf("%0d transactions per tile; links%s, then router %0d, will die", per_tile, links, router));
+      end
+      link_watch::clear_counts();
+      for (int t = 0; t < NT; t++) begin
+        fork
+          automatic int source = t;
+          env.paced_traffic(source, per_tile, uc1_rate(), $urandom(), -1, 0);
+        join_none
+      end
+
+      // Kill the links one by one, then the router's four links
+      env.wait_mesh(NT >= 64 ? 1200 : 800);
+      foreach (link_tiles[i]) begin
+        env.kill_link(link_tiles[i], link_directions[i], $sformatf("link %0d-%0d", link_tiles[i],
+                                                                   env.model.neighbor_of(link_tiles[i], link_directions[i])));
+        env.wait_mesh(500);
+      end
+      for (int d = 0; d < 4; d++) begin
+        tiles.push_back(router);
+        directions.push_back(d);
+      end
+      env.kill_links(tiles, directions, $sformatf("router %0d", router));
+      env.wait_mesh(2);
+      env.wait_generators();
+      env.wait_quiet("traffic through the deaths");
+      env.check_drain("after the deaths");
+      env.print_probe_traffic("deaths in operation");
+
+      // Requests to and from the cut-off router, then traffic around the dead links
+      for (int i = 0; i < 3; i++) begin
+        int other = $urandom_range(0, NT - 1);
+        if (other == router) other = (other + 1) % NT;
+        single(other, router, i % 2, "request to the cut-off router");
+        single(router, other, i % 2 == 0, "request from the cut-off router");
+      end
+      for (int t = 0; t < NT; t++) begin
+        fork
+          automatic int source = t;
+          env.paced_traffic(source, 8, uc1_rate(), $urandom(), -1, 0);
+        join_none
+      end
+      env.wait_mesh(2);
+      env.wait_generators();
+      env.wait_quiet("traffic around the dead links");
+      check_death_registers();
+    endtask
+
+    // Count and state of the deaths in every tile's registers
+    task automatic check_death_registers();
+      bit [31:0] counts[NT][8];
+      env.read_counters(counts);
+      env.print_counters(counts);
+      for (int t = 0; t < NT; t++) begin
+        int died = 0;
+        bit [3:0] own_dead;
+        for (int d = 0; d < 4; d++) begin
+          died += link_force::cut[t][d];
+          own_dead[d] = !env.model.link_live(t, d);
+        end
+        if (counts[t][4] != died) begin
+          env.fail($sformatf("tile %0d CNT_LINK_DEATH reads %0d, expected %0d", t, counts[t][4], died));
+        end
+        check_field(t, REG_INT_STATUS, 32'h1, died != 0, "INT_STATUS.LINK_DIED");
+        check_field(t, REG_FAULT_MAP, 32'h00F0_0000, 32'(own_dead) << 20, "FAULT_MAP.OWN_DEAD");
+      end
+    endtask
+
+    task automatic check_field(int t, bit [11:0] addr, bit [31:0] mask, bit [31:0] expected, string what);
+      bit [31:0] rdata;
+      bit slverr;
+      env.reg_access(t, 0, addr, 0, rdata, slverr);
+      if ((rdata & mask) != (expected & mask)) begin
+        env.fail($sformatf("tile %0d %s reads %h, expected %h", t, what, rdata & mask, expected & mask));
+      end
+    endtask
+
+    // Use case 3: CRC errors on the link wires at a fixed rate
+    task automatic uc3_crc();
+      int per_tile = count(40);
+      int unsigned interval = 50;
+      bit stop = 0;
+      bit [31:0] counts[NT][8];
+      longint flipped;
+      longint crc_errors;
+      longint replays;
+      void'($value$plusargs("crc_interval=%d", interval));
+      env.reset_all();
+      env.randomize_ports();
+      env.note($sformatf("%0d transactions per tile, one word with 1 to 3 flipped bits every %0d mesh cycles", per_tile,
+                         interval));
+
+      // Flip bits of the next word on a random link direction
+      fork
+        while (!stop) begin
+          int t = $urandom_range(0, NT - 1);
+          int p = $urandom_range(0, 3);
+          env.wait_mesh(interval);
+          if (env.model.neighbor_of(t, p) >= 0 && link_force::flip_bits[t][p] == 0) begin
+            link_force::flip_bits[t][p] = $urandom_range(1, 3);
+          end
+        end
+      join_none
+      env.generate_all(per_tile, 1);
+      env.wait_mesh(2);
+      env.wait_generators();
+      env.wait_quiet("traffic under CRC errors");
+      stop = 1;
+      foreach (link_force::flip_bits[t, p]) link_force::flip_bits[t][p] = 0;
+      env.wait_mesh(100);
+
+      // Check that every corrupted word was counted and replayed
+      flipped = link_force::total_flipped();
+      env.read_counters(counts);
+      env.print_counters(counts);
+      crc_errors = env.counter_total(counts, 0);
+      replays = env.counter_total(counts, 1);
+      env.note($sformatf("%0d words corrupted, CNT_CRC_ERROR %0d, CNT_REPLAY %0d", flipped, crc_errors, replays));
+      if (flipped == 0) env.fail("no link word was corrupted");
+      if (crc_errors != flipped) env.fail($sformatf("CNT_CRC_ERROR totals %0d, %0d words were corrupted", crc_errors,
+                                                    flipped));
+      if (replays == 0 || replays > 2 * flipped) env.fail($sformatf("CNT_REPLAY totals %0d for %0d corrupted words",
+                                                                   replays, flipped));
+      if (env.counter_total(counts, 4) != 0) env.fail("a link died under the CRC errors");
+      if (env.counter_total(counts, 3) != 0 || env.counter_total(counts, 7) != 0) begin
+        env.fail("CRC errors poisoned flits or timed out transactions");
+      end
+    endtask
+
+    // Use case 3: a link dies under a worm, then under a circuit
+    task automatic uc3_cut();
+      int y = 1;
+      int source = tile_of(0, y);
+      int target = tile_of(MESH_X - 1, y);
+      int west = tile_of(1, y);
+      int east = tile_of(2, y);
+      int cut_tile = -1;
+      int cut_port = -1;
+      axi_txn worm;
+      env.reset_all();
+      short_route_all();
+      env.full_speed_ports();
+
+      // Cut the link under the body of a long write
+      worm = long_write(source, target);
+      link_watch::watch(source, target, 1);
+      env.send(worm);
+      cut_when_crossed(worm, east, 3, cut_tile, cut_port);
+      if (cut_tile < 0) return;
+      env.wait_done(worm, 30000, "write cut under its body");
+      env.wait_quiet("write cut under its body");
+
+      // Route around the dead link
+      // Nothing else is in flight, so what follows must not be cut.
+      env.scoreboard.cut_until = -1;
+      single(source, target, 1, "write around the dead link");
+      single(source, target, 0, "read around the dead link");
+
+      // Cut a hop of the detour under the next long write
+      worm = long_write(source, target);
+      link_watch::watch(source, target, 1);
+      env.send(worm);
+      cut_tile = -1;
+      while (!worm.done && cut_tile < 0) begin
+        foreach (link_watch::crossed_tile[i]) begin
+          int t = link_watch::crossed_tile[i];
+          int p = link_watch::crossed_port[i];
+          if (tile_y(t) == y && p == 3) continue;
+          if (link_watch::body_flits[t][p] >= 6 && !link_watch::tail_seen[t][p]) begin
+            cut_tile = t;
+            cut_port = p;
+            break;
+          end
+        end
+        if (cut_tile < 0) env.wait_mesh(1);
+      end
+      if (cut_tile < 0) begin
+        env.fail($sformatf("%s completed before a detour hop carried six body flits", worm.describe()));
+        return;
+      end
+      env.kill_link(cut_tile, cut_port, $sformatf("detour hop %0d-%0d under a circuit", cut_tile,
+                                                    env.model.neighbor_of(cut_tile, cut_port)));
+      worm.expected_resp[0] = SLVERR;
+      worm.expect_land = 0;
+      worm.cut_hit = 0;
+      env.wait_done(worm, 30000, "write cut on its detour");
+      env.wait_quiet("write cut on its detour");
+
+      // Route around both dead links
+      env.scoreboard.cut_until = -1;
+      single(source, target, 1, "write around both dead links");
+      single(source, target, 0, "read around both dead links");
+      env.check_drain("after the cuts");
+      env.print_probe_traffic("cuts");
+    endtask
+
+    // A 256-beat write that ends with SLVERR and never lands, once a death cuts it
+    function axi_txn long_write(int source, int target);
+      axi_txn write = env.make_quick(source, target, AREA_DATA, 1, 1);
+      void'(env.fixed_shape(write, 255, 3, BURST_INCR));
+      write.addr[11:0] = '0;
+      write.fill_data();
+      foreach (write.wstrb[k]) write.wstrb[k] = 8'hFF;
+      return write;
+    endfunction
+
+    // Cut the link into tile at port once six body flits of the write have crossed it
+    task automatic cut_when_crossed(axi_txn write, int tile, int port, output int cut_tile, output int cut_port);
+      cut_tile = -1;
+      cut_port = -1;
+      while (!write.done && !link_watch::tail_seen[tile][port] && link_watch::body_flits[tile][port] < 6) env.wait_mesh(1);
+      if (write.done || link_watch::tail_seen[tile][port]) begin
+        env.fail($sformatf("%s passed tile %0d port %0d before it could be cut", write.describe(), tile, port));
+        return;
+      end
+      env.kill_link(tile, port, $sformatf("link %0d-%0d under a worm", tile, env.model.neighbor_of(tile, port)));
+      write.expected_resp[0] = SLVERR;
+      write.expect_land = 0;
+      write.cut_hit = 0;
+      cut_tile = tile;
+      cut_port = port;
+    endtask
+
     // A fused-off tile answers DECERR itself and its target stays silent
+    // Destinations keep a live XY path here, so the test needs no detour.
     task automatic fused_tile();
       int dead = 5;
+      env.pick_through_faults = 0;
       env.model.tile_dead[dead] = 1;
       env.apply_fuses();
       env.reset_all();

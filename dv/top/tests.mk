@@ -125,3 +125,67 @@ top_error_counters_TOP := tb_top
 top_error_counters_SEEDS := 1
 top_error_counters_PLUSARGS := +test=error_counters
 top_error_counters_RANDOM_INIT :=
+
+# Use case 1, dead links and routers, at 4 x 4 in CI and 8 x 8 in the regression
+
+TESTS += top_uc1_fuses
+top_uc1_fuses_FLIST := dv/top/tb_top.f
+top_uc1_fuses_TOP := tb_top
+top_uc1_fuses_SEEDS := 1
+top_uc1_fuses_PLUSARGS := +test=uc1_fuses
+top_uc1_fuses_RANDOM_INIT :=
+
+TESTS += top_uc1_kill
+top_uc1_kill_FLIST := dv/top/tb_top.f
+top_uc1_kill_TOP := tb_top
+top_uc1_kill_SEEDS := 1
+top_uc1_kill_PLUSARGS := +test=uc1_kill
+top_uc1_kill_RANDOM_INIT :=
+
+REGRESSION_TESTS += top_uc1_fuses_8x8
+top_uc1_fuses_8x8_FLIST := dv/top/tb_top_8x8.f
+top_uc1_fuses_8x8_TOP := tb_top
+top_uc1_fuses_8x8_SEEDS := 1 2
+top_uc1_fuses_8x8_PLUSARGS := +test=uc1_fuses_8x8
+top_uc1_fuses_8x8_RANDOM_INIT :=
+top_uc1_fuses_8x8_TIMEOUT := 1800
+
+REGRESSION_TESTS += top_uc1_fuses_hotspot_8x8
+top_uc1_fuses_hotspot_8x8_FLIST := dv/top/tb_top_8x8.f
+top_uc1_fuses_hotspot_8x8_TOP := tb_top
+top_uc1_fuses_hotspot_8x8_SEEDS := 1 2
+top_uc1_fuses_hotspot_8x8_PLUSARGS := +test=uc1_fuses_hotspot_8x8
+top_uc1_fuses_hotspot_8x8_RANDOM_INIT :=
+top_uc1_fuses_hotspot_8x8_TIMEOUT := 1800
+
+REGRESSION_TESTS += top_uc1_kill_8x8
+top_uc1_kill_8x8_FLIST := dv/top/tb_top_8x8.f
+top_uc1_kill_8x8_TOP := tb_top
+top_uc1_kill_8x8_SEEDS := 1 2
+top_uc1_kill_8x8_PLUSARGS := +test=uc1_kill_8x8
+top_uc1_kill_8x8_RANDOM_INIT :=
+top_uc1_kill_8x8_TIMEOUT := 1800
+
+# Use case 3, link errors and a link that dies under a packet
+
+TESTS += top_uc3_crc
+top_uc3_crc_FLIST := dv/top/tb_top.f
+top_uc3_crc_TOP := tb_top
+top_uc3_crc_SEEDS := 1
+top_uc3_crc_PLUSARGS := +test=uc3_crc
+top_uc3_crc_RANDOM_INIT :=
+
+TESTS += top_uc3_cut
+top_uc3_cut_FLIST := dv/top/tb_top.f
+top_uc3_cut_TOP := tb_top
+top_uc3_cut_SEEDS := 1
+top_uc3_cut_PLUSARGS := +test=uc3_cut
+top_uc3_cut_RANDOM_INIT :=
+
+REGRESSION_TESTS += top_uc3_crc_long
+top_uc3_crc_long_FLIST := dv/top/tb_top.f
+top_uc3_crc_long_TOP := tb_top
+top_uc3_crc_long_SEEDS := 1 2 3
+top_uc3_crc_long_PLUSARGS := +test=uc3_crc_long +transactions=150 +crc_interval=25
+top_uc3_crc_long_RANDOM_INIT :=
+top_uc3_crc_long_TIMEOUT := 1800
