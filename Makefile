@@ -7,7 +7,10 @@ SHELL := bash
 MAKEFLAGS += --no-builtin-rules --no-print-directory
 
 BUILD := build
-JOBS ?= $(shell nproc)
+# One job per core, and at most one per 4 GiB of memory, because an 8 x 8 or
+# buffer-test simulation takes up to 4 GB
+JOBS ?= $(shell cores=$$(nproc); slots=$$(awk '/^MemTotal/ {print int($$2 / 4194304)}' /proc/meminfo); \
+  jobs=$$(( cores < slots ? cores : slots )); echo $$(( jobs > 0 ? jobs : 1 )))
 TEST_TIMEOUT ?= 600
 KNOWN_FAILURES := dv/known_failures.txt
 
@@ -56,7 +59,7 @@ help:
 TEST_DIR := $(BUILD)/test
 ALL_TESTS := $(TESTS) $(REGRESSION_TESTS)
 SELECTED_TESTS := $(or $(T),$(if $(FULL),$(ALL_TESTS),$(TESTS)))
-seeds_of = $(or $(SEED),$($(1)_SEEDS))
+seeds_of = $(or $(SEED),$(strip $($(1)_SEEDS) $(if $(FULL),$($(1)_REGRESSION_SEEDS))))
 timeout_of = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 RUNS := $(foreach test,$(SELECTED_TESTS),$(addprefix $(test).,$(call seeds_of,$(test))))
 RUN_TARGETS := $(addprefix run-test/,$(RUNS))
@@ -172,6 +175,8 @@ $(ELAB_TARGETS): elab-top/%:
 # ---------------------------------------------------------------- synthesis
 
 SYNTH_DIR := $(BUILD)/synth
+lnc_axi_ni_syn_FLIST := syn/lnc_axi_ni_syn.f
+lnc_axi_ni_syn_SDC := syn/lnc_ni.sdc
 TOP ?= lnc_router
 SYNTH_FLIST := $(or $(FLIST),$($(TOP)_FLIST),rtl/$(TOP).f)
 SYNTH_SDC ?= $(or $($(TOP)_SDC),syn/lnc.sdc)

@@ -14,7 +14,7 @@ circuit_boot_link_k0_SEEDS := 1
 circuit_boot_link_k0_PLUSARGS := +test=boot_link +k=0 +name=circuit_boot_link_k0
 circuit_boot_link_k0_RANDOM_INIT :=
 
-TESTS += circuit_boot_link_k1
+REGRESSION_TESTS += circuit_boot_link_k1
 circuit_boot_link_k1_FLIST := dv/circuit/tb_circuit.f
 circuit_boot_link_k1_TOP := tb_circuit
 circuit_boot_link_k1_SEEDS := 1
@@ -28,7 +28,7 @@ circuit_boot_link_k2_SEEDS := 1
 circuit_boot_link_k2_PLUSARGS := +test=boot_link +k=2 +name=circuit_boot_link_k2
 circuit_boot_link_k2_RANDOM_INIT :=
 
-TESTS += circuit_boot_link_k3
+REGRESSION_TESTS += circuit_boot_link_k3
 circuit_boot_link_k3_FLIST := dv/circuit/tb_circuit.f
 circuit_boot_link_k3_TOP := tb_circuit
 circuit_boot_link_k3_SEEDS := 1
@@ -49,7 +49,7 @@ circuit_case_busy_ttl_reachable_SEEDS := 1
 circuit_case_busy_ttl_reachable_PLUSARGS := +test=case +case=busy_ttl_reachable +name=circuit_case_busy_ttl_reachable
 circuit_case_busy_ttl_reachable_RANDOM_INIT :=
 
-TESTS += circuit_case_busy_ttl_unreachable
+REGRESSION_TESTS += circuit_case_busy_ttl_unreachable
 circuit_case_busy_ttl_unreachable_FLIST := dv/circuit/tb_circuit_3x3_rvc1.f
 circuit_case_busy_ttl_unreachable_TOP := tb_circuit
 circuit_case_busy_ttl_unreachable_SEEDS := 1
@@ -63,21 +63,21 @@ circuit_case_cut_fragment_complete_SEEDS := 1
 circuit_case_cut_fragment_complete_PLUSARGS := +test=case +case=cut_fragment_complete +name=circuit_case_cut_fragment_complete
 circuit_case_cut_fragment_complete_RANDOM_INIT :=
 
-TESTS += circuit_case_pipe_no_bypass
+REGRESSION_TESTS += circuit_case_pipe_no_bypass
 circuit_case_pipe_no_bypass_FLIST := dv/circuit/tb_circuit_3x3_rvc1.f
 circuit_case_pipe_no_bypass_TOP := tb_circuit
 circuit_case_pipe_no_bypass_SEEDS := 1
 circuit_case_pipe_no_bypass_PLUSARGS := +test=case +case=pipe_no_bypass +name=circuit_case_pipe_no_bypass
 circuit_case_pipe_no_bypass_RANDOM_INIT :=
 
-TESTS += circuit_case_pipe_stall_only
+REGRESSION_TESTS += circuit_case_pipe_stall_only
 circuit_case_pipe_stall_only_FLIST := dv/circuit/tb_circuit_3x3_rvc1.f
 circuit_case_pipe_stall_only_TOP := tb_circuit
 circuit_case_pipe_stall_only_SEEDS := 1
 circuit_case_pipe_stall_only_PLUSARGS := +test=case +case=pipe_stall_only +name=circuit_case_pipe_stall_only
 circuit_case_pipe_stall_only_RANDOM_INIT :=
 
-TESTS += circuit_case_stale_claim
+REGRESSION_TESTS += circuit_case_stale_claim
 circuit_case_stale_claim_FLIST := dv/circuit/tb_circuit_3x3_rvc1.f
 circuit_case_stale_claim_TOP := tb_circuit
 circuit_case_stale_claim_SEEDS := 1
@@ -91,7 +91,7 @@ circuit_case_stale_fragment_refusal_SEEDS := 1
 circuit_case_stale_fragment_refusal_PLUSARGS := +test=case +case=stale_fragment_refusal +name=circuit_case_stale_fragment_refusal
 circuit_case_stale_fragment_refusal_RANDOM_INIT :=
 
-TESTS += circuit_case_switch_port_retry
+REGRESSION_TESTS += circuit_case_switch_port_retry
 circuit_case_switch_port_retry_FLIST := dv/circuit/tb_circuit_3x3_rvc1.f
 circuit_case_switch_port_retry_TOP := tb_circuit
 circuit_case_switch_port_retry_SEEDS := 1
@@ -112,7 +112,7 @@ circuit_cache_fault_SEEDS := 1
 circuit_cache_fault_PLUSARGS := +test=cache_fault +name=circuit_cache_fault
 circuit_cache_fault_RANDOM_INIT :=
 
-TESTS += circuit_last_rvc
+REGRESSION_TESTS += circuit_last_rvc
 circuit_last_rvc_FLIST := dv/circuit/tb_circuit_4x4_rvc1.f
 circuit_last_rvc_TOP := tb_circuit
 circuit_last_rvc_SEEDS := 1
@@ -126,7 +126,7 @@ circuit_budget_backtrack_SEEDS := 1
 circuit_budget_backtrack_PLUSARGS := +test=budget_backtrack +name=circuit_budget_backtrack
 circuit_budget_backtrack_RANDOM_INIT :=
 
-TESTS += circuit_review_row7
+REGRESSION_TESTS += circuit_review_row7
 circuit_review_row7_FLIST := dv/circuit/tb_circuit_8x8_w128.f
 circuit_review_row7_TOP := tb_circuit
 circuit_review_row7_SEEDS := 1
@@ -143,11 +143,12 @@ circuit_unreachable_RANDOM_INIT :=
 TESTS += circuit_drain
 circuit_drain_FLIST := dv/circuit/tb_circuit.f
 circuit_drain_TOP := tb_circuit
-circuit_drain_SEEDS := 1 2
+circuit_drain_SEEDS := 1
+circuit_drain_REGRESSION_SEEDS := 2
 circuit_drain_PLUSARGS := +test=drain +links=3 +cycles=2000 +name=circuit_drain
 circuit_drain_RANDOM_INIT :=
 
-TESTS += circuit_death_worm
+REGRESSION_TESTS += circuit_death_worm
 circuit_death_worm_FLIST := dv/circuit/tb_circuit.f
 circuit_death_worm_TOP := tb_circuit
 circuit_death_worm_SEEDS := 1
@@ -171,7 +172,8 @@ circuit_use_case1_short_RANDOM_INIT :=
 REGRESSION_TESTS += circuit_drain_8x8
 circuit_drain_8x8_FLIST := dv/circuit/tb_circuit_8x8_w128.f
 circuit_drain_8x8_TOP := tb_circuit
-circuit_drain_8x8_SEEDS := 1 2 3
+circuit_drain_8x8_SEEDS := 1
+circuit_drain_8x8_REGRESSION_SEEDS := 2 3
 circuit_drain_8x8_PLUSARGS := +test=drain +links=6 +routers=1 +cycles=4000 +name=circuit_drain_8x8
 circuit_drain_8x8_RANDOM_INIT :=
 circuit_drain_8x8_TIMEOUT := 3600

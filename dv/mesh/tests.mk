@@ -7,7 +7,7 @@ mesh_smoke_SEEDS := 1
 mesh_smoke_PLUSARGS := +test=smoke
 mesh_smoke_RANDOM_INIT :=
 
-TESTS += mesh_smoke_random
+REGRESSION_TESTS += mesh_smoke_random
 mesh_smoke_random_FLIST := dv/mesh/tb_mesh.f
 mesh_smoke_random_TOP := tb_mesh
 mesh_smoke_random_SEEDS := 2
@@ -17,7 +17,8 @@ mesh_smoke_random_RANDOM_INIT := lnc_router
 TESTS += mesh_smoke_2x2
 mesh_smoke_2x2_FLIST := dv/mesh/tb_mesh_2x2.f
 mesh_smoke_2x2_TOP := tb_mesh
-mesh_smoke_2x2_SEEDS := 1 2
+mesh_smoke_2x2_SEEDS := 1
+mesh_smoke_2x2_REGRESSION_SEEDS := 2
 mesh_smoke_2x2_PLUSARGS := +test=smoke +name=mesh_smoke_2x2
 mesh_smoke_2x2_RANDOM_INIT := lnc_router
 
@@ -35,7 +36,7 @@ mesh_throughput_SEEDS := 1
 mesh_throughput_PLUSARGS := +test=throughput +warmup=300 +window=600 +loads=400,500
 mesh_throughput_RANDOM_INIT :=
 
-TESTS += mesh_throughput_sweep
+REGRESSION_TESTS += mesh_throughput_sweep
 mesh_throughput_sweep_FLIST := dv/mesh/tb_mesh_8x8_w64.f
 mesh_throughput_sweep_TOP := tb_mesh
 mesh_throughput_sweep_SEEDS := 1
@@ -49,14 +50,14 @@ mesh_sizes_3x5_w64_SEEDS := 1
 mesh_sizes_3x5_w64_PLUSARGS := +test=smoke +name=mesh_sizes_3x5_w64 +packets=300
 mesh_sizes_3x5_w64_RANDOM_INIT := lnc_router
 
-TESTS += mesh_sizes_3x5_w512
+REGRESSION_TESTS += mesh_sizes_3x5_w512
 mesh_sizes_3x5_w512_FLIST := dv/mesh/tb_mesh_3x5_w512.f
 mesh_sizes_3x5_w512_TOP := tb_mesh
 mesh_sizes_3x5_w512_SEEDS := 1
 mesh_sizes_3x5_w512_PLUSARGS := +test=smoke +name=mesh_sizes_3x5_w512 +packets=300
 mesh_sizes_3x5_w512_RANDOM_INIT := lnc_router
 
-TESTS += mesh_sizes_16x2_w64
+REGRESSION_TESTS += mesh_sizes_16x2_w64
 mesh_sizes_16x2_w64_FLIST := dv/mesh/tb_mesh_16x2_w64.f
 mesh_sizes_16x2_w64_TOP := tb_mesh
 mesh_sizes_16x2_w64_SEEDS := 1

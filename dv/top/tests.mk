@@ -10,7 +10,8 @@ top_smoke_RANDOM_INIT :=
 TESTS += top_random
 top_random_FLIST := dv/top/tb_top.f
 top_random_TOP := tb_top
-top_random_SEEDS := 1 2
+top_random_SEEDS := 1
+top_random_REGRESSION_SEEDS := 2
 top_random_PLUSARGS := +test=random
 top_random_RANDOM_INIT :=
 
@@ -66,14 +67,16 @@ top_ni_latency_RANDOM_INIT :=
 TESTS += top_mesh_reset
 top_mesh_reset_FLIST := dv/top/tb_top.f
 top_mesh_reset_TOP := tb_top
-top_mesh_reset_SEEDS := 1 2
+top_mesh_reset_SEEDS := 1
+top_mesh_reset_REGRESSION_SEEDS := 2
 top_mesh_reset_PLUSARGS := +test=mesh_reset
 top_mesh_reset_RANDOM_INIT :=
 
 TESTS += top_tile_reset
 top_tile_reset_FLIST := dv/top/tb_top.f
 top_tile_reset_TOP := tb_top
-top_tile_reset_SEEDS := 1 2
+top_tile_reset_SEEDS := 1
+top_tile_reset_REGRESSION_SEEDS := 2
 top_tile_reset_PLUSARGS := +test=tile_reset
 top_tile_reset_RANDOM_INIT :=
 
@@ -145,7 +148,8 @@ top_uc1_kill_RANDOM_INIT :=
 REGRESSION_TESTS += top_uc1_fuses_8x8
 top_uc1_fuses_8x8_FLIST := dv/top/tb_top_8x8.f
 top_uc1_fuses_8x8_TOP := tb_top
-top_uc1_fuses_8x8_SEEDS := 1 2
+top_uc1_fuses_8x8_SEEDS := 1
+top_uc1_fuses_8x8_REGRESSION_SEEDS := 2
 top_uc1_fuses_8x8_PLUSARGS := +test=uc1_fuses_8x8
 top_uc1_fuses_8x8_RANDOM_INIT :=
 top_uc1_fuses_8x8_TIMEOUT := 1800
@@ -153,7 +157,8 @@ top_uc1_fuses_8x8_TIMEOUT := 1800
 REGRESSION_TESTS += top_uc1_fuses_hotspot_8x8
 top_uc1_fuses_hotspot_8x8_FLIST := dv/top/tb_top_8x8.f
 top_uc1_fuses_hotspot_8x8_TOP := tb_top
-top_uc1_fuses_hotspot_8x8_SEEDS := 1 2
+top_uc1_fuses_hotspot_8x8_SEEDS := 1
+top_uc1_fuses_hotspot_8x8_REGRESSION_SEEDS := 2
 top_uc1_fuses_hotspot_8x8_PLUSARGS := +test=uc1_fuses_hotspot_8x8
 top_uc1_fuses_hotspot_8x8_RANDOM_INIT :=
 top_uc1_fuses_hotspot_8x8_TIMEOUT := 1800
@@ -161,7 +166,8 @@ top_uc1_fuses_hotspot_8x8_TIMEOUT := 1800
 REGRESSION_TESTS += top_uc1_kill_8x8
 top_uc1_kill_8x8_FLIST := dv/top/tb_top_8x8.f
 top_uc1_kill_8x8_TOP := tb_top
-top_uc1_kill_8x8_SEEDS := 1 2
+top_uc1_kill_8x8_SEEDS := 1
+top_uc1_kill_8x8_REGRESSION_SEEDS := 2
 top_uc1_kill_8x8_PLUSARGS := +test=uc1_kill_8x8
 top_uc1_kill_8x8_RANDOM_INIT :=
 top_uc1_kill_8x8_TIMEOUT := 1800
@@ -185,7 +191,8 @@ top_uc3_cut_RANDOM_INIT :=
 REGRESSION_TESTS += top_uc3_crc_long
 top_uc3_crc_long_FLIST := dv/top/tb_top.f
 top_uc3_crc_long_TOP := tb_top
-top_uc3_crc_long_SEEDS := 1 2 3
+top_uc3_crc_long_SEEDS := 1
+top_uc3_crc_long_REGRESSION_SEEDS := 2 3
 top_uc3_crc_long_PLUSARGS := +test=uc3_crc_long +transactions=150 +crc_interval=25
 top_uc3_crc_long_RANDOM_INIT :=
 top_uc3_crc_long_TIMEOUT := 1800

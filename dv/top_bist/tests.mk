@@ -10,35 +10,36 @@ top_bist_off_SEEDS := 1
 top_bist_off_PLUSARGS := +test=bist_off +name=top_bist_off +cycles=3000 +window=6
 top_bist_off_RANDOM_INIT :=
 
-TESTS += top_bist_detect
+REGRESSION_TESTS += top_bist_detect
 top_bist_detect_FLIST := dv/top_bist/tb_top_bist.f
 top_bist_detect_TOP := tb_top_bist
-top_bist_detect_SEEDS := 1 2
+top_bist_detect_SEEDS := 1
+top_bist_detect_REGRESSION_SEEDS := 2
 top_bist_detect_PLUSARGS := +test=bist_detect +name=top_bist_detect +sites=ram +faults=6 $(TOP_BIST_SHORT)
 top_bist_detect_RANDOM_INIT :=
 
-TESTS += top_bist_detect_side
+REGRESSION_TESTS += top_bist_detect_side
 top_bist_detect_side_FLIST := dv/top_bist/tb_top_bist.f
 top_bist_detect_side_TOP := tb_top_bist
 top_bist_detect_side_SEEDS := 1
 top_bist_detect_side_PLUSARGS := +test=bist_detect +name=top_bist_detect_side +sites=side +faults=6 $(TOP_BIST_SHORT)
 top_bist_detect_side_RANDOM_INIT :=
 
-TESTS += top_bist_spares
+REGRESSION_TESTS += top_bist_spares
 top_bist_spares_FLIST := dv/top_bist/tb_top_bist.f
 top_bist_spares_TOP := tb_top_bist
 top_bist_spares_SEEDS := 1
 top_bist_spares_PLUSARGS := +test=bist_spares +name=top_bist_spares +sites=ram $(TOP_BIST_SHORT)
 top_bist_spares_RANDOM_INIT :=
 
-TESTS += top_bist_port_fail
+REGRESSION_TESTS += top_bist_port_fail
 top_bist_port_fail_FLIST := dv/top_bist/tb_top_bist.f
 top_bist_port_fail_TOP := tb_top_bist
 top_bist_port_fail_SEEDS := 1
 top_bist_port_fail_PLUSARGS := +test=bist_port_fail +name=top_bist_port_fail +sites=ram +cycles=4000 $(TOP_BIST_SHORT)
 top_bist_port_fail_RANDOM_INIT :=
 
-TESTS += top_bist_local_fail
+REGRESSION_TESTS += top_bist_local_fail
 top_bist_local_fail_FLIST := dv/top_bist/tb_top_bist.f
 top_bist_local_fail_TOP := tb_top_bist
 top_bist_local_fail_SEEDS := 1
@@ -48,11 +49,12 @@ top_bist_local_fail_RANDOM_INIT :=
 TESTS += top_bist_coupling
 top_bist_coupling_FLIST := dv/top_bist/tb_top_bist.f
 top_bist_coupling_TOP := tb_top_bist
-top_bist_coupling_SEEDS := 1 2
+top_bist_coupling_SEEDS := 1
+top_bist_coupling_REGRESSION_SEEDS := 2
 top_bist_coupling_PLUSARGS := +test=bist_coupling +name=top_bist_coupling $(TOP_BIST_SHORT)
 top_bist_coupling_RANDOM_INIT :=
 
-TESTS += top_bist_tail
+REGRESSION_TESTS += top_bist_tail
 top_bist_tail_FLIST := dv/top_bist/tb_top_bist.f
 top_bist_tail_TOP := tb_top_bist
 top_bist_tail_SEEDS := 1
@@ -70,7 +72,8 @@ bist_cost_4x4_RANDOM_INIT :=
 REGRESSION_TESTS += top_bist_acceptance
 top_bist_acceptance_FLIST := dv/top_bist/tb_top_bist.f
 top_bist_acceptance_TOP := tb_top_bist
-top_bist_acceptance_SEEDS := 1 2
+top_bist_acceptance_SEEDS := 1
+top_bist_acceptance_REGRESSION_SEEDS := 2
 top_bist_acceptance_PLUSARGS := +test=bist_acceptance +name=top_bist_acceptance +sites=both +faults=8 +window=4
 top_bist_acceptance_RANDOM_INIT :=
 top_bist_acceptance_TIMEOUT := 14400
@@ -78,7 +81,8 @@ top_bist_acceptance_TIMEOUT := 14400
 REGRESSION_TESTS += top_bist_coupling_1024
 top_bist_coupling_1024_FLIST := dv/top_bist/tb_top_bist.f
 top_bist_coupling_1024_TOP := tb_top_bist
-top_bist_coupling_1024_SEEDS := 1 2 3
+top_bist_coupling_1024_SEEDS := 1
+top_bist_coupling_1024_REGRESSION_SEEDS := 2 3
 top_bist_coupling_1024_PLUSARGS := +test=bist_coupling +name=top_bist_coupling_1024
 top_bist_coupling_1024_RANDOM_INIT :=
 top_bist_coupling_1024_TIMEOUT := 3600
@@ -86,7 +90,8 @@ top_bist_coupling_1024_TIMEOUT := 3600
 REGRESSION_TESTS += bist_cost
 bist_cost_FLIST := dv/top_bist/tb_bist_cost.f
 bist_cost_TOP := tb_bist_cost
-bist_cost_SEEDS := 1 2
+bist_cost_SEEDS := 1
+bist_cost_REGRESSION_SEEDS := 2
 bist_cost_PLUSARGS := +name=bist_cost +period=1024 +load=300 +warmup=2000 +window=20000
 bist_cost_RANDOM_INIT :=
 bist_cost_TIMEOUT := 7200
