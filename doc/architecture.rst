@@ -17,8 +17,8 @@ lnc_tile_axi/axis  one router, one NI and ``lnc_regs``
 lnc_router         five input units, allocator, crossbar, four links, route and probe logic, fault manager
 lnc_ibuf           slot pool of one input port, per-VC logical FIFOs, redirection table, SECDED, credit return
 lnc_bist           in-field test of one slot pool, one per input port
-lnc_route          lookahead XY routing, fault map use, reroute cache, one per input port
-lnc_probe          probes, circuit setup and teardown, circuit records and claims
+lnc_route          lookahead XY routing, fault map use, probe diversion, poisoned tails, one per input port
+lnc_probe          probes, circuit setup and teardown, circuit records, claims, reroute cache
 lnc_alloc          separable VC and switch allocators with speculation, QoS and age priority
 lnc_xbar           crossbar, output registers, per-VC credit counters and advertised depths
 lnc_link           CRC, sequence numbers, replay buffer, acknowledgment, heartbeat, error threshold
@@ -45,6 +45,11 @@ lnc_fault_if        fault map                              ``source``: fmgr     
 lnc_cfg_if          configuration and router events        ``regs``: lnc_regs (cfg)             ``unit``: router, NI (events back)
 lnc_reg_if          register accesses in the mesh domain   ``master``: APB bridge               ``slave``: register file
 lnc_bist_if         raw slot access, swaps, depth changes  ``engine``: bist                     ``pool``: ibuf
+lnc_probe_in_if     probe arrivals, switching heads,       ``probe``: probe                     ``route``, ``input_unit``,
+                    binds, holds, sinks and notices of                                          ``allocator``: route, ibuf, alloc
+                    one input port
+lnc_probe_out_if    probe flits and returned credits of    ``probe``: probe                     ``datapath``: xbar
+                    one output port
 ==================  =====================================  ===================================  =========================================
 
 Every interface also has a ``mon`` modport where a checker needs one.
@@ -178,7 +183,7 @@ Links
 
 Every word that carries a flit or a control message gets a 4-bit sequence number and stays in the 8-entry replay buffer until it is acknowledged. Acknowledgments and heartbeat words are not sequenced, so acknowledgments are never themselves acknowledged. The receiver accepts only the next expected sequence number, discards anything else, and asks for a replay from the first missing word. The transmitter also replays when its oldest word stays unacknowledged for REPLAY_TIMEOUT cycles. The acknowledgment loop is about six cycles, inside the eight entries, so an error-free link runs at one flit per cycle. An idle transmitter sends a heartbeat word at least every HEARTBEAT_TIMEOUT / 4 cycles.
 
-A link is declared dead when no good word arrives for HEARTBEAT_TIMEOUT cycles, when its CRC errors plus replays within ERROR_WINDOW cycles exceed ERROR_THRESHOLD, when its input pool fails, or when the fault manager forces it (``force_dead``, from FAULT_SET or the fuses). The side that declares a link dead stops transmitting altogether, so the neighbor's heartbeat timer expires as well and death is symmetric. A dead link stays dead until the mesh reset. The local port between router and NI has no link layer.
+A link is declared dead when no good word arrives for HEARTBEAT_TIMEOUT cycles, when its CRC errors plus replays within ERROR_WINDOW cycles exceed ERROR_THRESHOLD, when its input pool fails, or when the fault manager forces it (``force_dead``, from FAULT_SET, the fuses, a failed pool, a neighbor's report or a dead router). The side that declares a link dead stops transmitting altogether, so the neighbor's heartbeat timer expires as well and death is symmetric. A dead link stays dead until the mesh reset. The local port between router and NI has no link layer.
 
 Slot pool and in-field test
 ---------------------------
@@ -209,7 +214,9 @@ The rules of this section were settled by the probe model. *Protocol models* num
 Probe protocol
 ~~~~~~~~~~~~~~
 
-The switch router keeps the packet in its normal input VC and sets up a circuit for it with a probe. A probe is a single flit on a recovery VC of the packet's class. At every router its candidates are the live productive ports first, then, while its detour budget lasts, the live non-productive ports other than the one it came in on. A port named by the reroute cache for the destination is tried first within its group. A probe never waits, so a candidate without a free recovery VC is refused at once. A refusal is dead (link or neighbor dead), budget, loop (a hop held by the same attempt of the same packet, counted like dead) or busy (a hop held by another circuit or by an earlier attempt of the same packet, or claimed by an older packet). A busy refusal sets a busy flag, which PROBE, NACK and KILL carry back to the switch router. At the destination router the local recovery VC is the only candidate and costs no TTL, so no flit reaches an NI before its circuit is complete.
+The switch router keeps the packet in its normal input VC and sets up a circuit for it with a probe. A probe is a single flit on a recovery VC of the packet's class. At every router its candidates are the live productive ports first, then, while its detour budget lasts, the live non-productive ports other than the one it came in on. At the switch router the port the packet arrived on is a candidate too, so a packet can turn back the way it came. A port named by the reroute cache for the destination is tried first within its group. A probe never waits, so a candidate without a free recovery VC is refused at once. A refusal is dead (link or neighbor dead), budget, loop (a hop held by the same attempt of the same packet, counted like dead) or busy (a hop held by another circuit or by an earlier attempt of the same packet, or claimed by an older packet). A busy refusal sets a busy flag, which PROBE, NACK and KILL carry back to the switch router. At the destination router the local recovery VC is the only candidate and costs no TTL, so no flit reaches an NI before its circuit is complete.
+
+A probe flit takes no credit. The output unit sends it in a cycle that the switch leaves free, and the next router's ``lnc_route`` takes it out of stage 1 before the pool, so it lands in the circuit record of its input recovery VC. The sender holds that VC for the circuit, so at most one probe is ever in flight on it. Recovery output VCs are given only by ``lnc_probe``, never by VC allocation. Once a hop is committed, ``lnc_probe`` binds the input VC to its output port and recovery VC, and the allocator then moves the circuit's flits with the credits of that VC like any active VC. At the switch router the packet's own normal VC is bound to the first hop, and its reads keep their slots (held copies) until COMPLETE frees them or a KILL rewinds the VC to the packet's head. The signals between ``lnc_probe`` and the datapath are described in *Router* and *Probe unit*.
 
 Each router on the path keeps a circuit record for the circuit's input VC. It holds the owner (source tile, tag and attempt number), the output port, the ports tried, its own detour budget, u, the TTL, the busy flag, the mode, and whether COMPLETE has passed, the record was killed or its input link died. The output VC state holds the owner, the attempt number and whether the hop is committed, COMPLETE was received and a flit and the tail were sent.
 
@@ -276,7 +283,9 @@ When a link dies, every packet and circuit using it ends exactly once.
 
 ABORT frees a killed record. Any other record that receives ABORT must have seen COMPLETE, and it passes ABORT on and frees itself.
 
-``lnc_fmgr`` takes fault state from the fuses at reset and from the links, pools and FAULT_SET in operation. It sends the router's link state to its neighbors, flushes the reroute cache and raises the register events.
+``lnc_fmgr`` takes fault state from the fuses at reset and from the links, pools and FAULT_SET in operation. It sends the router's link state to its neighbors in fault-state messages, flushes the reroute cache and raises the register events. A router whose local pool fails sends its neighbors a fault-state message with its router-dead bit and kills its four links 32 cycles later, so the neighbors mark it dead. The time a change takes to reach every router that routes by it is given in *Interface*.
+
+Upstream of a dead link, the allocator drops the rest of every active wormhole packet toward it. Downstream, ``lnc_route`` writes a synthesized poisoned tail into every VC of the dead input that holds an open packet, each as soon as the VC has a free entry.
 
 Deadlock freedom
 ----------------

@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19.
 
-Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<name>``. Most ``lnc_ibuf`` tests are also registered for the local, minimum and maximum configurations (for example ``ibuf_local_retire``, ``ibuf_min_retire`` and ``ibuf_max_retire`` beside ``ibuf_retire``). Model runs are named as ``make model`` prints them, where ``probe_s<n>_k*`` stands for scenario n of the probe model at K = 0 to 4. The counterexample cases of ``dv/tests/cases`` become directed tests once ``lnc_probe`` exists. A test marked pending is not written yet. This table does not record results, and a failing test is listed in *Known issues*.
+Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<name>``. Most ``lnc_ibuf`` tests are also registered for the local, minimum and maximum configurations (for example ``ibuf_local_retire``, ``ibuf_min_retire`` and ``ibuf_max_retire`` beside ``ibuf_retire``). Model runs are named as ``make model`` prints them, where ``probe_s<n>_k*`` stands for scenario n of the probe model at K = 0 to 4. The counterexample cases of ``dv/tests/cases`` run as the ``circuit_case_*`` tests. A test marked pending is not written yet. This table does not record results, and a failing test is listed in *Known issues*.
 
 .. list-table::
    :header-rows: 1
@@ -28,32 +28,32 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - A probe finds the destination's local recovery VC busy, backtracks until no hop is uncommitted and is killed, so a packet between connected tiles is lost.
      - high
      - The switch router keeps released flits until COMPLETE, so a KILL before COMPLETE loses nothing, and it retries in hold mode. An attempt that met a busy refusal is always retried (see 19).
-     - ``make model`` (``probe_s1_k*``), case ``model_busy_ttl_reachable.txt``. A contention test in ``lnc_probe`` and the use case 1 run with the exactly-once check are pending
+     - ``make model`` (``probe_s1_k*``), case ``model_busy_ttl_reachable.txt``. ``circuit_case_busy_ttl_reachable``, ``circuit_last_rvc`` (two probes from opposite ends for one recovery VC), ``probe_kill_retry`` and ``probe_busy_retry``, and the exactly-once check of ``circuit_use_case1_short``
    * - 4
      - With K = 1 the acknowledgment and the uncommitted count disagree by one hop, so the hop just entered is committed and then released by a NACK, stranding data and credits.
      - high
      - A probe entering hop m commits hop m - K, so exactly min(m, K) hops are uncommitted. A NACK for a committed hop is an error.
-     - ``make model`` (every ``probe_s<n>_k*`` run checks commitment at K = 0 to 4). The assertion in ``lnc_probe`` and a probe test at every K are pending
+     - ``make model`` (every ``probe_s<n>_k*`` run checks commitment at K = 0 to 4). ``circuit_boot_link_k0`` to ``circuit_boot_link_k4`` (one-flit, two-flit and long packets through a circuit at every K), ``probe_k0`` and ``probe_k2``, the ``lnc_probe_chk`` assertion that no NACK arrives for a committed hop, and the link monitor of ``dv/circuit``
    * - 5
      - A killed response gives an error notice addressed to the target, which completes an unrelated tag of the target's own, and the real response later completes a reissued tag with wrong data.
      - medium
      - Notices are built only from class 0 packets. A lost class 1 packet is dropped and counted, and the initiator's timeout answers. Stream credit returns are running totals.
-     - ``ni_faults`` checks that a dropped response is answered once, by the timeout. The router side (notices only from class 0) is pending with ``lnc_probe``
+     - ``ni_faults`` checks that a dropped response is answered once, by the timeout. ``probe_decerr`` and ``circuit_unreachable`` (class 0 gets a notice, class 1 is dropped and counted)
    * - 6
      - A link dies under a committed circuit. The switch router sends a SLVERR notice and the destination also answers the poisoned packet, so the transaction completes twice and the second completion hits a reissued tag.
      - high
      - KILL is marked cut when a flit had crossed the dead hop, and then no notice is sent. No message goes backward on a hop after COMPLETE has passed it, so the switch router never sends a SLVERR notice. Downstream closes with a poisoned tail only if it had received a flit. Tags completed with an error are held for two to three drain bounds.
-     - ``make model`` (``probe_s5_k*``, a link death at any step), case ``model_cut_fragment_complete.txt``, ``ni_poison`` for one completion per poisoned packet. The use case 3 test that kills a link under a worm and under a circuit is pending
+     - ``make model`` (``probe_s5_k*``, a link death at any step), case ``model_cut_fragment_complete.txt``, ``ni_poison`` for one completion per poisoned packet. ``circuit_death_circuit`` (a link dies under a committed circuit, one completion, no notice), ``circuit_death_worm``, ``top_uc3_cut``
    * - 7
      - On 8 x 8 with K = 1, detour limit 1 and five chosen dead links, the probe from (3,3) is stuck at (4,4) with every hop behind it committed, and the packet is killed though a path south exists.
      - high
      - A stuck front sends KILL, and the lossless retry runs in hold mode, which can backtrack to the switch router and try the other side.
-     - ``make model`` (stuck fronts retried in hold mode on 3 x 3 at K = 0 to 4). The directed test with this fault set at K = 1 is pending
+     - ``make model`` (stuck fronts retried in hold mode on 3 x 3 at K = 0 to 4). ``circuit_review_row7`` at K = 1 and detour limit 1, with links (3,3)-(4,3), (4,4)-(5,4), (4,4)-(4,5), (4,3)-(5,3) and (4,3)-(4,2) dead, because the case does not name its five links. Every packet arrives
    * - 8
      - With one VC per class and no spares left, a VC's depth reaches zero while a worm is in it. The rest of the worm waits upstream forever and the link still counts as live.
      - high
      - Before a VC reaches zero a slot is moved to it from the deepest VC of the port. A port that cannot give every VC one slot fails and its link dies. Spares run out sooner than one per test would suggest, because a test keeps two slots out.
-     - ``ibuf_retire`` (slots retired under traffic until the port fails, slots lent between VCs) and ``ibuf_shrink``, with the credit invariant of ``lnc_ibuf_chk``. The test with ``lnc_bist`` is pending
+     - ``ibuf_retire`` (slots retired under traffic until the port fails, slots lent between VCs) and ``ibuf_shrink``, with the credit invariant of ``lnc_ibuf_chk``. ``bist_min_exhaust`` and ``bist_local_exhaust`` retire slots with the test engine until the port fails, and ``bist_mesh_2x2_retire`` retires six slots past the spares with the mesh credit checker on
    * - 9
      - A mesh reset clears a crossing FIFO's read pointer while the tile side keeps its write pointer, so stale requests are replayed. A 1-bit epoch wraps after two tile resets and a stale response completes a new read.
      - high
@@ -68,7 +68,7 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - Use case 1 puts about 0.05 circuits per cycle through a port beside a dead edge link, each holding the hop for 6K + 8 cycles or more, a load of 1.0 on a single recovery VC at K = 2.
      - high
      - Three recovery VCs of four slots per class by default. Row 15 lengthens the hold, and the probe model estimates refusal rates of 19% to 27%, which *Known issues* tracks.
-     - use case 1 acceptance run (8 x 8, six dead links, 0.1 load) reporting probe refusals and the latency ratio (pending)
+     - ``circuit_use_case1`` (8 x 8, six dead links, 0.1 load) reports launches, NACKs and the latency ratio. It fails its latency target (5.67 against 2, see *Known issues*) with no NACK or KILL counted
    * - 12
      - Stage 2 is about 33 gate levels (2.35 ns) against the 1.876 ns period: credit gating, priority arbitration on a 5-bit key, output arbitration, speculative masking, redirection lookup and RAM address fan-out.
      - high
@@ -78,7 +78,7 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - A fused-off destination returns SLVERR, late: committed hops force a KILL and busy refusals cause retries, so the answer comes after many TTLs.
      - high
      - NACK and KILL carry causes and the busy flag. DECERR comes only from an attempt that met no busy refusal, and every other attempt is retried (see 19).
-     - ``make model`` (``probe_s3_k*`` and ``probe_s4_k*``, unreachable destinations with a competing packet). Tests of a fused-off or cut-off destination under load, checking DECERR within the DECERR bound, are pending
+     - ``make model`` (``probe_s3_k*`` and ``probe_s4_k*``, unreachable destinations with a competing packet). ``circuit_unreachable`` (a fused-off router and a cut-off tile, notices within B_DECERR at zero load, then under background load) and ``circuit_case_busy_ttl_unreachable``
    * - 14
      - A master streaming writes on one AWID gets about 0.36 beats per cycle between adjacent tiles, and the held AW stalls W for every later write.
      - medium
@@ -88,7 +88,7 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - A short packet's tail passes a circuit hop and releases it before COMPLETE or KILL arrives, so the backward message finds no record. The switch router never frees its copies, or a KILL cannot discard the circuit's flits.
      - high
      - A hop's record and recovery VC are kept until both the tail and COMPLETE have passed it, or until NACK or the ABORT after a KILL. No message goes backward on a hop after COMPLETE has passed it. Hop 1 is then held about max(6K + F + 9, 6n) cycles, see *Architecture*.
-     - ``make model`` (``probe_s1_k*`` to ``probe_s5_k*``, and ``probe_tail_frees_hop``, which restores the old rule and must find its counterexample), case ``model_tail_release_complete.txt``. Single-flit and two-flit packets through circuits are pending with ``lnc_probe``
+     - ``make model`` (``probe_s1_k*`` to ``probe_s5_k*``, and ``probe_tail_frees_hop``, which restores the old rule and must find its counterexample), case ``model_tail_release_complete.txt``. ``circuit_case_tail_release_complete``, and one-flit and two-flit packets through circuits in ``circuit_boot_link_k0`` to ``circuit_boot_link_k4``
    * - 16
      - A tile reset in mid-packet leaves a worm without a tail in the network, holding VCs along its path forever.
      - high
@@ -103,12 +103,12 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - Two reads with one ARID to one tile take different VCs or a circuit, and the second reaches the target first. A write from another master between them lets the later read return older data than the earlier one.
      - medium
      - A read is held while an earlier read with the same ARID to the same tile is outstanding. Reads with one ID to different tiles may still overlap.
-     - ``ni_same_id_read`` (same-ID reads delayed in the network with a write from another tile between them), ``top_same_id_reads`` and ``top_fifo_order``. A delay through a circuit is pending with ``lnc_probe``
+     - ``ni_same_id_read`` (same-ID reads delayed in the network with a write from another tile between them), ``top_same_id_reads`` and ``top_fifo_order``. A delay through a circuit is not tested with same-ID reads
    * - 19
      - Under load, busy refusals decide the outcome. An unreachable destination returns SLVERR, and a packet to a connected tile runs out of TTL while waiting for recovery VCs and is dropped.
      - high
      - There is no separate search. DECERR comes only from an attempt that returns with no candidate left, or runs out of TTL in hold mode, without a busy refusal. Every other failed attempt is retried in hold mode with the TTL reloaded and a backoff that doubles after each busy failure, and claims give older packets the recovery VCs first.
-     - ``make model`` (``probe_s3_k*``, ``probe_s4_k*``, and ``probe_shared_ttl_unreachable`` and ``probe_shared_ttl_reachable``, which restore the old rule and must find SLVERR), cases ``model_busy_ttl_unreachable.txt``, ``model_busy_ttl_reachable.txt``, ``model_switch_port_retry.txt``, ``model_stale_claim.txt`` and ``model_stale_fragment_refusal.txt``. The use case 1 run with hot-spot load on one fault and a fused-off destination under load are pending
+     - ``make model`` (``probe_s3_k*``, ``probe_s4_k*``, and ``probe_shared_ttl_unreachable`` and ``probe_shared_ttl_reachable``, which restore the old rule and must find SLVERR), cases ``model_busy_ttl_unreachable.txt``, ``model_busy_ttl_reachable.txt``, ``model_switch_port_retry.txt``, ``model_stale_claim.txt`` and ``model_stale_fragment_refusal.txt``. ``circuit_case_busy_ttl_unreachable``, ``circuit_case_busy_ttl_reachable``, ``circuit_case_switch_port_retry``, ``circuit_case_stale_claim`` and ``circuit_case_stale_fragment_refusal`` run those cases, and ``circuit_unreachable`` a fused-off destination under background load. A use case 1 run with hot-spot load is not written at the mesh level
    * - 20
      - A stream receiver's last credit return is lost, or the last segment of a burst is lost, and the sender waits for credit forever.
      - high
@@ -133,7 +133,7 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - The local input pool fails. The NI can no longer inject and its requests wait forever.
      - medium
      - A failed local port kills the router's four links, so the tile becomes unreachable and its NI completes new requests with DECERR.
-     - ``ibuf_local_retire`` and ``ibuf_flag_fault`` fail a pool in the unit. Killing the four links and the DECERR that follows are pending with ``lnc_bist`` and the fault handling
+     - ``ibuf_local_retire`` and ``ibuf_flag_fault`` fail a pool in the unit. ``fmgr_router_death`` kills the four links and shows the router dead to its neighbors. A top-level test of a local pool failure and the DECERR that follows is not written
    * - 25
      - A stream destination becomes unreachable. Its channel never gets credit back and its beats hold ``s_axis`` for every other channel.
      - medium

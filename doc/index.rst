@@ -12,6 +12,7 @@ Leticia-NoC is a fault-tolerant 2D-mesh network on chip for up to 16 x 16 tiles,
    link
    ibuf
    router
+   probe
    models
    synthesis
    performance

@@ -40,58 +40,87 @@ Receiver, ``link_rx`` to the input register  10%    188        input delay of 1,
 Pipeline stages
 ---------------
 
-``syn/lnc_router_syn.stages`` groups the paths by where they start and end, and the run writes the worst path of each group to ``stage_<name>.txt``. Stage 4 is reported at both ends of the link, because the input register of the neighbor closes it.
+``syn/lnc_router_syn.stages`` groups the paths by where they start and end, and the run writes the worst path of each group to ``stage_<name>.txt``. A line without ``->`` takes every path into its ends. Stage 4 is reported at both ends of the link, because the input register of the neighbor closes it. The groups that begin with 5 hold the paths of the link layer, the slot pool, the probe unit, the buffer test and the fault manager that no pipeline stage holds.
 
-============  =====================================================  =========================================================
-Stage         Paths start at                                         Paths end at
-============  =====================================================  =========================================================
-1_bw_rc       link input register, receiver sequence, local inject   slot write pins of the RAM, VC ring and front state
-2_va_sa       VC front state, allocator state, output unit state     RAM read address, registered grants, credit counters,
-                                                                     allocator and VC state, credit return
-3_st          RAM read data, registered grants                       output register, error events
-4_lt          output register, link transmitter and receiver state   ``link_tx`` ports, transmitter state
-4_lt_capture  ``link_rx`` ports                                      link input register
-============  =====================================================  =========================================================
+============  ========================================================  ========================================================
+Stage         Paths start at                                            Paths end at
+============  ========================================================  ========================================================
+1_bw_rc       link input register, receiver sequence, link dead flag,   slot write pins of the RAM, slot sideband, route state,
+              route state, local inject                                 pool, VC ring and front state
+2_va_sa       VC front state, allocator state, probe unit, output unit  RAM read address, registered grants and read, notice and
+              state                                                     peek taps, probe flit register, credit counters,
+                                                                        allocator, VC and pool state
+3_st          RAM read data, registered grants and read, notice tap,    output register, error events
+              probe flit register
+4_lt          output register, link transmitter and receiver state      ``link_tx`` ports, transmitter state
+4_lt_capture  ``link_rx`` ports                                         link input register
+5_link        link layer state                                          credit return, error and silence monitors
+5_pool        pool state                                                pool state, VC ring and front state
+5_probe       any register or port                                      probe unit
+5_bist        any register or port                                      buffer test, raw slot read, port failure
+5_fmgr        fault manager, fault map among it                         any register or RAM
+============  ========================================================  ========================================================
 
 Results
 -------
 
-The figures below come from ``make synth TOP=lnc_router_syn`` on the committed RTL. The slacks are those of the stage reports. They take the clock as ideal and wires by fan-out, and they leave the buffering of heavy nets to layout, so they are pessimistic on nets that fan out to many registers. The arrival counts from the clock edge and includes the clock-to-output time of the launching register or macro, or the input delay of a port. Levels are the cells between the launching element and the endpoint.
+The figures below come from ``make synth TOP=lnc_router_syn`` on the router with the probe unit, the buffer test and the fault manager. The slacks are those of the stage reports. They take the clock as ideal and wires by fan-out, and they leave the buffering of heavy nets to layout, so they are pessimistic on nets that fan out to many registers. The arrival counts from the clock edge and includes the clock-to-output time of the launching register or macro, or the input delay of a port. Levels are the cells between the launching element and the endpoint.
 
-============  ======================================  ==========================================  ============  ======  ==========
-Stage         Worst path start                        Worst path end                              Arrival (ps)  Levels  Slack (ps)
-============  ======================================  ==========================================  ============  ======  ==========
-1_bw_rc       west link input register (``word``)     west input, VC 6 route (``route_port_q``)   1,773         27      +74
-2_va_sa       south output credit (``credit_ok_q``)   north input, VC 5 route (``route_port_q``)  2,021         40      -175
-3_st          west input slot RAM                     local output register (``out_sb_q``)        1,413         16      +433
-4_lt          north link skid count (``skid_count``)  north ``link_tx_word``                      1,306         20      +7
-4_lt_capture  north ``link_rx_valid``                 north link input valid (``word_valid``)     1,713         1       +135
-============  ======================================  ==========================================  ============  ======  ==========
+============  ======================================  ===========================================  ============  ======  ==========
+Stage         Worst path start                        Worst path end                               Arrival (ps)  Levels  Slack (ps)
+============  ======================================  ===========================================  ============  ======  ==========
+1_bw_rc       east link input register (``word``)     east input sideband (``side_q``)             2,403         29      -538
+2_va_sa       west output credit (``credit_ok_q``)    west input RAM read address                  2,080         46      -254
+3_st          local input slot RAM                    local output register (``out_sb_q``)         1,541         21      +324
+4_lt          south link sequence (``send_seq``)      south ``link_tx_word``                       1,170         19      +143
+4_lt_capture  south ``link_rx_valid``                 south link input valid (``word_valid``)      1,713         1       +134
+5_link        south link skid count (``skid_count``)  south link error count (``error_count``)     1,890         29      -44
+5_pool        local pool target (``target_index_q``)  local slot state (``state_q``)               2,077         22      -231
+5_probe       probe record stage (``s2_rec``)         probe claim timer (``claim_timer``)          2,260         39      -413
+5_bist        north output credit (``credit_ok_q``)   north input raw sideband (``side_rdata_q``)  1,986         47      -140
+5_fmgr        fault map (``map_q``)                   west input RAM read address                  2,084         46      -258
+============  ======================================  ===========================================  ============  ======  ==========
 
-The synthesis log also estimates the layout of the whole design (wires, clock tree and port buffers). By that estimate the clock is missed by 52 ps, on a stage 2 path from the route state of one VC to that of another.
+The synthesis log also estimates the layout of the whole design (wires, clock tree and port buffers). By that estimate the clock is missed by 137 ps, on a path from the fault map to the credit counter of the west input pool.
 
 =====================================  ========
 Area                                   Value
 =====================================  ========
-Cells                                  123,160
-Registers                              23,183
-Cell area (um\ :sup:`2`)               23,399
+Cells                                  332,041
+Registers                              52,378
+Cell area (um\ :sup:`2`)               45,555
 ``fakeregfile_64x64`` macros           25
 Macro area (um\ :sup:`2`)              5,733
 =====================================  ========
 
-Each input port holds five macros side by side, because a slot word is 273 bits wide and a macro is 64 bits wide.
+Each input port holds five macros side by side, because a slot word is 273 bits wide and a macro is 64 bits wide. The register count has more than doubled since the router had no probe unit and no buffer test (123,160 cells and 23,183 registers then), mostly from the circuit records and from the slot sideband, which is stored three times in flops.
 
-Missed stage
-------------
+Missed stages
+-------------
 
-Stage 2 misses by 175 ps. The path runs from a registered credit flag through the input and output switch arbiters and the speculation check to the read grant, which fans out to the RAM read address and to the front state of every VC. The worst endpoint is the route state of a VC (``route_port_q``), because synthesis merges the prepared front update back into enable logic behind the read grant. *Known issues* lists the miss.
+Stage 1 misses by 538 ps. The write slot is decoded into the enables of the slot sideband (``side_q``, 8,778 bits), and these nets fan out to more than 30 loads each, so most of the miss is unbuffered load that layout will reduce. Stage 2 misses by 254 ps on the path from a registered credit flag through the switch arbiters to the RAM read address, 79 ps more than before the probe unit was added. The fault map reaches the same endpoints through the dead-port mask and misses by 258 ps, because it is timed as a single-cycle path and no constraint relaxes it. The probe unit misses by 413 ps inside its own pipeline, from the record stage (``s2_rec``) to the claim timers, record table and transmit queues. The slot pool misses by 231 ps when it lends a slot, and the link monitor by 44 ps from the skid count to the error counter. *Known issues* lists the misses.
 
-Two attempts were made on stage 2, with changes that keep the cycle behavior of the router. In the first, the front state of a VC is formed for both outcomes of the read grant, and the grant only selects between them. In the second, the class arbiter (``lnc_prio_rr_arb``) searches one vector in which each class has a segment above its pointer and a segment of all its requests, highest class first, instead of finding the top class and then searching within it. The input register of the link is also captured in every cycle, so that ``rx_valid`` no longer enables all 317 bits.
+Two attempts were made on stage 2 before the probe unit was added, with changes that keep the cycle behavior of the router. In the first, the front state of a VC is formed for both outcomes of the read grant, and the grant only selects between them. In the second, the class arbiter (``lnc_prio_rr_arb``) searches one vector in which each class has a segment above its pointer and a segment of all its requests, highest class first, instead of finding the top class and then searching within it. The input register of the link is also captured in every cycle, so that ``rx_valid`` no longer enables all 317 bits. These gave -175 ps on stage 2 and a layout estimate 52 ps short.
 
-.. note::
+Network interface
+-----------------
 
-   Before these changes, the same make target gave -171 ps on stage 2 and -286 ps on the link capture, and the layout estimate missed by 122 ps on the link capture path. That run had 125,082 cells, 23,319 registers and 23,066 um\ :sup:`2` of cell area.
+The NI is synthesized on its own through ``lnc_axi_ni_syn`` (``syn/lnc_axi_ni_syn.sv``) with ``make synth TOP=lnc_axi_ni_syn``, which takes ``syn/lnc_axi_ni_syn.f`` and ``syn/lnc_ni.sdc``. The mesh clock is 1,876 ps and the tile clock 2,500 ps, asynchronous. ``syn/lnc_ni.sdc`` does not cut the two clocks as asynchronous groups. Every path between the domains gets the capturing clock's period as a maximum delay instead, so the Gray pointers and the FIFO entries are timed, and the file gives the reason.
+
+==============  ========================================  ============  ======  ==========
+Stage           Worst path                                Arrival (ps)  Levels  Slack (ps)
+==============  ========================================  ============  ======  ==========
+mesh_inject     crossing reset to ``inject.data``         1,748         24      +98
+mesh_eject      ejection count to the RAM read address    1,503         21      +323
+mesh_deliver    slot walk to the refusal FIFO             1,816         26      +42
+tile_tags       AR stage to the tag response              2,406         24      +64
+tile_initiator  release beat to the ROB RAM read address  2,995         7       -545
+tile_target     ``m_axi_rid`` to the RAM write address    4,157         15      -1,707
+cross_gray      read Gray pointer to the first flop       101           2       +1,745
+cross_data      crossing FIFO entry to the request state  1,536         24      +934
+==============  ========================================  ============  ======  ==========
+
+The two tile-side misses are a full adder that drives 16 macro pins without buffers before layout. The layout estimate of the whole NI meets 1,876 ps with 9 ps to spare and times those paths at +395 ps or better. The NI has 106,991 cells, 26,941 registers and 27,868 um\ :sup:`2`, of which 12,154 um\ :sup:`2` are 53 ``fakeregfile_64x64`` macros.
 
 What was not run
 ----------------
