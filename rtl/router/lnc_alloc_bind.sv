@@ -31,6 +31,7 @@ bind lnc_alloc_in lnc_alloc_in_chk #(
     .switch_front(switch_front_q),
     .sinking     (sinking),
     .drop_mode   (drop_mode),
+    .discard     (discard_q),
     .hold        (hold),
     .bind_load   (circuit.bind_load),
     .bind_port   (circuit.bind_port),

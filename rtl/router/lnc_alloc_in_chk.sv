@@ -22,6 +22,7 @@ module lnc_alloc_in_chk #(
     input logic                [          NVC-1:0]                         switch_front,
     input logic                [          NVC-1:0]                         sinking,
     input logic                [          NVC-1:0]                         drop_mode,
+    input logic                [          NVC-1:0]                         discard,
     input logic                [          NVC-1:0]                         hold,
     input logic                [          NVC-1:0]                         bind_load,
     input lnc_pkg::port_e      [          NVC-1:0]                         bind_port,
@@ -130,13 +131,14 @@ module lnc_alloc_in_chk #(
     else $error("recovery VC %0d sent a flit outside its binding", v);
 
     // Track packets whose head has gone
-    // Peeks pop nothing, and a rewind brings the head back to the front.
+    // Peeks pop nothing, a rewind brings the head back to the front, and a
+    // discarded circuit's packet is abandoned, so its tail may never come.
     logic in_packet;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         in_packet <= 1'b0;
-      end else if (rewind[v]) begin
+      end else if (rewind[v] || discard[v]) begin
         in_packet <= 1'b0;
       end else if (read_here) begin
         in_packet <= !front_kind[v][1];
