@@ -18,7 +18,7 @@ Every test is registered in ``dv/top/tests.mk`` and runs in the simulator with a
 
 A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. The Verilator build of the mesh with this testbench takes about half an hour, about 5 GB while Verilator converts it and up to 4 GB per compile job, so give it ``JOBS=3`` or fewer on a 24 GB machine. In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``.
 
-A run prints its progress every 10,000 mesh cycles and after every phase, and ends with ``PASS top_<test>``. A check that fails calls ``$error``, and the run ends with ``$fatal``. Two plusargs change the load of the random tests: ``+transactions=N`` sets the transactions per tile and ``+window=N`` the largest number in flight per initiator.
+``make test`` and CI run the tests registered with ``TESTS`` on their first seeds (``<test>_SEEDS``). ``make regression`` adds the tests registered with ``REGRESSION_TESTS`` and the seeds in ``<test>_REGRESSION_SEEDS``, so the seeds in the tables below are those of the full regression. A run prints its progress every 10,000 mesh cycles and after every phase, and ends with ``PASS top_<test>``. A check that fails calls ``$error``, and the run ends with ``$fatal``. Two plusargs change the load of the random tests: ``+transactions=N`` sets the transactions per tile and ``+window=N`` the largest number in flight per initiator.
 
 Testbench structure
 -------------------

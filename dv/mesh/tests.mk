@@ -64,7 +64,7 @@ mesh_sizes_16x2_w64_SEEDS := 1
 mesh_sizes_16x2_w64_PLUSARGS := +test=smoke +name=mesh_sizes_16x2_w64 +packets=300
 mesh_sizes_16x2_w64_RANDOM_INIT := lnc_router
 
-TESTS += mesh_sizes_16x2_w512
+REGRESSION_TESTS += mesh_sizes_16x2_w512
 mesh_sizes_16x2_w512_FLIST := dv/mesh/tb_mesh_16x2_w512.f
 mesh_sizes_16x2_w512_TOP := tb_mesh
 mesh_sizes_16x2_w512_SEEDS := 1

@@ -15,21 +15,21 @@ top_random_REGRESSION_SEEDS := 2
 top_random_PLUSARGS := +test=random
 top_random_RANDOM_INIT :=
 
-TESTS += top_same_id_reads
+REGRESSION_TESTS += top_same_id_reads
 top_same_id_reads_FLIST := dv/top/tb_top.f
 top_same_id_reads_TOP := tb_top
 top_same_id_reads_SEEDS := 1
 top_same_id_reads_PLUSARGS := +test=same_id_reads
 top_same_id_reads_RANDOM_INIT :=
 
-TESTS += top_fifo_order
+REGRESSION_TESTS += top_fifo_order
 top_fifo_order_FLIST := dv/top/tb_top.f
 top_fifo_order_TOP := tb_top
 top_fifo_order_SEEDS := 1
 top_fifo_order_PLUSARGS := +test=fifo_order
 top_fifo_order_RANDOM_INIT :=
 
-TESTS += top_same_awid_writes
+REGRESSION_TESTS += top_same_awid_writes
 top_same_awid_writes_FLIST := dv/top/tb_top.f
 top_same_awid_writes_TOP := tb_top
 top_same_awid_writes_SEEDS := 1
@@ -43,7 +43,7 @@ top_decerr_SEEDS := 1
 top_decerr_PLUSARGS := +test=decerr
 top_decerr_RANDOM_INIT :=
 
-TESTS += top_slave_errors
+REGRESSION_TESTS += top_slave_errors
 top_slave_errors_FLIST := dv/top/tb_top.f
 top_slave_errors_TOP := tb_top
 top_slave_errors_SEEDS := 1
@@ -64,7 +64,7 @@ top_ni_latency_SEEDS := 1
 top_ni_latency_PLUSARGS := +test=ni_latency
 top_ni_latency_RANDOM_INIT :=
 
-TESTS += top_mesh_reset
+REGRESSION_TESTS += top_mesh_reset
 top_mesh_reset_FLIST := dv/top/tb_top.f
 top_mesh_reset_TOP := tb_top
 top_mesh_reset_SEEDS := 1
@@ -80,14 +80,14 @@ top_tile_reset_REGRESSION_SEEDS := 2
 top_tile_reset_PLUSARGS := +test=tile_reset
 top_tile_reset_RANDOM_INIT :=
 
-TESTS += top_tile_reset_long_write
+REGRESSION_TESTS += top_tile_reset_long_write
 top_tile_reset_long_write_FLIST := dv/top/tb_top.f
 top_tile_reset_long_write_TOP := tb_top
 top_tile_reset_long_write_SEEDS := 1
 top_tile_reset_long_write_PLUSARGS := +test=tile_reset_long_write
 top_tile_reset_long_write_RANDOM_INIT :=
 
-TESTS += top_reset_order
+REGRESSION_TESTS += top_reset_order
 top_reset_order_FLIST := dv/top/tb_top.f
 top_reset_order_TOP := tb_top
 top_reset_order_SEEDS := 1

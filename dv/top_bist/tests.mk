@@ -3,7 +3,7 @@
 # Short slot periods keep a sweep of a 58-slot pool near 7,500 cycles
 TOP_BIST_SHORT := +period=64 +retention=8 +window=6
 
-TESTS += top_bist_off
+REGRESSION_TESTS += top_bist_off
 top_bist_off_FLIST := dv/top_bist/tb_top_bist.f
 top_bist_off_TOP := tb_top_bist
 top_bist_off_SEEDS := 1
