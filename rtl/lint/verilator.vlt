@@ -7,15 +7,9 @@
 // uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/lnc_pkg.sv"
 
-// The buffer test engine and the circuit unit are not built yet, so the
-// signals they drive or read on these interfaces have one side only.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lnc_bist_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lnc_fault_if.sv" -match "*'changed'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lnc_circ_if.sv" -match "*'ready'*"
-
-// Clock and reset are kept on the route unit for its reroute cache.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_route.sv" -match "*'clk'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_route.sv" -match "*'rst_n'*"
+// The spare count is as wide as a slot number, and the router reports only
+// the low bits that SLOT_STATUS.SPARES_FREE shows.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lnc_bist_if.sv" -match "*'spares_free'*"
 
 // Read only by the bound checkers.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'entry_free'*"
