@@ -188,6 +188,10 @@ Verification gaps
 
    * - Issue
      - Reason
+   * - The CI time on two cores is estimated, not measured
+     - ``.ci/run`` took 13 minutes with five jobs on eight cores and used 89 minutes of CPU time, which gives about 45 minutes on two cores. No run was made on a two-core machine.
+   * - The full regression has not been run as a whole
+     - Its 8 x 8 memory-build runs (``top_uc1_fuses_8x8``, ``top_uc1_fuses_hotspot_8x8``, ``top_uc1_kill_8x8``), ``top_bist_acceptance``, ``top_bist_coupling_1024``, ``top_uc3_crc_long``, ``circuit_drain_8x8`` seed 3 and the extra seeds were not completed. The regression runs that were made are named in *Verification*.
    * - Synchronizer uncertainty is modelled only as a whole word resolved one cycle late
      - A testbench define selects it. There is no bit-level metastability model.
    * - Few reads of the crossing FIFO land in the first cycle after a side comes up
