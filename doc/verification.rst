@@ -26,7 +26,8 @@ Testbench structure
 ======================  ======================================================================================
 File                    Contents
 ======================  ======================================================================================
-tb_top.sv               clocks, the design, port wiring, test selection
+tb_top.sv               measurement points, link-wire forces, test selection
+tb_top_harness.svh      clocks, the design and its port wiring, shared with ``dv/top_bist``
 tb_top_tile_if.sv       one tile's ports, protocol and reset assertions
 tb_top_mesh_if.sv       mesh reset and fuses
 tb_top_pkg.sv           transaction, address map, reference model, scoreboard, cover group

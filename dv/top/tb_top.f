@@ -1,3 +1,4 @@
++incdir+dv/top
 -f rtl/lnc_mesh_axi.f
 -f rtl/macros/macros_sim.f
 -f rtl/common/common_chk.f
