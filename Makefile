@@ -14,6 +14,23 @@ JOBS ?= $(shell cores=$$(nproc); slots=$$(awk '/^MemTotal/ {print int($$2 / 4194
 TEST_TIMEOUT ?= 600
 KNOWN_FAILURES := dv/known_failures.txt
 
+# Test registration, one line per test:
+# $(call ci_test,NAME,FILE_LIST,TOP,SEEDS,PLUSARGS[,REGRESSION_SEEDS[,RANDOM_INIT[,TIMEOUT]]])
+# ci_test runs in CI and in the regression, regression_test in the regression only.
+comma := ,
+define register_test
+$(1) += $(2)
+$(2)_FLIST := $(3)
+$(2)_TOP := $(4)
+$(2)_SEEDS := $(5)
+$(2)_PLUSARGS := $(6)
+$(2)_REGRESSION_SEEDS := $(7)
+$(2)_RANDOM_INIT := $(8)
+$(if $(9),$(2)_TIMEOUT := $(9))
+endef
+ci_test = $(eval $(call register_test,TESTS,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8)))
+regression_test = $(eval $(call register_test,REGRESSION_TESTS,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8)))
+
 include tools/tools.mk
 include rtl/lint/tops.mk
 include $(sort $(wildcard dv/*/tests.mk))

@@ -4,12 +4,4 @@ PROBE_TESTS := probe_k0 probe_k2 probe_nack probe_busy_claim probe_complete_cach
   probe_switch_complete probe_kill_cut probe_busy_retry probe_destination probe_input_dead probe_ttl_hold probe_turn_back \
   model_pipe_no_bypass model_pipe_stall_only
 
-define probe_test
-TESTS += $(1)
-$(1)_FLIST := dv/probe/tb_lnc_probe.f
-$(1)_TOP := tb_lnc_probe
-$(1)_SEEDS := 1
-$(1)_PLUSARGS := +test=$(1)
-endef
-
-$(foreach test,$(PROBE_TESTS),$(eval $(call probe_test,$(test))))
+$(foreach test,$(PROBE_TESTS),$(call ci_test,$(test),dv/probe/tb_lnc_probe.f,tb_lnc_probe,1,+test=$(test)))
