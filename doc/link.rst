@@ -91,7 +91,7 @@ A link is declared dead when any of the following holds:
 * the CRC errors of the receiver plus the replays of the transmitter within the error window exceed ERROR_THRESHOLD
 * ``ctl.force_dead`` is high in a cycle (the fault manager raises it for FAULT_SET, a fuse, a failed input pool, a death reported by the neighbor and a dead router)
 
-The error window slides in steps of one sub-window of S = ceil(ERROR_WINDOW / 8) cycles, as *Interface* specifies under ERROR_WINDOW. The link keeps the error count of each of the last eight sub-windows in a ring, the count of the current one and their running sum. At the end of a sub-window it stores the current count in the ring in place of the oldest and subtracts the oldest from the sum. The link dies in the cycle after the sum exceeds ERROR_THRESHOLD. The counts are nine bits wide, which is enough because the link dies one cycle after the sum passes the threshold (at most 255) and then reports no more errors. An ERROR_WINDOW of 0 disables the error count and clears it.
+The error window slides in steps of one sub-window of S = ceil(ERROR_WINDOW / 8) cycles, as *Interface* specifies under ERROR_WINDOW. The link keeps the error count of each of the last eight sub-windows in a ring, the count of the current one and their running sum. At the end of a sub-window it stores the current count in the ring in place of the oldest and subtracts the oldest from the sum. The count takes the registered ``crc_error`` and ``replay`` pulses, so an error enters it one cycle after the event, in the sub-window of that cycle. Every error moves by the same cycle, so the window keeps its length, and the replay decision of the transmitter stays off the adders. The link dies in the cycle after the sum exceeds ERROR_THRESHOLD, two cycles after the last error. The counts are nine bits wide, which is enough because the link dies one cycle after the sum passes the threshold (at most 255) and then counts at most one more registered pulse of each kind. An ERROR_WINDOW of 0 disables the error count and clears it.
 
 A dead side sends nothing, so the neighbor's heartbeat timer expires within HEARTBEAT_TIMEOUT cycles and both sides report the death. A dead side delivers nothing more on ``rx_flit``, ``rx_credit`` and ``rx_circ``, and it accepts and drops everything offered to it, so ``tx_ready`` and ``tx_circ.ready`` are high. ``ctl.dead`` stays high until reset. The words in the replay buffer and the skid queue are lost.
 

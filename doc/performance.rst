@@ -12,7 +12,7 @@ Times are in mesh clock cycles, and every figure is the ``FIGURE`` line of its r
 Figure                 Measured  Target  Unit              Make target
 =====================  ========  ======  ================  ==================================
 Hop at zero load       4.00      4       cycles            ``make test T=mesh_zero_load``
-Accepted throughput    0.388     0.35    flits/node/cycle  ``make test T=mesh_throughput``
+Accepted throughput    0.376     0.35    flits/node/cycle  ``make test T=mesh_throughput``
 =====================  ========  ======  ================  ==================================
 
 The hop latency is the slope of head latency over path length. Every path from injection to ejection took 4n + 3 cycles for n hops, so the per-hop figure does not depend on the constant at the two local ports. The test fails when the slope, or the per-hop time of any single path, differs from 4 in either direction.
@@ -25,8 +25,8 @@ Offered  Accepted  Mean latency      Test
 0.1      0.100     28.8              ``mesh_throughput_sweep``
 0.2      0.193     32.2              ``mesh_throughput_sweep``
 0.3      0.304     42.2              ``mesh_throughput_sweep``
-0.4      0.379     80.5              ``mesh_throughput``
-0.5      0.388     187.0             ``mesh_throughput``
+0.4      0.376     83.8              ``mesh_throughput``
+0.5      0.374     206.2             ``mesh_throughput``
 =======  ========  ================  ===============================
 
 Offered and accepted loads are in flits per node per cycle, and the latency runs from packet creation to the tail at the sink. Below 0.35, the sweep requires the sinks to take at least 95% of the flits that the sources generated in the window.

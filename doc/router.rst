@@ -65,22 +65,26 @@ A PROBE flit (kind SINGLE, ``ptype`` PKT_PROBE, on a recovery VC) is taken out o
 Allocation
 ----------
 
-Both allocators are separable, with input arbitration and then output arbitration, and every arbiter is an ``lnc_prio_rr_arb`` on the 2-bit ``front_prio`` class. A higher class always wins, and within a class the arbiter is round-robin.
+Both allocators are separable, with input arbitration and then output arbitration, and every arbiter is an ``lnc_prio_rr_arb`` on the 2-bit ``front_prio`` class. A higher class always wins, and within a class the arbiter is round-robin, with one pointer per class.
 
-``lnc_alloc`` keeps the route state of every input VC: idle, or active with its output port and output VC. The state is loaded from a head at the front of the VC when that head wins a VC, or by a bind from ``lnc_probe``, and it is cleared when the tail is granted the switch. A normal head whose ``front_switch`` is set, or whose output port is dead now, is not allocated and stays in its VC until ``lnc_probe`` acts on it.
+The arbiter does not search its requests. For every pair of inputs it forms from the classes and the pointers alone whether one goes before the other, and an input wins when it requests and no request goes before it. The order is ready while the requests are still being formed, so the grant adds only one AND across the requests. The arbiter also gives the top class present among its requests (``grant_class``), which is the winner's class, and the allocator passes it on as the class of a VC request or switch request without a multiplexer behind the grant.
+
+``lnc_alloc`` keeps the route state of every input VC: idle, or active with its output port and output VC. The state is loaded from a head at the front of the VC when that head wins a VC, or by a bind from ``lnc_probe``, and it is cleared when the tail is granted the switch. A normal head whose ``front_switch`` is set, or whose output port is dead, is not allocated and stays in its VC until ``lnc_probe`` acts on it.
+
+The allocator registers the dead-port mask (``own_dead`` or ``neighbor_router_dead`` of each mesh port), so it acts on a death one cycle after the fault map shows it, and the fault map stays off the allocation path. A death that the link detects reaches the fault map one cycle after the link's dead flag, and a forced death one cycle before it. Flits granted toward a link after it died go nowhere, as they did before in the cycle between the dead flag and the map, and the extra cycle only widens that window by one. A head lost this way is answered by the initiator's timeout, and the rest of its packet is dropped once the registered mask shows the port dead, as for any worm cut by a death. The rules of link death in *Architecture* hold unchanged, because the probe unit and ``lnc_route`` still read the fault map directly.
 
 Recovery VCs belong to circuits. A head on a recovery input VC is never VC-allocated and waits for its bind, and an output never offers a recovery VC to VC allocation, so normal heads get normal VCs only.
 
 VC allocation. A head competes only with heads that want a VC of the same group at the same output. The groups are class 0 normal, class 0 recovery, class 1 normal and class 1 recovery, and a head on a VC of one group is given a VC of the same group. Only the two normal groups receive VCs, so the arbiters of the recovery groups stay idle. Every input port has one arbiter per output and group among its waiting heads, every output has one arbiter per group among the input ports, and a last arbiter picks one group, because an output grants at most one VC per cycle. A head requests only while its output has a free VC of its group, and the output prefers a free VC that also has a credit. Because each group keeps its own pointers, grants in one class never pass over a head that waits for a VC of the other.
 
-Switch allocation. Every input port picks one VC among the active VCs whose output VC has a credit (non-speculative), the waiting heads whose port has a free VC with a credit (speculative) and the VCs whose front flit is to be dropped (see `Circuits`_). A drop winner reads its flit at once and requests no output. Every output port then picks one input port. A speculative request is dropped at an output whenever any input VC has a non-speculative request for that output, and a speculative grant is kept only if the same head won its VC in the same cycle. The grant drives ``read_valid`` and ``read_vc`` of the input port and ``st_*`` of the output port. ``port_ready`` is applied after output arbitration, because it arrives late from the link.
+Switch allocation. Every input port picks one VC among the active VCs whose output VC has a credit (non-speculative), the waiting heads whose port has a free VC with a credit (speculative) and the VCs whose front flit is to be dropped (see `Circuits`_). A drop winner reads its flit at once and requests no output. Every output port then picks one input port. A speculative request is dropped at an output whenever any input VC has a non-speculative request for that output, and a speculative grant is kept only if the same head won its VC in the same cycle. The grant drives ``read_valid`` and ``read_vc`` of the input port and ``st_*`` of the output port. ``port_ready`` is applied after output arbitration, because it arrives late from the link. Besides the binary grant on ``lnc_ovc_if``, the allocator gives each output unit the granted VC and the switch grant as one-hot vectors (``va_vc_hot``, ``st_vc_hot``), built from one-hot fields that are ready before output arbitration, so the late grant selects the credit and ownership update of a VC without a decoder.
 
 A pointer moves only when its winner is served, with one exception: the input switch arbiter also moves past a speculative winner that failed, so a head that keeps losing VC allocation cannot hold back body flits of other VCs.
 
 Output units and credits
 ------------------------
 
-Each output unit registers the switch grant at the end of cycle 2, selects the granted input in cycle 3, replaces ``sb.vc`` by the output VC and registers the flit. It keeps a credit counter and an advertised depth per output VC, both reset to ``VC_DEPTH`` for normal VCs and ``RVC_DEPTH`` for recovery VCs.
+Each output unit registers the switch grant at the end of cycle 2 (the input port and VC load in every cycle and are read only with the valid bit), selects the granted input in cycle 3, replaces ``sb.vc`` by the output VC and registers the flit. It keeps a credit counter and an advertised depth per output VC, both reset to ``VC_DEPTH`` for normal VCs and ``RVC_DEPTH`` for recovery VCs.
 
 ==============  ==================  ===================
 Event           Credit counter      Advertised depth
@@ -114,14 +118,19 @@ discard         every flit at the VC's front is read and dropped while the level
 notice          the head requests a class 1 normal VC at ``notice_port`` and is replaced in stage 3 by ``notice_head`` as a SINGLE flit, the output VC is freed as after a tail, and the rest of a multi-flit packet is sunk
 ==============  ============================================================================================
 
-``lnc_alloc`` registers the peek, notice and discard requests of the probe unit before they reach arbitration, so a request is served at the earliest in the cycle after it is raised. A waiting peek masks the port's switch requests for one cycle, so it cannot starve. The peek and notice substitution sit in the router's read tap between ``lnc_ibuf`` and ``lnc_xbar``. The tap keeps ``notice_head`` from the cycle of ``notice_sent``, because the probe unit may change it in the next cycle.
+``lnc_alloc`` registers the peek, notice and discard requests of the probe unit before they reach arbitration, so a request is served at the earliest in the cycle after it is raised. A waiting peek masks the port's switch requests for one cycle, so it cannot starve. The peek and notice substitution sit in the router's read tap between ``lnc_ibuf`` and ``lnc_xbar``. The tap registers ``notice_head`` in every cycle and uses it in the cycle after ``notice_sent``, so it holds the head of the grant cycle even when the probe unit changes it in the next cycle.
+
+Waiting age
+-----------
+
+A head gains one age step per hop, which ``lnc_route`` adds in stage 1, and one per 16 cycles that it waits at the front of its VC. The allocator counts the waiting time of every front head, and the count restarts when the VC is read or rewound. When a head leaves by a switch read, its step count goes to stage 3 with the read, and the read tap adds it to the head's ``age`` field, saturating at 15. The input unit counts the same steps for its own ``front_prio``, so the class that a head had here is the class it starts with downstream, and a packet that waited long keeps its priority at the next router. A peek shows the head as it was written.
 
 When an output port dies, every active input VC routed to it has the rest of its packet read and dropped through its tail, unless the VC is held. A held VC waits for ``lnc_probe`` to rewind it, or to release it and let it drop.
 
 Verification
 ------------
 
-The allocator has its own testbench (``dv/alloc``), in which a model of the input fronts and of the output units drives ``lnc_alloc`` and checks every grant. The router testbench (``dv/router``) places one router at tile (1, 1) of a 4 x 4 mesh. Real ``lnc_link`` instances play the four neighbors, and the testbench acts as the neighbors' output units and input buffers and as the NI. Each source keeps one lane of packets per VC and sends them back to back, single-flit packets included. The scoreboard checks that every packet arrives once, intact, with its head rewritten as specified, in order per input VC and output port, and that no downstream VC overflows.
+The allocator has its own testbench (``dv/alloc``), in which a model of the input fronts and of the output units drives ``lnc_alloc`` and checks every grant. The router testbench (``dv/router``) places one router at tile (1, 1) of a 4 x 4 mesh. Real ``lnc_link`` instances play the four neighbors, and the testbench acts as the neighbors' output units and input buffers and as the NI. Each source keeps one lane of packets per VC and sends them back to back, single-flit packets included. The scoreboard checks that every packet arrives once, intact, with its head rewritten as specified (an age between the hop's and that plus one step per 16 cycles since the head was sent), in order per input VC and output port, and that no downstream VC overflows.
 
 =======================  ===================================================================================
 Test                     What it checks
@@ -132,6 +141,7 @@ alloc_fair               equal classes at full load with prompt credits
 alloc_priority           four inputs of classes 0 to 3 on one output finish in class order
 alloc_group_priority     normal groups of distinct classes ask for one output in the same cycle
 router_latency           zero-load head latency of every kind of hop
+router_age               a head that waited 200 cycles leaves with its gained age and then overtakes a fresh head at the next router
 router_random            random traffic on the normal VCs of all five ports
 router_back_to_back      every packet of a port on one VC, half of them single-flit
 router_saturate          full input load with slow downstream buffers

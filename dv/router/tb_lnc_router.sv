@@ -14,6 +14,9 @@ module tb_lnc_router;
   localparam int HOP_CYCLES = 4;
   localparam int ROUTER_CYCLES = 3;
   localparam int LATENCY_GAP = 20;
+  localparam int AGE_FILL_CYCLES = 30;
+  localparam int AGE_STALL_CYCLES = 200;
+  localparam int AGE_RACE_MIN = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -285,6 +288,80 @@ module tb_lnc_router;
     time_one(env, PORT_SOUTH, '{x: 4'd1, y: 4'd1}, 2, HOP_CYCLES);
     drain(env);
     report(env, "latency");
+  endtask
+
+  // Age a waiting packet, then let it overtake at the next router
+  // A west packet waits at the east output, whose credits the packets ahead
+  // of it have used up and the stalled neighbor does not return. Its head must
+  // leave with the age steps it gained. That head then arrives again from
+  // the west beside a fresh north packet, both for the local port, after a
+  // reset. With equal ages the north packet leaves first, because every
+  // round-robin pointer starts at the lowest port, and with the gained age
+  // the west packet must leave first.
+  task automatic run_age();
+    router_knobs knobs = new();
+    router_env env;
+    router_packet waiting;
+    router_packet fresh;
+    router_packet racer;
+    head_t aged;
+    coord_t east_dst = '{x: 4'd3, y: 4'd1};
+    bit north_first[2];
+
+    knobs.inject = 1'b0;
+    knobs.stall[PORT_EAST] = 1'b1;
+    env = new(knobs);
+    for (int k = 0; k < NUM_VC; k++) begin
+      void'(env.add_packet(PORT_LOCAL, normal_vc(1'b0, k, NUM_VC, NUM_RVC), VC_DEPTH, east_dst,
+                           1'b0, 0, 0));
+    end
+    repeat (AGE_FILL_CYCLES) run_cycle(env);
+    waiting =
+        env.add_packet(PORT_WEST, normal_vc(1'b0, 0, NUM_VC, NUM_RVC), 1, east_dst, 1'b0, 0, 0);
+    $display("age: east output stalled for %0d cycles", AGE_STALL_CYCLES);
+    repeat (AGE_STALL_CYCLES) run_cycle(env);
+    knobs.stall[PORT_EAST] = 1'b0;
+    drain(env);
+    report(env, "age");
+    aged = waiting.got_head;
+    $display("age: waiting head left after %0d cycles with age %0d",
+             waiting.finish_cycle - waiting.start_cycle, aged.age);
+    if (aged.age < AGE_W'(AGE_RACE_MIN)) begin
+      failures++;
+      $error("waiting head left with age %0d, expected at least %0d", aged.age, AGE_RACE_MIN);
+    end
+
+    for (int run = 0; run < 2; run++) begin
+      reset_dut();
+      knobs = new();
+      knobs.inject = 1'b0;
+      env = new(knobs);
+      fresh = env.add_packet(PORT_NORTH, normal_vc(1'b0, 0, NUM_VC, NUM_RVC), 1, TILE, 1'b0, 0, 0);
+      racer = env.add_packet(
+          PORT_WEST,
+          normal_vc(
+              1'b0, 0, NUM_VC, NUM_RVC
+          ),
+          1,
+          TILE,
+          1'b0,
+          0,
+          (run == 0) ? 0 : int'(aged.age)
+      );
+      drain(env);
+      report(env, "age");
+      north_first[run] = fresh.finish_cycle < racer.finish_cycle;
+      $display("age: west head of age %0d left at %0d, north head of age 0 at %0d", racer.head.age,
+               racer.finish_cycle, fresh.finish_cycle);
+    end
+    if (!north_first[0]) begin
+      failures++;
+      $error("with equal ages the west head left before the north head");
+    end
+    if (north_first[1]) begin
+      failures++;
+      $error("the aged west head did not overtake the north head");
+    end
   endtask
 
   // Mark heads toward dead links and hold heads whose port died here
@@ -847,6 +924,7 @@ module tb_lnc_router;
       "latency": begin
         run_latency();
       end
+      "age": run_age();
       "circuit_bind": run_circuit_bind();
       "circuit_hold": run_circuit_hold(1'b0);
       "circuit_rewind": run_circuit_hold(1'b1);

@@ -38,6 +38,8 @@ package tb_lnc_router_pkg;
     logic [FLIT_W-1:0] sent[$];
     logic [FLIT_W-1:0] expected[$];
     int start_cycle;
+    int finish_cycle;
+    head_t got_head;
   endclass
 
   // One flit seen at an output in capture mode
@@ -58,6 +60,7 @@ package tb_lnc_router_pkg;
     bit one_vc = 1'b0;
     bit inject = 1'b1;
     bit capture = 1'b0;
+    bit [NUM_PORTS-1:0] stall = '0;
   endclass
 
   // Sources, sinks and scoreboard around one router
@@ -93,6 +96,7 @@ package tb_lnc_router_pkg;
     int packets_received;
     int flits_received;
     int b2b_heads;
+    int aged_heads;
     int latency_sum;
     int latency_max;
 
@@ -183,7 +187,7 @@ package tb_lnc_router_pkg;
 
     // Build one packet on an input VC
     function router_packet add_packet(int in_port, int vc, int length, coord_t dst,
-                                      bit fault_ahead = 1'b0);
+                                      bit fault_ahead = 1'b0, int qos = -1, int age = -1);
       router_packet packet = new();
       packet.id = next_id++;
       packet.in_port = in_port;
@@ -193,8 +197,8 @@ package tb_lnc_router_pkg;
       packet.head.dst = dst;
       packet.head.src = coord_t'($urandom_range(255));
       packet.head.mclass = vc_class(VC_W'(vc), NUM_VC, NUM_RVC);
-      packet.head.qos = $urandom_range(1);
-      packet.head.age = AGE_W'($urandom_range((1 << AGE_W) - 1));
+      packet.head.qos = (qos < 0) ? 1'($urandom_range(1)) : 1'(qos);
+      packet.head.age = (age < 0) ? AGE_W'($urandom_range((1 << AGE_W) - 1)) : AGE_W'(age);
       packet.head.ptype = PKT_DATA;
       packet.head.msg = msg_e'($urandom_range(4));
       packet.head.ret = ret_handle_t'($urandom_range(2047));
@@ -310,6 +314,28 @@ package tb_lnc_router_pkg;
         fail($sformatf("packet %0d longer than sent", packet.id));
         return;
       end
+      // Accept the age steps that a head gained while it waited here
+      if (sb.kind[0]) begin
+        head_t want = head_t'(packet.expected[0][HEAD_W-1:0]);
+        int waited = cycle - packet.start_cycle;
+        logic [AGE_W-1:0] age_limit = age_add(
+            want.age, AGE_W'((waited >> AGE_WAIT_W) > 15 ? 15 : (waited >> AGE_WAIT_W))
+        );
+        packet.got_head = head;
+        if (head.age < want.age || head.age > age_limit) begin
+          fail($sformatf(
+               "packet %0d head age %0d after %0d cycles, expected %0d to %0d",
+               packet.id,
+               head.age,
+               waited,
+               want.age,
+               age_limit
+               ));
+        end
+        if (head.age != want.age) aged_heads++;
+        head.age = want.age;
+        data[HEAD_W-1:0] = head;
+      end
       if (data !== packet.expected[receive_index[out_port][vc]]) begin
         fail($sformatf(
              "packet %0d flit %0d differs: %h, expected %h",
@@ -326,6 +352,7 @@ package tb_lnc_router_pkg;
       receive_index[out_port][vc]++;
       if (sb.kind[1]) begin
         int latency = cycle - packet.start_cycle;
+        packet.finish_cycle = cycle;
         receiving[out_port][vc] = null;
         by_id.delete(packet.id);
         packets_received++;
@@ -400,6 +427,7 @@ package tb_lnc_router_pkg;
     function void free_slots();
       drive_credits = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
+        if (knobs.stall[p]) continue;
         for (int k = free_due[p].size() - 1; k >= 0; k--) begin
           if (free_due[p][k] <= cycle) begin
             held_slots[p][free_vc[p][k]]--;

@@ -72,6 +72,9 @@ package lnc_pkg;
   localparam int unsigned MSG_W = 3;
   localparam int unsigned ATTEMPT_W = 3;
 
+  // A head gains one age step per hop and per 2**AGE_WAIT_W cycles waited
+  localparam int unsigned AGE_WAIT_W = 4;
+
   typedef enum logic [1:0] {
     PKT_DATA   = 2'd0,
     PKT_PROBE  = 2'd1,
@@ -326,6 +329,38 @@ package lnc_pkg;
                                            int unsigned num_rvc, int unsigned depth,
                                            int unsigned rdepth);
     return vc_is_recovery(vc, num_vc, num_rvc) ? rdepth : depth;
+  endfunction
+
+  // Sets of VCs, one bit per VC number
+  localparam int unsigned VC_SET_W = 1 << VC_W;
+
+  typedef logic [VC_SET_W-1:0] vc_set_t;
+
+  // Pick lowest set bit of a VC set
+  function automatic vc_set_t lowest_vc_bit(vc_set_t vcs);
+    return vcs & (~vcs + 1'b1);
+  endfunction
+
+  // Number of the VC in a one-hot set
+  function automatic logic [VC_W-1:0] vc_number(vc_set_t one_hot);
+    logic [VC_W-1:0] number;
+    number = '0;
+    for (int v = 0; v < VC_SET_W; v++) begin
+      number |= one_hot[v] ? VC_W'(v) : '0;
+    end
+    return number;
+  endfunction
+
+  // Lowest VC of a set, zero for an empty set
+  function automatic logic [VC_W-1:0] lowest_vc(vc_set_t vcs);
+    return vc_number(lowest_vc_bit(vcs));
+  endfunction
+
+  // Add an age step count to a head's age, saturating
+  function automatic logic [AGE_W-1:0] age_add(logic [AGE_W-1:0] age, logic [AGE_W-1:0] steps);
+    logic [AGE_W:0] sum;
+    sum = {1'b0, age} + {1'b0, steps};
+    return sum[AGE_W] ? '1 : sum[AGE_W-1:0];
   endfunction
 
   // Slots in one mesh input port pool, spares included

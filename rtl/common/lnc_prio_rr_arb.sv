@@ -4,23 +4,22 @@ module lnc_prio_rr_arb #(
     parameter int N = 4,
     parameter int CLASS_W = 2
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic [N-1:0]              req,
-    input  logic [N-1:0][CLASS_W-1:0] req_class,
-    input  logic                      advance,
-    output logic [N-1:0]              grant
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic [      N-1:0]              req,
+    input  logic [      N-1:0][CLASS_W-1:0] req_class,
+    input  logic                            advance,
+    output logic [      N-1:0]              grant,
+    output logic [CLASS_W-1:0]              grant_class
 );
 
   localparam int CLASSES = 1 << CLASS_W;
-  localparam int SEGMENTS = 2 * CLASSES;
 
   logic [CLASSES-1:0] class_present;
-  logic [CLASSES-1:0] top_class;
+  logic [CLASS_W-1:0] top;
   logic [N-1:0] above_last[CLASSES];
-  logic [CLASSES-1:0][N-1:0] class_member;
-  logic [SEGMENTS-1:0][N-1:0] ordered;
-  logic [SEGMENTS-1:0][N-1:0] first;
+  logic [N-1:0][CLASSES-1:0] class_hot;
+  logic [N-1:0][N-1:0] overtaken;
 
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -39,72 +38,61 @@ module lnc_prio_rr_arb #(
     return result;
   endfunction
 
-  // Pick lowest set bit of all segments
-  function automatic logic [SEGMENTS*N-1:0] lowest_one(logic [SEGMENTS*N-1:0] vector);
-    logic [SEGMENTS*N-1:0] above;
-    above = vector << 1;
-    for (int span = 1; span < SEGMENTS * N; span *= 2) begin
-      above |= above << span;
-    end
-    return vector & ~above;
-  endfunction
-
-  // Pick highest set bit
-  function automatic logic [CLASSES-1:0] highest_one(logic [CLASSES-1:0] vector);
-    logic [CLASSES-1:0] result;
-    logic found;
-    result = '0;
-    found  = 1'b0;
-    for (int c = CLASSES - 1; c >= 0; c--) begin
-      if (vector[c] && !found) begin
-        result[c] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    return result;
-  endfunction
-
   // Find highest class present
+  // The winner always has this class, so its class is known without a
+  // multiplexer behind the grant.
   always_comb begin
     class_present = '0;
     for (int i = 0; i < N; i++) begin
       class_present[req_class[i]] |= req[i];
     end
-  end
-
-  assign top_class = highest_one(class_present);
-
-  // Mark the requests of the top class
-  for (genvar i = 0; i < N; i++) begin : g_eligible
-    assign eligible[i] = req[i] && top_class[req_class[i]];
-  end
-
-  // Order requests by class, then by pointer
-  // Each class has a segment above its last winner and a segment of all its
-  // requests, highest class first. One search over the segments finds the
-  // grant, so the top class need not be known before the pointer is applied.
-  always_comb begin
+    top = '0;
     for (int c = 0; c < CLASSES; c++) begin
-      for (int i = 0; i < N; i++) begin
-        class_member[c][i] = req_class[i] == CLASS_W'(c);
+      if (class_present[c]) top = CLASS_W'(c);
+    end
+  end
+
+  assign grant_class = top;
+
+  for (genvar i = 0; i < N; i++) begin : g_eligible
+    assign eligible[i] = req[i] && (req_class[i] == top);
+  end
+
+  // Order every pair of inputs
+  // Input j goes before input i when its class is higher, or when both have
+  // the same class and j comes first after that class's last winner. The
+  // order depends on the classes and pointers alone, so it forms in parallel
+  // with the requests, and the grant is one AND across them. Each class's
+  // pointer gives its own order, which the one-hot classes pick, because a
+  // pointer selected by class would load every class bit with a multiplexer.
+  for (genvar i = 0; i < N; i++) begin : g_class
+    for (genvar c = 0; c < CLASSES; c++) begin : g_hot
+      assign class_hot[i][c] = req_class[i] == CLASS_W'(c);
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : g_order
+    for (genvar j = 0; j < N; j++) begin : g_other
+      if (j == i) begin : g_self
+        assign overtaken[i][j] = 1'b0;
+      end else begin : g_pair
+        logic [CLASSES-1:0] first;
+
+        for (genvar c = 0; c < CLASSES; c++) begin : g_pointer_order
+          if (j < i) begin : g_below
+            assign first[c] = above_last[c][j] || !above_last[c][i];
+          end else begin : g_above
+            assign first[c] = above_last[c][j] && !above_last[c][i];
+          end
+        end
+
+        assign overtaken[i][j] = (req_class[j] > req_class[i])
+            || ((class_hot[i] & class_hot[j] & first) != '0);
       end
     end
-  end
 
-  for (genvar c = 0; c < CLASSES; c++) begin : g_segment
-    localparam int MASKED = 2 * (CLASSES - 1 - c);
-    assign ordered[MASKED]   = req & class_member[c] & above_last[c];
-    assign ordered[MASKED+1] = req & class_member[c];
-  end
-
-  // Grant first request in order
-  assign first = lowest_one(ordered);
-
-  always_comb begin
-    grant = '0;
-    for (int s = 0; s < SEGMENTS; s++) begin
-      grant |= first[s];
-    end
+    // Grant a request that no other request goes before
+    assign grant[i] = req[i] && ((req & overtaken[i]) == '0);
   end
 
   // Move pointer of the winning class
@@ -114,7 +102,7 @@ module lnc_prio_rr_arb #(
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         above_last[c] <= '1;
-      end else if (advance && top_class[c] && (grant != '0)) begin
+      end else if (advance && (top == CLASS_W'(c)) && (grant != '0)) begin
         above_last[c] <= ones_above_lowest(grant);
       end
     end

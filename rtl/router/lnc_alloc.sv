@@ -12,7 +12,10 @@ module lnc_alloc #(
     lnc_probe_in_if.allocator circuit[lnc_pkg::NUM_PORTS],
     input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] hold,
     input logic [lnc_pkg::NUM_PORTS-1:0] port_dead,
-    input logic [lnc_pkg::NUM_PORTS-1:0] probe_send
+    input logic [lnc_pkg::NUM_PORTS-1:0] probe_send,
+    output logic [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::AGE_W-1:0] read_age,
+    output logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] va_vc_hot,
+    output logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] st_vc_hot
 );
   import lnc_pkg::*;
 
@@ -23,7 +26,8 @@ module lnc_alloc #(
   logic [NUM_PORTS-1:0][NVC-1:0] credit_ok;
   logic [NUM_PORTS-1:0][GROUPS-1:0] cand_valid;
   logic [NUM_PORTS-1:0][GROUPS-1:0] cand_credit;
-  logic [NUM_PORTS-1:0][VC_W-1:0] va_vc;
+  logic [NUM_PORTS-1:0][GROUPS-1:0][VC_W-1:0] cand_vc;
+  logic [NUM_PORTS-1:0][GROUPS-1:0][NVC-1:0] cand_hot;
 
   // Requests by input port
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GROUPS-1:0] va_valid;
@@ -34,6 +38,7 @@ module lnc_alloc #(
   logic [NUM_PORTS-1:0] sa_spec;
   logic [NUM_PORTS-1:0] sa_tail;
   logic [NUM_PORTS-1:0][VC_W-1:0] sa_vc;
+  logic [NUM_PORTS-1:0][NVC-1:0] sa_vc_hot;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GROUPS-1:0] same_winner;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] nonspec_any;
   logic [NUM_PORTS-1:0] sa_granted;
@@ -47,33 +52,50 @@ module lnc_alloc #(
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] st_grant_at;
   logic [NUM_PORTS-1:0] nonspec_at;
 
+  // Register the dead-port mask
+  // A port seen dead one cycle later only widens the window in which flits
+  // already go to a link that died before the fault map showed it, and it
+  // keeps the fault map off the allocation path.
+  logic [NUM_PORTS-1:0] port_dead_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_dead_q <= '0;
+    end else begin
+      port_dead_q <= port_dead;
+    end
+  end
+
   // Input stages
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     lnc_alloc_in #(
         .NUM_VC (NUM_VC),
         .NUM_RVC(NUM_RVC)
     ) u_in (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .ivc          (ivc[i]),
-        .circuit      (circuit[i]),
-        .hold         (hold[i]),
-        .port_dead    (port_dead),
-        .credit_ok    (credit_ok),
-        .cand_valid   (cand_valid),
-        .cand_credit  (cand_credit),
-        .va_valid     (va_valid[i]),
-        .va_prio      (va_prio[i]),
-        .va_granted   (va_granted[i]),
-        .va_granted_vc(va_vc),
-        .sa_req_to    (sa_req_to[i]),
-        .sa_prio      (sa_prio[i]),
-        .sa_spec      (sa_spec[i]),
-        .sa_tail      (sa_tail[i]),
-        .sa_vc        (sa_vc[i]),
-        .same_winner  (same_winner[i]),
-        .nonspec_any  (nonspec_any[i]),
-        .sa_granted   (sa_granted[i])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .ivc        (ivc[i]),
+        .circuit    (circuit[i]),
+        .hold       (hold[i]),
+        .port_dead  (port_dead_q),
+        .credit_ok  (credit_ok),
+        .cand_valid (cand_valid),
+        .cand_credit(cand_credit),
+        .va_valid   (va_valid[i]),
+        .va_prio    (va_prio[i]),
+        .va_granted (va_granted[i]),
+        .cand_vc    (cand_vc),
+        .cand_hot   (cand_hot),
+        .sa_req_to  (sa_req_to[i]),
+        .sa_prio    (sa_prio[i]),
+        .sa_spec    (sa_spec[i]),
+        .sa_tail    (sa_tail[i]),
+        .sa_vc      (sa_vc[i]),
+        .sa_vc_hot  (sa_vc_hot[i]),
+        .same_winner(same_winner[i]),
+        .nonspec_any(nonspec_any[i]),
+        .sa_granted (sa_granted[i]),
+        .read_age   (read_age[i])
     );
   end
 
@@ -95,7 +117,6 @@ module lnc_alloc #(
   // Output stages
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
     assign credit_ok[o] = ovc[o].credit_ok;
-    assign va_vc[o] = ovc[o].va_vc;
 
     lnc_alloc_out #(
         .NUM_VC (NUM_VC),
@@ -107,6 +128,8 @@ module lnc_alloc #(
         .probe_send (probe_send[o]),
         .cand_valid (cand_valid[o]),
         .cand_credit(cand_credit[o]),
+        .cand_vc    (cand_vc[o]),
+        .cand_hot   (cand_hot[o]),
         .va_req     (va_req_at[o]),
         .va_prio    (va_prio_at[o]),
         .va_grant   (va_grant_at[o]),
@@ -115,9 +138,12 @@ module lnc_alloc #(
         .sa_spec    (sa_spec),
         .sa_tail    (sa_tail),
         .sa_vc      (sa_vc),
+        .sa_vc_hot  (sa_vc_hot),
         .same_winner(same_winner_at[o]),
         .nonspec_any(nonspec_at[o]),
-        .st_grant   (st_grant_at[o])
+        .st_grant   (st_grant_at[o]),
+        .va_vc_hot  (va_vc_hot[o]),
+        .st_vc_hot  (st_vc_hot[o])
     );
   end
 

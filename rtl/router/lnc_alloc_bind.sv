@@ -55,6 +55,8 @@ bind lnc_alloc_out lnc_alloc_out_chk #(
     .va_vc      (ovc.va_vc),
     .st_valid   (ovc.st_valid),
     .st_vc      (ovc.st_vc),
+    .va_vc_hot  (va_vc_hot),
+    .st_vc_hot  (st_vc_hot),
     .st_grant   (st_grant),
     .sa_spec    (sa_spec),
     .nonspec_any(nonspec_any),

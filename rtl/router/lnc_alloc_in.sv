@@ -28,7 +28,8 @@ module lnc_alloc_in #(
     output logic [lnc_pkg::NUM_PORTS-1:0][GROUPS-1:0] va_valid,
     output logic [lnc_pkg::NUM_PORTS-1:0][GROUPS-1:0][PRIO_W-1:0] va_prio,
     input logic [lnc_pkg::NUM_PORTS-1:0][GROUPS-1:0] va_granted,
-    input logic [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::VC_W-1:0] va_granted_vc,
+    input logic [lnc_pkg::NUM_PORTS-1:0][GROUPS-1:0][lnc_pkg::VC_W-1:0] cand_vc,
+    input logic [lnc_pkg::NUM_PORTS-1:0][GROUPS-1:0][NVC-1:0] cand_hot,
 
     // Switch allocation request toward one output
     output logic [lnc_pkg::NUM_PORTS-1:0] sa_req_to,
@@ -36,9 +37,13 @@ module lnc_alloc_in #(
     output logic sa_spec,
     output logic sa_tail,
     output logic [lnc_pkg::VC_W-1:0] sa_vc,
+    output logic [NVC-1:0] sa_vc_hot,
     output logic [lnc_pkg::NUM_PORTS-1:0][GROUPS-1:0] same_winner,
     output logic [lnc_pkg::NUM_PORTS-1:0] nonspec_any,
-    input logic sa_granted
+    input logic sa_granted,
+
+    // Age steps that the head read for stage 3 gained while waiting
+    output logic [lnc_pkg::AGE_W-1:0] read_age
 );
   import lnc_pkg::*;
 
@@ -64,7 +69,8 @@ module lnc_alloc_in #(
   logic [NUM_PORTS-1:0][GROUPS-1:0][NVC-1:0] va_req_to;
   logic [NUM_PORTS-1:0][GROUPS-1:0][NVC-1:0] va_grant;
   logic [NVC-1:0] va_won;
-  logic [NVC-1:0][VC_W-1:0] va_won_vc;
+  logic [NVC-1:0][VC_W-1:0] offer_vc;
+  logic [NVC-1:0][NVC-1:0] offer_hot;
   logic [NVC-1:0] sa_grant;
   logic [NUM_PORTS-1:0][NVC-1:0] nonspec_at;
   logic [VC_W-1:0] read_vc;
@@ -87,6 +93,11 @@ module lnc_alloc_in #(
   logic switch_read;
   logic [NVC-1:0] read_pop;
 
+  // Waiting time of every front head
+  logic [NVC-1:0][AGE_WAIT_W-1:0] wait_q;
+  logic [NVC-1:0][AGE_W-1:0] wait_steps_q;
+  logic [AGE_W-1:0] read_age_q;
+
   // Probe requests, registered at the port
   logic peek_q;
   logic [VC_W-1:0] peek_vc_q;
@@ -105,18 +116,6 @@ module lnc_alloc_in #(
       assign cand_credit_by_group[g][p] = cand_credit[p][g];
     end
   end
-
-  // Pick the highest priority class present among requests
-  function automatic logic [PRIO_W-1:0] top_prio(logic [NVC-1:0] req,
-                                                 logic [NVC-1:0][PRIO_W-1:0] prio);
-    logic [(1<<PRIO_W)-1:0] present;
-    present = '0;
-    for (int v = 0; v < NVC; v++) present[prio[v]] |= req[v];
-    top_prio = '0;
-    for (int c = 0; c < (1 << PRIO_W); c++) begin
-      if (present[c]) top_prio = PRIO_W'(c);
-    end
-  endfunction
 
   // Form requests of every VC
   // A notice replaces the head's own route by a class 1 normal VC at the
@@ -184,17 +183,15 @@ module lnc_alloc_in #(
           .N      (NVC),
           .CLASS_W(PRIO_W)
       ) u_va_arb (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .req      (va_req_to[p][g]),
-          .req_class(ivc.front_prio),
-          .advance  (va_granted[p][g]),
-          .grant    (va_grant[p][g])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (va_req_to[p][g]),
+          .req_class  (ivc.front_prio),
+          .advance    (va_granted[p][g]),
+          .grant      (va_grant[p][g]),
+          .grant_class(va_prio[p][g])
       );
 
-      // The winner is always of the top class present, so its class is
-      // known before the arbiter has picked it.
-      assign va_prio[p][g] = top_prio(va_req_to[p][g], ivc.front_prio);
       assign va_valid[p][g] = va_req_to[p][g] != '0;
       assign same_winner[p][g] = (va_grant[p][g] & sa_grant) != '0;
     end
@@ -203,12 +200,10 @@ module lnc_alloc_in #(
   // Collect VC grants by input VC
   always_comb begin
     va_won = '0;
-    va_won_vc = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int g = 0; g < GROUPS; g++) begin
         for (int v = 0; v < NVC; v++) begin
           va_won[v] |= va_granted[p][g] && va_grant[p][g][v];
-          va_won_vc[v] |= (va_granted[p][g] && va_grant[p][g][v]) ? va_granted_vc[p] : '0;
         end
       end
     end
@@ -223,17 +218,16 @@ module lnc_alloc_in #(
       .N      (NVC),
       .CLASS_W(PRIO_W)
   ) u_sa_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (sa_req),
-      .req_class(ivc.front_prio),
-      .advance  (sa_granted || sa_spec || drop_won),
-      .grant    (sa_grant)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (sa_req),
+      .req_class  (ivc.front_prio),
+      .advance    (sa_granted || sa_spec || drop_won),
+      .grant      (sa_grant),
+      .grant_class(sa_prio)
   );
 
   // Select the switch winner's fields
-  assign sa_prio = top_prio(sa_req, ivc.front_prio);
-
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sa_port
     assign sa_req_to[p] = (sa_grant & sa_req_port[p] & ~drop_req) != '0;
   end
@@ -241,9 +235,11 @@ module lnc_alloc_in #(
   always_comb begin
     sa_spec = 1'b0;
     sa_tail = 1'b0;
-    sa_vc   = '0;
+    sa_vc = '0;
+    sa_vc_hot = '0;
     read_vc = '0;
     for (int v = 0; v < NVC; v++) begin
+      sa_vc_hot |= sa_grant[v] ? out_vc_hot[v] : '0;
       sa_spec |= sa_grant[v] && !active[v] && !drop_req[v];
       sa_tail |= sa_grant[v] && tail_out[v];
       sa_vc |= sa_grant[v] ? out_vc[v] : '0;
@@ -304,7 +300,61 @@ module lnc_alloc_in #(
 
   assign circuit.switch_front = switch_front_q;
 
+  // Count the waiting time of every front head
+  // A head gains one age step per 2**AGE_WAIT_W cycles at the front, as the
+  // input unit counts for its priority class. Every read starts a new front
+  // and a rewind returns an old one, so both start the count again.
+  for (genvar v = 0; v < NVC; v++) begin : g_wait
+    logic counting;
+
+    assign counting = ivc.front_valid[v] && ivc.front_kind[v][0];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wait_q[v] <= '0;
+        wait_steps_q[v] <= '0;
+      end else if (read_pop[v] || circuit.rewind[v]) begin
+        wait_q[v] <= '0;
+        wait_steps_q[v] <= '0;
+      end else if (counting) begin
+        wait_q[v] <= wait_q[v] + 1'b1;
+        if ((wait_q[v] == '1) && (wait_steps_q[v] != '1)) begin
+          wait_steps_q[v] <= wait_steps_q[v] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Send the steps of the VC read
+  // Only a head of a switch read reaches an output, so the steps go with
+  // every read and the late grant does not gate them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_age_q <= '0;
+    end else begin
+      read_age_q <= wait_steps_q[read_vc];
+    end
+  end
+
+  assign read_age = read_age_q;
+
+  // Find the VC that each head would be given
+  // An output offers one VC per group, so the VC a head wins is known before
+  // the grant.
+  always_comb begin
+    for (int v = 0; v < NVC; v++) begin
+      offer_vc[v]  = '0;
+      offer_hot[v] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        offer_vc[v] |= request_hot[v][p] ? cand_vc[p][request_group[v]] : '0;
+        offer_hot[v] |= request_hot[v][p] ? cand_hot[p][request_group[v]] : '0;
+      end
+    end
+  end
+
   // Load route state at a head or a bind, clear it after the tail
+  // An idle VC loads its offered route in every cycle, so the late VC grant
+  // only sets the active bit.
   for (genvar v = 0; v < NVC; v++) begin : g_state
     logic tail_read;
 
@@ -313,23 +363,30 @@ module lnc_alloc_in #(
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         active[v] <= 1'b0;
-        out_vc[v] <= '0;
-        out_port_hot[v] <= '0;
-        out_vc_hot[v] <= '0;
       end else if (circuit.rewind[v] || discard_q[v]) begin
         active[v] <= 1'b0;
       end else if (circuit.bind_load[v]) begin
         active[v] <= 1'b1;
-        out_vc[v] <= circuit.bind_vc[v];
-        out_port_hot[v] <= bind_hot[v];
-        out_vc_hot[v] <= NVC'(1) << circuit.bind_vc[v];
       end else if (tail_read) begin
         active[v] <= 1'b0;
       end else if (va_won[v]) begin
         active[v] <= 1'b1;
-        out_vc[v] <= va_won_vc[v];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_vc[v] <= '0;
+        out_port_hot[v] <= '0;
+        out_vc_hot[v] <= '0;
+      end else if (circuit.bind_load[v]) begin
+        out_vc[v] <= circuit.bind_vc[v];
+        out_port_hot[v] <= bind_hot[v];
+        out_vc_hot[v] <= NVC'(1) << circuit.bind_vc[v];
+      end else if (!active[v]) begin
+        out_vc[v] <= offer_vc[v];
         out_port_hot[v] <= request_hot[v];
-        out_vc_hot[v] <= NVC'(1) << va_won_vc[v];
+        out_vc_hot[v] <= offer_hot[v];
       end
     end
 

@@ -18,6 +18,8 @@ module lnc_alloc_out #(
     // Free VC of every group
     output logic [GROUPS-1:0] cand_valid,
     output logic [GROUPS-1:0] cand_credit,
+    output logic [GROUPS-1:0][lnc_pkg::VC_W-1:0] cand_vc,
+    output logic [GROUPS-1:0][NVC-1:0] cand_hot,
 
     // VC allocation requests of the input ports
     input logic [lnc_pkg::NUM_PORTS-1:0][GROUPS-1:0] va_req,
@@ -30,26 +32,25 @@ module lnc_alloc_out #(
     input logic [lnc_pkg::NUM_PORTS-1:0] sa_spec,
     input logic [lnc_pkg::NUM_PORTS-1:0] sa_tail,
     input logic [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::VC_W-1:0] sa_vc,
+    input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] sa_vc_hot,
     input logic [lnc_pkg::NUM_PORTS-1:0][GROUPS-1:0] same_winner,
     input logic nonspec_any,
-    output logic [lnc_pkg::NUM_PORTS-1:0] st_grant
+    output logic [lnc_pkg::NUM_PORTS-1:0] st_grant,
+
+    // The same VC grants, one-hot, for the output unit's late decode
+    output logic [NVC-1:0] va_vc_hot,
+    output logic [NVC-1:0] st_vc_hot
 );
   import lnc_pkg::*;
 
   logic [GROUPS-1:0][NVC-1:0] group_free;
   logic [GROUPS-1:0][NVC-1:0] group_ready;
-  logic [GROUPS-1:0][NVC-1:0] group_pick;
-  logic [GROUPS-1:0][VC_W-1:0] cand_vc;
+  logic [GROUPS-1:0][NVC-1:0] group_offer;
   logic [GROUP_W-1:0] granted_group;
   logic [NUM_PORTS-1:0] sa_eligible;
   logic [NUM_PORTS-1:0] sa_grant;
   logic [NUM_PORTS-1:0] spec_ok;
   logic switch_ready;
-
-  // Pick lowest set bit
-  function automatic logic [NVC-1:0] lowest_one(logic [NVC-1:0] vector);
-    return vector & (~vector + NVC'(1));
-  endfunction
 
   // Find a free VC in every group, preferring one with credit
   // Recovery VCs belong to the probe unit and are never offered here.
@@ -66,16 +67,11 @@ module lnc_alloc_out #(
 
     assign group_free[g]  = ovc.vc_free & members;
     assign group_ready[g] = group_free[g] & ovc.credit_ok;
-    assign group_pick[g]  = lowest_one((group_ready[g] != '0) ? group_ready[g] : group_free[g]);
+    assign group_offer[g] = (group_ready[g] != '0) ? group_ready[g] : group_free[g];
     assign cand_valid[g]  = group_free[g] != '0;
     assign cand_credit[g] = group_ready[g] != '0;
-
-    always_comb begin
-      cand_vc[g] = '0;
-      for (int v = 0; v < NVC; v++) begin
-        cand_vc[g] |= group_pick[g][v] ? VC_W'(v) : '0;
-      end
-    end
+    assign cand_vc[g]     = lowest_vc(vc_set_t'(group_offer[g]));
+    assign cand_hot[g]    = NVC'(lowest_vc_bit(vc_set_t'(group_offer[g])));
   end
 
   // Arbitrate among input ports for a VC of every group
@@ -89,18 +85,6 @@ module lnc_alloc_out #(
   logic [GROUPS-1:0] group_valid;
   logic [GROUPS-1:0] group_win;
 
-  // Pick the highest priority class present among requests
-  function automatic logic [PRIO_W-1:0] top_prio(logic [NUM_PORTS-1:0] req,
-                                                 logic [NUM_PORTS-1:0][PRIO_W-1:0] prio);
-    logic [(1<<PRIO_W)-1:0] present;
-    present = '0;
-    for (int i = 0; i < NUM_PORTS; i++) present[prio[i]] |= req[i];
-    top_prio = '0;
-    for (int c = 0; c < (1 << PRIO_W); c++) begin
-      if (present[c]) top_prio = PRIO_W'(c);
-    end
-  endfunction
-
   for (genvar g = 0; g < GROUPS; g++) begin : g_va_group
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_port
       assign group_req[g][i] = va_req[i][g];
@@ -112,16 +96,16 @@ module lnc_alloc_out #(
         .N      (NUM_PORTS),
         .CLASS_W(PRIO_W)
     ) u_va_arb (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .req      (group_req[g]),
-        .req_class(group_req_prio[g]),
-        .advance  (group_win[g]),
-        .grant    (group_grant[g])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (group_req[g]),
+        .req_class  (group_req_prio[g]),
+        .advance    (group_win[g]),
+        .grant      (group_grant[g]),
+        .grant_class(group_prio[g])
     );
 
     assign group_valid[g] = group_req[g] != '0;
-    assign group_prio[g]  = top_prio(group_req[g], group_req_prio[g]);
   end
 
   // Pick one group per cycle
@@ -129,12 +113,13 @@ module lnc_alloc_out #(
       .N      (GROUPS),
       .CLASS_W(PRIO_W)
   ) u_group_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (group_valid),
-      .req_class(group_prio),
-      .advance  (1'b1),
-      .grant    (group_win)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (group_valid),
+      .req_class  (group_prio),
+      .advance    (1'b1),
+      .grant      (group_win),
+      .grant_class()
   );
 
   always_comb begin
@@ -153,10 +138,17 @@ module lnc_alloc_out #(
   assign ovc.va_valid = va_port_grant != '0;
   assign ovc.va_vc = cand_vc[granted_group];
 
+  always_comb begin
+    va_vc_hot = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      va_vc_hot |= group_win[g] ? cand_hot[g] : '0;
+    end
+  end
+
   // Mask speculative requests while any non-speculative one is waiting
   // The mask uses requests of every input VC, not grants, so it is formed in
   // parallel with input arbitration.
-  assign sa_eligible = sa_req & ~(sa_spec &{NUM_PORTS{nonspec_any}});
+  assign sa_eligible  = sa_req & ~(sa_spec &{NUM_PORTS{nonspec_any}});
 
   // Leave the grant free for a waiting probe flit
   // The probe goes out in the output register's next cycle, so it waits at
@@ -167,12 +159,13 @@ module lnc_alloc_out #(
       .N      (NUM_PORTS),
       .CLASS_W(PRIO_W)
   ) u_sa_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (sa_eligible),
-      .req_class(sa_prio),
-      .advance  (switch_ready),
-      .grant    (sa_grant)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (sa_eligible),
+      .req_class  (sa_prio),
+      .advance    (switch_ready),
+      .grant      (sa_grant),
+      .grant_class()
   );
 
   // Keep a speculative grant only if the same head won a VC
@@ -183,11 +176,13 @@ module lnc_alloc_out #(
   always_comb begin
     logic [PORT_W-1:0] in_port_bits;
     in_port_bits = '0;
+    st_vc_hot = '0;
     ovc.st_vc = '0;
     ovc.st_tail = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       in_port_bits |= st_grant[i] ? PORT_W'(i) : '0;
       ovc.st_vc |= st_grant[i] ? (sa_spec[i] ? ovc.va_vc : sa_vc[i]) : '0;
+      st_vc_hot |= st_grant[i] ? (sa_spec[i] ? va_vc_hot : sa_vc_hot[i]) : '0;
       ovc.st_tail |= st_grant[i] && sa_tail[i];
     end
     ovc.st_in_port = port_e'(in_port_bits);

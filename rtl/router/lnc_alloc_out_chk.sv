@@ -14,6 +14,8 @@ module lnc_alloc_out_chk #(
     input logic [     lnc_pkg::VC_W-1:0] va_vc,
     input logic                          st_valid,
     input logic [     lnc_pkg::VC_W-1:0] st_vc,
+    input logic [               NVC-1:0] va_vc_hot,
+    input logic [               NVC-1:0] st_vc_hot,
     input logic [lnc_pkg::NUM_PORTS-1:0] st_grant,
     input logic [lnc_pkg::NUM_PORTS-1:0] sa_spec,
     input logic                          nonspec_any,
@@ -26,6 +28,16 @@ module lnc_alloc_out_chk #(
       {va_valid, st_valid, va_valid ? va_vc : '0, st_valid ? st_vc : '0}
   ))
   else $error("unknown grant");
+
+  a_va_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      va_vc_hot == (va_valid ? NVC'(1) << va_vc : '0))
+  else $error("one-hot VC grant %b differs from VC %0d", va_vc_hot, va_vc);
+
+  a_st_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_vc_hot == (st_valid ? NVC'(1) << st_vc : '0))
+  else $error("one-hot switch grant %b differs from VC %0d", st_vc_hot, st_vc);
 
   a_va_free :
   assert property (@(posedge clk) disable iff (!rst_n) va_valid |-> vc_free[va_vc])

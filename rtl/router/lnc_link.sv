@@ -43,6 +43,8 @@ module lnc_link #(
   logic far_replay_req;
   logic good_word;
   logic crc_error;
+  logic crc_error_q;
+  logic replay_q;
   logic replay_start;
   logic credit_valid;
   credit_msg_t credit_msg;
@@ -160,6 +162,20 @@ module lnc_link #(
     end
   end
 
+  // Register the error pulses
+  // Errors are counted one cycle after they occur. Every error moves by the
+  // same cycle, so the window keeps its length, and the transmitter's replay
+  // decision stays off the counter's adders.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crc_error_q <= 1'b0;
+      replay_q <= 1'b0;
+    end else begin
+      crc_error_q <= crc_error;
+      replay_q <= replay_start;
+    end
+  end
+
   // Count errors over a sliding window of sub-windows
   // The sum covers the current sub-window and the eight before it, so any
   // ERROR_WINDOW consecutive cycles are inside it and errors at most
@@ -167,7 +183,7 @@ module lnc_link #(
   assign bucket_length = BUCKET_W'((({1'b0, cfg.error_window} + (WINDOW_W + 1)'(BUCKETS - 1))
       >> BUCKET_AW));
   assign bucket_end = (bucket_timer + 1'b1) >= bucket_length;
-  assign new_errors = 2'(crc_error) + 2'(replay_start);
+  assign new_errors = 2'(crc_error_q) + 2'(replay_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n || bucket_end) begin
@@ -179,7 +195,7 @@ module lnc_link #(
 
   // Retire the oldest sub-window at each sub-window end
   // The sum cannot wrap, because the link dies one cycle after it passes
-  // ERROR_THRESHOLD and a dead link reports no errors.
+  // ERROR_THRESHOLD and a dead link reports at most one more registered error.
   always_comb begin
     error_next = error_count + ERROR_W'(new_errors);
     if (bucket_end) begin
@@ -219,16 +235,8 @@ module lnc_link #(
   end
 
   // Report status and events
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctl.crc_error <= 1'b0;
-      ctl.replay <= 1'b0;
-    end else begin
-      ctl.crc_error <= crc_error;
-      ctl.replay <= replay_start;
-    end
-  end
-
+  assign ctl.crc_error = crc_error_q;
+  assign ctl.replay = replay_q;
   assign ctl.dead = dead;
   assign ctl.tx_ready = tx_ready;
 

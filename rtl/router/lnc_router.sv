@@ -79,6 +79,9 @@ module lnc_router #(
   logic [NUM_PORTS-1:0][NVC-1:0] vc_room;
   logic [NUM_PORTS-1:0][NVC-1:0] hold;
   logic [NUM_PORTS-1:0] probe_send;
+  logic [NUM_PORTS-1:0][AGE_W-1:0] read_age;
+  logic [NUM_PORTS-1:0][NVC-1:0] va_vc_hot;
+  logic [NUM_PORTS-1:0][NVC-1:0] st_vc_hot;
   logic [NUM_MESH_PORTS-1:0] link_ready;
   logic [NUM_MESH_PORTS-1:0] crc_error;
   logic [NUM_MESH_PORTS-1:0] replay;
@@ -246,8 +249,9 @@ module lnc_router #(
     assign hold[p] = pin[p].hold;
 
     // Tap the read flit for peeks and notices
-    // The notice head is kept from the grant, because the probe unit may
-    // change it in the cycle after notice_sent.
+    // The notice head is registered in every cycle and used in the cycle after
+    // notice_sent, so it is the head of the grant cycle even when the probe
+    // unit changes it next, and the late grant drives no enable.
     logic  peek_q;
     logic  notice_q;
     head_t notice_head_q;
@@ -258,9 +262,9 @@ module lnc_router #(
         notice_q <= 1'b0;
         notice_head_q <= '0;
       end else begin
-        peek_q   <= pin[p].peek_grant;
+        peek_q <= pin[p].peek_grant;
         notice_q <= pin[p].notice_sent;
-        if (pin[p].notice_sent) notice_head_q <= pin[p].notice_head;
+        notice_head_q <= pin[p].notice_head;
       end
     end
 
@@ -268,10 +272,19 @@ module lnc_router #(
     assign pin[p].peek_head = head_t'(read_out[p].data[HEAD_W-1:0]);
     assign pin[p].peek_poison = read_out[p].sb.poison;
 
+    // Add the waiting time of a head that leaves to its age
+    head_t read_head;
+
+    always_comb begin
+      read_head = head_t'(read_out[p].data[HEAD_W-1:0]);
+      read_head.age = age_add(read_head.age, read_age[p]);
+    end
+
     always_comb begin
       switched[p].valid = read_out[p].valid;
       switched[p].sb = read_out[p].sb;
       switched[p].data = read_out[p].data;
+      if (read_out[p].sb.kind[0]) switched[p].data[HEAD_W-1:0] = HEAD_W'(read_head);
       if (notice_q) begin
         switched[p].sb.kind = FLIT_SINGLE;
         switched[p].sb.poison = 1'b0;
@@ -317,7 +330,10 @@ module lnc_router #(
       .circuit   (pin),
       .hold      (hold),
       .port_dead (port_dead),
-      .probe_send(probe_send)
+      .probe_send(probe_send),
+      .read_age  (read_age),
+      .va_vc_hot (va_vc_hot),
+      .st_vc_hot (st_vc_hot)
   );
 
   // Cross the switch
@@ -332,6 +348,8 @@ module lnc_router #(
       .rst_n     (rst_n),
       .in        (switched),
       .ovc       (ovc),
+      .va_vc_hot (va_vc_hot),
+      .st_vc_hot (st_vc_hot),
       .credit    (downstream_credit),
       .link_ready(link_ready),
       .out       (departure),

@@ -11,6 +11,8 @@ module lnc_xbar #(
     input logic rst_n,
     lnc_flit_if.rx in[lnc_pkg::NUM_PORTS],
     lnc_ovc_if.output_unit ovc[lnc_pkg::NUM_PORTS],
+    input logic [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES*(NUM_VC+NUM_RVC)-1:0] va_vc_hot,
+    input logic [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES*(NUM_VC+NUM_RVC)-1:0] st_vc_hot,
     lnc_credit_if.rx credit[lnc_pkg::NUM_PORTS],
     input logic [lnc_pkg::NUM_MESH_PORTS-1:0] link_ready,
     lnc_flit_if.tx out[lnc_pkg::NUM_PORTS],
@@ -41,16 +43,18 @@ module lnc_xbar #(
         .VC_DEPTH (VC_DEPTH),
         .RVC_DEPTH(RVC_DEPTH)
     ) u_out (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(in_valid),
-        .in_sb   (in_sb),
-        .in_data (in_data),
-        .ovc     (ovc[o]),
-        .credit  (credit[o]),
-        .ready   (ready[o]),
-        .out     (out[o]),
-        .circuit (circuit[o])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (in_valid),
+        .in_sb    (in_sb),
+        .in_data  (in_data),
+        .ovc      (ovc[o]),
+        .va_vc_hot(va_vc_hot[o]),
+        .st_vc_hot(st_vc_hot[o]),
+        .credit   (credit[o]),
+        .ready    (ready[o]),
+        .out      (out[o]),
+        .circuit  (circuit[o])
     );
   end
 

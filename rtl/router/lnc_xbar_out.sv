@@ -18,6 +18,8 @@ module lnc_xbar_out #(
 
     // Allocation, credits and readiness of the port
     lnc_ovc_if.output_unit ovc,
+    input logic [NVC-1:0] va_vc_hot,
+    input logic [NVC-1:0] st_vc_hot,
     lnc_credit_if.rx credit,
     input logic ready,
 
@@ -36,7 +38,7 @@ module lnc_xbar_out #(
   logic [NVC-1:0] allocated;
   logic [NVC-1:0][DEPTH_W-1:0] counter;
   logic [NVC-1:0][DEPTH_W-1:0] depth;
-  logic [NVC-1:0] vc_free_q;
+  logic [NVC-1:0] vc_free;
   logic [NVC-1:0] credit_ok_q;
 
   // Probe flit for stage 3
@@ -52,6 +54,8 @@ module lnc_xbar_out #(
   logic [FLIT_W-1:0] out_data_q;
 
   // Register the switch grant
+  // The port and VC are only read with the valid bit, so they load in every
+  // cycle and the late grant drives no enable.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       st_valid_q <= 1'b0;
@@ -59,10 +63,8 @@ module lnc_xbar_out #(
       st_vc_q <= '0;
     end else begin
       st_valid_q <= ovc.st_valid;
-      if (ovc.st_valid) begin
-        st_in_port_q <= ovc.st_in_port;
-        st_vc_q <= ovc.st_vc;
-      end
+      st_in_port_q <= ovc.st_in_port;
+      st_vc_q <= ovc.st_vc;
     end
   end
 
@@ -88,7 +90,7 @@ module lnc_xbar_out #(
     logic allocated_next;
 
     // Decode the grant and the credit message
-    assign granted = ovc.st_valid && ovc.st_vc == VC;
+    assign granted = st_vc_hot[w];
     assign returned = credit.msg.op == CREDIT_RETURN && credit.msg.vc == VC;
     assign shrink = credit.msg.op == CREDIT_SHRINK && credit.msg.vc == VC;
     assign grow = credit.msg.op == CREDIT_GROW && credit.msg.vc == VC;
@@ -114,16 +116,18 @@ module lnc_xbar_out #(
     assign full_next = (headroom == '0 && granted == lost)
         || (headroom == DEPTH_W'(1) && !granted && lost);
 
-    // A single-flit packet takes and frees its VC in the same cycle.
-    assign allocated_next = (allocated[w] || (ovc.va_valid && ovc.va_vc == VC))
-        && !(granted && ovc.st_tail);
+    // A single-flit packet takes and frees its VC in the same cycle. A normal
+    // VC is free while nobody holds it, and a recovery VC, which only the
+    // probe unit hands out, while every credit is back.
+    assign allocated_next = (allocated[w] || va_vc_hot[w]) && !(granted && ovc.st_tail);
+
+    assign vc_free[w] = RECOVERY ? credit_full_q[w] : !allocated[w];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         allocated[w] <= 1'b0;
         counter[w] <= RESET_DEPTH;
         depth[w] <= RESET_DEPTH;
-        vc_free_q[w] <= 1'b1;
         credit_ok_q[w] <= 1'b1;
         credit_full_q[w] <= 1'b1;
       end else begin
@@ -131,13 +135,12 @@ module lnc_xbar_out #(
         counter[w] <= counter_next;
         depth[w] <= depth_next;
         credit_ok_q[w] <= credit_ok_next;
-        vc_free_q[w] <= !allocated_next && (!RECOVERY || full_next);
         credit_full_q[w] <= full_next;
       end
     end
   end
 
-  assign ovc.vc_free = vc_free_q;
+  assign ovc.vc_free = vc_free;
   assign ovc.credit_ok = credit_ok_q;
   assign ovc.port_ready = ready;
   assign circuit.credit_full = credit_full_q;
