@@ -8,28 +8,39 @@ The scheme follows "Hybrid fault-tolerant routing algorithm based on pipelined c
 =========================  ===================================================================
 File                       Contents
 =========================  ===================================================================
-lnc_probe.sv               tables, message flags, event pipeline, queues, outputs
+lnc_probe.sv               tables, event requests, event pipeline, table writes, outputs
+lnc_probe_flags.sv         message flags of every record and output VC entry
+lnc_probe_track.sv         datapath monitors, drain and ABORT timers
+lnc_probe_read.sv          table read of stage 3
 lnc_probe_decide.sv        decision of one pipeline step (combinational)
 lnc_probe_search.sv        candidate order and choice of one search step (combinational)
-lnc_probe_switch.sv        the two switch contexts of one input port
+lnc_probe_switch.sv        the switch contexts of one input port, peek and notice sharing
+lnc_probe_context.sv       the switch context of one normal VC
 lnc_probe_fifo.sv          flop queue with two ordered writes per cycle
+lnc_probe_tx.sv            message queue and probe queue of every mesh port
+lnc_probe_claim.sv         claims, claim timers and the backoff LFSR
 lnc_route_cache.sv         16-entry reroute cache
 lnc_probe_pkg.sv           record, output VC, claim and decision types, timing constants
 lnc_probe_chk.sv           unit checker, bound by ``lnc_probe_bind.sv``
-lnc_probe_switch_chk.sv    switch context checker, bound by ``lnc_probe_bind.sv``
+lnc_probe_switch_chk.sv    switch port checker, bound by ``lnc_probe_bind.sv``
+lnc_probe_context_chk.sv   switch context checker, bound by ``lnc_probe_context_bind.sv``
+lnc_probe_tx_chk.sv        queue checker, bound by ``lnc_probe_tx_bind.sv``
+lnc_probe_claim_chk.sv     claim and backoff checker, bound by ``lnc_probe_claim_bind.sv``
+lnc_probe_flags_chk.sv     message flag checker, bound by ``lnc_probe_flags_bind.sv``
+lnc_probe_track_chk.sv     monitor checker, bound by ``lnc_probe_track_bind.sv``
 =========================  ===================================================================
 
-``rtl/router/probe.f`` lists the design files in compile order. For simulation, add the two checkers and ``lnc_probe_bind.sv`` after it.
+``rtl/router/probe.f`` lists the design files in compile order. For simulation, add the seven checkers and their six bind files (``lnc_probe_bind.sv`` binds two) after it, as ``dv/probe/tb_lnc_probe.f`` does.
 
 Tables
 ------
 
-All tables are flops. With the defaults there are 34 records, 30 output VC entries and 10 claims.
+All tables are flops. With the defaults there are 44 records, 30 output VC entries and 10 claims.
 
 Circuit records
 ~~~~~~~~~~~~~~~
 
-A record exists for every recovery VC of every mesh input (24) and for every switch context (10). The index of an input record is ``mesh_index * 6 + class * NUM_RVC + i``, and switch records follow at 24 onward, two per port.
+A record exists for every recovery VC of every mesh input (24) and for every switch context (20). The index of an input record is ``mesh_index * 6 + class * NUM_RVC + i``. Switch records follow at 24 onward, ``2 * NUM_VC`` per port in the order of the port's normal VCs. The record index is ``REC_W`` (6) bits wide, which holds the 54 records of the largest VC counts, and elaboration stops with an error if a build needs more.
 
 ==============  ==================================================================================
 Field           Meaning
@@ -84,7 +95,7 @@ Two probes belong to one packet when class, msg, source, destination and return 
 Pipeline
 --------
 
-Messages do not enter a queue in front of the pipeline. Each arrival sets a flag of the entry it names, in the cycle it arrives:
+Messages do not enter a queue in front of the pipeline. Each arrival sets a flag of the entry it names, in the cycle it arrives, and raises the entry's request in that same cycle, so stage 1 can pick it before the flag is set:
 
 ===============  ==========================================  ======================================
 Arrival          Flag                                        Bound
@@ -103,7 +114,7 @@ Every record, switch context and output entry then raises at most one event requ
 =====  ======  =================================================================================
 Stage  Name    Work
 =====  ======  =================================================================================
-1      pick    round-robin choice among the requests of all 64 entries, registered
+1      pick    round-robin choice among the requests of all 74 entries, registered
 2      locate  record of the event, destination, reroute cache lookup, registered
 3      decide  read the record and the output tables, decide, write at the end of the cycle
 =====  ======  =================================================================================
@@ -164,7 +175,9 @@ There is one claim per output port and class, holding the claimant's identity an
 Switch contexts
 ---------------
 
-Every input port has two switch contexts, one per class, so a head of class 1 never waits for a class 0 packet. A context whose class has a normal VC with ``switch_front`` set peeks that head, keeps it, and launches the probe. The two contexts of a port take turns at the peek.
+Every normal VC of every input port has a switch context of its own, so with the defaults a port has four (two per class). The packets that switch at one port set up their circuits in parallel, one per VC, and a class 1 head never waits for a class 0 context. A context whose VC has ``switch_front`` set peeks that head, keeps it, and launches the probe. The contexts of a port share the peek port in round-robin order, and a peek takes a few cycles, so a context waits for the peek at most that long for every other context of the port.
+
+A context stays with its packet until COMPLETE (or the end of the packet's last attempt) and a cooldown of ``COOLDOWN_CYCLES`` (4) cycles, and until the VC has no held copies. It then takes the next switching head of its VC. Only one packet per VC is held at a time, because ``rewind`` returns the VC to its oldest held flit.
 
 ===============  ================================================================================
 Outcome          Action of the context
@@ -177,9 +190,16 @@ no path, DECERR  a notice toward the source for class 0, ``sink_packet`` and a c
 other failure    backoff, retry in hold mode
 ===============  ================================================================================
 
-DECERR comes only from an attempt that met no busy refusal and either found no candidate left or ran out of TTL in hold mode. The notice is a single class 1 flit with ``ptype`` PKT_NOTICE, ``resp`` DECERR, ``dst`` the failed packet's source, ``src`` its destination, ``msg``, ``ret`` and ``qos`` copied, and ``la_port`` and ``fault_ahead`` set for the router after the first hop. Its port is the XY port toward the source. When that port is dead here, the packet is dropped and counted with ``class1_dropped`` instead.
+``hold`` stays set through the backoff of a retry and drops with the release on COMPLETE or when the packet is dropped.
+
+DECERR comes only from an attempt that met no busy refusal and either found no candidate left or ran out of TTL in hold mode. The notices of a port's class 0 contexts leave one at a time, the lowest context first. The notice is a single class 1 flit with ``ptype`` PKT_NOTICE, ``resp`` DECERR, ``dst`` the failed packet's source, ``src`` its destination, ``msg``, ``ret`` and ``qos`` copied, and ``la_port`` and ``fault_ahead`` set for the router after the first hop. Its port is the XY port toward the source. When that port is dead here, the packet is dropped and counted with ``class1_dropped`` instead.
 
 A poisoned head is dropped with ``sink_packet`` and no notice. The input unit already counts the poisoned read.
+
+Waiting for the router's own circuits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two contexts of one router can want the same recovery VCs. A launch whose search takes no VC, met a busy refusal, and finds every live mesh port of its class held only by this router's switch contexts (or freed with credits still out, and not claimed by an older foreign packet) does not count as an attempt. The step frees the context's record, keeps any claim the search set, and answers ``ACT_WAIT``. The context then waits in ``CTX_WAIT`` and launches again, with the same attempt number and no change to its backoff, when an output VC of the router is freed or after ``WAIT_CYCLES`` (64) cycles. The normal VC waits for recovery VCs of its own class at its switch router, which is an edge the deadlock argument allows. Without the wait, two packets of one port would refuse each other busy, and the loser's second backoff (over 2,800 cycles with the defaults) would be spent waiting for a neighbor in the same router.
 
 Backoff and claim timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -217,7 +237,8 @@ The unit keeps the edges of *Architecture*, "Deadlock freedom", and its checkers
 * A probe never waits. A search either takes a VC or refuses, and a waiting probe arrival is taken within 64 cycles (``a_probe_taken``).
 * Only normal VCs are bound to recovery VCs at a switch router, and only of their own class (``a_bind_target``). Recovery VCs are bound only to recovery VCs of their class, and hold, rewind, sink and release touch normal VCs only (``a_bind_recovery``, ``a_normal_only``).
 * Every recovery output VC has at most one owner (``a_one_owner``, ``a_owner_holds``, ``a_taken_once``).
-* A class 1 head never waits for a class 0 switch context.
+* A class 1 head never waits for a class 0 switch context, and each normal VC has its own context, so a head waits only for the circuit of the packet ahead of it in its own VC.
+* A context in ``CTX_WAIT`` holds only its normal VC and waits for recovery VCs of its own class at its own router, which is the normal-to-recovery edge of the argument.
 * No arriving message is lost (``a_term_once``, ``a_ack_room``, ``a_abort_once``, ``a_probe_once``, ``a_backward_held``), and the message queues never overflow (``a_txq_room``).
 * A NACK never arrives for a committed hop (``a_nack_uncommitted``), and the u it carries equals the receiver's (``a_nack_u``).
 
@@ -231,9 +252,11 @@ Datapath assumptions
 Timing
 ------
 
-Stage 3 is the long path: the record multiplexer, the owner compare against the recovery VCs of four ports, the candidate choice and the table write decode. Stage 1 is a 64-input round-robin arbiter, and stage 2 holds the 16-entry cache compare.
+Stage 3 is the long path: the record multiplexer, the owner compare against the recovery VCs of four ports, the candidate choice and the table write decode. Stage 1 is a 74-input round-robin arbiter fed by the arrival decode of the cycle, and stage 2 holds the 16-entry cache compare.
 
-Synthesis of the unit alone at the ASAP7 slow corner, through a flat wrapper with the default parameters, gave these results.
+Every table that stage 3 reads is padded to the full range of its pointer (64 records, 32 output VC entries), and the queues read through a multiplexer of their entries, so no index can pass the end of an array.
+
+Synthesis of the unit alone at the ASAP7 slow corner, through a flat wrapper with the default parameters, gave these results for the design with one switch context per port and class and the arrival flags registered before stage 1. The current design has not been synthesized alone.
 
 ==================================  =====================================================
 Figure                              Result
@@ -267,6 +290,9 @@ probe_busy_retry         refusals at the switch router's own ports, doubling bac
 probe_ttl_hold           TTL spent in hold mode: DECERR without busy, retry with busy
 probe_decerr             notice for class 0, drop for class 1, drop when the notice port is dead
 probe_turn_back          a switch router's probe leaves by the packet's input port
+probe_parallel           two VCs of one port and class launch, bind and complete circuits at once
+probe_handover           a context takes the next head of its VC while another VC's circuit is open
+probe_wait               a launch refused by the router's own circuits waits, then takes the freed VC
 probe_destination        local recovery VCs, COMPLETE, busy at the destination, reuse
 probe_dead_uncommitted   output death under an uncommitted hop searches on
 probe_dead_committed     output death under a committed hop: KILL cut, discard until ABORT
@@ -275,6 +301,20 @@ model_pipe_no_bypass     two circuits race for one output VC in back-to-back ste
 model_pipe_stall_only    the same behind ACK(1), as in ``dv/tests/cases``
 =======================  ========================================================================
 
+The use case 1 runs of ``dv/circuit`` (``circuit_use_case1``, ``circuit_use_case1_window`` and ``circuit_use_case1_short``) follow every switch context through the probe unit's hierarchy and split the latency of each switched packet delivered in the window into the steps below. They also print the spread of the context wait and of the total, the retries, the NACKs and KILLs per probe hop (the refusal rate), and the eight hops whose recovery VCs were held most.
+
+==================  ==================================================================
+Step                From and to
+==================  ==================================================================
+to switch router    head injected to its head entering the switch router
+wait for context    arrival at the switch router to the context's peek
+peek and launch     peek to the first probe launched
+launch to data      first launch to the head leaving on a recovery VC
+launch to COMPLETE  first launch to COMPLETE at the switch router
+data to tail        head leaving on a recovery VC to the tail ejected
+COMPLETE to free    COMPLETE to the context taking its next head
+==================  ==================================================================
+
 Limitations
 -----------
 
@@ -282,3 +322,5 @@ Limitations
 * A class 0 packet whose notice port is dead here is dropped without a notice, and the initiator's timeout answers.
 * Two packets with equal identity (class, msg, source, destination and return handle) in flight at once are taken for one packet, so a hop of the other one counts as a loop, not busy.
 * The attempt number wraps after eight attempts. A fragment from eight attempts earlier would be taken as a loop.
+* Only one packet per normal VC can be in circuit mode, because ``rewind`` returns the VC to its oldest held flit. The next switching head of a VC waits for the COMPLETE of the packet ahead of it, which returns after the round trip of that packet's probe and COMPLETE.
+* A waiting context gets a freed recovery VC ahead of a younger packet only through the claim its refused launch set, which lapses after C cycles.

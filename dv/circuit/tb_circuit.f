@@ -19,7 +19,17 @@ rtl/router/lnc_fmgr_chk.sv
 rtl/router/lnc_fmgr_bind.sv
 rtl/router/lnc_probe_chk.sv
 rtl/router/lnc_probe_switch_chk.sv
+rtl/router/lnc_probe_context_chk.sv
+rtl/router/lnc_probe_tx_chk.sv
+rtl/router/lnc_probe_claim_chk.sv
+rtl/router/lnc_probe_flags_chk.sv
+rtl/router/lnc_probe_track_chk.sv
 rtl/router/lnc_probe_bind.sv
+rtl/router/lnc_probe_context_bind.sv
+rtl/router/lnc_probe_tx_bind.sv
+rtl/router/lnc_probe_claim_bind.sv
+rtl/router/lnc_probe_flags_bind.sv
+rtl/router/lnc_probe_track_bind.sv
 dv/circuit/tb_circuit_if.sv
 dv/circuit/tb_circuit_pkg.sv
 dv/circuit/tb_circuit_test_pkg.sv

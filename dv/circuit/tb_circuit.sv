@@ -37,6 +37,7 @@ module tb_circuit #(
 
   localparam int unsigned TILES = MESH_X * MESH_Y;
   localparam int unsigned LINK_W = link_word_w(FLIT_W);
+  localparam int unsigned CONTEXTS = NUM_CLASSES * NUM_VC;
 
   tb_circuit_if bus ();
 
@@ -137,6 +138,24 @@ module tb_circuit #(
           .eject                  (eject),
           .eject_credit           (eject_credit)
       );
+
+      // Trace the switch contexts of every port
+      for (genvar p = 0; p < NUM_PORTS; p++) begin : g_trace_port
+        for (genvar k = 0; k < CONTEXTS; k++) begin : g_trace_context
+          head_t head;
+          assign head = u_router.u_probe.context_head[p][k];
+
+          always @(posedge clk) begin
+            if (bus.rst_n === 1'b1) begin
+              tb_circuit_trace::context_step(
+                  (TILE * NUM_PORTS + p) * CONTEXTS + k,
+                  int'(u_router.u_probe.g_switch[p].u_switch.g_context[k].u_context.state),
+                  int'(head.src.y) * MESH_X + int'(head.src.x), head.ret,
+                  u_router.u_probe.action_valid[p][k] === 1'b1, int'(u_router.u_probe.action_q));
+            end
+          end
+        end
+      end
 
       // Check the local outputs for unknowns
       logic eject_known;

@@ -69,6 +69,88 @@ package tb_circuit_pkg;
     endfunction
   endclass
 
+  // Switch context timeline of every switched packet, taken from the probe units
+  class tb_circuit_trace;
+    typedef struct {
+      longint arrive;
+      longint peek;
+      longint head;
+      longint launch;
+      longint last_launch;
+      longint complete;
+      longint recovery;
+      longint free;
+      int launches;
+      int retries;
+      int busy_retries;
+    } times_t;
+
+    // Context state codes of the probe unit
+    localparam int STATE_IDLE = 0;
+    localparam int STATE_PEEK = 1;
+    localparam int STATE_HEAD = 2;
+    localparam int STATE_COOL = 9;
+    localparam int ACTION_SENT = 0;
+    localparam int ACTION_COMPLETE = 2;
+    localparam int ACTION_RETRY = 3;
+    localparam int ACTION_RETRY_BUSY = 4;
+
+    static times_t times[longint];
+    static longint arrive[longint];
+    static longint recovery[longint];
+    static int context_state[int];
+    static longint context_peek[int];
+    static longint context_key[int];
+
+    static function void clear();
+      times.delete();
+      arrive.delete();
+      recovery.delete();
+      context_state.delete();
+      context_peek.delete();
+      context_key.delete();
+    endfunction
+
+    static function longint key_of(int unsigned src, ret_handle_t ret);
+      return longint'(src) * 4096 + longint'(ret);
+    endfunction
+
+    // Follow one switch context through one cycle
+    static function void context_step(int id, int state, int unsigned src, ret_handle_t ret,
+                                      bit act, int action);
+      longint cycle = tb_circuit_log::cycle;
+      int last = context_state.exists(id) ? context_state[id] : STATE_IDLE;
+      longint key;
+      context_state[id] = state;
+      if (last == STATE_IDLE && state == STATE_PEEK) context_peek[id] = cycle;
+      if (last == STATE_HEAD && state != STATE_HEAD) begin
+        times_t entry = '{default: -1, launches: 0, retries: 0, busy_retries: 0};
+        key = key_of(src, ret);
+        entry.peek = context_peek.exists(id) ? context_peek[id] : cycle;
+        entry.head = cycle;
+        times[key] = entry;
+        context_key[id] = key;
+      end
+      if (!context_key.exists(id) || !times.exists(context_key[id])) return;
+      key = context_key[id];
+      if (act && action == ACTION_SENT) begin
+        if (times[key].launches == 0) times[key].launch = cycle;
+        times[key].last_launch = cycle;
+        times[key].launches++;
+      end
+      if (act && action == ACTION_COMPLETE) times[key].complete = cycle;
+      if (act && action == ACTION_RETRY) times[key].retries++;
+      if (act && action == ACTION_RETRY_BUSY) begin
+        times[key].retries++;
+        times[key].busy_retries++;
+      end
+      if (last != STATE_IDLE && state == STATE_IDLE) begin
+        times[key].free = cycle;
+        context_key.delete(id);
+      end
+    endfunction
+  endclass
+
   // Repeatable traffic stream, independent of the simulator's thread seeds
   class tb_circuit_rng;
     logic [63:0] state;
@@ -1137,6 +1219,12 @@ package tb_circuit_pkg;
     longint aborts = 0;
     longint recovery_flits = 0;
 
+    // Recovery VCs held per hop, summed over the measured cycles
+    longint held_sum[MAX_TILES*4];
+    longint held_full[MAX_TILES*4];
+    longint held_cycles = 0;
+    bit count_held = 0;
+
     // Flits and probes of the cycle, for the tests' triggers
     typedef struct {
       int hop;
@@ -1175,6 +1263,27 @@ package tb_circuit_pkg;
       completes = 0;
       aborts = 0;
       recovery_flits = 0;
+      held_cycles = 0;
+      foreach (held_sum[h]) begin
+        held_sum[h]  = 0;
+        held_full[h] = 0;
+      end
+    endfunction
+
+    // Count the recovery VCs held on every hop, and the hops with a class fully held
+    function void count_occupancy();
+      held_cycles++;
+      for (int h = 0; h < int'(cfg.tiles()) * 4; h++) begin
+        int held[NUM_CLASSES] = '{0, 0};
+        if (cfg.neighbor(h / 4, h % 4) < 0) continue;
+        for (int v = 0; v < int'(cfg.vcs()); v++) begin
+          if (cfg.is_recovery(VC_W'(v)) && (reserved[h][v] || open[h][v] || killed[h][v])) begin
+            held[cfg.class_of(VC_W'(v))]++;
+          end
+        end
+        held_sum[h] += held[0] + held[1];
+        if (held[0] == int'(cfg.num_rvc) || held[1] == int'(cfg.num_rvc)) held_full[h]++;
+      end
     endfunction
 
     function void free_hop(int h, int v);
@@ -1308,7 +1417,14 @@ package tb_circuit_pkg;
         end
         if (head.ptype == PKT_DATA) begin
           packet = board.find(cfg.tile_at(int'(head.src.x), int'(head.src.y)), head.ret);
-          if (packet != null) key = packet.key();
+          if (packet != null) begin
+            longint trace_key = board.ret_key(packet.src, packet.ret());
+            key = packet.key();
+            if (!cfg.is_recovery(ctl.sb.vc)) tb_circuit_trace::arrive[trace_key] = cycle;
+            else if (!tb_circuit_trace::recovery.exists(trace_key)) begin
+              tb_circuit_trace::recovery[trace_key] = cycle;
+            end
+          end
         end
       end else if (!ctl.sb.poison) begin
         key = longint'(cfg.tile_at(int'(payload[59:56]), int'(payload[63:60]))) * 65536 +
@@ -1364,6 +1480,7 @@ package tb_circuit_pkg;
     // Look at every link word sent in the cycle that ends
     function void sample (longint cycle);
       crossings.delete();
+      if (count_held) count_occupancy();
       for (int t = 0; t < int'(cfg.tiles()); t++) begin
         for (int m = 0; m < 4; m++) begin
           int h = t * 4 + m;

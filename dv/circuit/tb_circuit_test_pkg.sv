@@ -1194,6 +1194,101 @@ package tb_circuit_test_pkg;
       end
     endtask
 
+    // Split the latency of switched packets into the steps of their circuits
+    function void report_switching();
+      longint sum[string];
+      longint count = 0;
+      longint untraced = 0;
+      longint retried = 0;
+      longint busy = 0;
+      longint launches = 0;
+      longint held_top[$];
+      longint waits[$];
+      longint totals[$];
+      string steps[$] = '{
+          "to switch router",
+          "wait for context",
+          "peek and launch",
+          "launch to data",
+          "launch to COMPLETE",
+          "data to tail",
+          "COMPLETE to free",
+          "total"
+      };
+      foreach (steps[i]) sum[steps[i]] = 0;
+      foreach (board.packets[i]) begin
+        tb_circuit_packet packet = board.packets[i];
+        longint key = board.ret_key(packet.src, packet.ret());
+        tb_circuit_trace::times_t times;
+        longint arrive;
+        longint data;
+        if (packet.switch_at < 0 || packet.tail_out < board.window_start ||
+            packet.tail_out >= board.window_end)
+          continue;
+        if (!tb_circuit_trace::times.exists(
+                key
+            ) || tb_circuit_trace::times[key].launch < 0 ||
+                tb_circuit_trace::times[key].complete < 0) begin
+          untraced++;
+          continue;
+        end
+        times  = tb_circuit_trace::times[key];
+        arrive = packet.injected;
+        if (tb_circuit_trace::arrive.exists(key) && tb_circuit_trace::arrive[key] > arrive) begin
+          arrive = tb_circuit_trace::arrive[key];
+        end
+        data = tb_circuit_trace::recovery.exists(key) ? tb_circuit_trace::recovery[key] :
+            times.complete;
+        sum["to switch router"] += arrive - packet.injected;
+        sum["wait for context"] += times.peek - arrive;
+        sum["peek and launch"] += times.launch - times.peek;
+        sum["launch to data"] += data - times.launch;
+        sum["launch to COMPLETE"] += times.complete - times.launch;
+        sum["data to tail"] += packet.tail_out - data;
+        sum["COMPLETE to free"] += (times.free >= 0 ? times.free : packet.tail_out) - times.complete;
+        sum["total"] += packet.tail_out - packet.injected;
+        waits.push_back(times.peek - arrive);
+        totals.push_back(packet.tail_out - packet.injected);
+        launches += times.launches;
+        if (times.retries != 0) retried++;
+        if (times.busy_retries != 0) busy++;
+        count++;
+      end
+      note($sformatf(
+           "switched packets delivered in the window: %0d traced, %0d not traced", count, untraced
+           ));
+      foreach (steps[i]) begin
+        $display("FIGURE use_case1_step %s: %0.1f cycles", steps[i],
+                 count == 0 ? 0.0 : real'(sum[steps[i]]) / real'(count));
+      end
+      waits.sort();
+      totals.sort();
+      if (count != 0) begin
+        $display("FIGURE use_case1_spread wait for context median %0d p90 %0d max %0d",
+                 waits[count/2], waits[count*9/10], waits[count-1]);
+        $display("FIGURE use_case1_spread total median %0d p90 %0d max %0d", totals[count/2],
+                 totals[count*9/10], totals[count-1]);
+      end
+      $display("FIGURE use_case1_retries launches %0d retried packets %0d busy %0d of %0d",
+               launches, retried, busy, count);
+      $display(
+          "FIGURE use_case1_refusal probe hops %0d NACK %0d KILL %0d rate %0.1f%%", monitor.probes,
+          monitor.nacks, monitor.kills,
+          monitor.probes == 0 ? 0.0 : 100.0 * real'(monitor.nacks + monitor.kills) / real'(monitor.probes));
+
+      // Show the hops whose recovery VCs were held most
+      for (int h = 0; h < int'(cfg.tiles()) * 4; h++) begin
+        if (cfg.neighbor(h / 4, h % 4) >= 0 && monitor.held_sum[h] != 0) held_top.push_back(h);
+      end
+      held_top.rsort(h) with (monitor.held_sum[h]);
+      for (int i = 0; i < held_top.size() && i < 8; i++) begin
+        int h = int'(held_top[i]);
+        $display("FIGURE use_case1_held hop %s mean %0.2f VCs, a class full %0.1f%%",
+                 monitor.hop_name(h), real'(monitor.held_sum[h]) / real'(monitor.held_cycles),
+                 100.0 * real'(monitor.held_full[h]) / real'(monitor.held_cycles));
+      end
+    endfunction
+
     // Uniform random traffic, fault-free and with six dead links, same seeds
     task test_use_case1();
       int warmup = plusarg("warmup", 500);
@@ -1229,10 +1324,15 @@ package tb_circuit_test_pkg;
         budget = -1;
         board.window_start = cycle + warmup;
         board.window_end = cycle + warmup + window;
+        tb_circuit_trace::clear();
         generate_on = 1;
+        while (cycle < board.window_start) @(posedge bus.clk);
+        monitor.count_held = 1;
         while (cycle < board.window_end) @(posedge bus.clk);
+        monitor.count_held = 0;
         generate_on = 0;
         drain(cfg.b_drain(), phase == 0 ? "fault-free" : "dead links");
+        if (phase == 1) report_switching();
         mean[phase] = board.latency_count == 0 ? 0.0 :
             real'(board.latency_sum) / real'(board.latency_count);
         note($sformatf(

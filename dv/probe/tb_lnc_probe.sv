@@ -474,6 +474,20 @@ module tb_lnc_probe;
     peek_head_valid[p] = 1'b0;
   endtask
 
+  // Answer the peek of one VC's switch context
+  task automatic serve_peek_vc(int p, logic [VC_W-1:0] vc, head_t h);
+    int waited;
+    waited = 0;
+    while (!peek_valid_seen[p] && waited < WAIT_CYCLES) begin
+      tick();
+      waited++;
+    end
+    if (peek_valid_seen[p] && peek_vc_seen[p] != vc) begin
+      fail($sformatf("peek of port %0d VC %0d, expected VC %0d", p, peek_vc_seen[p], vc));
+    end
+    serve_peek(p, h);
+  endtask
+
   function automatic head_t data_head(coord_t src, coord_t dst, logic mclass, logic [5:0] tag);
     head_t h;
     h = '0;

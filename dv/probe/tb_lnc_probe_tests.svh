@@ -184,6 +184,7 @@ endtask
 task automatic test_probe_kill_retry();
   circ_msg_t msg;
   head_t h;
+  logic [VC_W-1:0] retry_vc;
   reset_dut(2);
   fault_map.own_dead[ME] = 1'b1;
   tick(2);
@@ -209,13 +210,14 @@ task automatic test_probe_kill_retry();
   expect_msg(MN, CIRC_ABORT, R0, -1, msg);
 
   $display("step: the retry runs in hold mode");
-  expect_probe(MN, R0, h);
+  expect_probe_any(MN, retry_vc, h);
   if (!h.hold || h.attempt != 3'd1) fail("retry fields");
+  if (retry_vc != R0 && retry_vc != R1) fail($sformatf("retry on VC %0d", retry_vc));
   expect_quiet(5);
 
   $display("step: COMPLETE binds the head without hold");
-  send_msg(MN, CIRC_COMPLETE, R0);
-  expect_bind(PORT_LOCAL, N0, PORT_NORTH, R0);
+  send_msg(MN, CIRC_COMPLETE, retry_vc);
+  expect_bind(PORT_LOCAL, N0, PORT_NORTH, retry_vc);
   if (pin[PORT_LOCAL].hold[N0]) fail("hold after COMPLETE");
   switch_front[PORT_LOCAL][N0] = 1'b0;
   expect_quiet(10);
@@ -649,6 +651,135 @@ task automatic test_probe_turn_back();
   expect_quiet(10);
 endtask
 
+// Two normal VCs of one port and class set up their circuits at once
+task automatic test_probe_parallel();
+  head_t h;
+  head_t h_other;
+  localparam logic [VC_W-1:0] N1 = 4'd1;
+  reset_dut(0);
+  fault_map.own_dead[ME] = 1'b1;
+  tick(2);
+  $display("step: both class 0 VCs of the local port hold a head toward the dead port");
+  switch_front[PORT_LOCAL][N0] = 1'b1;
+  switch_front[PORT_LOCAL][N1] = 1'b1;
+  serve_peek_vc(PORT_LOCAL, N0, data_head(at(1, 1), at(3, 1), 1'b0, 6'd7));
+  serve_peek_vc(PORT_LOCAL, N1, data_head(at(1, 1), at(3, 1), 1'b0, 6'd8));
+  expect_probe(MN, R0, h);
+  expect_probe(MN, R1, h_other);
+  if (h.ret.tag != 6'd7 || h_other.ret.tag != 6'd8) fail("probe owners");
+  if (count_launched != 2) fail($sformatf("%0d launches before any answer", count_launched));
+
+  $display("step: both first hops commit and both VCs are bound");
+  send_msg(MN, CIRC_ACK, R1, 8'd0);
+  expect_bind(PORT_LOCAL, N1, PORT_NORTH, R1);
+  send_msg(MN, CIRC_ACK, R0, 8'd0);
+  expect_bind(PORT_LOCAL, N0, PORT_NORTH, R0);
+  tick(1);
+  if (!pin[PORT_LOCAL].hold[N0] || !pin[PORT_LOCAL].hold[N1]) fail("hold on both VCs");
+  switch_front[PORT_LOCAL][N0] = 1'b0;
+  switch_front[PORT_LOCAL][N1] = 1'b0;
+
+  $display("step: each COMPLETE releases only its own VC");
+  send_msg(MN, CIRC_COMPLETE, R1);
+  tick(8);
+  if (releases[PORT_LOCAL][N1] != 1 || releases[PORT_LOCAL][N0] != 0) fail("release of VC 1");
+  if (!pin[PORT_LOCAL].hold[N0] || pin[PORT_LOCAL].hold[N1]) fail("hold after one COMPLETE");
+  send_msg(MN, CIRC_COMPLETE, R0);
+  tick(8);
+  if (releases[PORT_LOCAL][N0] != 1 || pin[PORT_LOCAL].hold[N0]) fail("release of VC 0");
+  expect_quiet(10);
+endtask
+
+// A context takes the next head of its VC while another circuit of the port is open
+task automatic test_probe_handover();
+  head_t h;
+  localparam logic [VC_W-1:0] N1 = 4'd1;
+  reset_dut(0);
+  fault_map.own_dead[ME] = 1'b1;
+  tick(2);
+  $display("step: VC 1 opens a circuit and keeps it open");
+  switch_front[PORT_LOCAL][N1] = 1'b1;
+  serve_peek_vc(PORT_LOCAL, N1, data_head(at(1, 1), at(3, 1), 1'b0, 6'd9));
+  expect_probe(MN, R0, h);
+  send_msg(MN, CIRC_ACK, R0, 8'd0);
+  expect_bind(PORT_LOCAL, N1, PORT_NORTH, R0);
+  switch_front[PORT_LOCAL][N1] = 1'b0;
+
+  $display("step: VC 0 completes a circuit over the next recovery VC");
+  switch_front[PORT_LOCAL][N0] = 1'b1;
+  serve_peek_vc(PORT_LOCAL, N0, data_head(at(1, 1), at(3, 1), 1'b0, 6'd10));
+  expect_probe(MN, R1, h);
+  send_msg(MN, CIRC_ACK, R1, 8'd0);
+  expect_bind(PORT_LOCAL, N0, PORT_NORTH, R1);
+  switch_front[PORT_LOCAL][N0] = 1'b0;
+  send_msg(MN, CIRC_COMPLETE, R1);
+  tick(8);
+  if (releases[PORT_LOCAL][N0] != 1) fail("release of VC 0");
+
+  $display("step: the next head of VC 0 launches while VC 1 still waits for COMPLETE");
+  switch_front[PORT_LOCAL][N0] = 1'b1;
+  serve_peek_vc(PORT_LOCAL, N0, data_head(at(1, 1), at(3, 1), 1'b0, 6'd11));
+  expect_probe(MN, R2, h);
+  if (h.ret.tag != 6'd11 || h.hold) fail("probe of the next head");
+  if (!pin[PORT_LOCAL].hold[N1]) fail("VC 1 lost its hold");
+  send_msg(MN, CIRC_ACK, R2, 8'd0);
+  expect_bind(PORT_LOCAL, N0, PORT_NORTH, R2);
+  switch_front[PORT_LOCAL][N0] = 1'b0;
+  send_msg(MN, CIRC_COMPLETE, R2);
+  send_msg(MN, CIRC_COMPLETE, R0);
+  tick(8);
+  if (releases[PORT_LOCAL][N0] != 2 || releases[PORT_LOCAL][N1] != 1) fail("releases");
+  if (count_launched != 3) fail($sformatf("%0d launches", count_launched));
+  expect_quiet(10);
+endtask
+
+// A launch refused only by this router's own circuits waits instead of failing
+task automatic test_probe_wait();
+  head_t h;
+  localparam logic [VC_W-1:0] N1 = 4'd1;
+  reset_dut(0);
+  fault_map.own_dead = 4'b0111;
+  tick(2);
+  $display("step: three circuits take every class 0 recovery VC of the west output");
+  switch_front[PORT_LOCAL][N0] = 1'b1;
+  switch_front[PORT_LOCAL][N1] = 1'b1;
+  serve_peek_vc(PORT_LOCAL, N0, data_head(at(1, 1), at(3, 1), 1'b0, 6'd1));
+  serve_peek_vc(PORT_LOCAL, N1, data_head(at(1, 1), at(3, 1), 1'b0, 6'd2));
+  expect_probe(MW, R0, h);
+  expect_probe(MW, R1, h);
+  switch_front[PORT_WEST][N0] = 1'b1;
+  serve_peek_vc(PORT_WEST, N0, data_head(at(0, 1), at(3, 1), 1'b0, 6'd3));
+  expect_probe(MW, R2, h);
+
+  $display("step: a fourth head waits without a probe, a claim or a failure");
+  switch_front[PORT_WEST][N1] = 1'b1;
+  serve_peek_vc(PORT_WEST, N1, data_head(at(0, 1), at(3, 1), 1'b0, 6'd4));
+  expect_quiet(20);
+  if (count_launched != 3) fail($sformatf("%0d launches", count_launched));
+  if (dut.g_switch[PORT_WEST].u_switch.g_context[1].u_context.state != lnc_probe_pkg::CTX_WAIT) begin
+    fail("fourth context not waiting");
+  end
+  if (dut.claim[PORT_WEST][0].valid && dut.claim[PORT_WEST][0].owner.ret.tag != 6'd4) begin
+    fail("claim of another packet");
+  end
+
+  $display("step: the first circuit ends and the waiting head takes its VC");
+  send_msg(MW, CIRC_ACK, R0, 8'd0);
+  expect_bind(PORT_LOCAL, N0, PORT_WEST, R0);
+  switch_front[PORT_LOCAL][N0] = 1'b0;
+  send_msg(MW, CIRC_COMPLETE, R0);
+  st_valid[PORT_WEST] = 1'b1;
+  st_vc[PORT_WEST] = R0;
+  st_tail[PORT_WEST] = 1'b1;
+  tick();
+  st_valid[PORT_WEST] = 1'b0;
+  st_tail[PORT_WEST] = 1'b0;
+  expect_probe(MW, R0, h);
+  if (h.ret.tag != 6'd4 || h.hold || h.attempt != 3'd0 || h.busy) fail("probe of the waiting head");
+  if (count_launched != 4) fail($sformatf("%0d launches", count_launched));
+  switch_front[PORT_WEST][N1] = 1'b0;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "probe_k0": test_probe_k0();
@@ -667,6 +798,9 @@ task automatic run_test(string name);
     "probe_input_dead": test_probe_input_dead();
     "probe_ttl_hold": test_probe_ttl_hold();
     "probe_turn_back": test_probe_turn_back();
+    "probe_parallel": test_probe_parallel();
+    "probe_handover": test_probe_handover();
+    "probe_wait": test_probe_wait();
     "model_pipe_no_bypass": test_probe_pipe_race(1'b0);
     "model_pipe_stall_only": test_probe_pipe_race(1'b1);
     default: fail($sformatf("unknown test %s", name));

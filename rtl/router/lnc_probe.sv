@@ -33,12 +33,12 @@ module lnc_probe #(
   // Table sizes
   localparam int unsigned NRV = NUM_CLASSES * NUM_RVC;
   localparam int unsigned NREC_IN = NUM_MESH_PORTS * NRV;
-  localparam int unsigned NSW = NUM_PORTS * NUM_CLASSES;
+  localparam int unsigned NCTX = NUM_CLASSES * NUM_VC;
+  localparam int unsigned NSW = NUM_PORTS * NCTX;
   localparam int unsigned NREC = NREC_IN + NSW;
   localparam int unsigned NOVC = NUM_PORTS * NRV;
   localparam int unsigned NREQ = NREC + NOVC;
   localparam int unsigned REQ_W = $clog2(NREQ);
-  localparam int unsigned RV_W = $clog2(NRV);
   localparam int unsigned TXQ_DEPTH = 4;
   localparam int unsigned TXQ_COUNT_W = $clog2(TXQ_DEPTH + 1);
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
@@ -49,7 +49,6 @@ module lnc_probe #(
   rec_t [NREC-1:0] rec;
   ovc_t [NOVC-1:0] out;
   claim_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] claim;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][BACKOFF_W-1:0] claim_timer;
 
   // Datapath progress seen by the monitors
   logic [NREC_IN-1:0] got;
@@ -59,7 +58,11 @@ module lnc_probe #(
   logic [NOVC-1:0] tail_sent;
   logic [NOVC-1:0][ABORT_W-1:0] abort_timer;
 
-  // Messages waiting for the pipeline
+  // Messages waiting for the pipeline, and those arriving in this cycle
+  logic [NREC_IN-1:0] probe_arrive;
+  logic [NREC_IN-1:0] abort_arrive;
+  logic [NOVC-1:0] ack_arrive;
+  logic [NOVC-1:0] term_arrive;
   logic [NREC_IN-1:0] arrival_valid;
   head_t [NREC_IN-1:0] arrival_head;
   logic [NREC_IN-1:0] abort_flag;
@@ -76,29 +79,33 @@ module lnc_probe #(
   logic [NOVC-1:0][VC_W-1:0] out_vc;
   logic [NOVC-1:0] out_credit_full;
 
-  // Switch contexts
-  head_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] context_head;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][ATTEMPT_W-1:0] context_attempt;
+  // Switch contexts, one per normal VC of every port
+  head_t [NUM_PORTS-1:0][NCTX-1:0] context_head;
+  logic [NUM_PORTS-1:0][NCTX-1:0][ATTEMPT_W-1:0] context_attempt;
   head_t [NSW-1:0] switch_head;
   logic [NSW-1:0][ATTEMPT_W-1:0] switch_attempt;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] launch_request;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] action_valid;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] context_dropped;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] context_noticed;
+  logic [NUM_PORTS-1:0][NCTX-1:0] launch_request;
+  logic [NUM_PORTS-1:0][NCTX-1:0] action_valid;
+  logic [NUM_PORTS-1:0][NCTX-1:0] context_dropped;
+  logic [NUM_PORTS-1:0][NCTX-1:0] context_noticed;
   action_e action_q;
   port_e action_port_q;
   logic [VC_W-1:0] action_vc_q;
   logic [NSW-1:0] action_hot_q;
+  logic ovc_freed_q;
 
   // Fault state
   logic [3:0] dead;
   logic [3:0] own_dead;
 
   // Backoff and claim timing
-  logic [15:0] lfsr;
   logic [BACKOFF_W-1:0] backoff_seed;
   logic [BACKOFF_W-1:0] backoff_floor;
-  logic [BACKOFF_W-1:0] claim_timeout;
+
+  // Keep every record index within the record pointer
+  if (NREC > (1 << REC_W)) begin : g_record_width
+    $error("lnc_probe: %0d records do not fit REC_W", NREC);
+  end
 
   assign own_dead = faults.map.own_dead;
   assign dead = faults.map.own_dead | faults.map.neighbor_router_dead;
@@ -111,11 +118,11 @@ module lnc_probe #(
       assign rec_class[r] = 1'(RV / NUM_RVC);
       assign rec_vc[r] = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
     end else begin : g_context
-      localparam int unsigned P = (r - NREC_IN) / NUM_CLASSES;
-      localparam int unsigned C = (r - NREC_IN) % NUM_CLASSES;
+      localparam int unsigned P = (r - NREC_IN) / NCTX;
+      localparam int unsigned K = (r - NREC_IN) % NCTX;
       assign rec_port[r] = 3'(P);
-      assign rec_class[r] = 1'(C);
-      assign rec_vc[r] = '0;
+      assign rec_class[r] = 1'(K / NUM_VC);
+      assign rec_vc[r] = normal_vc(1'(K / NUM_VC), K % NUM_VC, NUM_VC, NUM_RVC);
     end
   end
 
@@ -123,17 +130,11 @@ module lnc_probe #(
     localparam int unsigned Q = e / NRV;
     localparam int unsigned RV = e % NRV;
     assign out_port[e] = 3'(Q);
-    assign out_vc[e] = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
-    assign out_credit_full[e] = pout[Q].credit_full[out_vc[e]];
+    assign out_vc[e]   = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
+    localparam logic [VC_W-1:0] VC = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
+    assign out_credit_full[e] = pout[Q].credit_full[VC];
   end
 
-  function automatic logic [RV_W-1:0] rv_of(logic [VC_W-1:0] vc);
-    logic mclass;
-    logic [VC_W-1:0] offset;
-    mclass = vc_class(vc, NUM_VC, NUM_RVC);
-    offset = vc - (mclass ? VC_W'(NUM_VC + NUM_RVC) : '0) - VC_W'(NUM_VC);
-    return RV_W'(mclass ? offset + VC_W'(NUM_RVC) : offset);
-  endfunction
 
   // Datapath state of every port, flattened
   logic [NUM_PORTS-1:0][NVC-1:0] front_valid;
@@ -182,39 +183,46 @@ module lnc_probe #(
   logic fire;
 
   for (genvar r = 0; r < NREC_IN; r++) begin : g_rec_request
+    localparam int unsigned M = r / NRV;
+    localparam int unsigned RV = r % NRV;
+    localparam logic [VC_W-1:0] VC = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
     logic front;
-    assign front = front_valid[rec_port[r]][rec_vc[r]];
+    assign front = front_valid[M+1][VC];
 
     always_comb begin
       request_kind[r] = EV_NONE;
-      if (abort_flag[r]) begin
+      if (abort_flag[r] || abort_arrive[r]) begin
         request_kind[r] = EV_ABORT;
-      end else if (rec[r].valid && !rec[r].indead && own_dead[rec_port[r]-1]) begin
+      end else if (rec[r].valid && !rec[r].indead && own_dead[M]) begin
         request_kind[r] = EV_INDEAD;
       end else if (rec[r].drain && drain_timer[r] == '0 && !front) begin
         request_kind[r] = EV_DRAIN;
       end else if (rec[r].valid && !rec[r].killed && rec[r].cpl && tail_out[r]) begin
         request_kind[r] = EV_RELEASE;
-      end else if (arrival_valid[r] && !rec[r].valid && !rec[r].drain) begin
+      end else if ((arrival_valid[r] || probe_arrive[r]) && !rec[r].valid && !rec[r].drain) begin
         request_kind[r] = EV_PROBE;
       end
     end
   end
 
   for (genvar s = 0; s < NSW; s++) begin : g_switch_request
-    assign request_kind[NREC_IN+s] = launch_request[s/NUM_CLASSES][s%NUM_CLASSES] ? EV_LAUNCH
-                                                                                 : EV_NONE;
+    assign request_kind[NREC_IN+s] = launch_request[s/NCTX][s%NCTX] ? EV_LAUNCH : EV_NONE;
   end
 
   for (genvar e = 0; e < NOVC; e++) begin : g_out_request
+    localparam int unsigned Q = e / NRV;
     logic link_dead;
-    assign link_dead = out_port[e] != 3'(PORT_LOCAL) && own_dead[out_port[e]-1];
+    if (Q == 0) begin : g_local
+      assign link_dead = 1'b0;
+    end else begin : g_mesh
+      assign link_dead = own_dead[Q-1];
+    end
 
     always_comb begin
       request_kind[NREC+e] = EV_NONE;
-      if (ack_count[e] != '0) begin
+      if (ack_count[e] != '0 || ack_arrive[e]) begin
         request_kind[NREC+e] = EV_ACK;
-      end else if (term_valid[e]) begin
+      end else if (term_valid[e] || term_arrive[e]) begin
         request_kind[NREC+e] = EV_TERM;
       end else if (out[e].valid && link_dead) begin
         request_kind[NREC+e] = EV_DEAD;
@@ -237,6 +245,7 @@ module lnc_probe #(
   logic [REQ_W-1:0] s1_id;
   event_e s1_kind;
   logic [REQ_W-1:0] pick_id;
+  event_e pick_kind;
 
   lnc_rr_arb #(
       .N(NREQ)
@@ -249,9 +258,13 @@ module lnc_probe #(
   );
 
   always_comb begin
-    pick_id = '0;
+    pick_id   = '0;
+    pick_kind = EV_NONE;
     for (int i = 0; i < NREQ; i++) begin
-      if (pick[i]) pick_id = REQ_W'(i);
+      if (pick[i]) begin
+        pick_id   = REQ_W'(i);
+        pick_kind = request_kind[i];
+      end
     end
   end
 
@@ -263,7 +276,7 @@ module lnc_probe #(
     end else if (!stall) begin
       s1_valid <= request != '0;
       s1_id <= pick_id;
-      s1_kind <= request_kind[pick_id];
+      s1_kind <= pick_kind;
     end
   end
 
@@ -292,14 +305,22 @@ module lnc_probe #(
     s1_dst = '0;
     if (s1_id < REQ_W'(NREC_IN)) begin
       s1_rec = REC_W'(s1_id);
-      s1_dst = arrival_head[s1_id].dst;
+      for (int r = 0; r < NREC_IN; r++) begin
+        if (s1_id == REQ_W'(r)) s1_dst = arrival_head[r].dst;
+      end
     end else if (s1_id < REQ_W'(NREC)) begin
       s1_rec = REC_W'(s1_id);
-      s1_dst = switch_head[s1_id-REQ_W'(NREC_IN)].dst;
+      for (int s = 0; s < NSW; s++) begin
+        if (s1_id == REQ_W'(NREC_IN + s)) s1_dst = switch_head[s].dst;
+      end
     end else begin
       s1_out = OVC_W'(s1_id - REQ_W'(NREC));
-      s1_rec = out[s1_out].src;
-      s1_dst = out[s1_out].owner.dst;
+      for (int e = 0; e < NOVC; e++) begin
+        if (s1_id == REQ_W'(NREC + e)) begin
+          s1_rec = out[e].src;
+          s1_dst = out[e].owner.dst;
+        end
+      end
     end
   end
 
@@ -367,12 +388,62 @@ module lnc_probe #(
   protocol_error_t protocol_error;
   /* verilator lint_on UNUSEDSIGNAL */
   logic s2_switch;
-  logic [REC_W-1:0] s2_context;
   logic [NUM_MESH_PORTS-1:0][TXQ_COUNT_W-1:0] txq_count;
   logic [NUM_MESH_PORTS-1:0] txq_room;
 
-  assign s2_switch  = s2_rec >= REC_W'(NREC_IN);
-  assign s2_context = s2_rec - REC_W'(NREC_IN);
+  assign s2_switch = s2_rec >= REC_W'(NREC_IN);
+
+  // Read the entries of the step
+  rec_t s2_rec_read;
+  logic [2:0] s2_rec_port;
+  logic s2_rec_class;
+  logic [VC_W-1:0] s2_rec_vc;
+  logic s2_got;
+  logic s2_tail_out;
+  head_t s2_arrival;
+  head_t s2_context_head;
+  logic [ATTEMPT_W-1:0] s2_context_attempt;
+  logic [2:0] s2_out_port;
+  logic [VC_W-1:0] s2_out_vc;
+  logic s2_flit_sent;
+  logic [2:0] s2_ack_d;
+  circ_msg_t s2_term;
+
+  lnc_probe_read #(
+      .NUM_VC (NUM_VC),
+      .NUM_RVC(NUM_RVC)
+  ) u_read (
+      .rec_index      (s2_rec),
+      .out_index      (s2_out),
+      .rec            (rec),
+      .rec_port       (rec_port),
+      .rec_class      (rec_class),
+      .rec_vc         (rec_vc),
+      .got            (got),
+      .tail_out       (tail_out),
+      .arrival_head   (arrival_head),
+      .switch_head    (switch_head),
+      .switch_attempt (switch_attempt),
+      .out_port       (out_port),
+      .out_vc         (out_vc),
+      .flit_sent      (flit_sent),
+      .ack_next_d     (ack_next_d),
+      .term_msg       (term_msg),
+      .rec_read       (s2_rec_read),
+      .rec_port_read  (s2_rec_port),
+      .rec_class_read (s2_rec_class),
+      .rec_vc_read    (s2_rec_vc),
+      .got_read       (s2_got),
+      .tail_out_read  (s2_tail_out),
+      .arrival_read   (s2_arrival),
+      .context_head   (s2_context_head),
+      .context_attempt(s2_context_attempt),
+      .out_port_read  (s2_out_port),
+      .out_vc_read    (s2_out_vc),
+      .flit_sent_read (s2_flit_sent),
+      .ack_d_read     (s2_ack_d),
+      .term_read      (s2_term)
+  );
 
   lnc_probe_decide #(
       .NUM_VC (NUM_VC),
@@ -387,21 +458,21 @@ module lnc_probe #(
       .kind           (s2_kind),
       .is_switch      (s2_switch),
       .rec_index      (s2_rec),
-      .rec_read       (rec[s2_rec]),
-      .rec_port       (rec_port[s2_rec]),
-      .rec_class      (rec_class[s2_rec]),
-      .rec_vc         (rec_vc[s2_rec]),
-      .rec_got        (got[s2_rec[$clog2(NREC_IN)-1:0]]),
-      .rec_tail_out   (tail_out[s2_rec[$clog2(NREC_IN)-1:0]]),
-      .arrival        (arrival_head[s2_rec[$clog2(NREC_IN)-1:0]]),
-      .context_head   (switch_head[s2_context]),
-      .context_attempt(switch_attempt[s2_context]),
+      .rec_read       (s2_rec_read),
+      .rec_port       (s2_rec_port),
+      .rec_class      (s2_rec_class),
+      .rec_vc         (s2_rec_vc),
+      .rec_got        (s2_got),
+      .rec_tail_out   (s2_tail_out),
+      .arrival        (s2_arrival),
+      .context_head   (s2_context_head),
+      .context_attempt(s2_context_attempt),
       .out_index      (s2_out),
-      .out_port       (out_port[s2_out]),
-      .out_vc         (out_vc[s2_out]),
-      .out_flit_sent  (flit_sent[s2_out]),
-      .ack_d          (ack_next_d[s2_out]),
-      .term           (term_msg[s2_out]),
+      .out_port       (s2_out_port),
+      .out_vc         (s2_out_vc),
+      .out_flit_sent  (s2_flit_sent),
+      .ack_d          (s2_ack_d),
+      .term           (s2_term),
       .cached         (s2_cached),
       .cached_index   (s2_cached_index),
       .table_out      (out),
@@ -443,202 +514,112 @@ module lnc_probe #(
     end
   end
 
-  // Count the delays of drains and ABORTs
-  for (genvar r = 0; r < NREC_IN; r++) begin : g_drain
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        drain_timer[r] <= '0;
-      end else if (fire && decision.rec_we && s2_rec == REC_W'(r) && decision.rec_data.drain
-                   && !rec[r].drain) begin
-        drain_timer[r] <= DRAIN_W'(DRAIN_CYCLES);
-      end else if (drain_timer[r] != '0) begin
-        drain_timer[r] <= drain_timer[r] - 1'b1;
-      end
-    end
-  end
-
-  for (genvar e = 0; e < NOVC; e++) begin : g_abort_timer
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        abort_timer[e] <= '0;
-      end else if (fire && decision.mod_we && decision.mod_index == OVC_W'(e)
-                   && decision.mod_data.abort_due && !out[e].abort_due) begin
-        abort_timer[e] <= ABORT_W'(ABORT_DELAY);
-      end else if (abort_timer[e] != '0) begin
-        abort_timer[e] <= abort_timer[e] - 1'b1;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------- message flags
 
-  for (genvar r = 0; r < NREC_IN; r++) begin : g_rec_flags
-    localparam int unsigned M = r / NRV;
-    localparam int unsigned RV = r % NRV;
-    logic probe_here;
-    logic abort_here;
-    logic consumed;
-
-    assign probe_here = probe_valid[M] && rv_of(
-        probe_vc[M]
-    ) == RV_W'(RV) && vc_is_recovery(
-        probe_vc[M], NUM_VC, NUM_RVC
-    );
-    assign abort_here = rx_valid[M] && rx_msg[M].op == CIRC_ABORT && rv_of(
-        rx_msg[M].vc
-    ) == RV_W'(RV);
-    assign consumed = fire && s2_rec == REC_W'(r);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        arrival_valid[r] <= 1'b0;
-        abort_flag[r] <= 1'b0;
-      end else begin
-        arrival_valid[r] <= probe_here || (arrival_valid[r]
-                                           && !(consumed && decision.clear_arrival));
-        abort_flag[r] <= abort_here || (abort_flag[r] && !(consumed && decision.clear_abort));
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (probe_here) arrival_head[r] <= probe_head[M];
-    end
-  end
-
-  for (genvar e = 0; e < NOVC; e++) begin : g_out_flags
-    localparam int unsigned Q = e / NRV;
-    localparam int unsigned RV = e % NRV;
-    logic ack_here;
-    logic term_here;
-    logic consume_ack;
-    logic [ACK_COUNT_W-1:0] count_after;
-
-    if (Q == 0) begin : g_local
-      assign ack_here  = 1'b0;
-      assign term_here = 1'b0;
-    end else begin : g_mesh
-      assign ack_here = rx_valid[Q-1] && rx_msg[Q-1].op == CIRC_ACK && rv_of(
-          rx_msg[Q-1].vc
-      ) == RV_W'(RV);
-      assign term_here = rx_valid[Q-1] && rv_of(
-          rx_msg[Q-1].vc
-      ) == RV_W'(RV) && (rx_msg[Q-1].op == CIRC_COMPLETE || rx_msg[Q-1].op == CIRC_NACK ||
-                         rx_msg[Q-1].op == CIRC_KILL);
-    end
-
-    assign consume_ack = fire && s2_out == OVC_W'(e) && decision.consume_ack;
-    assign count_after = ack_count[e] - ACK_COUNT_W'(consume_ack);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        ack_count[e]  <= '0;
-        ack_next_d[e] <= '0;
-        term_valid[e] <= 1'b0;
-        term_msg[e]   <= '0;
-      end else begin
-        ack_count[e] <= count_after + ACK_COUNT_W'(ack_here);
-        if (ack_here && count_after == '0) begin
-          ack_next_d[e] <= 3'(Q == 0 ? 0 : rx_msg[(Q==0)?0 : Q-1].info);
-        end else if (consume_ack) begin
-          ack_next_d[e] <= ack_next_d[e] - 1'b1;
-        end
-        if (term_here) begin
-          term_valid[e] <= 1'b1;
-          term_msg[e]   <= rx_msg[(Q==0)?0 : Q-1];
-        end else if (fire && s2_out == OVC_W'(e) && decision.clear_term) begin
-          term_valid[e] <= 1'b0;
-        end
-      end
-    end
-  end
+  lnc_probe_flags #(
+      .NUM_VC (NUM_VC),
+      .NUM_RVC(NUM_RVC)
+  ) u_flags (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rx_valid        (rx_valid),
+      .rx_msg          (rx_msg),
+      .probe_valid     (probe_valid),
+      .probe_vc        (probe_vc),
+      .probe_head      (probe_head),
+      .fire            (fire),
+      .s2_rec          (s2_rec),
+      .s2_out          (s2_out),
+      .clear_arrival   (decision.clear_arrival),
+      .clear_abort     (decision.clear_abort),
+      .consume_ack_step(decision.consume_ack),
+      .clear_term      (decision.clear_term),
+      .probe_arrive    (probe_arrive),
+      .abort_arrive    (abort_arrive),
+      .arrival_valid   (arrival_valid),
+      .arrival_head    (arrival_head),
+      .abort_flag      (abort_flag),
+      .ack_arrive      (ack_arrive),
+      .term_arrive     (term_arrive),
+      .ack_count       (ack_count),
+      .ack_next_d      (ack_next_d),
+      .term_valid      (term_valid),
+      .term_msg        (term_msg)
+  );
 
   // ---------------------------------------------------------------- datapath monitors
 
-  for (genvar r = 0; r < NREC_IN; r++) begin : g_rec_monitor
-    logic front;
-    logic tail_read;
-    assign front = front_valid[rec_port[r]][rec_vc[r]];
-    assign tail_read = read_valid[rec_port[r]] && read_vc[rec_port[r]] == rec_vc[r]
-        && front_kind[rec_port[r]][rec_vc[r]][1];
+  logic [NREC_IN-1:0] rec_valid;
+  logic [NREC_IN-1:0] rec_drain;
+  logic [NOVC-1:0] out_valid;
+  logic [NOVC-1:0] out_abort_due;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        got[r] <= 1'b0;
-        tail_out[r] <= 1'b0;
-      end else if (fire && s2_rec == REC_W'(r) && decision.init_rec) begin
-        got[r] <= 1'b0;
-        tail_out[r] <= 1'b0;
-      end else if (rec[r].valid) begin
-        got[r] <= got[r] || front;
-        tail_out[r] <= tail_out[r] || tail_read;
-      end
-    end
+  for (genvar r = 0; r < NREC_IN; r++) begin : g_rec_state
+    assign rec_valid[r] = rec[r].valid;
+    assign rec_drain[r] = rec[r].drain;
   end
 
-  for (genvar e = 0; e < NOVC; e++) begin : g_out_monitor
-    logic granted;
-    assign granted = st_valid[out_port[e]] && st_vc[out_port[e]] == out_vc[e];
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        flit_sent[e] <= 1'b0;
-        tail_sent[e] <= 1'b0;
-      end else if (fire && decision.alloc_we && decision.alloc_index == OVC_W'(e)) begin
-        flit_sent[e] <= 1'b0;
-        tail_sent[e] <= 1'b0;
-      end else if (out[e].valid) begin
-        flit_sent[e] <= flit_sent[e] || granted;
-        tail_sent[e] <= tail_sent[e] || (granted && st_tail[out_port[e]]);
-      end
-    end
+  for (genvar e = 0; e < NOVC; e++) begin : g_out_state
+    assign out_valid[e] = out[e].valid;
+    assign out_abort_due[e] = out[e].abort_due;
   end
 
-  // ---------------------------------------------------------------- claims
+  lnc_probe_track #(
+      .NUM_VC (NUM_VC),
+      .NUM_RVC(NUM_RVC)
+  ) u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fire         (fire),
+      .s2_rec       (s2_rec),
+      .decision     (decision),
+      .rec_valid    (rec_valid),
+      .rec_drain    (rec_drain),
+      .out_valid    (out_valid),
+      .out_abort_due(out_abort_due),
+      .front_valid  (front_valid),
+      .front_kind   (front_kind),
+      .read_valid   (read_valid),
+      .read_vc      (read_vc),
+      .st_valid     (st_valid),
+      .st_vc        (st_vc),
+      .st_tail      (st_tail),
+      .got          (got),
+      .tail_out     (tail_out),
+      .flit_sent    (flit_sent),
+      .tail_sent    (tail_sent),
+      .drain_timer  (drain_timer),
+      .abort_timer  (abort_timer)
+  );
 
-  assign claim_timeout = BACKOFF_W'({cfg.probe_ttl, 3'b000}) + BACKOFF_W'({cfg.backoff_limit, 2'b00});
+  // ---------------------------------------------------------------- claims and backoff
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_claim_port
-    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_claim_class
-      logic here;
-      assign here = fire && decision.claim_class == 1'(c);
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          claim[p][c] <= '0;
-          claim_timer[p][c] <= '0;
-        end else if (here && decision.claim_clear[p]) begin
-          claim[p][c] <= '0;
-        end else if (here && decision.claim_set[p]) begin
-          claim[p][c] <= decision.claim_data;
-          claim_timer[p][c] <= claim_timeout;
-        end else if (claim[p][c].valid) begin
-          if (claim_timer[p][c] == '0) begin
-            claim[p][c].valid <= 1'b0;
-          end else begin
-            claim_timer[p][c] <= claim_timer[p][c] - 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------- backoff
-
-  // Scale a free-running LFSR into 1 to BACKOFF_LIMIT with a small product
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lfsr <= 16'hACE1;
-      backoff_seed <= BACKOFF_W'(1);
-      backoff_floor <= '0;
-    end else begin
-      lfsr <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
-      backoff_seed <= BACKOFF_W'((16'(lfsr[7:0]) * 16'(cfg.backoff_limit)) >> 8) + 1'b1;
-      backoff_floor <= BACKOFF_W'({cfg.probe_ttl, 4'b0000}) + BACKOFF_W'(HOLD_SLACK)
-          + BACKOFF_W'({cfg.backoff_limit, 2'b00});
-    end
-  end
+  lnc_probe_claim u_claim (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .probe_ttl    (cfg.probe_ttl),
+      .backoff_limit(cfg.backoff_limit),
+      .fire         (fire),
+      .claim_set    (decision.claim_set),
+      .claim_clear  (decision.claim_clear),
+      .claim_class  (decision.claim_class),
+      .claim_data   (decision.claim_data),
+      .claim        (claim),
+      .claim_timer  (),
+      .backoff_seed (backoff_seed),
+      .backoff_floor(backoff_floor)
+  );
 
   // ---------------------------------------------------------------- switch contexts
+
+  // Wake the waiting contexts when an output VC is freed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ovc_freed_q <= 1'b0;
+    end else begin
+      ovc_freed_q <= fire && decision.mod_we && !decision.mod_data.valid;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -649,7 +630,9 @@ module lnc_probe #(
     end else begin
       action_hot_q <= '0;
       if (fire && decision.act && s2_switch) begin
-        action_hot_q[s2_context[$clog2(NSW)-1:0]] <= 1'b1;
+        for (int c = 0; c < NSW; c++) begin
+          if (s2_rec == REC_W'(NREC_IN + c)) action_hot_q[c] <= 1'b1;
+        end
         action_q <= decision.act_kind;
         action_port_q <= decision.act_port;
         action_vc_q <= decision.act_vc;
@@ -666,10 +649,10 @@ module lnc_probe #(
   logic [NUM_PORTS-1:0][NVC-1:0] discard_q;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_switch
-    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-      assign action_valid[p][c] = action_hot_q[p*NUM_CLASSES+c];
-      assign switch_head[p*NUM_CLASSES+c] = context_head[p][c];
-      assign switch_attempt[p*NUM_CLASSES+c] = context_attempt[p][c];
+    for (genvar k = 0; k < NCTX; k++) begin : g_context
+      assign action_valid[p][k] = action_hot_q[p*NCTX+k];
+      assign switch_head[p*NCTX+k] = context_head[p][k];
+      assign switch_attempt[p*NCTX+k] = context_attempt[p][k];
     end
 
     lnc_probe_switch #(
@@ -682,6 +665,7 @@ module lnc_probe #(
         .fault_map      (faults.map),
         .backoff_seed   (backoff_seed),
         .backoff_floor  (backoff_floor),
+        .wake           (ovc_freed_q),
         .switch_front   (pin[p].switch_front),
         .peek_valid     (pin[p].peek_valid),
         .peek_vc        (pin[p].peek_vc),
@@ -745,7 +729,8 @@ module lnc_probe #(
   always_comb begin
     discard_next = '0;
     for (int r = 0; r < NREC_IN; r++) begin
-      discard_next[rec_port[r]][rec_vc[r]] |= rec[r].killed || rec[r].drain;
+      discard_next[r/NRV+1][recovery_vc(1'((r%NRV)/NUM_RVC), (r%NRV)%NUM_RVC, NUM_VC, NUM_RVC)] |=
+          rec[r].killed || rec[r].drain;
     end
   end
 
@@ -759,70 +744,39 @@ module lnc_probe #(
 
   // ---------------------------------------------------------------- outgoing messages
 
+  logic [NUM_MESH_PORTS-1:0] tx_ready;
+  circ_msg_t [NUM_MESH_PORTS-1:0] tx_msg;
+  logic [NUM_MESH_PORTS-1:0] send_ready;
+  logic [NUM_MESH_PORTS-1:0] send_valid;
+  logic [NUM_MESH_PORTS-1:0][VC_W-1:0] send_vc;
+  head_t [NUM_MESH_PORTS-1:0] send_head;
+
+  lnc_probe_tx #(
+      .NUM_RVC  (NUM_RVC),
+      .TXQ_DEPTH(TXQ_DEPTH)
+  ) u_tx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fire        (fire),
+      .decision    (decision),
+      .own_dead    (own_dead),
+      .tx_ready    (tx_ready),
+      .tx_msg      (tx_msg),
+      .txq_count   (txq_count),
+      .send_ready  (send_ready),
+      .send_valid  (send_valid),
+      .send_vc     (send_vc),
+      .send_head   (send_head),
+      .probeq_count()
+  );
+
   for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_tx
-    logic up_here;
-    logic forward_here;
-    logic first_valid;
-    circ_msg_t first_msg;
-    logic second_valid;
-    circ_msg_t second_msg;
-    logic head_valid;
-    circ_msg_t head_msg;
-    logic probe_push;
-    logic probe_out_valid;
-    logic [VC_W+HEAD_W-1:0] probe_out;
-
-    // Queue at most three messages of one step, upstream ones first
-    assign up_here = fire && decision.up_mesh == 2'(m);
-    assign forward_here = fire && decision.forward && decision.forward_mesh == 2'(m);
-    assign first_valid = (up_here && decision.up_first) || forward_here;
-    assign first_msg = (up_here && decision.up_first) ? decision.up_first_msg
-                                                      : decision.forward_msg;
-    assign second_valid = up_here && decision.up_second;
-    assign second_msg = decision.up_second_msg;
-
-    lnc_probe_fifo #(
-        .WIDTH($bits(circ_msg_t)),
-        .DEPTH(TXQ_DEPTH)
-    ) u_txq (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .flush      (1'b0),
-        .push_first (first_valid),
-        .data_first (first_msg),
-        .push_second(second_valid),
-        .data_second(second_msg),
-        .pop        (tx_circ[m].ready),
-        .valid      (head_valid),
-        .data       (head_msg),
-        .count      (txq_count[m])
-    );
-
-    assign tx_circ[m].msg = head_valid ? head_msg : circ_msg_t'('0);
-
-    // Queue probes per output; each holds its own output VC, so NRV entries suffice
-    assign probe_push = fire && decision.probe && decision.probe_mesh == 2'(m);
-
-    lnc_probe_fifo #(
-        .WIDTH(VC_W + HEAD_W),
-        .DEPTH(NRV)
-    ) u_probeq (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .flush      (own_dead[m]),
-        .push_first (probe_push && !own_dead[m]),
-        .data_first ({decision.probe_vc, decision.probe_head}),
-        .push_second(1'b0),
-        .data_second('0),
-        .pop        (pout[m+1].send_ready),
-        .valid      (probe_out_valid),
-        .data       (probe_out),
-        .count      ()
-    );
-
-    assign pout[m+1].send_valid = probe_out_valid;
-    assign pout[m+1].send_vc = probe_out[VC_W+HEAD_W-1:HEAD_W];
-    assign pout[m+1].send_head = head_t'(probe_out[HEAD_W-1:0]);
+    assign tx_ready[m] = tx_circ[m].ready;
+    assign tx_circ[m].msg = tx_msg[m];
+    assign send_ready[m] = pout[m+1].send_ready;
+    assign pout[m+1].send_valid = send_valid[m];
+    assign pout[m+1].send_vc = send_vc[m];
+    assign pout[m+1].send_head = send_head[m];
   end
 
   assign pout[PORT_LOCAL].send_valid = 1'b0;

@@ -6,7 +6,7 @@ module lnc_probe_chk #(
     localparam int unsigned NVC = lnc_pkg::NUM_CLASSES * (NUM_VC + NUM_RVC),
     localparam int unsigned NRV = lnc_pkg::NUM_CLASSES * NUM_RVC,
     localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV,
-    localparam int unsigned NREC = NREC_IN + lnc_pkg::NUM_PORTS * lnc_pkg::NUM_CLASSES,
+    localparam int unsigned NREC = NREC_IN + lnc_pkg::NUM_PORTS * lnc_pkg::NUM_CLASSES * NUM_VC,
     localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV,
     parameter int unsigned TXQ_DEPTH = 4,
     parameter int unsigned ARRIVAL_WAIT_MAX = 64

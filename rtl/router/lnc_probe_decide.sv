@@ -85,17 +85,43 @@ module lnc_probe_decide #(
   logic [3:0] claim_set;
   logic [3:0] claim_clear;
 
+  // Launch refused only by this router's own circuits
+  logic [3:0] port_local_busy;
+  logic launch_wait;
+
   // Local recovery VCs at the destination
   logic [NUM_RVC-1:0] local_ready;
   logic [NUM_RVC-1:0] local_foreign;
   logic local_grantable;
-  logic local_claim_older;
 
-  assign out_read = table_out[out_index];
-  assign rec_out_valid = table_out[rec_read.out].valid;
-  assign rec_out_src = table_out[rec_read.out].src;
-  assign rec_out_port = table_port[rec_read.out];
-  assign rec_out_vc = table_vc[rec_read.out];
+  // Pad the output VC tables to every index of OVC_W, so no read passes their end
+  localparam int unsigned NOVC_PAD = 1 << OVC_W;
+  ovc_t [NOVC_PAD-1:0] out_pad;
+  logic [NOVC_PAD-1:0][2:0] port_pad;
+  logic [NOVC_PAD-1:0][VC_W-1:0] vc_pad;
+  logic [NOVC_PAD-1:0] credit_pad;
+  logic [NOVC_PAD-1:0] tail_pad;
+
+  always_comb begin
+    out_pad = '0;
+    port_pad = '0;
+    vc_pad = '0;
+    credit_pad = '0;
+    tail_pad = '0;
+    for (int e = 0; e < NOVC; e++) begin
+      out_pad[e] = table_out[e];
+      port_pad[e] = table_port[e];
+      vc_pad[e] = table_vc[e];
+      credit_pad[e] = credit_full[e];
+      tail_pad[e] = tail_sent[e];
+    end
+  end
+
+  assign out_read = out_pad[out_index];
+  assign rec_out_valid = out_pad[rec_read.out].valid;
+  assign rec_out_src = out_pad[rec_read.out].src;
+  assign rec_out_port = port_pad[rec_read.out];
+  assign rec_out_vc = vc_pad[rec_read.out];
   assign rec_owns_out = rec_read.valid && rec_read.out_valid && rec_read.out == out_index;
   assign out_owned = out_read.valid && out_read.src == rec_index;
 
@@ -108,106 +134,42 @@ module lnc_probe_decide #(
     return msg;
   endfunction
 
-  // Prepare the record as the event sees it
-  always_comb begin
-    logic [UNCOMMITTED_W-1:0] entered;
-    view = rec_read;
-    ack_first = 1'b0;
-    entered = arrival.uncommitted + 1'b1;
-    case (kind)
-      EV_PROBE: begin
-        view = '0;
-        view.valid = 1'b1;
-        view.owner = '{arrival.mclass, arrival.msg, arrival.src, arrival.dst, arrival.ret};
-        view.attempt = arrival.attempt;
-        view.age = arrival.age;
-        view.budget = arrival.detour;
-        view.ttl = arrival.ttl;
-        view.busy = arrival.busy;
-        view.hold = arrival.hold;
-        view.u = entered;
-
-        // Commit hop m - K once u would pass K
-        if (!arrival.hold && (arrival.uncommitted >= UNCOMMITTED_W'(k_distance))) begin
-          ack_first = 1'b1;
-          view.u = UNCOMMITTED_W'(k_distance);
-        end
-      end
-      EV_LAUNCH: begin
-        view = '0;
-        view.valid = 1'b1;
-        view.owner = '{
-            context_head.mclass,
-            context_head.msg,
-            context_head.src,
-            context_head.dst,
-            context_head.ret
-        };
-        view.attempt = context_attempt;
-        view.age = context_head.age;
-        view.budget = detour_limit;
-        view.ttl = probe_ttl;
-        view.hold = context_attempt != '0;
-      end
-      EV_TERM: begin
-        if (term.op == CIRC_NACK) begin
-          view.ttl = term.info;
-          view.busy = rec_read.busy || term.cause.busy;
-          view.causes.busy = rec_read.causes.busy || term.cause.busy;
-          view.causes.budget = rec_read.causes.budget || term.cause.budget;
-          view.causes.dead = rec_read.causes.dead || term.cause.dead;
-          view.out_valid = 1'b0;
-        end
-      end
-      EV_DEAD: begin
-        if (!out_read.com) begin
-          view.causes.dead = 1'b1;
-          view.out_valid   = 1'b0;
-        end
-      end
-      default: ;
-    endcase
-  end
+  lnc_probe_view #(
+      .NUM_RVC(NUM_RVC)
+  ) u_view (
+      .probe_ttl      (probe_ttl),
+      .detour_limit   (detour_limit),
+      .k_distance     (k_distance),
+      .dead           (dead),
+      .kind           (kind),
+      .rec_read       (rec_read),
+      .rec_class      (rec_class),
+      .arrival        (arrival),
+      .context_head   (context_head),
+      .context_attempt(context_attempt),
+      .term           (term),
+      .out_committed  (out_read.com),
+      .table_out      (table_out),
+      .credit_full    (credit_full),
+      .claim          (claim),
+      .view           (view),
+      .ack_first      (ack_first),
+      .vc_ready       (vc_ready),
+      .vc_held        (vc_held),
+      .vc_same_attempt(vc_same_attempt),
+      .vc_same_packet (vc_same_packet),
+      .claim_valid    (claim_valid),
+      .claim_ours     (claim_ours),
+      .claim_older    (claim_older),
+      .port_local_busy(port_local_busy),
+      .local_ready    (local_ready),
+      .local_foreign  (local_foreign),
+      .local_grantable(local_grantable)
+  );
 
   assign at_destination = view.owner.dst == tile;
 
-  // Recovery VCs of the probe's class at every mesh port
-  for (genvar m = 0; m < 4; m++) begin : g_port
-    for (genvar i = 0; i < NUM_RVC; i++) begin : g_vc
-      logic [OVC_W-1:0] e;
-      assign e = OVC_W'((m + 1) * NRV + i) + (rec_class ? OVC_W'(NUM_RVC) : '0);
-      assign vc_ready[m][i] = !table_out[e].valid && credit_full[e];
-      assign vc_held[m][i] = table_out[e].valid;
-      assign vc_same_packet[m][i] = table_out[e].valid && table_out[e].owner == view.owner;
-      assign vc_same_attempt[m][i] = vc_same_packet[m][i] && table_out[e].attempt == view.attempt;
-    end
-    assign claim_valid[m] = claim[m+1][rec_class].valid;
-    assign claim_ours[m] = claim[m+1][rec_class].owner == view.owner;
-    assign claim_older[m] = rank_of(
-        claim[m+1][rec_class].age,
-        claim[m+1][rec_class].owner.src,
-        claim[m+1][rec_class].owner.ret.tag
-    ) > rank_of(
-        view.age, view.owner.src, view.owner.ret.tag
-    );
-  end
-
-  for (genvar i = 0; i < NUM_RVC; i++) begin : g_local
-    logic [OVC_W-1:0] e;
-    assign e = OVC_W'(i) + (rec_class ? OVC_W'(NUM_RVC) : '0);
-    assign local_ready[i] = !table_out[e].valid && credit_full[e];
-    assign local_foreign[i] = table_out[e].valid && table_out[e].owner != view.owner;
-  end
-
-  assign local_claim_older = rank_of(
-      claim[PORT_LOCAL][rec_class].age,
-      claim[PORT_LOCAL][rec_class].owner.src,
-      claim[PORT_LOCAL][rec_class].owner.ret.tag
-  ) > rank_of(
-      view.age, view.owner.src, view.owner.ret.tag
-  );
-  assign local_grantable = !claim[PORT_LOCAL][rec_class].valid
-      || claim[PORT_LOCAL][rec_class].owner == view.owner || !local_claim_older;
+  assign launch_wait = kind == EV_LAUNCH && refused_busy && port_local_busy == '1 && dead != '1;
 
   lnc_probe_search #(
       .NUM_RVC(NUM_RVC)
@@ -385,7 +347,7 @@ module lnc_probe_decide #(
                 r.cpl = 1'b1;
                 if (r.indead && !rec_got) begin
                   decision.mod_data = '0;
-                  decision.forward = !own_dead[out_port-1];
+                  decision.forward = !own_dead[2'(out_port-3'd1)];
                   decision.forward_mesh = 2'(out_port - 3'd1);
                   decision.forward_msg = message(CIRC_ABORT, out_vc);
                   free_record = 1'b1;
@@ -503,7 +465,7 @@ module lnc_probe_decide #(
               decision.mod_we = 1'b1;
               decision.mod_index = rec_read.out;
               decision.mod_data = '0;
-              decision.forward = rec_out_port != 3'(PORT_LOCAL) && !own_dead[rec_out_port-1];
+              decision.forward = rec_out_port != 3'(PORT_LOCAL) && !own_dead[2'(rec_out_port-3'd1)];
               decision.forward_mesh = 2'(rec_out_port - 3'd1);
               decision.forward_msg = message(CIRC_ABORT, rec_out_vc);
             end
@@ -525,7 +487,7 @@ module lnc_probe_decide #(
               decision.mod_we = 1'b1;
               decision.mod_index = rec_read.out;
               decision.mod_data = '0;
-              decision.forward = rec_out_port != 3'(PORT_LOCAL) && !own_dead[rec_out_port-1];
+              decision.forward = rec_out_port != 3'(PORT_LOCAL) && !own_dead[2'(rec_out_port-3'd1)];
               decision.forward_mesh = 2'(rec_out_port - 3'd1);
               decision.forward_msg = message(CIRC_ABORT, rec_out_vc);
             end
@@ -552,7 +514,7 @@ module lnc_probe_decide #(
           decision.mod_we = 1'b1;
           decision.mod_index = out_index;
           decision.mod_data = '0;
-          decision.forward = out_port != 3'(PORT_LOCAL) && !own_dead[out_port-1];
+          decision.forward = out_port != 3'(PORT_LOCAL) && !own_dead[2'(out_port-3'd1)];
           decision.forward_mesh = 2'(out_port - 3'd1);
           decision.forward_msg = message(CIRC_ABORT, out_vc);
         end
@@ -560,8 +522,8 @@ module lnc_probe_decide #(
 
       // Free a finished hop and let its record forget it
       EV_OVC_RELEASE: begin
-        if (out_read.valid && !out_read.abort_due && out_read.cpl && tail_sent[out_index]
-            && credit_full[out_index]) begin
+        if (out_read.valid && !out_read.abort_due && out_read.cpl && tail_pad[out_index]
+            && credit_pad[out_index]) begin
           decision.mod_we = 1'b1;
           decision.mod_index = out_index;
           decision.mod_data = '0;
@@ -628,7 +590,9 @@ module lnc_probe_decide #(
         // Only a search that no busy VC touched can prove the destination unreachable
         decision.act = 1'b1;
         r.valid = 1'b0;
-        if (!r.busy && (!out_of_ttl || r.hold)) begin
+        if (launch_wait) begin
+          decision.act_kind = ACT_WAIT;
+        end else if (!r.busy && (!out_of_ttl || r.hold)) begin
           decision.act_kind = ACT_DECERR;
         end else begin
           decision.act_kind = r.busy ? ACT_RETRY_BUSY : ACT_RETRY;
@@ -713,7 +677,7 @@ module lnc_probe_decide #(
       end
     end
 
-    error.taken_twice = decision.alloc_we && table_out[decision.alloc_index].valid
+    error.taken_twice = decision.alloc_we && out_pad[decision.alloc_index].valid
         && !(decision.mod_we && decision.mod_index == decision.alloc_index);
     decision.rec_data = r;
   end

@@ -33,7 +33,13 @@ module lnc_probe_fifo #(
   endfunction
 
   assign valid = count != '0;
-  assign data = entry[head];
+  // Read through a mux of the DEPTH entries, so no index passes the end
+  always_comb begin
+    data = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (head == INDEX_W'(i)) data = entry[i];
+    end
+  end
   assign take = pop && valid;
 
   // Write the second message behind the first

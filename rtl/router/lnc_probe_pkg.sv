@@ -15,6 +15,7 @@ package lnc_probe_pkg;
   localparam int unsigned DRAIN_CYCLES = 3;
   localparam int unsigned ABORT_DELAY = 4;
   localparam int unsigned COOLDOWN_CYCLES = 4;
+  localparam int unsigned WAIT_CYCLES = 64;
 
   // Packet identity of a circuit
   typedef struct packed {
@@ -56,8 +57,24 @@ package lnc_probe_pkg;
     ACT_RETRY      = 3'd3,
     ACT_RETRY_BUSY = 3'd4,
     ACT_DECERR     = 3'd5,
-    ACT_CUT        = 3'd6
+    ACT_CUT        = 3'd6,
+    ACT_WAIT       = 3'd7
   } action_e;
+
+  // Switch context states
+  typedef enum logic [3:0] {
+    CTX_IDLE,
+    CTX_PEEK,
+    CTX_HEAD,
+    CTX_LAUNCH,
+    CTX_SEARCH,
+    CTX_BACKOFF,
+    CTX_DECERR,
+    CTX_NOTICE,
+    CTX_SINK,
+    CTX_COOL,
+    CTX_WAIT
+  } context_state_e;
 
   // Circuit record of an input recovery VC or a switch context
   typedef struct packed {

@@ -3,7 +3,8 @@
 module lnc_probe_switch #(
     parameter int unsigned NUM_VC = lnc_pkg::NUM_VC_DEFAULT,
     parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
-    localparam int unsigned NVC = lnc_pkg::NUM_CLASSES * (NUM_VC + NUM_RVC)
+    localparam int unsigned NVC = lnc_pkg::NUM_CLASSES * (NUM_VC + NUM_RVC),
+    localparam int unsigned NCTX = lnc_pkg::NUM_CLASSES * NUM_VC
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,6 +12,7 @@ module lnc_probe_switch #(
     input lnc_pkg::fault_map_t fault_map,
     input logic [lnc_probe_pkg::BACKOFF_W-1:0] backoff_seed,
     input logic [lnc_probe_pkg::BACKOFF_W-1:0] backoff_floor,
+    input logic wake,
 
     // Port side
     input logic [NVC-1:0] switch_front,
@@ -34,101 +36,122 @@ module lnc_probe_switch #(
     output lnc_pkg::head_t notice_head,
     input logic notice_sent,
 
-    // Launch requests and outcomes of the probe pipeline, per class
-    output logic [lnc_pkg::NUM_CLASSES-1:0] launch_request,
-    output lnc_pkg::head_t [lnc_pkg::NUM_CLASSES-1:0] context_head,
-    output logic [lnc_pkg::NUM_CLASSES-1:0][lnc_pkg::ATTEMPT_W-1:0] context_attempt,
-    input logic [lnc_pkg::NUM_CLASSES-1:0] action_valid,
+    // Launch requests and outcomes of the probe pipeline, per context
+    output logic [NCTX-1:0] launch_request,
+    output lnc_pkg::head_t [NCTX-1:0] context_head,
+    output logic [NCTX-1:0][lnc_pkg::ATTEMPT_W-1:0] context_attempt,
+    input logic [NCTX-1:0] action_valid,
     input lnc_probe_pkg::action_e action,
     input lnc_pkg::port_e action_port,
     input logic [lnc_pkg::VC_W-1:0] action_vc,
-    output logic [lnc_pkg::NUM_CLASSES-1:0] dropped,
-    output logic [lnc_pkg::NUM_CLASSES-1:0] noticed
+    output logic [NCTX-1:0] dropped,
+    output logic [NCTX-1:0] noticed
 );
   import lnc_pkg::*;
-  import lnc_probe_pkg::*;
 
-  typedef enum logic [3:0] {
-    CTX_IDLE,
-    CTX_PEEK,
-    CTX_HEAD,
-    CTX_LAUNCH,
-    CTX_SEARCH,
-    CTX_BACKOFF,
-    CTX_DECERR,
-    CTX_NOTICE,
-    CTX_SINK,
-    CTX_COOL
-  } context_state_e;
+  // Fixed VC of every context
+  logic [NCTX-1:0][VC_W-1:0] context_vc;
+  logic [NCTX-1:0] context_front;
 
-  localparam int unsigned COOL_W = $clog2(COOLDOWN_CYCLES + 1);
-  localparam int unsigned FAILS_W = 3;
-
-  context_state_e [NUM_CLASSES-1:0] state;
-  logic [NUM_CLASSES-1:0][VC_W-1:0] context_vc;
-  logic [NUM_CLASSES-1:0] bound;
-  logic [NUM_CLASSES-1:0] bind_due;
-  port_e [NUM_CLASSES-1:0] out_port;
-  logic [NUM_CLASSES-1:0][VC_W-1:0] out_vc;
-  logic [NUM_CLASSES-1:0] holding;
-  logic [NUM_CLASSES-1:0][BACKOFF_W-1:0] backoff;
-  logic [NUM_CLASSES-1:0][FAILS_W-1:0] busy_fails;
-  logic [NUM_CLASSES-1:0][COOL_W-1:0] cool;
-  logic [NUM_CLASSES-1:0] peek_want;
-  logic [NUM_CLASSES-1:0][VC_W-1:0] peek_pick;
-  logic [NUM_CLASSES-1:0] peek_start;
+  // Requests of the contexts
+  logic [NCTX-1:0] peek_want;
+  logic [NCTX-1:0] peek_start;
+  logic [NCTX-1:0] peek_owner;
+  logic [NCTX-1:0] bind_request;
+  port_e [NCTX-1:0] context_bind_port;
+  logic [NCTX-1:0][VC_W-1:0] context_bind_vc;
+  logic [NCTX-1:0] hold_request;
+  logic [NCTX-1:0] release_request;
+  logic [NCTX-1:0] rewind_request;
+  logic [NCTX-1:0] sink_request;
+  logic [NCTX-1:0] notice_request;
+  port_e [NCTX-1:0] context_notice_port;
   logic peek_busy;
-  logic peek_last;
 
-  // Per-VC pulses, registered toward the datapath
-  logic [NVC-1:0] bind_load_next;
-  port_e [NVC-1:0] bind_port_next;
-  logic [NVC-1:0][VC_W-1:0] bind_vc_next;
-  logic [NVC-1:0] hold_next;
-  logic [NVC-1:0] release_next;
-  logic [NVC-1:0] rewind_next;
-  logic [NVC-1:0] sink_next;
-  logic [NUM_CLASSES-1:0] sink_request;
-  logic [NUM_CLASSES-1:0] rewind_request;
-  logic [NUM_CLASSES-1:0] release_request;
-  logic [NUM_CLASSES-1:0] bind_request;
-
-  // Notice toward the failed packet's source
+  // Notice selection
+  logic [NCTX-1:0] notice_pick;
+  logic [NCTX-1:0] notice_owner;
+  logic [VC_W-1:0] notice_context_vc;
+  // A notice copies only the identity fields of the failed head.
+  /* verilator lint_off UNUSEDSIGNAL */
+  head_t notice_source;
+  /* verilator lint_on UNUSEDSIGNAL */
   port_e notice_xy;
-  logic notice_dead;
-  head_t notice_next;
   coord_t notice_neighbor;
+  head_t notice_next;
 
-  // Choose a switching head of every class
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_pick
-    always_comb begin
-      peek_pick[c] = '0;
-      peek_want[c] = 1'b0;
-      for (int i = NUM_VC - 1; i >= 0; i--) begin
-        if (switch_front[normal_vc(1'(c), i, NUM_VC, NUM_RVC)]) begin
-          peek_pick[c] = normal_vc(1'(c), i, NUM_VC, NUM_RVC);
-          peek_want[c] = state[c] == CTX_IDLE;
-        end
-      end
-    end
+  for (genvar k = 0; k < NCTX; k++) begin : g_context
+    localparam logic MCLASS = 1'(k / NUM_VC);
+    localparam logic [VC_W-1:0] VC = normal_vc(MCLASS, k % NUM_VC, NUM_VC, NUM_RVC);
+
+    assign context_vc[k] = VC;
+    assign context_front[k] = switch_front[VC];
+
+    lnc_probe_context #(
+        .MCLASS(MCLASS)
+    ) u_context (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .tile           (tile),
+        .dead           (fault_map.own_dead | fault_map.neighbor_router_dead),
+        .backoff_seed   (backoff_seed),
+        .backoff_floor  (backoff_floor),
+        .wake           (wake),
+        .front          (context_front[k]),
+        .held_none      (held_none[VC]),
+        .peek_want      (peek_want[k]),
+        .peek_start     (peek_start[k]),
+        .peek_grant     (peek_grant && peek_owner[k]),
+        .peek_head_valid(peek_head_valid && peek_owner[k]),
+        .peek_poison    (peek_poison),
+        .peek_head      (peek_head),
+        .bind_request   (bind_request[k]),
+        .bind_port      (context_bind_port[k]),
+        .bind_vc        (context_bind_vc[k]),
+        .hold_request   (hold_request[k]),
+        .release_request(release_request[k]),
+        .rewind_request (rewind_request[k]),
+        .sink_request   (sink_request[k]),
+        .notice_request (notice_request[k]),
+        .notice_port    (context_notice_port[k]),
+        .notice_sent    (notice_sent && notice_owner[k]),
+        .launch_request (launch_request[k]),
+        .context_head   (context_head[k]),
+        .context_attempt(context_attempt[k]),
+        .action_valid   (action_valid[k]),
+        .action         (action),
+        .action_port    (action_port),
+        .action_vc      (action_vc),
+        .dropped        (dropped[k]),
+        .noticed        (noticed[k])
+    );
   end
 
-  // Share the peek port between the classes
-  assign peek_start[0] = !peek_busy && peek_want[0] && (!peek_want[1] || peek_last);
-  assign peek_start[1] = !peek_busy && peek_want[1] && !peek_start[0];
+  // Share the peek port among the contexts
+  lnc_rr_arb #(
+      .N(NCTX)
+  ) u_peek_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (peek_want & {NCTX{!peek_busy}}),
+      .advance(!peek_busy),
+      .grant  (peek_start)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       peek_valid <= 1'b0;
       peek_vc <= '0;
       peek_busy <= 1'b0;
-      peek_last <= 1'b0;
+      peek_owner <= '0;
     end else if (peek_start != '0) begin
       peek_valid <= 1'b1;
-      peek_vc <= peek_start[0] ? peek_pick[0] : peek_pick[1];
-      peek_busy <= 1'b1;
-      peek_last <= peek_start[1];
-    end else if (peek_valid && !peek_grant && !switch_front[peek_vc]) begin
+      peek_busy  <= 1'b1;
+      peek_owner <= peek_start;
+      for (int k = 0; k < NCTX; k++) begin
+        if (peek_start[k]) peek_vc <= context_vc[k];
+      end
+    end else if (peek_valid && !peek_grant && (peek_owner & context_front) == '0) begin
       peek_valid <= 1'b0;
       peek_busy  <= 1'b0;
     end else begin
@@ -137,240 +160,52 @@ module lnc_probe_switch #(
     end
   end
 
-  // Build the notice of the class 0 context
-  assign notice_xy = xy_port(tile, context_head[0].src);
-  assign notice_dead = notice_xy != PORT_LOCAL && (fault_map.own_dead[mesh_index(
-      notice_xy
-  )] || fault_map.neighbor_router_dead[mesh_index(
-      notice_xy
-  )]);
+  // Pick one context with a notice, lowest first
+  always_comb begin
+    notice_pick = '0;
+    for (int k = NCTX - 1; k >= 0; k--) begin
+      if (notice_request[k]) begin
+        notice_pick = '0;
+        notice_pick[k] = 1'b1;
+      end
+    end
+  end
+
+  // Select the chosen context's head and port
+  always_comb begin
+    notice_source = '0;
+    notice_xy = PORT_LOCAL;
+    notice_context_vc = '0;
+    for (int k = 0; k < NCTX; k++) begin
+      if (notice_pick[k]) begin
+        notice_source = context_head[k];
+        notice_xy = context_notice_port[k];
+        notice_context_vc = context_vc[k];
+      end
+    end
+  end
+
+  // Build the notice of the chosen context
   assign notice_neighbor = neighbor(tile, notice_xy);
 
   always_comb begin
     notice_next = '0;
     notice_next.resp = RESP_DECERR;
-    notice_next.msg = context_head[0].msg;
-    notice_next.ret = context_head[0].ret;
+    notice_next.msg = notice_source.msg;
+    notice_next.ret = notice_source.ret;
     notice_next.ptype = PKT_NOTICE;
-    notice_next.qos = context_head[0].qos;
+    notice_next.qos = notice_source.qos;
     notice_next.mclass = 1'b1;
-    notice_next.src = context_head[0].dst;
-    notice_next.dst = context_head[0].src;
+    notice_next.src = notice_source.dst;
+    notice_next.dst = notice_source.src;
     if (notice_xy == PORT_LOCAL) begin
       notice_next.la_port = PORT_LOCAL;
     end else begin
-      notice_next.la_port = xy_port(notice_neighbor, context_head[0].src);
+      notice_next.la_port = xy_port(notice_neighbor, notice_source.src);
       if (notice_next.la_port != PORT_LOCAL) begin
         notice_next.fault_ahead =
             fault_map.neighbor_dead[mesh_index(notice_xy)][mesh_index(notice_next.la_port)];
       end
-    end
-  end
-
-  // Run one context per class
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_context
-    logic act;
-    logic ending;
-    logic front;
-    logic [FAILS_W-1:0] fails_next;
-    logic [BACKOFF_W-1:0] backoff_next;
-    logic [2:0] shift;
-
-    assign act = action_valid[c];
-    assign front = switch_front[context_vc[c]];
-
-    // Double the backoff after every busy failure
-    assign fails_next = busy_fails[c] + FAILS_W'(action == ACT_RETRY_BUSY && busy_fails[c] != '1);
-    assign shift = (fails_next > FAILS_W'(BACKOFF_SHIFT_MAX)) ? 3'(BACKOFF_SHIFT_MAX)
-                                                              : 3'(fails_next - 1'b1);
-    assign backoff_next = (fails_next <= FAILS_W'(1)) ? backoff_seed
-                                                      : backoff_floor + (backoff_seed << shift);
-
-    assign launch_request[c] = state[c] == CTX_LAUNCH;
-    assign sink_request[c] = (state[c] == CTX_SINK) && front && !rewind_request[c];
-    // An attempt that ends before its bind is issued needs no rewind
-    assign ending = act && (action == ACT_RETRY || action == ACT_RETRY_BUSY
-                            || action == ACT_DECERR || action == ACT_CUT);
-    assign bind_request[c] = bind_due[c] && front && !ending;
-    assign rewind_request[c] = ending && bound[c];
-    assign release_request[c] = act && action == ACT_COMPLETE && bound[c];
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        state[c] <= CTX_IDLE;
-        context_vc[c] <= '0;
-        context_head[c] <= '0;
-        context_attempt[c] <= '0;
-        bound[c] <= 1'b0;
-        bind_due[c] <= 1'b0;
-        out_port[c] <= PORT_LOCAL;
-        out_vc[c] <= '0;
-        holding[c] <= 1'b0;
-        backoff[c] <= '0;
-        busy_fails[c] <= '0;
-        cool[c] <= '0;
-      end else begin
-        if (bind_request[c]) begin
-          bind_due[c] <= 1'b0;
-          bound[c] <= 1'b1;
-        end
-
-        case (state[c])
-          CTX_IDLE: begin
-            if (peek_start[c]) begin
-              state[c] <= CTX_PEEK;
-              context_vc[c] <= peek_pick[c];
-            end
-          end
-
-          CTX_PEEK: begin
-            if (peek_grant) begin
-              state[c] <= CTX_HEAD;
-            end else if (!front) begin
-              state[c] <= CTX_IDLE;
-            end
-          end
-
-          // Drop a poisoned head, since none of its fields can be trusted
-          CTX_HEAD: begin
-            if (peek_head_valid) begin
-              context_head[c] <= peek_head;
-              context_attempt[c] <= '0;
-              busy_fails[c] <= '0;
-              bound[c] <= 1'b0;
-              state[c] <= peek_poison ? CTX_SINK : CTX_LAUNCH;
-            end
-          end
-
-          CTX_LAUNCH, CTX_SEARCH: begin
-            if (act) begin
-              case (action)
-                ACT_SENT: state[c] <= CTX_SEARCH;
-                ACT_COMMIT: begin
-                  bind_due[c] <= 1'b1;
-                  holding[c]  <= 1'b1;
-                  out_port[c] <= action_port;
-                  out_vc[c]   <= action_vc;
-                end
-                ACT_COMPLETE: begin
-                  if (!bound[c] && !bind_due[c]) begin
-                    bind_due[c] <= 1'b1;
-                    out_port[c] <= action_port;
-                    out_vc[c]   <= action_vc;
-                  end
-                  holding[c] <= 1'b0;
-                  state[c] <= CTX_COOL;
-                  cool[c] <= COOL_W'(COOLDOWN_CYCLES);
-                end
-                ACT_RETRY, ACT_RETRY_BUSY: begin
-                  bound[c] <= 1'b0;
-                  bind_due[c] <= 1'b0;
-                  busy_fails[c] <= fails_next;
-                  backoff[c] <= backoff_next;
-                  state[c] <= CTX_BACKOFF;
-                end
-                ACT_DECERR: begin
-                  bound[c] <= 1'b0;
-                  bind_due[c] <= 1'b0;
-                  holding[c] <= 1'b0;
-                  state[c] <= CTX_DECERR;
-                end
-                default: begin
-                  bound[c] <= 1'b0;
-                  bind_due[c] <= 1'b0;
-                  holding[c] <= 1'b0;
-                  state[c] <= CTX_SINK;
-                end
-              endcase
-            end
-          end
-
-          CTX_BACKOFF: begin
-            if (backoff[c] <= BACKOFF_W'(1)) begin
-              context_attempt[c] <= context_attempt[c] + 1'b1;
-              state[c] <= CTX_LAUNCH;
-            end else begin
-              backoff[c] <= backoff[c] - 1'b1;
-            end
-          end
-
-          // Class 1 packets and notices without a live port are dropped
-          CTX_DECERR: begin
-            if (c == 0 && !notice_dead) begin
-              state[c] <= CTX_NOTICE;
-            end else begin
-              state[c] <= CTX_SINK;
-            end
-          end
-
-          CTX_NOTICE: begin
-            if (notice_sent) begin
-              state[c] <= CTX_COOL;
-              cool[c]  <= COOL_W'(COOLDOWN_CYCLES);
-            end
-          end
-
-          CTX_SINK: begin
-            if (sink_request[c]) begin
-              state[c] <= CTX_COOL;
-              cool[c]  <= COOL_W'(COOLDOWN_CYCLES);
-            end
-          end
-
-          default: begin
-            if (cool[c] == '0 && !bind_due[c] && held_none[context_vc[c]]) begin
-              state[c] <= CTX_IDLE;
-            end else begin
-              cool[c] <= cool[c] - 1'b1;
-            end
-          end
-        endcase
-      end
-    end
-
-    assign dropped[c] = state[c] == CTX_DECERR && (c == 1 || notice_dead);
-    assign noticed[c] = state[c] == CTX_DECERR && c == 0 && !notice_dead;
-  end
-
-  // Drive the per-VC controls of every context
-  always_comb begin
-    bind_load_next = '0;
-    bind_port_next = '0;
-    bind_vc_next = '0;
-    hold_next = '0;
-    release_next = '0;
-    rewind_next = '0;
-    sink_next = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (bind_request[c]) begin
-        bind_load_next[context_vc[c]] = 1'b1;
-        bind_port_next[context_vc[c]] = out_port[c];
-        bind_vc_next[context_vc[c]]   = out_vc[c];
-      end
-      hold_next[context_vc[c]] |= holding[c] && !(action_valid[c] && action == ACT_COMPLETE);
-      release_next[context_vc[c]] |= release_request[c];
-      rewind_next[context_vc[c]] |= rewind_request[c];
-      sink_next[context_vc[c]] |= sink_request[c];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bind_load <= '0;
-      bind_port <= '0;
-      bind_vc <= '0;
-      hold <= '0;
-      release_held <= '0;
-      rewind <= '0;
-      sink_packet <= '0;
-    end else begin
-      bind_load <= bind_load_next;
-      bind_port <= bind_port_next;
-      bind_vc <= bind_vc_next;
-      hold <= hold_next;
-      release_held <= release_next;
-      rewind <= rewind_next;
-      sink_packet <= sink_next;
     end
   end
 
@@ -381,13 +216,48 @@ module lnc_probe_switch #(
       notice_vc <= '0;
       notice_port <= PORT_LOCAL;
       notice_head <= '0;
+      notice_owner <= '0;
     end else if (notice_sent) begin
       notice_valid <= 1'b0;
-    end else if (state[0] == CTX_NOTICE && !notice_valid) begin
+      notice_owner <= '0;
+    end else if (notice_pick != '0 && !notice_valid) begin
       notice_valid <= 1'b1;
-      notice_vc <= context_vc[0];
+      notice_vc <= notice_context_vc;
       notice_port <= notice_xy;
       notice_head <= notice_next;
+      notice_owner <= notice_pick;
+    end
+  end
+
+  // Drive the per-VC controls of every context, registered toward the datapath
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bind_load <= '0;
+      bind_port <= '0;
+      bind_vc <= '0;
+      hold <= '0;
+      release_held <= '0;
+      rewind <= '0;
+      sink_packet <= '0;
+    end else begin
+      bind_load <= '0;
+      bind_port <= '0;
+      bind_vc <= '0;
+      hold <= '0;
+      release_held <= '0;
+      rewind <= '0;
+      sink_packet <= '0;
+      for (int k = 0; k < NCTX; k++) begin
+        if (bind_request[k]) begin
+          bind_load[context_vc[k]] <= 1'b1;
+          bind_port[context_vc[k]] <= context_bind_port[k];
+          bind_vc[context_vc[k]]   <= context_bind_vc[k];
+        end
+        hold[context_vc[k]] <= hold_request[k];
+        release_held[context_vc[k]] <= release_request[k];
+        rewind[context_vc[k]] <= rewind_request[k];
+        sink_packet[context_vc[k]] <= sink_request[k];
+      end
     end
   end
 

@@ -1,0 +1,41 @@
+// Claim and backoff checker
+
+module lnc_probe_claim_chk (
+    // A checker reads only the fields and bits that its rules need.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk,
+    input logic rst_n,
+    input logic [lnc_pkg::TTL_W-1:0] probe_ttl,
+    input logic [7:0] backoff_limit,
+    input logic fire,
+    input logic [lnc_pkg::NUM_PORTS-1:0] claim_set,
+    input logic [lnc_pkg::NUM_PORTS-1:0] claim_clear,
+    input lnc_probe_pkg::claim_t [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES-1:0] claim,
+    input logic [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES-1:0][lnc_probe_pkg::BACKOFF_W-1:0]
+        claim_timer,
+    input logic [lnc_probe_pkg::BACKOFF_W-1:0] backoff_seed
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+  import lnc_probe_pkg::*;
+
+  // One step either sets or clears the claim of a port
+  a_claim_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> (claim_set & claim_clear) == '0)
+  else $error("claim set and cleared at once");
+
+  for (genvar p = 0; p < lnc_pkg::NUM_PORTS; p++) begin : g_port
+    for (genvar c = 0; c < lnc_pkg::NUM_CLASSES; c++) begin : g_class
+      a_claim_timeout :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          claim[p][c].valid |-> claim_timer[p][c] <= BACKOFF_W'({probe_ttl, 3'b000})
+            + BACKOFF_W'({backoff_limit, 2'b00}))
+      else $error("claim timer of port %0d class %0d past the timeout", p, c);
+    end
+  end
+
+  // Keep the first backoff within 1 to BACKOFF_LIMIT
+  a_seed_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 backoff_seed >= BACKOFF_W'(1) && backoff_seed <= BACKOFF_W'(backoff_limit) + BACKOFF_W'(1))
+  else $error("backoff seed %0d outside 1 to the limit", backoff_seed);
+endmodule

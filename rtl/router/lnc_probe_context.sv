@@ -1,0 +1,237 @@
+// Switch context of one normal VC
+
+module lnc_probe_context #(
+    parameter logic MCLASS = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+    input lnc_pkg::coord_t tile,
+    input logic [lnc_pkg::NUM_MESH_PORTS-1:0] dead,
+    input logic [lnc_probe_pkg::BACKOFF_W-1:0] backoff_seed,
+    input logic [lnc_probe_pkg::BACKOFF_W-1:0] backoff_floor,
+    input logic wake,
+
+    // Head of the context's VC
+    input logic front,
+    input logic held_none,
+    output logic peek_want,
+    input logic peek_start,
+    input logic peek_grant,
+    input logic peek_head_valid,
+    input logic peek_poison,
+    input lnc_pkg::head_t peek_head,
+
+    // Controls of the context's VC
+    output logic bind_request,
+    output lnc_pkg::port_e bind_port,
+    output logic [lnc_pkg::VC_W-1:0] bind_vc,
+    output logic hold_request,
+    output logic release_request,
+    output logic rewind_request,
+    output logic sink_request,
+
+    // Notice toward the failed packet's source
+    output logic notice_request,
+    output lnc_pkg::port_e notice_port,
+    input logic notice_sent,
+
+    // Launch request and outcomes of the probe pipeline
+    output logic launch_request,
+    output lnc_pkg::head_t context_head,
+    output logic [lnc_pkg::ATTEMPT_W-1:0] context_attempt,
+    input logic action_valid,
+    input lnc_probe_pkg::action_e action,
+    input lnc_pkg::port_e action_port,
+    input logic [lnc_pkg::VC_W-1:0] action_vc,
+    output logic dropped,
+    output logic noticed
+);
+  import lnc_pkg::*;
+  import lnc_probe_pkg::*;
+
+  localparam int unsigned COOL_W = $clog2(COOLDOWN_CYCLES + 1);
+  localparam int unsigned FAILS_W = 3;
+
+  context_state_e state;
+  logic bound;
+  logic bind_due;
+  logic holding;
+  logic [BACKOFF_W-1:0] backoff;
+  logic [FAILS_W-1:0] busy_fails;
+  logic [COOL_W-1:0] cool;
+  logic ending;
+  logic notice_dead;
+  logic [FAILS_W-1:0] fails_next;
+  logic [BACKOFF_W-1:0] backoff_next;
+  logic [2:0] shift;
+
+  // Find the notice port, which only class 0 uses
+  assign notice_port = xy_port(tile, context_head.src);
+  assign notice_dead = notice_port != PORT_LOCAL && dead[mesh_index(notice_port)];
+
+  // Double the backoff after every busy failure
+  assign fails_next = busy_fails + FAILS_W'(action == ACT_RETRY_BUSY && busy_fails != '1);
+  assign shift = (fails_next > FAILS_W'(BACKOFF_SHIFT_MAX)) ? 3'(BACKOFF_SHIFT_MAX)
+                                                            : 3'(fails_next - 1'b1);
+  assign backoff_next = (fails_next <= FAILS_W'(1)) ? backoff_seed
+                                                    : backoff_floor + (backoff_seed << shift);
+
+  assign peek_want = state == CTX_IDLE && front;
+  assign launch_request = state == CTX_LAUNCH;
+  assign notice_request = state == CTX_NOTICE;
+  assign sink_request = state == CTX_SINK && front && !rewind_request;
+
+  // An attempt that ends before its bind is issued needs no rewind
+  assign ending = action_valid && (action == ACT_RETRY || action == ACT_RETRY_BUSY
+                                   || action == ACT_DECERR || action == ACT_CUT);
+  assign bind_request = bind_due && front && !ending;
+  assign rewind_request = ending && bound;
+  assign release_request = action_valid && action == ACT_COMPLETE && bound;
+  assign hold_request = holding && !(action_valid && action == ACT_COMPLETE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= CTX_IDLE;
+      context_head <= '0;
+      context_attempt <= '0;
+      bound <= 1'b0;
+      bind_due <= 1'b0;
+      bind_port <= PORT_LOCAL;
+      bind_vc <= '0;
+      holding <= 1'b0;
+      backoff <= '0;
+      busy_fails <= '0;
+      cool <= '0;
+    end else begin
+      if (bind_request) begin
+        bind_due <= 1'b0;
+        bound <= 1'b1;
+      end
+
+      case (state)
+        CTX_IDLE: begin
+          if (peek_start) state <= CTX_PEEK;
+        end
+
+        CTX_PEEK: begin
+          if (peek_grant) begin
+            state <= CTX_HEAD;
+          end else if (!front) begin
+            state <= CTX_IDLE;
+          end
+        end
+
+        // Drop a poisoned head, since none of its fields can be trusted
+        CTX_HEAD: begin
+          if (peek_head_valid) begin
+            context_head <= peek_head;
+            context_attempt <= '0;
+            busy_fails <= '0;
+            bound <= 1'b0;
+            state <= peek_poison ? CTX_SINK : CTX_LAUNCH;
+          end
+        end
+
+        CTX_LAUNCH, CTX_SEARCH: begin
+          if (action_valid) begin
+            case (action)
+              ACT_SENT: state <= CTX_SEARCH;
+              ACT_COMMIT: begin
+                bind_due  <= 1'b1;
+                holding   <= 1'b1;
+                bind_port <= action_port;
+                bind_vc   <= action_vc;
+              end
+              ACT_COMPLETE: begin
+                if (!bound && !bind_due) begin
+                  bind_due  <= 1'b1;
+                  bind_port <= action_port;
+                  bind_vc   <= action_vc;
+                end
+                holding <= 1'b0;
+                state <= CTX_COOL;
+                cool <= COOL_W'(COOLDOWN_CYCLES);
+              end
+              ACT_RETRY, ACT_RETRY_BUSY: begin
+                bound <= 1'b0;
+                bind_due <= 1'b0;
+                busy_fails <= fails_next;
+                backoff <= backoff_next;
+                state <= CTX_BACKOFF;
+              end
+              // Wait for this router's own circuits without counting a failure
+              ACT_WAIT: begin
+                backoff <= BACKOFF_W'(WAIT_CYCLES);
+                state   <= CTX_WAIT;
+              end
+              ACT_DECERR: begin
+                bound <= 1'b0;
+                bind_due <= 1'b0;
+                holding <= 1'b0;
+                state <= CTX_DECERR;
+              end
+              default: begin
+                bound <= 1'b0;
+                bind_due <= 1'b0;
+                holding <= 1'b0;
+                state <= CTX_SINK;
+              end
+            endcase
+          end
+        end
+
+        CTX_BACKOFF: begin
+          if (backoff <= BACKOFF_W'(1)) begin
+            context_attempt <= context_attempt + 1'b1;
+            state <= CTX_LAUNCH;
+          end else begin
+            backoff <= backoff - 1'b1;
+          end
+        end
+
+        CTX_WAIT: begin
+          if (wake || backoff <= BACKOFF_W'(1)) begin
+            state <= CTX_LAUNCH;
+          end else begin
+            backoff <= backoff - 1'b1;
+          end
+        end
+
+        // Class 1 packets and notices without a live port are dropped
+        CTX_DECERR: begin
+          if (!MCLASS && !notice_dead) begin
+            state <= CTX_NOTICE;
+          end else begin
+            state <= CTX_SINK;
+          end
+        end
+
+        CTX_NOTICE: begin
+          if (notice_sent) begin
+            state <= CTX_COOL;
+            cool  <= COOL_W'(COOLDOWN_CYCLES);
+          end
+        end
+
+        CTX_SINK: begin
+          if (sink_request) begin
+            state <= CTX_COOL;
+            cool  <= COOL_W'(COOLDOWN_CYCLES);
+          end
+        end
+
+        default: begin
+          if (cool == '0 && !bind_due && held_none) begin
+            state <= CTX_IDLE;
+          end else if (cool != '0) begin
+            cool <= cool - 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign dropped = state == CTX_DECERR && (MCLASS || notice_dead);
+  assign noticed = state == CTX_DECERR && !MCLASS && !notice_dead;
+
+endmodule

@@ -1,0 +1,173 @@
+// Record view and candidate VCs of one probe pipeline step
+
+module lnc_probe_view #(
+    parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
+    localparam int unsigned NRV = lnc_pkg::NUM_CLASSES * NUM_RVC,
+    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV,
+    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV
+) (
+    input logic [lnc_pkg::TTL_W-1:0] probe_ttl,
+    input logic [lnc_pkg::DETOUR_W-1:0] detour_limit,
+    input logic [2:0] k_distance,
+    input logic [3:0] dead,
+
+    // Event and the entries it names
+    input lnc_probe_pkg::event_e kind,
+    input lnc_probe_pkg::rec_t rec_read,
+    input logic rec_class,
+    // Only the identity and search fields of a head are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lnc_pkg::head_t arrival,
+    input lnc_pkg::head_t context_head,
+    input lnc_pkg::circ_msg_t term,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [lnc_pkg::ATTEMPT_W-1:0] context_attempt,
+    input logic out_committed,
+
+    // Output VC tables
+    input lnc_probe_pkg::ovc_t [NOVC-1:0] table_out,
+    input logic [NOVC-1:0] credit_full,
+    input lnc_probe_pkg::claim_t [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES-1:0] claim,
+
+    // Record as the event sees it
+    output lnc_probe_pkg::rec_t view,
+    output logic ack_first,
+
+    // Recovery VCs of the record's class at every mesh port
+    output logic [3:0][NUM_RVC-1:0] vc_ready,
+    output logic [3:0][NUM_RVC-1:0] vc_held,
+    output logic [3:0][NUM_RVC-1:0] vc_same_attempt,
+    output logic [3:0][NUM_RVC-1:0] vc_same_packet,
+    output logic [3:0] claim_valid,
+    output logic [3:0] claim_ours,
+    output logic [3:0] claim_older,
+    output logic [3:0] port_local_busy,
+
+    // Local recovery VCs at the destination
+    output logic [NUM_RVC-1:0] local_ready,
+    output logic [NUM_RVC-1:0] local_foreign,
+    output logic local_grantable
+);
+  import lnc_pkg::*;
+  import lnc_probe_pkg::*;
+
+  logic [3:0][NUM_RVC-1:0] vc_switch_held;
+  logic [3:0][NUM_RVC-1:0] vc_pending;
+  logic local_claim_older;
+
+  // Prepare the record as the event sees it
+  always_comb begin
+    logic [UNCOMMITTED_W-1:0] entered;
+    view = rec_read;
+    ack_first = 1'b0;
+    entered = arrival.uncommitted + 1'b1;
+    case (kind)
+      EV_PROBE: begin
+        view = '0;
+        view.valid = 1'b1;
+        view.owner = '{arrival.mclass, arrival.msg, arrival.src, arrival.dst, arrival.ret};
+        view.attempt = arrival.attempt;
+        view.age = arrival.age;
+        view.budget = arrival.detour;
+        view.ttl = arrival.ttl;
+        view.busy = arrival.busy;
+        view.hold = arrival.hold;
+        view.u = entered;
+
+        // Commit hop m - K once u would pass K
+        if (!arrival.hold && (arrival.uncommitted >= UNCOMMITTED_W'(k_distance))) begin
+          ack_first = 1'b1;
+          view.u = UNCOMMITTED_W'(k_distance);
+        end
+      end
+      EV_LAUNCH: begin
+        view = '0;
+        view.valid = 1'b1;
+        view.owner = '{
+            context_head.mclass,
+            context_head.msg,
+            context_head.src,
+            context_head.dst,
+            context_head.ret
+        };
+        view.attempt = context_attempt;
+        view.age = context_head.age;
+        view.budget = detour_limit;
+        view.ttl = probe_ttl;
+        view.hold = context_attempt != '0;
+      end
+      EV_TERM: begin
+        if (term.op == CIRC_NACK) begin
+          view.ttl = term.info;
+          view.busy = rec_read.busy || term.cause.busy;
+          view.causes.busy = rec_read.causes.busy || term.cause.busy;
+          view.causes.budget = rec_read.causes.budget || term.cause.budget;
+          view.causes.dead = rec_read.causes.dead || term.cause.dead;
+          view.out_valid = 1'b0;
+        end
+      end
+      EV_DEAD: begin
+        if (!out_committed) begin
+          view.causes.dead = 1'b1;
+          view.out_valid   = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Recovery VCs of the probe's class at every mesh port
+  for (genvar m = 0; m < 4; m++) begin : g_port
+    for (genvar i = 0; i < NUM_RVC; i++) begin : g_vc
+      localparam int unsigned E = (m + 1) * NRV + i;
+      // Only the owner, attempt, source and flags of an entry are read.
+      /* verilator lint_off UNUSEDSIGNAL */
+      ovc_t entry;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic credit;
+      assign entry = rec_class ? table_out[E+NUM_RVC] : table_out[E];
+      assign credit = rec_class ? credit_full[E+NUM_RVC] : credit_full[E];
+      assign vc_ready[m][i] = !entry.valid && credit;
+      assign vc_held[m][i] = entry.valid;
+      assign vc_same_packet[m][i] = entry.valid && entry.owner == view.owner;
+      assign vc_same_attempt[m][i] = vc_same_packet[m][i] && entry.attempt == view.attempt;
+      assign vc_switch_held[m][i] = entry.valid && entry.src >= REC_W'(NREC_IN);
+      assign vc_pending[m][i] = !entry.valid && !credit;
+    end
+    assign port_local_busy[m] = dead[m] || ((vc_switch_held[m] | vc_pending[m]) == '1
+        && !(claim_valid[m] && !claim_ours[m] && claim_older[m]));
+    assign claim_valid[m] = claim[m+1][rec_class].valid;
+    assign claim_ours[m] = claim[m+1][rec_class].owner == view.owner;
+    assign claim_older[m] = rank_of(
+        claim[m+1][rec_class].age,
+        claim[m+1][rec_class].owner.src,
+        claim[m+1][rec_class].owner.ret.tag
+    ) > rank_of(
+        view.age, view.owner.src, view.owner.ret.tag
+    );
+  end
+
+
+  for (genvar i = 0; i < NUM_RVC; i++) begin : g_local
+    // Only the owner and valid bit of an entry are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    ovc_t entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic credit;
+    assign entry = rec_class ? table_out[i+NUM_RVC] : table_out[i];
+    assign credit = rec_class ? credit_full[i+NUM_RVC] : credit_full[i];
+    assign local_ready[i] = !entry.valid && credit;
+    assign local_foreign[i] = entry.valid && entry.owner != view.owner;
+  end
+
+  assign local_claim_older = rank_of(
+      claim[PORT_LOCAL][rec_class].age,
+      claim[PORT_LOCAL][rec_class].owner.src,
+      claim[PORT_LOCAL][rec_class].owner.ret.tag
+  ) > rank_of(
+      view.age, view.owner.src, view.owner.ret.tag
+  );
+  assign local_grantable = !claim[PORT_LOCAL][rec_class].valid
+      || claim[PORT_LOCAL][rec_class].owner == view.owner || !local_claim_older;
+
+endmodule
