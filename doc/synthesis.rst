@@ -1,7 +1,7 @@
 Synthesis
 =========
 
-The router is synthesized on its own at the slow corner of the ASAP7 PDK, so that each pipeline stage can be checked against the mesh clock of 1,876 ps. Synthesis reads ``lnc_router`` through ``lnc_router_syn`` (``syn/lnc_router_syn.sv``), a wrapper that turns the interfaces of the local port into plain ports and adds no logic. The link ports are already flat.
+The router, the NI and the memory build tile are each synthesized at the slow corner of the ASAP7 PDK, so that each pipeline stage can be checked against the mesh clock of 1,876 ps or the tile clock of 2,500 ps. Synthesis reads ``lnc_router`` through ``lnc_router_syn`` (``syn/lnc_router_syn.sv``), a wrapper that turns the interfaces of the local port into plain ports and adds no logic. The link ports are already flat.
 
 Running the router synthesis
 ----------------------------
@@ -105,22 +105,97 @@ Two attempts were made on stage 2 before the probe unit was added, with changes 
 Network interface
 -----------------
 
-The NI is synthesized on its own through ``lnc_axi_ni_syn`` (``syn/lnc_axi_ni_syn.sv``) with ``make synth TOP=lnc_axi_ni_syn``, which takes ``syn/lnc_axi_ni_syn.f`` and ``syn/lnc_ni.sdc``. The mesh clock is 1,876 ps and the tile clock 2,500 ps, asynchronous. ``syn/lnc_ni.sdc`` does not cut the two clocks as asynchronous groups. Every path between the domains gets the capturing clock's period as a maximum delay instead, so the Gray pointers and the FIFO entries are timed, and the file gives the reason.
+The NI is synthesized on its own through ``lnc_axi_ni_syn`` (``syn/lnc_axi_ni_syn.sv``) with ``make synth TOP=lnc_axi_ni_syn``, which takes ``syn/lnc_axi_ni_syn.f`` and ``syn/lnc_ni.sdc``. ``lnc_axi_ni`` takes its AXI ports as ``lnc_axi_if`` interfaces, so the wrapper binds its flat ports to two interface instances and adds no logic. The mesh clock is 1,876 ps and the tile clock 2,500 ps, asynchronous. ``syn/lnc_ni.sdc`` does not cut the two clocks as asynchronous groups. Every path between the domains gets the capturing clock's period as a maximum delay instead, so the Gray pointers and the FIFO entries are timed, and the file gives the reason.
 
-==============  ========================================  ============  ======  ==========
-Stage           Worst path                                Arrival (ps)  Levels  Slack (ps)
-==============  ========================================  ============  ======  ==========
-mesh_inject     crossing reset to ``inject.data``         1,748         24      +98
-mesh_eject      ejection count to the RAM read address    1,503         21      +323
-mesh_deliver    slot walk to the refusal FIFO             1,816         26      +42
-tile_tags       AR stage to the tag response              2,406         24      +64
-tile_initiator  release beat to the ROB RAM read address  2,995         7       -545
-tile_target     ``m_axi_rid`` to the RAM write address    4,157         15      -1,707
-cross_gray      read Gray pointer to the first flop       101           2       +1,745
-cross_data      crossing FIFO entry to the request state  1,536         24      +934
-==============  ========================================  ============  ======  ==========
+==============  ==========================================================  ============  ======  ==========
+Stage           Worst path                                                  Arrival (ps)  Levels  Slack (ps)
+==============  ==========================================================  ============  ======  ==========
+mesh_inject     read request stage to ``inject.data``                       1,560         22      +306
+mesh_eject      ejection count to the RAM read address                      1,467         22      +359
+mesh_deliver    slot walk (``walk_pending``) to the refusal FIFO            1,879         25      -14
+tile_tags       AR stage to the pending flags of the tag table              2,287         27      +184
+tile_initiator  release state (``active``) to the burst in progress         2,337         32      +152
+tile_target     command FIFO through the read buffer check to its count     2,476         37      -7
+cross_gray      read Gray pointer to the first flop                         101           2       +1,745
+cross_data      crossing FIFO entry to the request state                    1,539         24      +931
+==============  ==========================================================  ============  ======  ==========
 
-The two tile-side misses are a full adder that drives 16 macro pins without buffers before layout. The layout estimate of the whole NI meets 1,876 ps with 9 ps to spare and times those paths at +395 ps or better. The NI has 106,991 cells, 26,941 registers and 27,868 um\ :sup:`2`, of which 12,154 um\ :sup:`2` are 53 ``fakeregfile_64x64`` macros.
+The layout estimate of the whole NI meets 1,876 ps with 7 ps to spare. The two small misses are within the run-to-run spread of a few tens of picoseconds, and synthesis trades the spare time of such paths for area because the estimate meets. The NI has 106,734 cells, 27,072 registers and 27,944 um\ :sup:`2`, of which 12,154 um\ :sup:`2` are 53 ``fakeregfile_64x64`` macros.
+
+Every RAM address on the tile side now leaves a register. Before, the initiator's reorder buffer and the target's read buffer added a base and a beat count in front of the macros, and the adder drove 16 macro pins without buffers (-545 ps in the initiator, -1,707 ps in the target). The changes are listed below. Each keeps the cycle behavior at the ports, and ``top_ni_latency`` prints the same figures as before.
+
+* The write address of the reorder buffer (``lnc_axi_ni_resp_unpack``) and the read addresses of the reorder buffer (``lnc_axi_ni_release``) and the read buffer (``lnc_axi_ni_resp_pack``) are loaded with the base and then stepped by one in a register of their own.
+* The target registers each R beat and its write address for one cycle before the read buffer, because the address depends on the beat's ID. The completion is still queued when the last beat arrives. The packer reads a burst no earlier than two cycles later, so it never reads a beat before it is written, and ``lnc_axi_ni_rob_chk`` checks that no buffer word is read in the cycle it is written.
+* The release unit holds the tag in progress one-hot, so the arbiter's request mask needs no decoder.
+
+The injection unit selects the granted source with an OR over the one-hot grant and finds a VC by comparing indices, so every array index is in range for any VC count, and synthesis gives no warning of a read past an array's end in the NI.
+
+Memory build tile
+-----------------
+
+The tile (router, NI, registers and reset synchronizers) is synthesized through ``lnc_tile_axi_syn`` (``syn/lnc_tile_axi_syn.sv``) with this command::
+
+   make synth TOP=lnc_tile_axi_syn
+
+It takes ``syn/lnc_tile_axi_syn.f`` and ``syn/lnc_tile_axi.sdc``. The wrapper binds the flat AXI ports to ``lnc_axi_if`` instances and adds no logic. The coordinate is a port, so one netlist serves every position in the mesh. The tile is built with the router's default parameters.
+
+``syn/lnc_tile_axi.sdc`` stands alone and does not read ``syn/lnc.sdc``, because that file cuts the two clocks as asynchronous groups. The crossings are bounded as in the NI, and this bound also covers the register block's crossings.
+
+========================================  ========  ==========================================================
+Ports or paths                            Clock     Constraint
+========================================  ========  ==========================================================
+``s_axi_*``, ``m_axi_*``, ``s_apb_*``     tile      20% of 2,500 ps as input and output delay
+and ``irq``
+``link_rx_*``                             mesh      input delay of 1,688 ps, as for the router
+``link_tx_*``                             mesh      output delay of 563 ps, as for the router
+``tile`` and ``fuse_*``                   none      untimed, because they are fixed while the tile runs
+``rst_mesh_n`` and ``rst_tile_n``         none      untimed before placement
+tile to mesh                              mesh      maximum delay of 1,876 ps
+mesh to tile                              tile      maximum delay of 2,500 ps
+========================================  ========  ==========================================================
+
+``syn/lnc_tile_axi_syn.stages`` holds the router's stages, the NI's stages and one stage for the register block (``regs``, every path into it). The router's stages end where they end in the router's own run. Stage 1 also starts at the NI's injection register, ``mesh_eject`` starts at any router register, and ``5_fmgr`` ends at any register of the tile.
+
+The figures below come from ``make synth TOP=lnc_tile_axi_syn`` on the tile with ``lnc_tile_core`` (router, registers and reset synchronizers) and the NI. They are taken and counted as for the router. The router was being re-timed at the same time, so its stages show the router as it was in the tree for this run.
+
+============== ====== ========================================================== ============ ====== ==========
+Stage          Clock  Worst path                                                 Arrival (ps) Levels Slack (ps)
+============== ====== ========================================================== ============ ====== ==========
+1_bw_rc        mesh   west link input register to a VC ring (``base_q``)         2,404        38     -539
+2_va_sa        mesh   output credit (``credit_ok_q``) to a VC ring (``room_q``)  2,854        68     -1,008
+3_st           mesh   slot RAM to the output register                            1,818        26     +47
+4_lt           mesh   link sequence (``next_seq``) to ``link_tx_word``           1,295        19     +18
+4_lt_capture   mesh   ``link_rx_valid`` to the link input register               1,713        1      +134
+5_link         mesh   error bucket timer to the error count                      1,725        30     +140
+5_pool         mesh   pool sequence (``seq_q``) to the slot state                1,846        15     +0
+5_probe        mesh   output credit to a notice head of the probe switch         2,697        65     -851
+5_bist         mesh   VC priority (``prio_q``) to the raw read request           2,539        68     -692
+5_fmgr         mesh   fault map (``map_q``) to the probe stage 1 ID              1,927        39     -82
+regs           mesh   event count (``count_q``) to the interrupt flop            2,715        55     -869
+mesh_inject    mesh   read request stage to ``inject.data``                      1,630        24     +236
+mesh_eject     mesh   ejection queue read index to its count                     1,541        26     +306
+mesh_deliver   mesh   slot walk (``walk_pending``) to the refusal FIFO           2,083        35     -218
+tile_tags      tile   AR stage to a chain head of the tag table                  2,663        30     -193
+tile_initiator tile   release state (``active``) through arbitration to the      2,874        42     -384
+                      burst in progress
+tile_target    tile   command FIFO through the read buffer check to its count    2,406        30     +65
+cross_gray     both   write Gray pointer to the first flop                       98           2      +1,748
+cross_data     both   crossing FIFO entry to the request state                   1,534        25     +956
+============== ====== ========================================================== ============ ====== ==========
+
+=====================================  ========
+Area                                   Value
+=====================================  ========
+Cells                                  468,264
+Registers                              84,757
+Cell area (um\ :sup:`2`)               82,684
+``fakeregfile_64x64`` macros           78
+Macro area (um\ :sup:`2`)              17,887
+=====================================  ========
+
+By the layout estimate in the synthesis log the mesh clock is missed by 741 ps, on a path from an output credit flag through the switch arbiters to the room flag of a VC ring. The estimate names the mesh clock only. The misses of the mesh clock are those of the router's own run, grown by the heavier netlist, together with the register block's event counters (-869 ps from a 32-bit count through the interrupt condition to the interrupt flop).
+
+Because the mesh clock is out of reach, synthesis optimizes the tile netlist for what it can reach and trades spare time for area elsewhere, so the NI's stages come out worse here than in the NI's own run (``tile_initiator`` -384 ps against +152 ps, ``mesh_deliver`` -218 ps against -14 ps). The NI's own run is the measure of the NI until the router meets the clock. The worst tile-domain path is the release of a completed read: a round-robin choice among 64 tags and the read of the chosen tag's entry within one tile cycle.
 
 What was not run
 ----------------
@@ -130,3 +205,4 @@ What was not run
 * The fast corner.
 * Parameter sets other than the default.
 * Equivalence of the netlist with the RTL.
+* The mesh top (``lnc_mesh_axi``), which holds one tile per position and adds only wires.

@@ -7,6 +7,8 @@ module tb_lnc_axi_ni;
 
   localparam int MESH_PERIOD_PS = 1876;
   localparam longint WATCHDOG_CYCLES = 400000;
+  localparam int REUSE_WINDOW = 32;
+  localparam longint REUSE_BOUND = 2000;
 
   logic clk_mesh = 1'b0;
   logic [NT-1:0] clk_tile = '0;
@@ -107,80 +109,8 @@ module tb_lnc_axi_ni;
         .tile_dead    (tile_dead[t]),
         .cfg          (cfg),
         .events       (events[t]),
-        .s_axi_awid   (ini.awid),
-        .s_axi_awaddr (ini.awaddr),
-        .s_axi_awlen  (ini.awlen),
-        .s_axi_awsize (ini.awsize),
-        .s_axi_awburst(ini.awburst),
-        .s_axi_awlock (ini.awlock),
-        .s_axi_awcache(ini.awcache),
-        .s_axi_awprot (ini.awprot),
-        .s_axi_awqos  (ini.awqos),
-        .s_axi_awvalid(ini.awvalid),
-        .s_axi_awready(ini.awready),
-        .s_axi_wdata  (ini.wdata),
-        .s_axi_wstrb  (ini.wstrb),
-        .s_axi_wlast  (ini.wlast),
-        .s_axi_wvalid (ini.wvalid),
-        .s_axi_wready (ini.wready),
-        .s_axi_bid    (ini.bid),
-        .s_axi_bresp  (ini.bresp),
-        .s_axi_bvalid (ini.bvalid),
-        .s_axi_bready (ini.bready),
-        .s_axi_arid   (ini.arid),
-        .s_axi_araddr (ini.araddr),
-        .s_axi_arlen  (ini.arlen),
-        .s_axi_arsize (ini.arsize),
-        .s_axi_arburst(ini.arburst),
-        .s_axi_arlock (ini.arlock),
-        .s_axi_arcache(ini.arcache),
-        .s_axi_arprot (ini.arprot),
-        .s_axi_arqos  (ini.arqos),
-        .s_axi_arvalid(ini.arvalid),
-        .s_axi_arready(ini.arready),
-        .s_axi_rid    (ini.rid),
-        .s_axi_rdata  (ini.rdata),
-        .s_axi_rresp  (ini.rresp),
-        .s_axi_rlast  (ini.rlast),
-        .s_axi_rvalid (ini.rvalid),
-        .s_axi_rready (ini.rready),
-        .m_axi_awid   (tgt.awid),
-        .m_axi_awaddr (tgt.awaddr),
-        .m_axi_awlen  (tgt.awlen),
-        .m_axi_awsize (tgt.awsize),
-        .m_axi_awburst(tgt.awburst),
-        .m_axi_awlock (tgt.awlock),
-        .m_axi_awcache(tgt.awcache),
-        .m_axi_awprot (tgt.awprot),
-        .m_axi_awqos  (tgt.awqos),
-        .m_axi_awvalid(tgt.awvalid),
-        .m_axi_awready(tgt.awready),
-        .m_axi_wdata  (tgt.wdata),
-        .m_axi_wstrb  (tgt.wstrb),
-        .m_axi_wlast  (tgt.wlast),
-        .m_axi_wvalid (tgt.wvalid),
-        .m_axi_wready (tgt.wready),
-        .m_axi_bid    (tgt.bid),
-        .m_axi_bresp  (tgt.bresp),
-        .m_axi_bvalid (tgt.bvalid),
-        .m_axi_bready (tgt.bready),
-        .m_axi_arid   (tgt.arid),
-        .m_axi_araddr (tgt.araddr),
-        .m_axi_arlen  (tgt.arlen),
-        .m_axi_arsize (tgt.arsize),
-        .m_axi_arburst(tgt.arburst),
-        .m_axi_arlock (tgt.arlock),
-        .m_axi_arcache(tgt.arcache),
-        .m_axi_arprot (tgt.arprot),
-        .m_axi_arqos  (tgt.arqos),
-        .m_axi_arvalid(tgt.arvalid),
-        .m_axi_arready(tgt.arready),
-        .m_axi_rid    (tgt.rid),
-        .m_axi_rdata  (tgt.rdata),
-        .m_axi_rresp  (tgt.rresp),
-        .m_axi_rlast  (tgt.rlast),
-        .m_axi_rvalid (tgt.rvalid),
-        .m_axi_rready (tgt.rready),
+        .s_axi        (ini),
+        .m_axi        (tgt),
         .inject       (inject),
         .inject_credit(inject_credit),
         .eject        (eject),
@@ -210,6 +140,28 @@ module tb_lnc_axi_ni;
       end
       if (slaves[t] != null) begin
         slaves[t].sample(!rst_tile_n[t]);
+      end
+    end
+
+    // Flag a read response raised while the mesh side is down
+    logic r_was_held;
+    logic r_burst_open;
+
+    always @(posedge clk_tile[t]) begin
+      if (!rst_tile_n[t]) begin
+        r_was_held   <= 1'b0;
+        r_burst_open <= 1'b0;
+      end else begin
+        if (ini.rvalid && !u_ni.mesh_up && !r_was_held && !r_burst_open && board != null) begin
+          board.fail(
+              $sformatf(
+              "tile %0d: RVALID raised at mesh cycle %0d while the mesh side is down", t, mesh_cycle
+              ));
+        end
+        r_was_held <= ini.rvalid && !ini.rready;
+        if (ini.rvalid && ini.rready) begin
+          r_burst_open <= !ini.rlast;
+        end
       end
     end
 
@@ -413,6 +365,64 @@ module tb_lnc_axi_ni;
     cfg.ni_timeout = 16'd900;
     net.timeout = 900;
     net.delay_cycles = 1150;
+  endtask
+
+  // Make transfers fast and the drain bound long (1,311 cycles here)
+  task automatic set_quick_config();
+    cfg.probe_ttl = 8'd16;
+    cfg.backoff_limit = 8'd64;
+    net.latency_min = 2;
+    net.latency_max = 10;
+    for (int t = 0; t < NT; t++) begin
+      masters[t].valid_pct = 100;
+      masters[t].ready_pct = 100;
+      slaves[t].ready_pct  = 100;
+      slaves[t].delay_max  = 2;
+    end
+  endtask
+
+  // Pass twice as many transactions as there are tags and time them
+  // Tags held after a good response run out after the first NUM_TAGS, and the
+  // rest then wait at least two drain bounds (2,622 cycles), above REUSE_BOUND.
+  task automatic timed_reuse(bit write);
+    ni_txn txn;
+    longint begin_cycle;
+    longint elapsed;
+    int dst;
+    int line;
+    begin_cycle = mesh_cycle;
+    for (int i = 0; i < 2 * NUM_TAGS; i++) begin
+      while (masters[0].outstanding() >= REUSE_WINDOW) begin
+        @(posedge clk_mesh);
+      end
+      if (write) begin
+        txn = fixed_txn(0, 1'b1, 1, 16 + i, 8'(i), 8'd0);
+      end else begin
+        // Spread exclusive reads over four IDs and every tile
+        dst = (i / 4) % NT;
+        line = 16 + (i % 4) + 4 * (i / 16);
+        txn = fixed_txn(0, 1'b0, dst, line, 8'(i % 4), 8'd3);
+        txn.lock = 1'b1;
+        txn.allowed = ALLOW_EXOKAY;
+        for (int beat = 0; beat <= 3; beat++) begin
+          txn.beat_resp.push_back(RESP_EXOKAY);
+        end
+      end
+      masters[0].issue(txn);
+    end
+    wait_idle(20000);
+    elapsed = mesh_cycle - begin_cycle;
+    $display("[%0d] %0d %s finished in %0d cycles, bound %0d", mesh_cycle, 2 * NUM_TAGS,
+             write ? "writes" : "exclusive reads", elapsed, REUSE_BOUND);
+    if (elapsed > REUSE_BOUND) begin
+      board.fail($sformatf(
+                 "%0d %s took %0d cycles, bound %0d",
+                 2 * NUM_TAGS,
+                 write ? "writes" : "exclusive reads",
+                 elapsed,
+                 REUSE_BOUND
+                 ));
+    end
   endtask
 
   // Reset both domains and start the models
@@ -765,6 +775,73 @@ module tb_lnc_axi_ni;
         masters[0].issue(fixed_txn(0, 1'b0, 1, 3, 8'h05, 8'd0));
         wait_idle(20000);
         report("exclusive write alone");
+      end
+      "write_tag_reuse": begin
+        set_quick_config();
+        timed_reuse(1'b1);
+        report("write tag reuse");
+      end
+      "read_beat_resp": begin
+        ni_txn txn;
+        set_quick_config();
+
+        // Fail the middle beat of a read burst at the slave
+        $display("[%0d] read burst with a failing middle beat", mesh_cycle);
+        slaves[1].error_beat_line = 200;
+        for (int error_beat = 1; error_beat < 7; error_beat += 2) begin
+          slaves[1].error_beat = error_beat;
+          txn = fixed_txn(0, 1'b0, 1, 200, 8'h31, 8'd7);
+          txn.allowed = ALLOW_OKAY | ALLOW_SLVERR;
+          for (int beat = 0; beat <= 7; beat++) begin
+            txn.beat_resp.push_back((beat == error_beat) ? RESP_SLVERR : RESP_OKAY);
+          end
+          masters[0].issue(txn);
+          wait_txn(txn, 20000);
+        end
+        slaves[1].error_beat_line = -1;
+        report("failing middle beat");
+
+        // Pass EXOKAY bursts and reuse their tags at once
+        $display("[%0d] exclusive read bursts", mesh_cycle);
+        timed_reuse(1'b0);
+        report("exclusive reads");
+      end
+      "reset_read": begin
+        ni_txn txn;
+        longint begin_cycle;
+        int latency;
+        set_quick_config();
+        net.latency_min = 8;
+        net.latency_max = 8;
+        slaves[1].delay_max = 0;
+
+        // Time one read from tile 0 to tile 1
+        txn = fixed_txn(0, 1'b0, 1, 16, 8'h11, 8'd3);
+        begin_cycle = mesh_cycle;
+        masters[0].issue(txn);
+        wait_txn(txn, 20000);
+        latency = int'(mesh_cycle - begin_cycle);
+        $display("[%0d] read latency %0d cycles", mesh_cycle, latency);
+
+        // Reset the tile, then the mesh around the return of the first read
+        for (int lead = 0; lead < 24; lead++) begin
+          tile_reset(0, 2, 1'b0);
+          repeat (60) @(posedge clk_mesh);
+          txn = fixed_txn(0, 1'b0, 1, 16 + lead, 8'h12, 8'd3);
+          masters[0].issue(txn);
+          repeat (latency + 4 - lead) @(posedge clk_mesh);
+          mesh_reset(20);
+          wait_txn(txn, 20000);
+        end
+        report("reads around a mesh reset");
+
+        // Read normally after a tile reset
+        tile_reset(0, 2, 1'b0);
+        repeat (160) @(posedge clk_mesh);
+        txn = fixed_txn(0, 1'b0, 1, 48, 8'h13, 8'd3);
+        masters[0].issue(txn);
+        wait_txn(txn, 20000);
+        report("read after a tile reset");
       end
       "old_write": begin
         ni_txn txn;

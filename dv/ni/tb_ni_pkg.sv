@@ -76,6 +76,7 @@ package tb_ni_pkg;
     bit [63:0] data[$];
     bit [7:0] strb[$];
     bit [3:0] allowed;
+    bit [1:0] beat_resp[$];
     bit uncertain;
     bit done;
     int beats_seen;
@@ -243,7 +244,21 @@ package tb_ni_pkg;
              txn.allowed
              ));
       end
-      if (beat > 0 && resp != txn.resp_seen && txn.line != ERROR_LINE) begin
+      // Check a response set per beat exactly
+      if (txn.beat_resp.size() > beat) begin
+        if (resp != txn.beat_resp[beat]) begin
+          fail($sformatf(
+               "master %0d read %0d id %0h addr %h beat %0d: RRESP %0d, expected %0d",
+               txn.master,
+               txn.serial,
+               txn.id,
+               txn.addr,
+               beat,
+               resp,
+               txn.beat_resp[beat]
+               ));
+        end
+      end else if (beat > 0 && resp != txn.resp_seen && txn.line != ERROR_LINE) begin
         fail($sformatf("master %0d read %0d: RRESP changed within the burst", txn.master, txn.serial
              ));
       end
@@ -583,6 +598,8 @@ package tb_ni_pkg;
     int exclusive_passes;
     int exclusive_fails;
     int current_read;
+    int error_beat_line;
+    int error_beat;
     int ready_pct;
     int delay_max;
     longint cycle;
@@ -601,6 +618,8 @@ package tb_ni_pkg;
       cycle = 0;
       write_beats = 0;
       current_read = -1;
+      error_beat_line = -1;
+      error_beat = 0;
       in_reset = 1'b1;
       b_hold = 1'b0;
       r_hold = 1'b0;
@@ -775,12 +794,21 @@ package tb_ni_pkg;
           end
           vif.rvalid <= 1'b1;
           vif.rid <= reads[current_read].id;
-          vif.rdata <= reads[current_read].error ? 64'h0 : data;
-          vif.rresp <= reads[current_read].error ? 2'b10 :
-              reads[current_read].exclusive ? 2'b01 : 2'b00;
+          if (reads[current_read].error || beat_error(reads[current_read])) begin
+            vif.rdata <= 64'h0;
+            vif.rresp <= 2'b10;
+          end else begin
+            vif.rdata <= data;
+            vif.rresp <= reads[current_read].exclusive ? 2'b01 : 2'b00;
+          end
           vif.rlast <= (reads[current_read].beat == reads[current_read].len);
         end
       end
+    endfunction
+
+    // Fail one chosen beat of reads to one line
+    function bit beat_error(burst_t burst);
+      return int'(burst.addr[LINE_LSB+:8]) == error_beat_line && burst.beat == error_beat;
     endfunction
 
     // Keep bursts of one ID in order

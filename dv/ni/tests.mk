@@ -19,3 +19,6 @@ $(call ci_test,ni_mesh_smoke,dv/ni/tb_lnc_mesh_axi_smoke.f,tb_lnc_mesh_axi_smoke
 $(call ci_test,ni_stalled_target,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=stalled_target,2)
 $(call ci_test,ni_recovery_eject,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=recovery_eject +count=40,2)
 $(call ci_test,ni_exclusive,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=exclusive,2)
+$(call ci_test,ni_write_tag_reuse,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=write_tag_reuse,2)
+$(call ci_test,ni_read_beat_resp,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=read_beat_resp,2)
+$(call ci_test,ni_reset_read,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=reset_read,2)

@@ -41,10 +41,15 @@ module lnc_axi_ni_inject #(
   logic [SOURCES-1:0] grant;
   logic [VC_INDEX_W-1:0] head_vc[SOURCES];
   logic [SOURCES-1:0] head_vc_ok;
+  logic [SOURCES-1:0] bound_ready;
   logic [VC_INDEX_W-1:0] send_vc_index[SOURCES];
   logic [SOURCES-1:0] poison_tail;
   logic send;
-  int unsigned winner;
+  logic win_class;
+  logic [VC_INDEX_W-1:0] win_vc_index;
+  logic win_poison;
+  flit_kind_e win_kind;
+  logic [FLIT_W-1:0] win_data;
   logic [VCS-1:0] credit_back;
   logic [VCS-1:0] sent_vc;
 
@@ -57,8 +62,10 @@ module lnc_axi_ni_inject #(
   always_comb begin
     vc_busy = '0;
     for (int s = 0; s < SOURCES; s++) begin
-      if (src_active[s]) begin
-        vc_busy[flat_vc(SOURCE_CLASS[s], bound_vc[s])] = 1'b1;
+      for (int v = 0; v < VCS; v++) begin
+        if (src_active[s] && (flat_vc(SOURCE_CLASS[s], bound_vc[s]) == v)) begin
+          vc_busy[v] = 1'b1;
+        end
       end
     end
     for (int v = 0; v < VCS; v++) begin
@@ -67,8 +74,16 @@ module lnc_axi_ni_inject #(
   end
 
   // Find sources that can send this cycle
+  // VCs are compared instead of indexed, so an index past the last VC reads
+  // as not ready.
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
+      bound_ready[s] = 1'b0;
+      for (int v = 0; v < VCS; v++) begin
+        if (flat_vc(SOURCE_CLASS[s], bound_vc[s]) == v) begin
+          bound_ready[s] = vc_ready[v];
+        end
+      end
       head_vc[s] = '0;
       head_vc_ok[s] = 1'b0;
       for (int i = NUM_VC - 1; i >= 0; i--) begin
@@ -84,8 +99,7 @@ module lnc_axi_ni_inject #(
       poison_tail[s]   = src_active[s] && src_abort[s];
       send_vc_index[s] = src_active[s] ? bound_vc[s] : head_vc[s];
       if (src_active[s]) begin
-        eligible[s] = (src_abort[s] || src_valid[s]) &&
-            vc_ready[flat_vc(SOURCE_CLASS[s], bound_vc[s])];
+        eligible[s] = (src_abort[s] || src_valid[s]) && bound_ready[s];
       end else begin
         eligible[s] = src_valid[s] && !src_abort[s] && is_head(src_kind[s]) && head_vc_ok[s];
       end
@@ -104,11 +118,21 @@ module lnc_axi_ni_inject #(
 
   assign send = (grant != '0);
 
+  // Select the granted source
+  // The grant is one-hot, so each field is an OR of the granted source's.
   always_comb begin
-    winner = 0;
+    win_class = 1'b0;
+    win_vc_index = '0;
+    win_poison = 1'b0;
+    win_kind = flit_kind_e'('0);
+    win_data = '0;
     for (int s = 0; s < SOURCES; s++) begin
       if (grant[s]) begin
-        winner = s;
+        win_class = win_class | SOURCE_CLASS[s];
+        win_vc_index = win_vc_index | send_vc_index[s];
+        win_poison = win_poison | poison_tail[s];
+        win_kind = flit_kind_e'(win_kind | src_kind[s]);
+        win_data = win_data | src_data[s];
       end
     end
   end
@@ -124,12 +148,10 @@ module lnc_axi_ni_inject #(
     end else begin
       inject.valid <= send;
       if (send) begin
-        inject.sb.vc <= normal_vc(
-            SOURCE_CLASS[winner], int'(send_vc_index[winner]), NUM_VC, NUM_RVC
-        );
-        inject.sb.poison <= poison_tail[winner];
-        inject.sb.kind <= poison_tail[winner] ? FLIT_TAIL : src_kind[winner];
-        inject.data <= poison_tail[winner] ? '0 : src_data[winner];
+        inject.sb.vc <= normal_vc(win_class, int'(win_vc_index), NUM_VC, NUM_RVC);
+        inject.sb.poison <= win_poison;
+        inject.sb.kind <= win_poison ? FLIT_TAIL : win_kind;
+        inject.data <= win_poison ? '0 : win_data;
       end
     end
   end
@@ -169,9 +191,8 @@ module lnc_axi_ni_inject #(
   end
 
   always_comb begin
-    sent_vc = '0;
-    if (send) begin
-      sent_vc[flat_vc(SOURCE_CLASS[winner], send_vc_index[winner])] = 1'b1;
+    for (int v = 0; v < VCS; v++) begin
+      sent_vc[v] = send && (flat_vc(win_class, win_vc_index) == v);
     end
   end
 

@@ -80,9 +80,10 @@ module lnc_axi_ni_release #(
 
   logic active;
   logic [TAG_W-1:0] current_tag;
+  logic [NUM_TAGS-1:0] current_grant;
   logic [ID_W-1:0] current_id;
   logic [LEN_W-1:0] current_len;
-  logic [ROB_AW-1:0] current_base;
+  logic [ROB_AW-1:0] read_addr;
   logic [REGION_W-1:0] current_region;
   logic current_local;
   logic current_error;
@@ -125,7 +126,8 @@ module lnc_axi_ni_release #(
   endfunction
 
   // Choose the next complete read, never the one in progress
-  assign r_request = r_ready & ~(active ? (NUM_TAGS'(1) << current_tag) : '0);
+  // The tag in progress is also held one-hot, so no decoder sits in front of the arbiter.
+  assign r_request = r_ready & ~(active ? current_grant : '0);
 
   lnc_rr_arb #(
       .N(NUM_TAGS)
@@ -144,7 +146,10 @@ module lnc_axi_ni_release #(
   assign r_last_issue = r_issue && (beat == current_len);
   assign r_load = (!active || r_last_issue) && (r_grant != '0);
   assign rob_rd_en = r_issue && !current_error;
-  assign rob_rd_addr = current_base + ROB_AW'(beat);
+
+  // Drive the buffer from a register, because the address fans out to every macro
+  assign rob_rd_addr = read_addr;
+
   assign r_free_valid = r_last_issue;
   assign r_free_tag = current_tag;
   assign rob_free_valid = r_last_issue && !current_local;
@@ -171,13 +176,16 @@ module lnc_axi_ni_release #(
   always_ff @(posedge clk) begin
     if (r_load) begin
       current_tag <= r_info_tag;
+      current_grant <= r_grant;
       current_id <= r_info_id;
       current_len <= r_info_len;
-      current_base <= r_info_rob_base;
       current_region <= r_info_rob_region;
       current_local <= r_info_local;
       current_error <= r_info_error;
       current_resp <= r_info_resp;
+      read_addr <= r_info_rob_base;
+    end else if (r_issue) begin
+      read_addr <= read_addr + ROB_AW'(1);
     end
     if (r_issue) begin
       stage <= '{id: current_id, last: r_last_issue, error: current_error, resp: current_resp};

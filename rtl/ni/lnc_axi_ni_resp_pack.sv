@@ -73,7 +73,7 @@ module lnc_axi_ni_resp_pack #(
 
   logic reading;
   logic [SLOT_W-1:0] slot;
-  logic [RBUF_AW-1:0] base;
+  logic [RBUF_AW-1:0] read_addr;
   logic [REGION_W-1:0] region;
   logic [BEATS_W-1:0] beats;
   logic [BEATS_W-1:0] issued;
@@ -145,7 +145,8 @@ module lnc_axi_ni_resp_pack #(
   assign issue = reading && (issued != beats) && (beat_count + 2'(stage_valid) < 2'(BEAT_DEPTH));
   assign issue_last = issue && (issued == beats - BEATS_W'(1));
   assign rbuf_rd_en = issue;
-  assign rbuf_rd_addr = base + RBUF_AW'(issued);
+  // Drive the buffer from a register, because the address fans out to every macro
+  assign rbuf_rd_addr = read_addr;
   assign beat_in = '{
           data: rbuf_rd_data[DATA_W-1:0],
           resp: resp_e'(rbuf_rd_data[DATA_W+:2]),
@@ -204,6 +205,7 @@ module lnc_axi_ni_resp_pack #(
     if (!rst_n) begin
       reading <= 1'b0;
       issued <= '0;
+      read_addr <= '0;
       stage_valid <= 1'b0;
       stage_last <= 1'b0;
       beat_index <= '0;
@@ -231,7 +233,7 @@ module lnc_axi_ni_resp_pack #(
         if (grant[SOURCE_READ] && !info_orphan) begin
           reading <= 1'b1;
           slot <= rdone_slot;
-          base <= info_base;
+          read_addr <= info_base;
           region <= info_region;
           beats <= info_beats;
           issued <= '0;
@@ -242,6 +244,7 @@ module lnc_axi_ni_resp_pack #(
       end
       if (issue) begin
         issued <= issued + BEATS_W'(1);
+        read_addr <= read_addr + RBUF_AW'(1);
       end
       if (CHUNKS > 1) begin
         if (beat_pop) begin

@@ -48,8 +48,7 @@ module lnc_axi_ni_resp_unpack #(
   unpack_state_e state;
   head_t head;
   logic [TAG_W-1:0] tag;
-  logic [ROB_AW-1:0] base;
-  logic [ROB_AW-1:0] beat_count;
+  logic [ROB_AW-1:0] write_addr;
   logic [BEAT_INDEX_W-1:0] beat_index;
   logic sb_phase;
   rbeat_sb_t sideband;
@@ -128,7 +127,8 @@ module lnc_axi_ni_resp_unpack #(
     cpl_error = 1'b0;
     cpl_hold = 1'b0;
     rob_wr_en = 1'b0;
-    rob_wr_addr = base + beat_count;
+    // Drive the buffer from a register, because the address fans out to every macro
+    rob_wr_addr = write_addr;
     rob_wr_data = {sideband.resp, beat_data};
     case (state)
       UNPACK_HEAD: begin
@@ -161,24 +161,22 @@ module lnc_axi_ni_resp_unpack #(
     if (!rst_n || !mesh_up) begin
       state <= UNPACK_HEAD;
       beat_index <= '0;
-      beat_count <= '0;
+      write_addr <= '0;
       sb_phase <= 1'b0;
       poisoned <= 1'b0;
       beat_error <= 1'b0;
       sideband_held <= '0;
       tag <= '0;
-      base <= '0;
     end else begin
       case (state)
         UNPACK_HEAD: begin
           beat_index <= '0;
-          beat_count <= '0;
           sb_phase   <= 1'b0;
           poisoned   <= 1'b0;
           beat_error <= 1'b0;
           if (take) begin
-            tag  <= head.ret.tag;
-            base <= lookup_rob_base;
+            tag        <= head.ret.tag;
+            write_addr <= lookup_rob_base;
             if (!head_done) begin
               state <= UNPACK_DATA;
             end else if (!is_tail(in_kind)) begin
@@ -188,7 +186,7 @@ module lnc_axi_ni_resp_unpack #(
         end
         UNPACK_DATA: begin
           if (rob_wr_en) begin
-            beat_count <= beat_count + ROB_AW'(1);
+            write_addr <= write_addr + ROB_AW'(1);
             if (sideband.resp[1]) begin
               beat_error <= 1'b1;
             end

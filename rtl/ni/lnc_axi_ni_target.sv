@@ -123,6 +123,9 @@ module lnc_axi_ni_target #(
   logic rbuf_free_valid;
   logic [REGION_W-1:0] rbuf_free_region;
   logic r_take;
+  logic r_write_valid;
+  logic [RBUF_AW-1:0] r_write_addr;
+  logic [DATA_W+1:0] r_write_data;
 
   logic [NUM_SLOTS-1:0] orphan;
   logic [RBUF_AW-1:0] slot_base[NUM_SLOTS];
@@ -386,9 +389,9 @@ module lnc_axi_ni_target #(
       .reserve_region(rbuf_reserve_region),
       .free_valid    (rbuf_free_valid),
       .free_region   (rbuf_free_region),
-      .wr_en         (r_take),
-      .wr_addr       (slot_base[m_axi.rid] + RBUF_AW'(slot_beats[m_axi.rid])),
-      .wr_data       ({m_axi.rresp, m_axi.rdata}),
+      .wr_en         (r_write_valid),
+      .wr_addr       (r_write_addr),
+      .wr_data       (r_write_data),
       .rd_en         (rbuf_rd_en),
       .rd_addr       (rbuf_rd_addr),
       .rd_data       (rbuf_rd_data)
@@ -396,6 +399,27 @@ module lnc_axi_ni_target #(
 
   assign m_axi.rready = mesh_up;
   assign r_take = m_axi.rvalid && m_axi.rready;
+
+  // Register read beats before the buffer
+  // The write address fans out to every macro of the buffer, so it leaves a
+  // register. The completion below is still queued when the last beat is
+  // taken, a cycle before that beat is written. This is safe because the
+  // packer starts reading a burst no earlier than two cycles after the queue
+  // takes its completion.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_write_valid <= 1'b0;
+    end else begin
+      r_write_valid <= r_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take) begin
+      r_write_addr <= slot_base[m_axi.rid] + RBUF_AW'(slot_beats[m_axi.rid]);
+      r_write_data <= {m_axi.rresp, m_axi.rdata};
+    end
+  end
 
   lnc_axi_ni_fifo #(
       .WIDTH(SLOT_W),

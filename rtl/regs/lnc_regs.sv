@@ -11,6 +11,7 @@ module lnc_regs
     parameter int unsigned VC_DEPTH = VC_DEPTH_DEFAULT,
     parameter int unsigned RVC_DEPTH = RVC_DEPTH_DEFAULT,
     parameter bit STREAM = 1'b0,
+    parameter int unsigned SEGMENT_FLITS = 4,
     parameter int unsigned SPARES_W = 3,
     parameter int unsigned RETIRED_W = 8,
     parameter int unsigned PORT_VCS = NUM_CLASSES * (NUM_VC + NUM_RVC)
@@ -37,7 +38,12 @@ module lnc_regs
     input  logic           [     NUM_PORTS-1:0][ SPARES_W-1:0]              slot_spares_free,
     input  logic           [     NUM_PORTS-1:0][RETIRED_W-1:0]              slot_retired,
     input  logic           [     NUM_PORTS-1:0]                             slot_port_failed,
-    input  logic           [     NUM_PORTS-1:0][ PORT_VCS-1:0][DEPTH_W-1:0] vc_depths
+    input  logic           [     NUM_PORTS-1:0][ PORT_VCS-1:0][DEPTH_W-1:0] vc_depths,
+    output logic           [               4:0]                             segment_len,
+    input  logic           [              15:0][         31:0]              stream_status = '0,
+    input  logic           [              15:0]                             stream_sent = '0,
+    input  logic           [              15:0]                             stream_notice = '0,
+    input  logic           [              15:0]                             stream_skipped = '0
 );
 
   localparam int unsigned ADDR_W = 12;
@@ -127,6 +133,7 @@ module lnc_regs
       .VC_DEPTH (VC_DEPTH),
       .RVC_DEPTH(RVC_DEPTH),
       .STREAM   (STREAM),
+      .SEGMENT_FLITS(SEGMENT_FLITS),
       .SPARES_W (SPARES_W),
       .RETIRED_W(RETIRED_W),
       .PORT_VCS (PORT_VCS)
@@ -144,7 +151,12 @@ module lnc_regs
       .slot_retired    (slot_retired),
       .slot_port_failed(slot_port_failed),
       .vc_depths       (vc_depths),
-      .irq             (mesh_irq)
+      .irq             (mesh_irq),
+      .segment_len     (segment_len),
+      .stream_status   (stream_status),
+      .stream_sent     (stream_sent),
+      .stream_notice   (stream_notice),
+      .stream_skipped  (stream_skipped)
   );
 
 endmodule

@@ -11,6 +11,7 @@ module lnc_regs_file
     parameter int unsigned VC_DEPTH = VC_DEPTH_DEFAULT,
     parameter int unsigned RVC_DEPTH = RVC_DEPTH_DEFAULT,
     parameter bit STREAM = 1'b0,
+    parameter int unsigned SEGMENT_FLITS = 4,
     parameter int unsigned SPARES_W = 3,
     parameter int unsigned RETIRED_W = 8,
     parameter int unsigned PORT_VCS = NUM_CLASSES * (NUM_VC + NUM_RVC)
@@ -28,7 +29,12 @@ module lnc_regs_file
     input  logic            [     NUM_PORTS-1:0][RETIRED_W-1:0]              slot_retired,
     input  logic            [     NUM_PORTS-1:0]                             slot_port_failed,
     input  logic            [     NUM_PORTS-1:0][ PORT_VCS-1:0][DEPTH_W-1:0] vc_depths,
-    output logic                                                             irq
+    output logic                                                             irq,
+    output logic            [               4:0]                             segment_len,
+    input  logic            [              15:0][         31:0]              stream_status = '0,
+    input  logic            [              15:0]                             stream_sent = '0,
+    input  logic            [              15:0]                             stream_notice = '0,
+    input  logic            [              15:0]                             stream_skipped = '0
 );
 
   localparam int unsigned ADDR_W = 12;
@@ -45,6 +51,8 @@ module lnc_regs_file
   localparam int unsigned K_MAX = 4;
 
   typedef logic [ADDR_W-1:0] addr_t;
+
+  logic [4:0] segment_len_q;
   typedef logic [DATA_W-1:0] data_t;
   typedef logic [COUNTER_W-1:0] counter_t;
 
@@ -57,6 +65,11 @@ module lnc_regs_file
   localparam addr_t ADDR_LINK_CFG = 12'h018;
   localparam addr_t ADDR_ERROR_WINDOW = 12'h01C;
   localparam addr_t ADDR_NI_TIMEOUT = 12'h020;
+  localparam addr_t ADDR_STREAM_CFG = 12'h030;
+  localparam int unsigned STREAM_CHANNELS_MAX = 16;
+  localparam addr_t ADDR_STREAM_REGION = 12'h200;
+  localparam int unsigned CHANNEL_COUNTERS = 3;
+  localparam int unsigned CHANNEL_REGION_W = 2;
   localparam addr_t ADDR_FAULT_MAP = 12'h040;
   localparam addr_t ADDR_FAULT_SET = 12'h044;
   localparam addr_t ADDR_FAULT_STATUS = 12'h04C;
@@ -92,6 +105,14 @@ module lnc_regs_file
     CNT_NOTICE     = 11,
     CNT_DROPPED    = 12
   } counter_e;
+
+  // Channel registers, one block of sixteen each
+  typedef enum int unsigned {
+    CHANNEL_STATUS  = 0,
+    CHANNEL_SENT    = 1,
+    CHANNEL_NOTICE  = 2,
+    CHANNEL_SKIPPED = 3
+  } channel_block_e;
 
   // Interrupt bits
   typedef enum int unsigned {
@@ -173,6 +194,11 @@ module lnc_regs_file
   int unsigned slot_port;
   logic [COUNTER_AW-1:0] counter_index;
   counter_t [(1 << COUNTER_AW)-1:0] count_view;
+  logic [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_event;
+  logic [CHANNEL_COUNTERS-1:0] channel_clear;
+  counter_t [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_count;
+  logic channel_limit;
+  data_t [(1 << CHANNEL_REGION_W)-1:0][STREAM_CHANNELS_MAX-1:0] channel_view;
 
   // Count set bits of an event vector
   function automatic logic [INCREMENT_W-1:0] count_ones(logic [NUM_PORTS-1:0] bits);
@@ -319,8 +345,15 @@ module lnc_regs_file
           mapped = 1'b1;
           read_data[NUM_INTERRUPTS-1:0] = enable_q;
         end
+        ADDR_STREAM_CFG: begin
+          mapped = STREAM;
+          read_data[4:0] = STREAM ? segment_len_q : '0;
+        end
         default: begin
-          if (addr >= ADDR_SLOT_STATUS &&
+          if (STREAM && addr[ADDR_W-1:8] == ADDR_STREAM_REGION[ADDR_W-1:8]) begin
+            mapped = 1'b1;
+            read_data = channel_view[addr[7:6]][addr[5:2]];
+          end else if (addr >= ADDR_SLOT_STATUS &&
               addr < ADDR_SLOT_STATUS + addr_t'(NUM_PORTS) * SLOT_STATUS_STRIDE) begin
             mapped = 1'b1;
             read_data = slot_status[slot_port];
@@ -353,7 +386,10 @@ module lnc_regs_file
   };
 
   // Refuse K above its range
-  assign refused = bus.write && (addr == ADDR_ROUTE_CFG) && (route_write.k_distance > 3'(K_MAX));
+  assign refused = bus.write && (((addr == ADDR_ROUTE_CFG) &&
+                                   (route_write.k_distance > 3'(K_MAX))) ||
+                                  ((addr == ADDR_STREAM_CFG) &&
+                                   ((wdata[4:0] == '0) || (wdata[4:0] > 5'(SEGMENT_FLITS)))));
 
   assign write_enable = bus.valid && bus.write && mapped && !refused;
 
@@ -400,7 +436,11 @@ module lnc_regs_file
       cfg_q <= MESH_CFG_RESET;
       fault_set_q <= '0;
       threshold_q <= '1;
+      segment_len_q <= 5'(SEGMENT_FLITS);
     end else begin
+      if (write_enable && addr == ADDR_STREAM_CFG) begin
+        segment_len_q <= wdata[4:0];
+      end
       cfg_q <= cfg_next;
       if (write_enable && addr == ADDR_FAULT_SET) begin
         fault_set_q <= wdata[NUM_MESH_PORTS-1:0];
@@ -412,6 +452,7 @@ module lnc_regs_file
   end
 
   assign cfg_bus.cfg = cfg_q;
+  assign segment_len = segment_len_q;
   assign soft_link_dead = fault_set_q;
 
   // Gather event increments
@@ -430,6 +471,8 @@ module lnc_regs_file
   assign increment[CNT_DROPPED] = INCREMENT_W'(cfg_bus.events.probe.class1_dropped);
 
   assign count_clear = (write_enable && addr == ADDR_CNT_CLEAR) ? wdata[NUM_COUNTERS-1:0] : '0;
+  assign channel_clear = (write_enable && addr == ADDR_CNT_CLEAR) ?
+      wdata[NUM_COUNTERS+:CHANNEL_COUNTERS] : '0;
 
   // Step the saturating counters
   // The limit compares the old and new value of each counter, so a threshold
@@ -458,12 +501,62 @@ module lnc_regs_file
     end
   end
 
+  // Count channel events
+  assign channel_event[CHANNEL_SENT-1] = stream_sent;
+  assign channel_event[CHANNEL_NOTICE-1] = stream_notice;
+  assign channel_event[CHANNEL_SKIPPED-1] = stream_skipped;
+
+  if (STREAM) begin : g_channel_counters
+    counter_t [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_q;
+    counter_t [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_next;
+    logic [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] reached;
+
+    // Step the saturating channel counters
+    always_comb begin
+      for (int k = 0; k < CHANNEL_COUNTERS; k++) begin
+        for (int c = 0; c < STREAM_CHANNELS_MAX; c++) begin
+          if (channel_clear[k]) begin
+            channel_next[k][c] = '0;
+          end else if (channel_event[k][c] && channel_q[k][c] != '1) begin
+            channel_next[k][c] = channel_q[k][c] + COUNTER_W'(1);
+          end else begin
+            channel_next[k][c] = channel_q[k][c];
+          end
+          reached[k][c] = !channel_clear[k] && (channel_q[k][c] < threshold_q) &&
+              (channel_next[k][c] >= threshold_q);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        channel_q <= '0;
+      end else begin
+        channel_q <= channel_next;
+      end
+    end
+
+    assign channel_count = channel_q;
+    assign channel_limit = |reached;
+  end else begin : g_no_channel_counters
+    logic unused_channel;
+    assign unused_channel = ^{channel_event, channel_clear};
+    assign channel_count  = '0;
+    assign channel_limit  = 1'b0;
+  end
+
+  // Arrange channel registers in blocks
+  assign channel_view[CHANNEL_STATUS] = stream_status;
+  assign channel_view[CHANNEL_SENT] = channel_count[CHANNEL_SENT-1];
+  assign channel_view[CHANNEL_NOTICE] = channel_count[CHANNEL_NOTICE-1];
+  assign channel_view[CHANNEL_SKIPPED] = channel_count[CHANNEL_SKIPPED-1];
+
   // Set and clear interrupt status
   // An event wins over a write of 1 to its bit in the same cycle.
   assign status_set[INT_LINK_DIED] = |cfg_bus.events.link_died;
   assign status_set[INT_PORT_FAILED] = |cfg_bus.events.port_failed;
   assign status_set[INT_SLOT_RETIRED] = |cfg_bus.events.slot_retired;
-  assign status_set[INT_COUNTER_LIMIT] = |limit_reached;
+  assign status_set[INT_COUNTER_LIMIT] = |limit_reached || channel_limit;
   assign status_set[INT_NI_TIMEOUT] = ni_events.timeout;
 
   always_comb begin

@@ -12,6 +12,7 @@
 #define LNC_LINK_CFG          0x018u
 #define LNC_ERROR_WINDOW      0x01Cu
 #define LNC_NI_TIMEOUT        0x020u
+#define LNC_STREAM_CFG        0x030u
 #define LNC_FAULT_MAP         0x040u
 #define LNC_FAULT_SET         0x044u
 #define LNC_FAULT_STATUS      0x04Cu
@@ -26,6 +27,10 @@
 #define LNC_CNT_DECERR        0x114u
 #define LNC_CNT_SLVERR        0x118u
 #define LNC_CNT_TIMEOUT       0x11Cu
+#define LNC_STREAM_STATUS(c)  (0x200u + 4u * (c))
+#define LNC_STREAM_SENT(c)    (0x240u + 4u * (c))
+#define LNC_STREAM_NOTICES(c) (0x280u + 4u * (c))
+#define LNC_STREAM_SKIPPED(c) (0x2C0u + 4u * (c))
 #define LNC_CNT_PROBE         0x160u
 #define LNC_CNT_NACK          0x164u
 #define LNC_CNT_KILL          0x168u
@@ -148,8 +153,11 @@
 #define LNC_VC_DEPTH_MASK(i)          (0x1Fu << (8u * (i)))
 
 /* Counters */
-#define LNC_CNT_CLEAR_MASK            0x00001FFFu
+#define LNC_CNT_CLEAR_MASK            0x0000FFFFu
 #define LNC_CNT_CLEAR_BIT(i)          (1u << (i))
+#define LNC_CNT_CLEAR_STREAM_SENT     (1u << 13)
+#define LNC_CNT_CLEAR_STREAM_NOTICES  (1u << 14)
+#define LNC_CNT_CLEAR_STREAM_SKIPPED  (1u << 15)
 #define LNC_CNT_THRESHOLD_RESET       0xFFFFFFFFu
 #define LNC_CNT_MAX                   0xFFFFFFFFu
 
@@ -161,5 +169,17 @@
 #define LNC_INT_SLOT_RETIRED          (1u << 2)
 #define LNC_INT_COUNTER_LIMIT         (1u << 3)
 #define LNC_INT_NI_TIMEOUT            (1u << 4)
+
+/* STREAM_CFG and STREAM_STATUS (stream build) */
+#define LNC_STREAM_CFG_SEGMENT_LEN_SHIFT    0u
+#define LNC_STREAM_CFG_SEGMENT_LEN_MASK     0x0000001Fu
+#define LNC_STREAM_STATUS_RECV_SEQ_SHIFT    24u
+#define LNC_STREAM_STATUS_RECV_SEQ_MASK     0xFF000000u
+#define LNC_STREAM_STATUS_SEND_SEQ_SHIFT    16u
+#define LNC_STREAM_STATUS_SEND_SEQ_MASK     0x00FF0000u
+#define LNC_STREAM_STATUS_CREDITS_SHIFT     8u
+#define LNC_STREAM_STATUS_CREDITS_MASK      0x00001F00u
+#define LNC_STREAM_STATUS_GAP               (1u << 1)
+#define LNC_STREAM_STATUS_UNREACHABLE       (1u << 0)
 
 #endif
