@@ -63,13 +63,14 @@ help:
 	@echo "  lint                Verilator -Wall and slang on every lint top"
 	@echo "  test [T=name]       every CI test and seed, or one test"
 	@echo "  regression          the CI tests and the long runs of REGRESSION_TESTS"
-	@echo "  test-verilator T=   one test built by Verilator"
+	@echo "  test-verilator T=   tests built by Verilator, each file list built once"
+	@echo "  coverage [T=]       line, branch and cover-point coverage in Verilator, summary in $(BUILD)/coverage"
 	@echo "  elab                synthesis reads each lint top and checks drivers, loops and latches"
 	@echo "  synth [TOP=name]    synthesis at the slow corner, reports in $(BUILD)/synth/<top>"
 	@echo "  mutants             mutants of the enabled units against their tests"
-	@echo "  mutants-draw N=     add N rows to the mutant table"
+	@echo "  mutants-draw N=     add N rows to the mutant table (UNITS= to choose units, MUTANT_SEED= to repeat a draw)"
 	@echo "  model               protocol models"
-	@echo "  pnr coverage formal not yet provided"
+	@echo "  pnr formal          not yet provided"
 
 # ---------------------------------------------------------------- tests
 
@@ -125,30 +126,73 @@ list-tests:
 regression:
 	@$(MAKE) test FULL=1
 
-# Build and run one test in Verilator
+# Build and run tests in Verilator
+# A testbench top that names modules in VERILATOR_HIER_<top> is built with
+# them as hierarchical blocks, so every instance shares one compiled model.
+# Tests of one file list share one build; COVERAGE=1 builds with line, branch
+# and cover-point coverage into a separate model.
 VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_FLAGS ?=
-VERILATOR_BIN := $(VERILATOR_DIR)/$(T)/obj/sim
-VERILATOR_RUNS := $(addprefix $(T).,$(call seeds_of,$(T)))
+VERILATOR_JOBS ?= $(shell echo $$(( $(JOBS) < 3 ? $(JOBS) : 3 )))
+
+# Blocks of the memory build
+# A block needs plain ports. The tile takes its AXI ports as interfaces, so the
+# mesh is built flat until it has plain ports again (lnc_tile_axi).
+VERILATOR_HIER_tb_top ?=
+VERILATOR_TESTS = $(T)
+VERILATOR_RUNS = $(foreach test,$(VERILATOR_TESTS),$(addprefix $(test).,$(call seeds_of,$(test))))
+verilator_model = $(VERILATOR_DIR)/model/$(basename $(notdir $($(1)_FLIST)))$(if $(strip $($(1)_RANDOM_INIT)),_unique)$(if $(COVERAGE),_coverage)
+verilator_options = $(if $(strip $($(1)_RANDOM_INIT)),--x-assign unique --x-initial unique) \
+  $(if $(COVERAGE),--coverage-line --coverage-user) $(VERILATOR_FLAGS) $($(1)_VERILATOR_FLAGS)
+
+# Build the model of one test unless this call has built it
+# $(1) test
+define verilator_build
+case " $$built " in *" $(call verilator_model,$(1)) "*) ;; *) \
+  $(PYTHON) scripts/verilator_build.py --flist $($(1)_FLIST) --top $($(1)_TOP) \
+    --out $(call verilator_model,$(1)) --jobs $(VERILATOR_JOBS) --verilator $(VERILATOR) \
+    $(addprefix --hier ,$(VERILATOR_HIER_$($(1)_TOP))) -- $(strip $(call verilator_options,$(1))); \
+  built="$$built $(call verilator_model,$(1))" ;; esac;
+endef
+
+# Run every seed of one test, with its coverage in its own file
+# $(1) test
+define verilator_run
+$(foreach seed,$(call seeds_of,$(1)),scripts/run_test.sh $(1).$(seed) $($(1)_TOP) $(VERILATOR_DIR)/$(1).$(seed).log \
+  $(call timeout_of,$(1)) -- $(call verilator_model,$(1))/obj/sim +verilator+seed+$(seed) \
+  $(if $(strip $($(1)_RANDOM_INIT)),+verilator+rand+reset+2) \
+  $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE_DIR)/data/$(1).$(seed).dat) $($(1)_PLUSARGS) || true;)
+endef
 
 .PHONY: test-verilator
 test-verilator:
-	@test -n "$(T)" || { echo "ERROR: test-verilator needs T=<test>" >&2; exit 1; }
-	@$(call check_tests,$(T))
+	@test -n "$(VERILATOR_TESTS)" || { echo "ERROR: test-verilator needs T=<test>" >&2; exit 1; }
+	@$(call check_tests,$(VERILATOR_TESTS))
 	@$(call require,$(VERILATOR),Verilator)
-	@$(call require_file,$($(T)_FLIST),file list of $(T))
-	@mkdir -p $(VERILATOR_DIR)/$(T)
+	@$(call require,$(PYTHON),Python)
+	@$(foreach test,$(VERILATOR_TESTS),$(call require_file,$($(test)_FLIST),file list of $(test));)
+	@mkdir -p $(VERILATOR_DIR) $(if $(COVERAGE),$(COVERAGE_DIR)/data)
 	@rm -f $(addprefix $(VERILATOR_DIR)/,$(addsuffix .result,$(VERILATOR_RUNS)))
-	@echo "test-verilator: building $(T) in $(VERILATOR_DIR)/$(T)"
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) \
-	  $(if $(strip $($(T)_RANDOM_INIT)),--x-assign unique --x-initial unique) \
-	  $(VERILATOR_FLAGS) $($(T)_VERILATOR_FLAGS) \
-	  -f $($(T)_FLIST) --top-module $($(T)_TOP) -Mdir $(VERILATOR_DIR)/$(T)/obj -o sim \
-	  >$(VERILATOR_DIR)/$(T)/build.log 2>&1 \
-	  || { tail -n 40 $(VERILATOR_DIR)/$(T)/build.log; echo "ERROR: Verilator build of $(T) failed" >&2; exit 1; }
-	@$(foreach seed,$(call seeds_of,$(T)),scripts/run_test.sh $(T).$(seed) $($(T)_TOP) $(VERILATOR_DIR)/$(T).$(seed).log $(call timeout_of,$(T)) -- \
-	  $(VERILATOR_BIN) +verilator+seed+$(seed) $(if $(strip $($(T)_RANDOM_INIT)),+verilator+rand+reset+2) $($(T)_PLUSARGS);)
+	@built=""; $(foreach test,$(VERILATOR_TESTS),$(call verilator_build,$(test)))
+	@$(foreach test,$(VERILATOR_TESTS),$(call verilator_run,$(test)))
 	@scripts/test_summary.sh $(VERILATOR_DIR) $(KNOWN_FAILURES) $(VERILATOR_RUNS)
+
+# Coverage of the top-level CI tests, or of T=
+# The annotated sources and the totals go to $(COVERAGE_DIR).
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_TESTS ?= $(strip $(foreach test,$(TESTS),$(if $(filter dv/top/tb_top.f,$($(test)_FLIST)),$(test))))
+VERILATOR_COVERAGE := verilator_coverage
+
+.PHONY: coverage
+coverage:
+	@$(call require,$(VERILATOR_COVERAGE),verilator_coverage)
+	@rm -rf $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)/data
+	@status=0; $(MAKE) test-verilator COVERAGE=1 VERILATOR_TESTS="$(or $(T),$(COVERAGE_TESTS))" || status=$$?; \
+	files=$$(ls $(COVERAGE_DIR)/data/*.dat 2>/dev/null || true); \
+	test -n "$$files" || { echo "ERROR: no run wrote coverage data" >&2; exit 1; }; \
+	$(PYTHON) scripts/verilator_coverage.py --tool $(VERILATOR_COVERAGE) --out $(COVERAGE_DIR) $$files; \
+	exit $$status
 
 # ---------------------------------------------------------------- lint and elab
 
@@ -194,6 +238,8 @@ $(ELAB_TARGETS): elab-top/%:
 SYNTH_DIR := $(BUILD)/synth
 lnc_axi_ni_syn_FLIST := syn/lnc_axi_ni_syn.f
 lnc_axi_ni_syn_SDC := syn/lnc_ni.sdc
+lnc_tile_axi_syn_FLIST := syn/lnc_tile_axi_syn.f
+lnc_tile_axi_syn_SDC := syn/lnc_tile_axi.sdc
 TOP ?= lnc_router
 SYNTH_FLIST := $(or $(FLIST),$($(TOP)_FLIST),rtl/$(TOP).f)
 SYNTH_SDC ?= $(or $($(TOP)_SDC),syn/lnc.sdc)
@@ -231,30 +277,39 @@ synth:
 
 # ---------------------------------------------------------------- mutants
 
+# Draw N rows from UNITS (every unit when empty) with MUTANT_SEED (random when empty)
 N ?= 30
+UNITS ?=
+MUTANT_SEED ?=
 MUTANT_TIMEOUT ?=
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_SCRIPT := $(PYTHON) scripts/mutants.py --work $(MUTANT_DIR)
 
 .PHONY: mutants mutants-draw mutants-prune
 mutants:
 	@$(call require,$(PYTHON),Python)
-	@$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT))
+	@start=$$SECONDS; status=0; \
+	$(MUTANT_SCRIPT) run --jobs $(JOBS) $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT)) || status=$$?; \
+	echo "mutants: $$((SECONDS - start)) s on $(JOBS) jobs"; \
+	exit $$status
 
 mutants-draw:
 	@$(call require,$(PYTHON),Python)
-	@$(PYTHON) scripts/mutants.py draw $(N)
+	@$(call require,shuf,shuf)
+	@$(MUTANT_SCRIPT) draw $(N) $(if $(strip $(UNITS)),--units "$(strip $(UNITS))") $(if $(MUTANT_SEED),--seed $(MUTANT_SEED))
 
 mutants-prune:
 	@$(call require,$(PYTHON),Python)
-	@$(PYTHON) scripts/mutants.py prune
+	@$(MUTANT_SCRIPT) prune
 
 # ---------------------------------------------------------------- models and later checks
 
-.PHONY: model pnr coverage formal
+.PHONY: model pnr formal
 model:
 	@$(call require_file,model/run.sh,model runner)
 	@bash model/run.sh
 
-pnr coverage formal:
+pnr formal:
 	@echo "ERROR: make $@ is not yet provided" >&2
 	@exit 1
 

@@ -6,6 +6,7 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import secrets
 import shutil
 import subprocess
 import sys
@@ -17,10 +18,10 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 ENABLED = ROOT / "dv/mutants/enabled_units.txt"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 WORK = ROOT / "build/mutants"
-COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "seed"]
 MAX_WAIVERS = 2
 
-# Test that should kill a mutant of each unit
+# Tests that should kill a mutant of each unit, separated by spaces
 # A file belongs to the longest unit name that starts its own name.
 UNIT_TESTS = {
     "lnc_crc16": "common_crc16",
@@ -40,11 +41,24 @@ UNIT_TESTS = {
     "lnc_xbar": "router_random",
     "lnc_link": "link_random",
     "lnc_probe": "probe_unit",
-    "lnc_fmgr": "mesh_faults",
+    "lnc_fmgr": "fmgr_boot fmgr_causes fmgr_exchange fmgr_router_death",
     "lnc_router": "router_random",
     "lnc_axi_ni": "ni_loopback",
+    "lnc_axi_ni_tags": "ni_loopback ni_timeout",
+    "lnc_axi_ni_rob": "ni_loopback ni_same_id_read",
+    "lnc_axi_ni_wbuf": "ni_loopback ni_old_write",
+    "lnc_axi_ni_rd_pack": "ni_loopback ni_loopback_w64",
+    "lnc_axi_ni_wr_pack": "ni_loopback ni_loopback_w64",
+    "lnc_axi_ni_resp_pack": "ni_loopback ni_loopback_w64",
+    "lnc_axi_ni_req_unpack": "ni_loopback ni_loopback_w64",
+    "lnc_axi_ni_resp_unpack": "ni_loopback ni_loopback_w64",
+    "lnc_axi_ni_tracker": "ni_loopback ni_faults",
+    "lnc_axi_ni_release": "ni_loopback ni_tile_reset",
+    "lnc_axi_ni_exclusive": "ni_exclusive",
     "lnc_axis_ni": "mesh_axis",
     "lnc_regs": "regs_access",
+    "lnc_regs_file": "regs_access regs_counters regs_reset regs_fault",
+    "lnc_regs_apb": "regs_access regs_counters regs_reset regs_fault",
     "lnc_tile_axi": "ni_mesh_smoke",
     "lnc_mesh_axi": "ni_mesh_smoke",
 }
@@ -178,9 +192,11 @@ def unit_files():
     return files
 
 
-def candidate_lines(drawn):
+def candidate_lines(drawn, units):
     control, other = [], []
     for relative in unit_files():
+        if units and unit_of(relative) not in units:
+            continue
         for number, text in enumerate((ROOT / relative).read_text().splitlines(), 1):
             if "\t" in text or SKIPPED_LINE.search(text) or not mutations(text):
                 continue
@@ -249,8 +265,19 @@ def draw(arguments):
     rows = read_table()
     drawn = {(row["file"], row["old"]) for row in rows}
     numbers = [int(row["id"][1:]) for row in rows]
-    control, other = candidate_lines(drawn)
-    seed = f"{arguments.seed}:{len(rows)}"
+    units = set(arguments.units.replace(",", " ").split()) if arguments.units else set()
+    unknown = sorted(units - UNIT_TESTS.keys())
+    if unknown:
+        sys.exit(f"ERROR: units without a mapped test: {' '.join(unknown)}")
+
+    # Pick a seed when none is given, and keep it in each row so the draw can be repeated
+    base_seed = arguments.seed or secrets.token_hex(4)
+    if not re.fullmatch(r"[\w.-]+", base_seed):
+        sys.exit(f"ERROR: seed '{base_seed}' may hold only letters, digits, '.', '-' and '_'")
+    print(f"draw: seed {base_seed}, {len(rows)} rows in the table"
+          + (f", units {' '.join(sorted(units))}" if units else ", every unit"))
+    control, other = candidate_lines(drawn, units)
+    seed = f"{base_seed}:{len(rows)}"
     picked = (shuffled(control, arguments.count // 2, seed + ":control")
               + shuffled(other, arguments.count - arguments.count // 2, seed + ":other"))
     if len(picked) < arguments.count:
@@ -259,7 +286,8 @@ def draw(arguments):
     unmapped = sorted({entry.split("\t")[0] for entry in picked} - UNIT_TESTS.keys())
     if unmapped:
         sys.exit(f"ERROR: no test is mapped for units {' '.join(unmapped)} in {Path(__file__).name}")
-    missing = sorted({UNIT_TESTS[entry.split("\t")[0]] for entry in picked} - registered_tests())
+    missing = sorted({test for entry in picked for test in UNIT_TESTS[entry.split("\t")[0]].split()}
+                     - registered_tests())
     if missing:
         print(f"warning: tests not registered yet: {' '.join(missing)}")
 
@@ -270,7 +298,7 @@ def draw(arguments):
         indent = old[:len(old) - len(old.lstrip())]
         new = pick(mutations(old), f"{file}:{old}")
         row = {"id": f"m{next_number:03d}", "unit": unit, "file": file, "line": number,
-               "old": old.strip(), "new": new.strip(), "test": UNIT_TESTS[unit]}
+               "old": old.strip(), "new": new.strip(), "test": UNIT_TESTS[unit], "seed": base_seed}
         assert indent + row["new"] != old
         rows.append(row)
         next_number += 1
@@ -288,11 +316,16 @@ def locate(row, lines):
     return matches[0] if len(matches) == 1 else None
 
 
-def make_copy(row):
-    copy = WORK / row["id"]
+def copy_tree(name):
+    copy = WORK / name
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=lambda folder, names: {"build", ".git"} & set(names)
                     if Path(folder) == ROOT else set())
+    return copy
+
+
+def make_copy(row):
+    copy = copy_tree(row["id"])
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = locate(row, lines)
@@ -305,10 +338,33 @@ def make_copy(row):
     return copy
 
 
+# Run make in a copy
+# The caller's make variables (BUILD, JOBS) are dropped, so the copy writes its
+# results where run_one reads them.
 def run_make(copy, target, test, log, extra=()):
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL")}
     with open(log, "a") as handle:
-        return subprocess.run(["make", "-C", str(copy), target, f"T={test}", *extra],
-                              stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL).returncode
+        return subprocess.run(["make", "-C", str(copy), target, f"T={test}", "BUILD=build", *extra],
+                              stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                              env=environment).returncode
+
+
+# Run every named test on the tree as it is
+# A test that fails without a mutant cannot tell a mutant apart, so its rows
+# are reported instead of being counted as killed.
+def run_reference(tests, jobs, timeout):
+    copy = copy_tree("reference")
+    log = WORK / "reference.log"
+    log.unlink(missing_ok=True)
+    extra = [f"JOBS={jobs}"] + ([f"TEST_TIMEOUT={timeout}"] if timeout else [])
+    run_make(copy, "test", " ".join(sorted(tests)), log, extra)
+    failing = set()
+    for test in tests:
+        found = [path.read_text().strip() for path in (copy / "build/test").glob(f"{test}.*.result")]
+        if not found or any(not result.startswith("PASS") for result in found):
+            failing.add(test)
+    return failing
 
 
 def run_one(row, timeout):
@@ -317,14 +373,31 @@ def run_one(row, timeout):
     copy = make_copy(row)
     if copy is None:
         return "line gone"
-    if run_make(copy, "test-build", row["test"], log) != 0:
-        return "no build"
+    tests = row["test"].split()
+    for test in tests:
+        if run_make(copy, "test-build", test, log) != 0:
+            return "no build"
     extra = ["JOBS=1"] + ([f"TEST_TIMEOUT={timeout}"] if timeout else [])
-    run_make(copy, "test", row["test"], log, extra)
-    results = [path.read_text().strip() for path in (copy / "build/test").glob(f"{row['test']}.*.result")]
-    if not results:
-        return "no result"
+
+    # Run the tests in turn and stop at the first that fails
+    # Every test needs a result, so a test that did not run is never read as a pass.
+    results = []
+    for test in tests:
+        run_make(copy, "test", test, log, extra)
+        found = [path.read_text().strip() for path in (copy / "build/test").glob(f"{test}.*.result")]
+        if not found:
+            return "no result"
+        results += found
+        if any(result.startswith("FAIL") for result in found):
+            break
     if any(result.startswith("FAIL") for result in results):
+        # Keep the lines that killed it, since the copy goes
+        with open(log, "a") as handle:
+            for test_log in sorted((copy / "build/test").glob("*.log")):
+                lines = [line for line in test_log.read_text(errors="replace").splitlines()
+                         if re.match(r"^(FAIL|%?Error|%?Fatal|\[\d+\] )", line)]
+                for line in lines[:5]:
+                    handle.write(f"{test_log.name}: {line}\n")
         shutil.rmtree(copy, ignore_errors=True)
         return "killed"
     if any(result.startswith("TIMEOUT") for result in results):
@@ -348,14 +421,27 @@ def run(arguments):
         sys.exit(f"ERROR: enabled units without a mapped test: {' '.join(unknown)}")
 
     selected = [row for row in rows if row["unit"] in enabled]
-    unregistered = sorted({row["test"] for row in selected} - registered_tests())
+    unregistered = sorted({test for row in selected for test in row["test"].split()} - registered_tests())
     if unregistered:
         sys.exit(f"ERROR: enabled rows name tests that are not registered: {' '.join(unregistered)}")
     print(f"mutants: {len(selected)} of {len(rows)} rows belong to {len(enabled)} enabled units")
     WORK.mkdir(parents=True, exist_ok=True)
     outcomes = {}
+
+    # Check the tests on the tree without a mutant first
+    tests = {test for row in selected for test in row["test"].split()}
+    print(f"mutants: running {len(tests)} tests without a mutant", flush=True)
+    failing = run_reference(tests, arguments.jobs, arguments.timeout)
+    if failing:
+        print(f"mutants: these tests fail without a mutant, see {WORK / 'reference.log'}: {' '.join(sorted(failing))}")
+    for row in selected:
+        if set(row["test"].split()) & failing:
+            outcomes[row["id"]] = "test fails"
+            print(f"{row['id']:5} {'test fails':18} {row['unit']:16} {row['file']}:{row['line']}  {row['test']}")
+    runnable = [row for row in selected if row["id"] not in outcomes]
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = {pool.submit(run_one, row, arguments.timeout): row for row in selected}
+        futures = {pool.submit(run_one, row, arguments.timeout): row for row in runnable}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome = future.result()
@@ -373,7 +459,7 @@ def run(arguments):
     bad = sorted(name for name, outcome in outcomes.items() if outcome not in ("killed",) and "waived" not in outcome)
     for name in bad:
         log = WORK / f"{name}.log"
-        print(f"mutants: {name} {outcomes[name]}" + (f", log {log.relative_to(ROOT)}" if log.exists() else ""))
+        print(f"mutants: {name} {outcomes[name]}" + (f", log {log}" if log.exists() else ""))
     if any(outcomes[name] in ("line gone", "no build") for name in bad):
         print("mutants: rows whose line is gone or that do not build leave the table: make mutants-prune")
     return 1 if bad else 0
@@ -388,9 +474,9 @@ def prune(arguments):
         reason = None
         if copy is None:
             reason = "line gone"
-        elif row["test"] not in tests:
+        elif not set(row["test"].split()) <= tests:
             print(f"{row['id']} kept: test {row['test']} is not registered, so its build is not checked")
-        elif run_make(copy, "test-build", row["test"], WORK / f"{row['id']}.log") != 0:
+        elif any(run_make(copy, "test-build", test, WORK / f"{row['id']}.log") != 0 for test in row["test"].split()):
             reason = "does not build"
         if copy is not None:
             shutil.rmtree(copy, ignore_errors=True)
@@ -404,15 +490,20 @@ def prune(arguments):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--work", default="", help="folder for the mutated copies and their logs")
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="add rows to the table")
     draw_parser.add_argument("count", type=int)
-    draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--seed", default="", help="draw seed, random when empty")
+    draw_parser.add_argument("--units", default="", help="draw only from these units, by name")
     run_parser = commands.add_parser("run", help="run the mutants of the enabled units")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=0, help="seconds per test run")
     commands.add_parser("prune", help="remove rows whose line is gone or that do not build")
     arguments = parser.parse_args()
+    global WORK
+    if arguments.work:
+        WORK = Path(arguments.work).resolve()
     WORK.mkdir(parents=True, exist_ok=True)
     sys.exit({"draw": draw, "run": run, "prune": prune}[arguments.command](arguments))
 

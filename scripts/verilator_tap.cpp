@@ -1,0 +1,44 @@
+// Local port tap storage for the hierarchical Verilator build
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+
+#include "svdpi.h"
+
+namespace {
+
+constexpr int kMeshMax = 16;
+constexpr int kSides = 2;
+
+struct PortCopy {
+  bool valid;
+  bool head;
+  uint64_t data;
+};
+
+PortCopy ports[kMeshMax][kMeshMax][kSides];
+
+// Stop on a coordinate outside the mesh, which would read another tile's copy
+PortCopy &port_at(int x, int y, int side) {
+  if (x < 0 || x >= kMeshMax || y < 0 || y >= kMeshMax || side < 0 || side >= kSides) {
+    std::fprintf(stderr, "FAIL local port tap: no port at x %d, y %d, side %d\n", x, y, side);
+    std::exit(1);
+  }
+  return ports[y][x][side];
+}
+
+}  // namespace
+
+extern "C" void lnc_vl_tap_set(int x, int y, int side, svBit valid, svBit head, uint64_t data) {
+  PortCopy &port = port_at(x, y, side);
+  port.valid = valid != 0;
+  port.head = head != 0;
+  port.data = data;
+}
+
+extern "C" svBit lnc_vl_tap_valid(int x, int y, int side) { return port_at(x, y, side).valid; }
+
+extern "C" svBit lnc_vl_tap_head(int x, int y, int side) { return port_at(x, y, side).head; }
+
+extern "C" uint64_t lnc_vl_tap_data(int x, int y, int side) { return port_at(x, y, side).data; }
