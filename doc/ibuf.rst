@@ -53,6 +53,10 @@ FLIT_W                     data                 under SECDED
 
 A raw access through ``bist`` reads and writes this word unchanged, together with the slot's sideband word (``access_side_wdata``, ``side_rdata``). The kind, route port, switch flag, QoS bit and age of every slot are kept in flops beside the RAM (the slot sideband, ``side_q``), because the allocator needs the front state before the RAM can be read. The sideband is stored three times and voted bit by bit, so that a single faulty flop changes no flit's route while it waits for the test to find it. At the defaults this costs 1,914 flops per mesh port.
 
+The sideband is written one cycle after its flit, from a register that holds the slot number and the word. The stage 1 valid then drives one register instead of the enables of every sideband flop. A front load or raw read of that slot in the cycle between takes the registered word. The test's read right after its write therefore checks the register, and the re-read after the retention delay checks the sideband flops.
+
+RAM words and sideband flops hold data and are not reset, so a slot that was never written holds unknown values in simulation and arbitrary ones in silicon. The pool keeps a reset flag per slot that is set by its first write, and a raw read returns it as ``rdata_written``. Only written slots reach the front registers or the read port, so the contents of an unwritten slot steer nothing.
+
 Fault injection points
 ----------------------
 
@@ -87,7 +91,7 @@ Copy bit       Content
 10:7           age of a head
 =============  ==========================================================
 
-A slot's sideband is written with its flit and voted bit by bit when the slot's flit comes to the front, so one forced bit changes no front state, and two forced bits in the same position of two copies show up as a wrong ``front_kind``, ``front_port``, ``front_switch`` or ``front_prio``. The per-VC front registers (``g_vc[v].g_ring.u_vc.front_kind_q``, ``route_port_q``, ``route_switch_q``, ``route_qos_q``, ``age_q``, ``front_slot_q``) and the ring pointers belong to a VC, not to a slot, and are outside the slot test. Slots ``pool_entries`` and above are the spares after reset.
+A slot's sideband is written in the cycle after its flit and voted bit by bit when the slot's flit comes to the front, so one forced bit changes no front state, and two forced bits in the same position of two copies show up as a wrong ``front_kind``, ``front_port``, ``front_switch`` or ``front_prio``. The per-VC front registers (``g_vc[v].g_ring.u_vc.front_kind_q``, ``route_port_q``, ``route_switch_q``, ``route_qos_q``, ``age_q``, ``front_slot_q``) and the ring pointers belong to a VC, not to a slot, and are outside the slot test. Slots ``pool_entries`` and above are the spares after reset.
 
 Rings and the redirection table
 -------------------------------
@@ -148,12 +152,14 @@ Service commands
 The test engine holds ``take_valid``, ``return_valid`` or ``retire_valid`` with its slot until the matching done pulse. The pool serves one command at a time, retire first, then return, then take. A request must be low in the cycle after its done pulse, or the pool takes it as a new command.
 
 Take
-  A spare or a slot already out completes at once. For a slot in service, the pool swaps the lowest-numbered free spare into its entry. The swap is made only in a cycle when the entry holds no flit and is not the VC's write entry, so no write can land on the old slot. A VC parked on the entry while empty is stepped past it first. A VC with one entry is always parked on it, so its swap is made in a cycle without a write to that VC instead.
+  A spare or a slot already out completes at once. For a slot in service, the pool swaps the lowest-numbered free spare into its entry. The swap is made in the first cycle in which the entry holds no flit. When the entry is the VC's write entry, as for an empty VC parked on it or a VC with one entry, a write in that cycle goes to the new slot, so no write lands on the old slot and the swap never waits for the late write valid.
 
-  With no spare free, the pool arms a SHRINK on the VC and, once it has been sent, removes the entry from the ring under the same rule. If the VC has one entry left, the deepest VC of the port (lowest number on a tie) gives up its highest in-service entry instead, with a SHRINK there, and the freed slot is swapped in. If no VC has two entries, the take completes at once with ``take_skipped`` and changes nothing.
+  With no spare free, the pool borrows a slot. It arms a SHRINK on every VC of the port whose advertised depth is at least 2, and the first of them to free a credit lends. Once that SHRINK has been sent, the lending VC removes its lowest entry that holds no flit and is not its write entry, and the slot of that entry becomes a spare. The take then goes on as with a spare, so the tested entry is swapped as above, and an idle VC is served as fast as a busy one. The lent slot comes back to the lending VC when the test returns a slot, because a return fills the shallowest VC below its nominal depth. If no VC has two credits, the take completes at once with ``take_skipped`` and changes nothing.
+
+  A lending take still waits in two cases. A port with no traffic frees no credit, so the SHRINK never comes and the engine cancels the take after 1,023 cycles. A lending VC whose only free entry is its write entry waits for its next read, which frees one more entry.
 
 Cancel
-  While a take waits for its swap, its SHRINK or its removal, ``take_cancel`` ends it with ``take_done`` and ``take_skipped``. A SHRINK that has already gone out is given back with a GROW before the done pulse. A take that already moved a donor's slot to the spares leaves it there. Hold ``take_cancel`` with ``take_valid`` until the done pulse.
+  While a take waits for its swap, its SHRINK or its removal, ``take_cancel`` ends it with ``take_done`` and ``take_skipped``. A SHRINK that has already gone out is given back with a GROW before the done pulse. A take that already turned the lent slot into a spare leaves it there, and the next return gives the lending VC its depth back. Hold ``take_cancel`` with ``take_valid`` until the done pulse.
 
 Return
   The slot fills the lowest missing entry of the VC with the fewest entries among those below their nominal depth (lowest number on a tie), and a GROW is sent. If no VC is short, it becomes a spare.
@@ -169,7 +175,7 @@ Port failure
 Raw access and flag check
 -------------------------
 
-``access_ready`` follows the datapath: a raw write needs a cycle without ``in.valid`` and a raw read a cycle without a read grant. Read data appears one cycle after the accepted read with ``rdata_valid`` and ``side_rdata``. Access only slots that are out of service or spare.
+``access_ready`` follows the datapath: a raw write needs a cycle without ``in.valid`` and a raw read a cycle without a read grant. Read data appears one cycle after the accepted read with ``rdata_valid``, ``side_rdata`` and ``rdata_written``. The engine holds a read until ``rdata_valid`` rather than watching ``access_ready``, so the late read grant reaches no engine state. Access only slots that are out of service or spare.
 
 ``check_vc`` selects the VC whose pointer flags (``check_full``, ``check_empty``), count, ring size (``check_depth``) and advertised depth (``check_advertised``) are shown. The pool also reports its status for the registers, which ``lnc_router`` brings out as SLOT_STATUS and VC_DEPTH.
 
@@ -185,7 +191,7 @@ Signal             Meaning
 In-field test
 -------------
 
-``lnc_bist`` starts one slot test every BIST_PERIOD cycles (``cfg.bist_period``) while BIST_ENABLE is set. When a test takes longer than the period, the next one starts as soon as it ends. Clearing BIST_ENABLE lets the test in progress finish, and the engine then reads the slot it still holds out once more and returns it.
+``lnc_bist`` starts one slot test every BIST_PERIOD cycles (``cfg.bist_period``) while BIST_ENABLE is set. When a test takes longer than the period, the next one starts as soon as it ends. Clearing BIST_ENABLE lets the test in progress finish, and the engine then reads the slot it still holds out once more and returns it. A take that is still waiting when BIST_ENABLE is cleared is cancelled at once, so SPARES_FREE settles within a few cycles.
 
 =============  =======================  ====================================================
 Port           Type                     Use
@@ -198,7 +204,7 @@ event_retired  output                   pulse, a slot was retired
 
 The parameters are those of ``lnc_ibuf`` at the same port. Each test takes slot s out of service and runs the sequence of the reference on its RAM word and sideband word together:
 
-#. read the original contents
+#. read the original contents, or take zero for a slot that was never written
 #. write the inverse, read and compare
 #. wait BIST_RETENTION cycles, read and compare
 #. write the original back, read and compare
@@ -208,7 +214,7 @@ The slot tested before s stays out of service until this sequence ends and is th
 
 Slots are taken in sweep order, which runs up from slot 0 to the last slot and then down to slot 0, and repeats. The ascending pass catches coupling faults whose aggressor lies above its victim, and the descending pass those below. A slot that reports a corrected error is tested next, ahead of the sweep. Retired slots and the slot still out from the last test are stepped over.
 
-A take that has waited 1,023 cycles is cancelled, and the slot is skipped until the sweep comes back to it. This happens when no spare is free and the slot's VC returns no credit, or when its entry stays occupied. A take that finds no slot to put in its place is retried in the next test, after the previous slot is back. When such a take was for a slot with a corrected error and no slot of the engine is out, the engine fails the port, because the pool can no longer give every VC a healthy slot.
+A take that has waited 1,023 cycles is cancelled, and the slot is skipped until the sweep comes back to it. This happens when no spare is free and no VC of the port frees a credit, or when the tested entry stays occupied. A take that finds no slot to put in its place is retried in the next test, after the previous slot is back. When such a take was for a slot with a corrected error and no slot of the engine is out, the engine fails the port, because the pool can no longer give every VC a healthy slot. The same holds when the take of such a slot is cancelled after 1,023 cycles with no spare free, because then no VC of the port could lend a slot. This is how a mesh port fails when every slot is faulty, since its recovery VCs carry no traffic and never lend.
 
 Sweep time
 ~~~~~~~~~~
@@ -227,7 +233,7 @@ Cancelled or retried takes add a period each. With a period shorter than the tes
 Retirement
 ~~~~~~~~~~
 
-A failing slot has already been replaced by a spare when it was taken, so its retirement only counts it (``event_retired``, ``retired``). Once both spares are gone, every test takes its slot with a SHRINK on that slot's VC, and a retirement leaves that VC one entry shallower for good. A VC down to one entry borrows a slot from the deepest VC instead, so no VC reaches zero. The port fails as given in `Port failure`_.
+A failing slot has already been replaced by a spare when it was taken, so its retirement only counts it (``event_retired``, ``retired``). Once both spares are gone, every test borrows a slot with a SHRINK on the first VC that frees a credit, and a retirement leaves the port one entry short for good. Returns fill the shallowest VC first, and a VC lends only while it advertises two entries or more, so no VC reaches zero. The port fails as given in `Port failure`_.
 
 Errors
 ------
@@ -237,9 +243,9 @@ The stored poison bit and data are corrected on read. A single-bit error pulses 
 Assertions
 ----------
 
-``lnc_ibuf_chk`` is bound to every ``lnc_ibuf`` by ``lnc_ibuf_bind.sv``. It models the sender's credit counter from the writes and messages and checks, per VC, that sender credits plus occupied entries plus a freed credit in the message register equal the advertised depth, that no write arrives without a credit, and that the ring size covers the advertised depth. It also checks that the redirection table is a one-to-one map of in-service entries onto slots in use, that the datapath writes and reads only slots in use, that no write lands on an entry being swapped or removed, that route state changes only when a head is at the front, that the flags agree, that at most one slot is freed per cycle and only one holding a read flit, that ``vc_room`` matches the count, and that requests are held until done.
+``lnc_ibuf_chk`` is bound to every ``lnc_ibuf`` by ``lnc_ibuf_bind.sv``. It models the sender's credit counter from the writes and messages and checks, per VC, that sender credits plus occupied entries plus a freed credit in the message register equal the advertised depth, that no write arrives without a credit, and that the ring size covers the advertised depth. It also checks that the redirection table is a one-to-one map of in-service entries onto slots in use, that the datapath writes and reads only slots in use, that no write lands on an entry being swapped or removed, that route state changes only when a head is at the front, that only written slots reach the front and the read port and every control output stays known, that the flags agree, that at most one slot is freed per cycle and only one holding a read flit, that ``vc_room`` matches the count, and that requests are held until done. The pool updates its slot table one cycle after a swap or a removal in the ring, so that the late write valid reaches one sequencer flop instead of the table, and the checker applies that pending update before it compares the table with the rings.
 
-``lnc_bist_chk`` is bound to every ``lnc_bist`` by ``lnc_bist_bind.sv``. It checks that one request is raised at a time, that the engine takes no slot it retired and not the slot still out, that it reads and writes only its own two slots, and that every ``event_retired`` follows a retirement.
+``lnc_bist_chk`` is bound to every ``lnc_bist`` by ``lnc_bist_bind.sv``. It checks that one request is raised at a time and known, that the engine takes no slot it retired and not the slot still out, that it reads and writes only its own two slots, and that every ``event_retired`` follows a retirement.
 
 The mesh testbench checks the credit invariant of every link with ``lnc_mesh_credit_chk`` (``dv/checkers``), bound to ``tb_mesh``. Per VC of every link direction it checks that the sender's credits, plus flits and credits in flight, plus occupied slots of the receiving pool equal the pool's advertised depth, until either end declares the link dead. A mesh test gets it by listing ``dv/checkers/credit_chk.f`` in its file list, as ``dv/mesh/tb_mesh.f`` does. ``+bist_period=N`` turns the slot test on in every router of the mesh, and ``+bist_faults`` sticks one sideband bit in each of slots 0 to 5 of router (0,0)'s east pool.
 
@@ -264,12 +270,13 @@ flag_fault             a forced count mismatch fails the port
 ecc_double             two stuck data bits and a stuck kind bit in one slot, flits come out poisoned and framed
 ecc_single             one stuck data bit and a stuck kind bit, flits come out corrected and the slot is reported
 circuit                holds, releases, rewinds and peeks under traffic, with takes and returns
-cancel                 cancelled takes on an idle VC, after a SHRINK, and while waiting for a swap
+cancel                 cancelled takes on a port without traffic, after a slot was lent, and while waiting for a swap
 bist_faults            stuck-at and transition faults in random bits of random slots, each retired within one sweep
 bist_exhaust           retirements past the spares until every VC has one slot, then a port failure
 bist_coupling          a coupling fault excited in the ascending pass and found in the descending pass
 bist_tail              a fault in the slot holding the only flit of a VC, a tail
 bist_circuit           holds, releases and rewinds with the engine running
+bist_idle              with the spares in use, a sweep with traffic on one VC only lends to the idle VCs without a cancel, and a take waiting on a port without traffic is given back as soon as the test is disabled
 bist_mesh_2x2          the mesh smoke test with the slot test on in every router and the credit checker
 bist_mesh_2x2_retire   the same with six broken slots at one port, retired past the spares with SHRINK
 =====================  ==============================================================================

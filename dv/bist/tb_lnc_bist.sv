@@ -97,6 +97,9 @@ module tb_lnc_bist;
 
   // Engine progress
   int tests_started;
+  int take_started;
+  int take_longest;
+  int takes_cancelled;
   int retirements;
   int last_retired_slot;
   int last_retired_cycle;
@@ -123,6 +126,11 @@ module tb_lnc_bist;
     take_valid_q <= bist_if.take_valid;
     if (tb_if.rst_n && bist_if.take_valid && !take_valid_q) begin
       tests_started++;
+      take_started = cycle;
+    end
+    if (tb_if.rst_n && bist_if.take_valid && bist_if.take_done) begin
+      if (cycle - take_started > take_longest) take_longest = cycle - take_started;
+      if (bist_if.take_cancel) takes_cancelled++;
     end
     if (tb_if.rst_n && bist_if.retire_valid && bist_if.retire_done) begin
       retirements++;
@@ -455,6 +463,70 @@ module tb_lnc_bist;
     env.drain(4000);
   endtask
 
+  // Lend slots to idle VCs once the spares are in use, then disable the test
+  // while a take waits on a port without traffic
+  task automatic test_idle();
+    int slot;
+    int busy_vc;
+    int started;
+    int spares_expected;
+
+    // Use up a spare for good
+    do slot = $urandom_range(TB_SLOTS - 1, 0); while (engine.retired_q[slot]);
+    inject(FAULT_STUCK_1, slot, $urandom_range(TB_WORD_W - 1, 0), 1'b0, -1);
+    expect_retired(slot, "first retirement");
+    clear_fault();
+
+    // Sweep the pool with traffic on one VC only
+    do busy_vc = $urandom_range(TB_NVC - 1, 0); while (nominal_entries(busy_vc) < 2);
+    env.close_packets(400);
+    for (int v = 0; v < TB_NVC; v++) env.write_enable[v] = (v == busy_vc);
+    env.write_percent = 60;
+    env.read_percent = 70;
+    take_longest = 0;
+    takes_cancelled = 0;
+    started = tests_started;
+    while (tests_started - started < 2 * (TB_SLOTS - 1)) env.step();
+    env.report($sformatf(
+               "sweep with traffic on VC %0d only, longest take %0d cycles, %0d cancelled",
+               busy_vc,
+               take_longest,
+               takes_cancelled
+               ));
+    if (takes_cancelled != 0)
+      env.fail($sformatf("%0d takes cancelled with one busy VC", takes_cancelled));
+
+    // Stop the traffic and wait for a take that cannot find a lender
+    env.close_packets(400);
+    env.write_percent = 0;
+    env.drain(4000);
+    while (!(bist_if.take_valid && cycle - take_started > 100 && bist_if.spares_free == '0))
+      env.step();
+    $display("[%0d] take of slot %0d waits with no traffic", cycle, bist_if.take_slot);
+    cfg.bist_enable = 1'b0;
+    started = cycle;
+    while (bist_if.take_valid && cycle - started < 20) env.step();
+    if (bist_if.take_valid) env.fail("take still waits 20 cycles after the test was disabled");
+    while (engine.previous_valid_q && cycle - started < 400) env.step();
+    env.run(4);
+    spares_expected = SPARE_SLOTS - int'(bist_if.retired);
+    if (engine.previous_valid_q || int'(bist_if.spares_free) != spares_expected) begin
+      env.fail($sformatf(
+               "spares_free %0d %0d cycles after the test was disabled, expected %0d",
+               bist_if.spares_free,
+               cycle - started,
+               spares_expected
+               ));
+    end
+    $display("[%0d] spares free %0d, %0d cycles after the test was disabled", cycle,
+             bist_if.spares_free, cycle - started);
+    cfg.bist_enable = 1'b1;
+    for (int v = 0; v < TB_NVC; v++) env.write_enable[v] = (nominal_entries(v) > 0);
+    env.write_percent = 50;
+    env.run(500);
+    env.drain(4000);
+  endtask
+
   // Hold, release and rewind with the engine running
   task automatic test_circuit(int rounds);
     int vc;
@@ -494,6 +566,9 @@ module tb_lnc_bist;
     full_name = {"bist_", TB_CONFIG, test_name};
     fault_on = 1'b0;
     tests_started = 0;
+    take_started = 0;
+    take_longest = 0;
+    takes_cancelled = 0;
     retirements = 0;
     excited_ascending = 0;
     cycle = 0;
@@ -515,6 +590,7 @@ module tb_lnc_bist;
       "coupling": test_coupling();
       "tail": test_tail();
       "circuit": test_circuit(100);
+      "idle": test_idle();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     env.report($sformatf("end, %0d tests, %0d retired", tests_started, retirements));

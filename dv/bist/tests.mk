@@ -12,3 +12,5 @@ $(call ci_test,bist_circuit,dv/bist/tb_lnc_bist.f,tb_lnc_bist,1,+test=circuit,2 
 $(call ci_test,bist_local_circuit,dv/bist/tb_lnc_bist_local.f,tb_lnc_bist,1,+test=circuit,2 3,lnc_ibuf)
 $(call ci_test,bist_mesh_2x2,dv/mesh/tb_mesh_2x2.f,tb_mesh,1,+test=smoke +name=bist_mesh_2x2 +bist_period=32 +packets=150,2,lnc_router)
 $(call ci_test,bist_mesh_2x2_retire,dv/mesh/tb_mesh_2x2.f,tb_mesh,1,+test=smoke +name=bist_mesh_2x2_retire +bist_period=32 +bist_faults,,lnc_router)
+$(call ci_test,bist_idle,dv/bist/tb_lnc_bist.f,tb_lnc_bist,1,+test=idle,2 3,lnc_ibuf)
+$(call ci_test,bist_local_idle,dv/bist/tb_lnc_bist_local.f,tb_lnc_bist,1,+test=idle,2 3,lnc_ibuf)

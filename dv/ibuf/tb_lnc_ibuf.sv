@@ -51,6 +51,18 @@ module tb_lnc_ibuf;
       .port_failed    (tb_if.port_failed)
   );
 
+  // Show the redirection table to the model
+  always_comb begin
+    tb_if.entry_on   = '0;
+    tb_if.entry_slot = '0;
+    for (int v = 0; v < TB_NVC; v++) begin
+      for (int i = 0; i < DEPTH_MAX; i++) begin
+        tb_if.entry_on[v][i]   = dut.entry_on[v][i];
+        tb_if.entry_slot[v][i] = 8'(dut.entry_slot[v][i]);
+      end
+    end
+  end
+
   tb_ibuf_env env;
   string test_name;
   string full_name;
@@ -584,7 +596,7 @@ module tb_lnc_ibuf;
       end
       slot = (pass == 0) ? env.map_slot[vc][0] : env.map_slot[vc][(env.writes_per_vc[vc] - 1) %
                                                                    nominal_entries(vc)];
-      depth_before = env.advertised[vc];
+      depth_before = env.advertised[vc] + env.spare_count();
       env.queue_command(COMMAND_TAKE, slot);
       env.commands[0].cancel_after = 60;
       if (pass == 1) begin
@@ -597,12 +609,14 @@ module tb_lnc_ibuf;
       settle(200);
       if (env.count_cancelled != (pass + 1))
         env.fail($sformatf("pass %0d: take not cancelled", pass));
-      if (env.advertised[vc] != depth_before) begin
+      // A slot lent before the cancel stays a spare, so the depth and the spares add up
+      if (env.advertised[vc] + env.spare_count() != depth_before) begin
         env.fail($sformatf(
-                 "pass %0d: VC %0d depth %0d after the cancel, expected %0d",
+                 "pass %0d: VC %0d depth %0d and %0d spares after the cancel, %0d before",
                  pass,
                  vc,
                  env.advertised[vc],
+                 env.spare_count(),
                  depth_before
                  ));
       end

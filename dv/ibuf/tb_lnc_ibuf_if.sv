@@ -12,4 +12,8 @@ interface tb_lnc_ibuf_if (
   logic event_poisoned;
   logic port_failed;
   logic [NUM_CLASSES*(VC_COUNT_MAX+VC_COUNT_MAX)-1:0] vc_room;
+
+  // Redirection table of the pool, read when a lent slot is resolved
+  logic [NUM_CLASSES*(VC_COUNT_MAX+VC_COUNT_MAX)-1:0][DEPTH_MAX-1:0] entry_on;
+  logic [NUM_CLASSES*(VC_COUNT_MAX+VC_COUNT_MAX)-1:0][DEPTH_MAX-1:0][7:0] entry_slot;
 endinterface

@@ -86,6 +86,10 @@ package tb_lnc_ibuf_pkg;
     int cancel_after;
     bit cancelled;
     bit shrink_seen;
+    bit lend;
+    bit lender[TB_NVC];
+    int donor;
+    bit grow_seen;
   endclass
 
   // Traffic, reference model and checks
@@ -400,9 +404,6 @@ package tb_lnc_ibuf_pkg;
       int index;
       int spare;
       int donor;
-      int donor_depth;
-      int donor_index;
-      int moved;
       s = command.slot;
       if (slot_model[s] == SLOT_SPARE) begin
         slot_model[s] = SLOT_OUT;
@@ -418,40 +419,115 @@ package tb_lnc_ibuf_pkg;
         slot_model[spare] = SLOT_USED;
         owner_vc[spare] = vc;
         owner_index[spare] = index;
-      end else if (ring_size(vc) >= 2) begin
-        command.message_expected = 1'b1;
-        command.message_op = CREDIT_SHRINK;
-        command.message_vc = vc;
-        map_slot[vc][index] = -1;
       end else begin
-        donor = -1;
-        donor_depth = 1;
+        // Any VC with two credits may lend; the first to free one does
+        donor = 0;
         for (int v = 0; v < TB_NVC; v++) begin
-          if (ring_size(v) > donor_depth) begin
-            donor = v;
-            donor_depth = ring_size(v);
-          end
+          command.lender[v] = advertised[v] >= 2;
+          if (command.lender[v]) donor++;
         end
-        if (donor < 0) begin
+        if (donor == 0) begin
           command.skip_expected = 1'b1;
           return;
         end
-        donor_index = -1;
-        for (int i = 0; i < nominal_entries(donor); i++) begin
-          if (map_slot[donor][i] >= 0) donor_index = i;
-        end
-        moved = map_slot[donor][donor_index];
-        map_slot[donor][donor_index] = -1;
-        map_slot[vc][index] = moved;
-        owner_vc[moved] = vc;
-        owner_index[moved] = index;
+        command.lend = 1'b1;
         command.message_expected = 1'b1;
         command.message_op = CREDIT_SHRINK;
-        command.message_vc = donor;
+        command.message_vc = -1;
+        return;
       end
       slot_model[s] = SLOT_OUT;
       owner_vc[s] = -1;
       owner_index[s] = -1;
+    endfunction
+
+    // Find the entry of a VC that the pool took out of its ring
+    function int lent_entry(int vc);
+      int found;
+      found = -1;
+      for (int i = 0; i < nominal_entries(vc); i++) begin
+        if (map_slot[vc][i] >= 0 && tb_vif.entry_on[vc][i] !== 1'b1) begin
+          if (found >= 0) fail($sformatf("VC %0d lost two entries in one take", vc));
+          found = i;
+        end
+      end
+      return found;
+    endfunction
+
+    // Check that a lent slot held no flit
+    function void check_lent_empty(int vc, int slot);
+      foreach (fifo[vc][k])
+      if (fifo[vc][k].slot == slot) fail($sformatf("lent slot %0d holds a flit", slot));
+      foreach (held_flits[vc][k]) begin
+        if (held_flits[vc][k].slot == slot)
+          fail($sformatf("lent slot %0d holds a held flit", slot));
+      end
+    endfunction
+
+    // Complete a take that borrowed a slot from another VC
+    // The tested entry now maps to the lent slot, unless the lent entry was the
+    // tested entry itself.
+    function void resolve_lend(tb_command command);
+      int s;
+      int vc;
+      int index;
+      int lent;
+      int lent_index;
+      s = command.slot;
+      vc = owner_vc[s];
+      index = owner_index[s];
+      if (!command.shrink_seen) begin
+        fail($sformatf("take of slot %0d done without a SHRINK", s));
+        return;
+      end
+      lent_index = lent_entry(command.donor);
+      if (command.donor == vc && lent_index == index) begin
+        map_slot[vc][index] = -1;
+      end else begin
+        lent = int'(tb_vif.entry_slot[vc][index]);
+        if (lent_index < 0 || map_slot[command.donor][lent_index] != lent) begin
+          fail($sformatf(
+               "entry %0d of VC %0d maps to slot %0d, which VC %0d did not lend",
+               index,
+               vc,
+               lent,
+               command.donor
+               ));
+          return;
+        end
+        check_lent_empty(command.donor, lent);
+        map_slot[command.donor][lent_index] = -1;
+        map_slot[vc][index] = lent;
+        owner_vc[lent] = vc;
+        owner_index[lent] = index;
+      end
+      slot_model[s] = SLOT_OUT;
+      owner_vc[s] = -1;
+      owner_index[s] = -1;
+    endfunction
+
+    // Undo a cancelled take, keeping a lent slot among the spares
+    function void resolve_cancel(tb_command command);
+      int lent_index;
+      int lent;
+      map_slot = saved_map;
+      slot_model = saved_state;
+      owner_vc = saved_owner_vc;
+      owner_index = saved_owner_index;
+      if (command.lend && command.shrink_seen && !command.grow_seen) begin
+        lent_index = lent_entry(command.donor);
+        if (lent_index < 0) begin
+          fail($sformatf(
+               "cancelled take kept the SHRINK of VC %0d without taking an entry", command.donor));
+          return;
+        end
+        lent = map_slot[command.donor][lent_index];
+        check_lent_empty(command.donor, lent);
+        map_slot[command.donor][lent_index] = -1;
+        slot_model[lent] = SLOT_SPARE;
+        owner_vc[lent] = -1;
+        owner_index[lent] = -1;
+      end
     endfunction
 
     function void predict_return(tb_command command);
@@ -509,6 +585,9 @@ package tb_lnc_ibuf_pkg;
       command.cancel_after = -1;
       command.cancelled = 1'b0;
       command.shrink_seen = 1'b0;
+      command.lend = 1'b0;
+      command.donor = -1;
+      command.grow_seen = 1'b0;
       commands.push_back(command);
     endfunction
 
@@ -619,7 +698,21 @@ package tb_lnc_ibuf_pkg;
         unique case (message.op)
           CREDIT_RETURN: credit_arriving = int'(message.vc);
           CREDIT_SHRINK, CREDIT_GROW: begin
-            if (!engine && active != null && active.cancelled && !active.shrink_seen &&
+            if (!engine && active != null && active.lend) begin
+              // A lending take: one SHRINK from a lender, and a GROW back only after a cancel
+              if (message.op == CREDIT_SHRINK && !active.shrink_seen && active.lender[message.vc]) begin
+                active.shrink_seen = 1'b1;
+                active.donor = int'(message.vc);
+                active.message_expected = 1'b0;
+              end else if (message.op == CREDIT_GROW && active.cancelled && active.shrink_seen &&
+                           !active.grow_seen && active.donor == int'(message.vc)) begin
+                active.grow_seen = 1'b1;
+              end else begin
+                fail($sformatf(
+                     "unexpected %s on VC %0d during a lending take", message.op.name(), message.vc
+                     ));
+              end
+            end else if (!engine && active != null && active.cancelled && !active.shrink_seen &&
                 message.op == CREDIT_SHRINK && active.message_vc == int'(message.vc)) begin
               active.shrink_seen = 1'b1;
               active.message_expected = 1'b1;
@@ -725,6 +818,9 @@ package tb_lnc_ibuf_pkg;
                        (active.kind == COMMAND_RETIRE && bist_vif.retire_done !== 1'b1)) begin
             fail("done of the wrong command");
           end else begin
+            if (active.lend && active.cancelled) begin
+              active.message_expected = 1'b0;
+            end
             if (active.message_expected) begin
               fail($sformatf(
                    "%s of slot %0d done before its %s on VC %0d",
@@ -745,11 +841,10 @@ package tb_lnc_ibuf_pkg;
             end
             if (bist_vif.take_skipped === 1'b1) count_skipped++;
             if (active.cancelled && bist_vif.take_skipped === 1'b1) begin
-              map_slot = saved_map;
-              slot_model = saved_state;
-              owner_vc = saved_owner_vc;
-              owner_index = saved_owner_index;
+              resolve_cancel(active);
               count_cancelled++;
+            end else if (active.lend) begin
+              resolve_lend(active);
             end
             if (active.fails_port) begin
               port_failed_expected = 1'b1;
@@ -1063,8 +1158,10 @@ package tb_lnc_ibuf_pkg;
           bist_vif.take_cancel = 1'b1;
           if (!active.cancelled) begin
             active.cancelled = 1'b1;
-            active.message_expected = active.shrink_seen;
-            active.message_op = CREDIT_GROW;
+            if (!active.lend) begin
+              active.message_expected = active.shrink_seen;
+              active.message_op = CREDIT_GROW;
+            end
           end
         end
         bist_vif.return_slot = bist_vif.take_slot;

@@ -11,7 +11,7 @@ module tb_top_bist;
 
   `include "tb_top_harness.svh"
 
-`define TB_BIST_ROUTER(y, x) dut.g_row[y].g_column[x].u_tile.u_router
+`define TB_BIST_ROUTER(y, x) dut.g_row[y].g_column[x].u_tile.u_core.u_router
 `define TB_BIST_IBUF(y, x, p) `TB_BIST_ROUTER(y, x).g_input[p].u_ibuf
 
   // Apply the slot faults of every input pool
@@ -27,17 +27,6 @@ module tb_top_bist;
         );
 
         for (genvar k = 0; k < SLICES; k++) begin : g_slice
-          // Fill the macro with power-up contents
-          initial begin
-            #1;
-            if (!$test$plusargs("no_ram_fill")) begin
-              for (int s = 0; s < MACRO_WORDS; s++) begin
-                `TB_BIST_IBUF(y, x, p).u_ram.g_macros.g_bank[0].g_slice[k].u_macro.memory[s] =
-                    {$urandom(), $urandom()};
-              end
-            end
-          end
-
           always @(negedge clk_mesh) begin
             if (fault_table::ram_count[TILE][p] != 0) begin
               for (int i = 0; i < fault_table::ram[TILE][p].size(); i++) begin
@@ -79,16 +68,9 @@ module tb_top_bist;
           end
         end
 
-        // Fill the slot sideband with power-up contents
-        // The sideband flops hold data and are not reset. A slot test reads and
-        // writes back a sideband that was never written, so unknown bits would
-        // reach its compare in simulation only.
+        // Keep the fault paths within one macro bank
         initial begin
           if (SLOTS > MACRO_WORDS) $fatal(1, "pool of %0d slots spans two macro banks", SLOTS);
-          #1;
-          if (!$test$plusargs("no_ram_fill")) begin
-            for (int s = 0; s < SLOTS; s++) `TB_BIST_IBUF(y, x, p).side_q[s] = SIDE_W'($urandom());
-          end
         end
       end
     end
@@ -209,9 +191,9 @@ module tb_top_bist;
       always @(posedge clk_mesh) begin
         if (rst_mesh_n === 1'b1) begin
           for (int p = 0; p < PORTS; p++) begin
-            if (dut.g_row[y].g_column[x].u_tile.u_router.events.slot_retired[p] === 1'b1)
+            if (dut.g_row[y].g_column[x].u_tile.u_core.u_router.events.slot_retired[p] === 1'b1)
               pool_log::slot_retired(y * MESH_X + x, p);
-            if (dut.g_row[y].g_column[x].u_tile.u_router.slot_port_failed[p] === 1'b1)
+            if (dut.g_row[y].g_column[x].u_tile.u_core.u_router.slot_port_failed[p] === 1'b1)
               pool_log::port_failed(y * MESH_X + x, p);
           end
         end

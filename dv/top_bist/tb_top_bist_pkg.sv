@@ -498,6 +498,7 @@ package tb_top_bist_pkg;
       bit [31:0] slot_status;
       int depth_sum = 0;
       int expected_sum;
+      int borrowed;
       int lost = retired > SPARES ? retired - SPARES : 0;
       reg_read(t, REG_SLOT_STATUS + 12'(4 * p), slot_status);
       if (int'(slot_status[15:8]) != retired) begin
@@ -530,10 +531,14 @@ package tb_top_bist_pkg;
           end
         end
       end
+      // A running test keeps two slots out, and each one beyond the free spares
+      // borrows an entry until the test ends
       expected_sum = int'(nominal_entries(p)) - lost;
-      if (depth_sum != expected_sum && !(depth_sum == expected_sum - 1 && !settled)) begin
+      borrowed = retired < 2 ? retired : 2;
+      if (depth_sum > expected_sum || depth_sum < expected_sum - (settled ? 0 : borrowed)) begin
         fail($sformatf("tile %0d %s port VC depths add up to %0d after %0d retirements, expected %0d%s", t,
-                       port_name(p), depth_sum, retired, expected_sum, settled ? "" : " or one less"));
+                       port_name(p), depth_sum, retired, expected_sum,
+                       settled ? "" : $sformatf(" or up to %0d less", borrowed)));
       end else begin
         note($sformatf("tile %0d %s port: RETIRED %0d, SPARES_FREE %0d, VC depths add up to %0d", t, port_name(p),
                        slot_status[15:8], slot_status[2:0], depth_sum));

@@ -18,6 +18,7 @@ interface lnc_bist_if #(
   logic [ WORD_W-1:0]              rdata;
   logic [ SIDE_W-1:0]              access_side_wdata;
   logic [ SIDE_W-1:0]              side_rdata;
+  logic                            rdata_written;
 
   // Service changes, each held until its done pulse
   logic                            take_valid;
@@ -59,6 +60,7 @@ interface lnc_bist_if #(
       input rdata,
       output access_side_wdata,
       input side_rdata,
+      input rdata_written,
       output take_valid,
       output take_slot,
       input take_done,
@@ -95,6 +97,7 @@ interface lnc_bist_if #(
       output rdata,
       input access_side_wdata,
       output side_rdata,
+      output rdata_written,
       input take_valid,
       input take_slot,
       output take_done,
@@ -131,6 +134,7 @@ interface lnc_bist_if #(
       input rdata,
       input access_side_wdata,
       input side_rdata,
+      input rdata_written,
       input take_valid,
       input take_slot,
       input take_done,

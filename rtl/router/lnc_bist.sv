@@ -110,6 +110,7 @@ module lnc_bist
   logic [SLOT_AW-1:0] pick_slot;
   logic period_done;
   logic retain_done;
+  logic take_lapsed;
   logic retired_pulse;
   logic unused_cfg;
 
@@ -139,6 +140,7 @@ module lnc_bist
       cfg.ni_timeout};
 
   assign period_done = period_q >= cfg.bist_period;
+  assign take_lapsed = take_cancel_q && (take_wait_q == '1) && (bist.spares_free == '0);
   assign retain_done = retain_q >= cfg.bist_retention;
 
   // Check one VC's flags against its count and depth
@@ -231,10 +233,12 @@ module lnc_bist
         end
 
         // Give up a take that waits too long, and test the slot in a later pass
+        // A take still waiting when the test is disabled is given up at once.
         BIST_TAKE: begin
           if (take_wait_q != '1) begin
             take_wait_q <= take_wait_q + 1'b1;
-          end else begin
+          end
+          if ((take_wait_q == '1) || !cfg.bist_enable) begin
             take_cancel_q <= 1'b1;
           end
           if (bist.take_done) begin
@@ -245,10 +249,12 @@ module lnc_bist
 
             // Fail the port when a slot known to be bad cannot be replaced even
             // with the previous slot back, and otherwise retry the slot next.
-            if (bist.take_skipped && !take_cancel_q) begin
+            // A take that ran out of time with no spare counts as not replaced,
+            // because no VC of the port could lend a slot.
+            if (bist.take_skipped && (!take_cancel_q || take_lapsed)) begin
               if (priority_pick_q && priority_corrected_q && !previous_valid_q) begin
                 fail_port_q <= 1'b1;
-              end else if (!priority_valid_q) begin
+              end else if (!take_cancel_q && !priority_valid_q) begin
                 priority_valid_q <= 1'b1;
                 priority_corrected_q <= priority_pick_q && priority_corrected_q;
                 priority_slot_q <= current_slot_q;
@@ -265,19 +271,21 @@ module lnc_bist
           end else if (step_retain) begin
             retain_q <= '0;
             state_q  <= BIST_RETAIN;
+          end else if (!step_write) begin
+            state_q <= BIST_DATA;
           end else if (bist.access_ready) begin
-            if (step_write) begin
-              step_q <= step_e'(step_q + 1'b1);
-            end else begin
-              state_q <= BIST_DATA;
-            end
+            step_q <= step_e'(step_q + 1'b1);
           end
         end
 
+        // Hold a read until its data returns
+        // The read grant decides late whether the RAM port is free, so the
+        // engine waits for the registered data instead of the ready.
         BIST_DATA: begin
           if (bist.rdata_valid) begin
+            // Start a slot never written from zero, so no unknown value is restored
             if (step_q == STEP_READ_ORIGINAL) begin
-              original_q <= read_contents;
+              original_q <= bist.rdata_written ? read_contents : '0;
             end else if (step_q == STEP_READ_PREVIOUS) begin
               previous_failed_q <= fold(read_contents) != previous_signature_q;
             end else if (read_contents != expected) begin
@@ -340,8 +348,8 @@ module lnc_bist
   end
 
   // Drive the test port
-  assign bist.access_valid = (state_q == BIST_ACCESS) && (step_q != STEP_END) && !step_skipped
-      && !step_retain;
+  assign bist.access_valid = ((state_q == BIST_ACCESS) && (step_q != STEP_END) && !step_skipped
+      && !step_retain) || ((state_q == BIST_DATA) && !bist.rdata_valid);
   assign bist.access_write = step_write;
   assign bist.access_slot = access_slot;
   assign bist.access_wdata = expected[WORD_W-1:0];

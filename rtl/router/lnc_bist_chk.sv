@@ -73,6 +73,18 @@ module lnc_bist_chk #(
     $error("raw access of slot %0d, which the engine did not take", access_slot);
   end
 
+  // Keep the requests known, whatever a slot held before its first write
+  a_requests_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {take_valid, take_slot, take_cancel, return_valid, retire_valid, access_valid, access_slot}
+  ) && !$isunknown(
+      {event_retired, retired, current_valid, previous_valid}
+  ))
+  else begin
+    failures++;
+    $error("slot test request unknown");
+  end
+
   a_retired_counted :
   assert property (@(posedge clk) disable iff (!rst_n) event_retired |-> $past(
       retire_valid && retire_done

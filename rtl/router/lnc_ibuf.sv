@@ -55,6 +55,8 @@ module lnc_ibuf
   logic [NVC-1:0][SLOT_AW-1:0] front_slot;
   ring_op_e [NVC-1:0] vc_ring_request;
   ring_op_e [NVC-1:0] vc_ring_op;
+  logic [NVC-1:0][INDEX_W-1:0] vc_ring_op_index;
+  logic [NVC-1:0][SLOT_AW-1:0] vc_ring_op_slot;
   logic [NVC-1:0][DEPTH_MAX-1:0] entry_on;
   logic [NVC-1:0][DEPTH_MAX-1:0] entry_free;
   logic [NVC-1:0][DEPTH_MAX-1:0][SLOT_AW-1:0] entry_slot;
@@ -73,20 +75,36 @@ module lnc_ibuf
   logic [VC_W-1:0] ring_vc;
   logic [INDEX_W-1:0] ring_index;
   logic [SLOT_AW-1:0] ring_slot;
+  logic [INDEX_W-1:0] ring_op_index;
+  logic [SLOT_AW-1:0] ring_op_slot;
   logic [NVC-1:0] vc_ring_applied;
   logic ring_applied;
   slot_state_e [SLOTS-1:0] slot_state;
   logic [SLOTS-1:0][VC_W-1:0] owner_vc;
   logic [SLOTS-1:0][INDEX_W-1:0] owner_index;
+  logic table_swap;
+  logic table_lend;
+  logic [VC_W-1:0] table_vc;
+  logic [INDEX_W-1:0] table_index;
+  logic [SLOT_AW-1:0] table_slot;
+  logic [SLOT_AW-1:0] table_old_slot;
   logic slots_exhausted;
   credit_msg_t credit_msg;
 
   // Slot sideband
+  // The sideband is written one cycle after its flit, from registers, and a
+  // read of that slot in the cycle between takes the registered word.
   logic [SIDE_W-1:0] side_q[SLOTS];
   side_t write_side;
   logic side_write_en;
   logic [SIDE_W-1:0] side_write_data;
+  logic side_pending_q;
+  logic [SLOT_AW-1:0] side_slot_q;
+  logic [SIDE_W-1:0] side_data_q;
+  logic access_side_pending;
   logic [SIDE_W-1:0] side_rdata_q;
+  logic [SLOTS-1:0] written_q;
+  logic rdata_written_q;
 
   // Write path
   head_t in_head;
@@ -139,7 +157,11 @@ module lnc_ibuf
       side_t ring_front_side;
 
       // Vote the sideband of the next front
-      assign ring_front_side = side_vote(side_q[ring_front_slot]);
+      assign ring_front_side = (side_pending_q && (side_slot_q == ring_front_slot)) ? side_vote(
+          side_data_q
+      ) : side_vote(
+          side_q[ring_front_slot]
+      );
 
       lnc_ibuf_vc #(
           .ENTRIES   (ENTRIES),
@@ -176,6 +198,8 @@ module lnc_ibuf
           .ring_index       (ring_index),
           .ring_slot        (ring_slot),
           .ring_op          (vc_ring_op[v]),
+          .ring_op_index    (vc_ring_op_index[v]),
+          .ring_op_slot     (vc_ring_op_slot[v]),
           .ring_applied     (vc_ring_applied[v]),
           .entry_on         (entry_on[v]),
           .entry_free       (entry_free[v]),
@@ -199,6 +223,8 @@ module lnc_ibuf
       // A VC without slots is never granted a free
       assign unused_free_grant = free_grant[v];
       assign vc_ring_op[v] = RING_NONE;
+      assign vc_ring_op_index[v] = '0;
+      assign vc_ring_op_slot[v] = '0;
       assign vc_ring_applied[v] = 1'b1;
       assign ivc.front_valid[v] = 1'b0;
       assign ivc.front_kind[v] = FLIT_BODY;
@@ -230,12 +256,12 @@ module lnc_ibuf
       .clk              (clk),
       .rst_n            (rst_n),
       .entry_on         (entry_on),
-      .entry_slot       (entry_slot),
       .ring_size        (ring_size),
       .ring_request     (ring_request),
       .ring_vc          (ring_vc),
       .ring_index       (ring_index),
       .ring_slot        (ring_slot),
+      .ring_op_slot     (ring_op_slot),
       .ring_applied     (ring_applied),
       .read_free_request(read_free_request),
       .free_pending     (free_pending),
@@ -259,10 +285,18 @@ module lnc_ibuf
       .fail_port        (bist.fail_port),
       .slot_state       (slot_state),
       .owner_vc         (owner_vc),
-      .owner_index      (owner_index)
+      .owner_index      (owner_index),
+      .table_swap       (table_swap),
+      .table_lend       (table_lend),
+      .table_vc         (table_vc),
+      .table_index      (table_index),
+      .table_slot       (table_slot),
+      .table_old_slot   (table_old_slot)
   );
 
   assign ring_op = vc_ring_op[ring_vc];
+  assign ring_op_index = vc_ring_op_index[ring_vc];
+  assign ring_op_slot = vc_ring_op_slot[ring_vc];
   assign ring_applied = vc_ring_applied[ring_vc];
   assign credit.msg = credit_msg;
 
@@ -319,16 +353,56 @@ module lnc_ibuf
   assign side_write_en   = in.valid || access_write_go;
   assign side_write_data = in.valid ? {SIDE_COPIES{write_side}} : bist.access_side_wdata;
 
+  // Register the sideband write
+  // The late valid then drives one enable, not one per sideband flop.
   always_ff @(posedge clk) begin
-    if (side_write_en) begin
-      side_q[ram_write_slot] <= side_write_data;
+    if (!rst_n) begin
+      side_pending_q <= 1'b0;
+    end else begin
+      side_pending_q <= side_write_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    side_slot_q <= ram_write_slot;
+    side_data_q <= side_write_data;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (side_pending_q && (side_slot_q == SLOT_AW'(s))) begin
+        side_q[s] <= side_data_q;
+      end
+    end
+  end
+
+  // Mark slots that have been written since reset
+  // A slot never written holds unknown contents, which the test engine
+  // replaces rather than restores.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (side_pending_q) begin
+      written_q[side_slot_q] <= 1'b1;
     end
   end
 
   // Read the raw sideband with the RAM word
+  // The engine holds a read until it is accepted, so the word is captured
+  // without waiting for the late read grant.
+  assign access_side_pending = side_pending_q && (side_slot_q == bist.access_slot);
+
   always_ff @(posedge clk) begin
-    if (access_read_go) begin
-      side_rdata_q <= side_q[bist.access_slot];
+    if (bist.access_valid && !bist.access_write) begin
+      side_rdata_q <= access_side_pending ? side_data_q : side_q[bist.access_slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_written_q <= 1'b0;
+    end else if (bist.access_valid && !bist.access_write) begin
+      rdata_written_q <= access_side_pending || written_q[bist.access_slot];
     end
   end
 
@@ -390,6 +464,7 @@ module lnc_ibuf
   assign bist.rdata_valid = access_read_q;
   assign bist.rdata = ram_read_data;
   assign bist.side_rdata = side_rdata_q;
+  assign bist.rdata_written = rdata_written_q;
   assign bist.corrected_valid = event_corrected;
   assign bist.corrected_slot = front_slot_q[read_vc_q];
 

@@ -25,6 +25,7 @@ module lnc_ibuf_chk
     input logic       [ NVC-1:0]              front_valid,
     input flit_kind_e [ NVC-1:0]              front_kind,
     input port_e      [ NVC-1:0]              front_port,
+    input logic       [ NVC-1:0][        1:0] front_prio,
     input logic       [ NVC-1:0]              front_switch,
     input logic       [ NVC-1:0][SLOT_AW-1:0] front_slot,
 
@@ -52,13 +53,24 @@ module lnc_ibuf_chk
     input ring_op_e               ring_op,
     input logic     [   VC_W-1:0] ring_vc,
     input logic     [INDEX_W-1:0] ring_index,
+    input logic     [INDEX_W-1:0] ring_op_index,
+    input logic     [SLOT_AW-1:0] ring_slot,
     input logic                   ring_applied,
 
-    input slot_state_e [SLOTS-1:0]              slot_state,
-    input logic        [SLOTS-1:0][   VC_W-1:0] owner_vc,
-    input logic        [SLOTS-1:0][INDEX_W-1:0] owner_index,
+    input slot_state_e [  SLOTS-1:0]              slot_state_table,
+    input logic        [  SLOTS-1:0][   VC_W-1:0] owner_vc_table,
+    input logic        [  SLOTS-1:0][INDEX_W-1:0] owner_index_table,
+    input logic                                   table_swap,
+    input logic                                   table_lend,
+    input logic        [   VC_W-1:0]              table_vc,
+    input logic        [INDEX_W-1:0]              table_index,
+    input logic        [SLOT_AW-1:0]              table_slot,
+    input logic        [SLOT_AW-1:0]              table_old_slot,
 
     input credit_msg_t               credit_msg,
+    input logic        [  SLOTS-1:0] written,
+    input logic                      port_failed,
+    input logic                      ram_write_en,
     input logic        [SLOT_AW-1:0] ram_write_slot,
     input logic                      ram_read_en,
     input logic        [SLOT_AW-1:0] ram_read_slot,
@@ -92,6 +104,26 @@ module lnc_ibuf_chk
 
   // Count failures for the testbench summary
   int unsigned failures;
+
+  // Apply the table update that the pool makes one cycle after a ring change
+  slot_state_e [SLOTS-1:0] slot_state;
+  logic [SLOTS-1:0][VC_W-1:0] owner_vc;
+  logic [SLOTS-1:0][INDEX_W-1:0] owner_index;
+
+  always_comb begin
+    slot_state  = slot_state_table;
+    owner_vc    = owner_vc_table;
+    owner_index = owner_index_table;
+    if (table_swap) begin
+      slot_state[table_slot] = SLOT_USED;
+      owner_vc[table_slot] = table_vc;
+      owner_index[table_slot] = table_index;
+      slot_state[table_old_slot] = SLOT_OUT;
+    end
+    if (table_lend) begin
+      slot_state[table_slot] = SLOT_SPARE;
+    end
+  end
 
   initial failures = 0;
 
@@ -283,9 +315,12 @@ module lnc_ibuf_chk
   end
 
   // Keep the datapath on used slots
+  // A write that meets the swap of its entry goes to the new slot
   a_write_used_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid |-> slot_state[ram_write_slot] == SLOT_USED)
+      in_valid |-> slot_state[ram_write_slot] == SLOT_USED
+        || (ring_op == RING_SWAP && in_vc == ring_vc && ram_write_slot == ring_slot
+          && write_index[ring_vc] == ring_op_index))
   else begin
     failures++;
     $error("datapath write to slot %0d, which is not in service", ram_write_slot);
@@ -302,7 +337,7 @@ module lnc_ibuf_chk
   a_write_not_on_changed_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && ring_applied && (ring_op == RING_SWAP || ring_op == RING_REMOVE)
-        |-> ram_write_slot != entry_slot[ring_vc][ring_index])
+        |-> ram_write_slot != entry_slot[ring_vc][ring_op_index])
   else begin
     failures++;
     $error("write lands on slot %0d while it is taken out", ram_write_slot);
@@ -311,17 +346,18 @@ module lnc_ibuf_chk
   // Change only entries that hold no flit
   a_ring_remove_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ring_op == RING_REMOVE |-> entry_free[ring_vc][ring_index] && ring_size[ring_vc] > 1)
+      ring_op == RING_REMOVE |-> entry_free[ring_vc][ring_op_index] && ring_size[ring_vc] > 1)
   else begin
     failures++;
     $error("ring remove of an entry in use");
   end
 
+  // The write entry holds no flit unless the ring is full
   a_ring_swap_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ring_op == RING_SWAP |-> entry_free[ring_vc][ring_index]
-        || (pointer_empty[ring_vc] && ring_size[ring_vc] == DEPTH_W'(1)
-          && entry_on[ring_vc][ring_index]))
+      ring_op == RING_SWAP |-> entry_free[ring_vc][ring_op_index]
+        || (entry_on[ring_vc][ring_op_index] && write_index[ring_vc] == ring_op_index
+          && count[ring_vc] != ring_size[ring_vc]))
   else begin
     failures++;
     $error("ring swap of an entry in use");
@@ -342,6 +378,60 @@ module lnc_ibuf_chk
   else begin
     failures++;
     $error("ring skip on a VC that is not parked on the entry");
+  end
+
+  // Keep unwritten slots away from control
+  // Sideband flops and RAM words are not reset, so a slot that was never
+  // written holds unknown values. Only written slots may reach the front or
+  // the read port, and every output that steers another unit stays known.
+  logic [SLOTS-1:0] written_model_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_model_q <= '0;
+    end else if (ram_write_en) begin
+      written_model_q[ram_write_slot] <= 1'b1;
+    end
+  end
+
+  a_written_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> written == $past(
+      written_model_q
+  ))
+  else begin
+    failures++;
+    $error("written flags of the slots differ from the writes");
+  end
+
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_grant |-> written_model_q[ram_read_slot])
+  else begin
+    failures++;
+    $error("datapath read of slot %0d, which was never written", ram_read_slot);
+  end
+
+  for (genvar v = 0; v < NVC; v++) begin : g_front_written
+    a_front_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        front_valid[v] |-> written_model_q[front_slot[v]])
+    else begin
+      failures++;
+      $error("front of VC %0d is slot %0d, which was never written", v, front_slot[v]);
+    end
+  end
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {front_valid, front_kind, front_port, front_prio, front_switch, front_slot, vc_room, held_none}
+  ) && !$isunknown(
+      {credit_msg, depth, count, ring_size, flag_error, port_failed, slot_state, written}
+  ))
+  else begin
+    failures++;
+    $error("control output of the pool unknown");
   end
 
   // Check inputs

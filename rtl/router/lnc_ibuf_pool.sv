@@ -16,14 +16,14 @@ module lnc_ibuf_pool
     input logic clk,
     input logic rst_n,
 
-    input logic [NVC-1:0][DEPTH_MAX-1:0]              entry_on,
-    input logic [NVC-1:0][DEPTH_MAX-1:0][SLOT_AW-1:0] entry_slot,
-    input logic [NVC-1:0][  DEPTH_W-1:0]              ring_size,
+    input logic [NVC-1:0][DEPTH_MAX-1:0] entry_on,
+    input logic [NVC-1:0][  DEPTH_W-1:0] ring_size,
 
     output ring_op_e               ring_request,
     output logic     [   VC_W-1:0] ring_vc,
     output logic     [INDEX_W-1:0] ring_index,
     output logic     [SLOT_AW-1:0] ring_slot,
+    input  logic     [SLOT_AW-1:0] ring_op_slot,
     input  logic                   ring_applied,
 
     input  logic        [NVC-1:0]              read_free_request,
@@ -48,25 +48,35 @@ module lnc_ibuf_pool
     output logic               slots_exhausted,
     input  logic               fail_port,
 
-    output slot_state_e [SLOTS-1:0]              slot_state,
-    output logic        [SLOTS-1:0][   VC_W-1:0] owner_vc,
-    output logic        [SLOTS-1:0][INDEX_W-1:0] owner_index
+    output slot_state_e [  SLOTS-1:0]              slot_state,
+    output logic        [  SLOTS-1:0][   VC_W-1:0] owner_vc,
+    output logic        [  SLOTS-1:0][INDEX_W-1:0] owner_index,
+    output logic                                   table_swap,
+    output logic                                   table_lend,
+    output logic        [   VC_W-1:0]              table_vc,
+    output logic        [INDEX_W-1:0]              table_index,
+    output logic        [SLOT_AW-1:0]              table_slot,
+    output logic        [SLOT_AW-1:0]              table_old_slot
 );
 
   localparam int unsigned ENTRIES_TOTAL = pool_entries(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
   localparam int unsigned TREE_LEAVES = 1 << $clog2(NVC);
   localparam int unsigned RING_VCS = count_ring_vcs();
 
-  typedef enum logic [3:0] {
-    SEQ_IDLE,
-    SEQ_DECIDE,
-    SEQ_SWAP,
-    SEQ_SHRINK,
-    SEQ_CANCEL,
-    SEQ_REMOVE,
-    SEQ_INSERT,
-    SEQ_GROW,
-    SEQ_DONE
+  // Encode the sequencer one-hot, so that the ring request to every VC is one
+  // state bit and a VC number compare.
+  typedef enum logic [10:0] {
+    SEQ_IDLE    = 11'b000_0000_0001,
+    SEQ_DECIDE  = 11'b000_0000_0010,
+    SEQ_SWAP    = 11'b000_0000_0100,
+    SEQ_SHRINK  = 11'b000_0000_1000,
+    SEQ_CANCEL  = 11'b000_0001_0000,
+    SEQ_REMOVE  = 11'b000_0010_0000,
+    SEQ_INSERT  = 11'b000_0100_0000,
+    SEQ_GROW    = 11'b000_1000_0000,
+    SEQ_DONE    = 11'b001_0000_0000,
+    SEQ_SWAPPED = 11'b010_0000_0000,
+    SEQ_LENT    = 11'b100_0000_0000
   } seq_state_e;
 
   typedef struct packed {
@@ -132,12 +142,6 @@ module lnc_ibuf_pool
   localparam depths_t NOMINAL = nominal_depths();
 
   // Pick the better of two candidates; the lower VC wins a tie
-  function automatic candidate_t pick_deeper(candidate_t low, candidate_t high);
-    if (!high.valid) return low;
-    if (!low.valid) return high;
-    return (high.depth > low.depth) ? high : low;
-  endfunction
-
   function automatic candidate_t pick_shallower(candidate_t low, candidate_t high);
     if (!high.valid) return low;
     if (!low.valid) return high;
@@ -145,17 +149,6 @@ module lnc_ibuf_pool
   endfunction
 
   // Reduce candidates as a tree
-  function automatic candidate_t deepest_tree(candidate_t [TREE_LEAVES-1:0] leaves);
-    candidate_t [TREE_LEAVES-1:0] level;
-    level = leaves;
-    for (int unsigned width = TREE_LEAVES / 2; width >= 1; width /= 2) begin
-      for (int unsigned k = 0; k < width; k++) begin
-        level[k] = pick_deeper(level[2*k], level[2*k+1]);
-      end
-    end
-    return level[0];
-  endfunction
-
   function automatic candidate_t shallowest_tree(candidate_t [TREE_LEAVES-1:0] leaves);
     candidate_t [TREE_LEAVES-1:0] level;
     level = leaves;
@@ -185,7 +178,6 @@ module lnc_ibuf_pool
   logic [VC_W-1:0] target_vc_q;
   logic [INDEX_W-1:0] target_index_q;
   logic [SLOT_AW-1:0] target_slot_q;
-  logic lending_q;
   logic skipped_q;
   logic exhausted_q;
   logic [SLOT_AW:0] retired_q;
@@ -200,23 +192,19 @@ module lnc_ibuf_pool
   logic [NVC-1:0] release_grant;
   logic release_any;
   logic grow_go;
-  logic [NVC-1:0] shrink_sent;
+  logic shrink_sent;
   logic [NVC-1:0] shrink_armed;
 
   // Decision inputs
   slot_state_e command_state;
   logic [VC_W-1:0] command_vc;
   logic [INDEX_W-1:0] command_index;
-  candidate_t [TREE_LEAVES-1:0] donor_leaves;
+  logic [NVC-1:0] lender;
   candidate_t [TREE_LEAVES-1:0] grow_leaves;
-  candidate_t donor;
-  candidate_t donor_q;
   candidate_t grow_q;
   logic [INDEX_W-1:0] grow_index_q;
   candidate_t grow;
   logic [INDEX_W-1:0] grow_index;
-  logic [INDEX_W-1:0] donor_index;
-  logic [SLOT_AW-1:0] target_entry_slot;
 
   // Find the lowest free spare
   always_comb begin
@@ -234,22 +222,20 @@ module lnc_ibuf_pool
   assign command_vc = owner_vc_q[command_slot_q];
   assign command_index = owner_index_q[command_slot_q];
 
-  // Find a donor VC and a VC to grow
+  // Find the VCs that can lend a slot and a VC to grow
   always_comb begin
     for (int unsigned v = 0; v < TREE_LEAVES; v++) begin
-      donor_leaves[v] = '0;
-      grow_leaves[v]  = '0;
+      grow_leaves[v] = '0;
       if (v < NVC) begin
-        donor_leaves[v].valid = (depth_q[v] >= DEPTH_W'(2));
-        donor_leaves[v].vc = VC_W'(v);
-        donor_leaves[v].depth = depth_q[v];
         grow_leaves[v].valid = (ring_size[v] < NOMINAL[v]);
         grow_leaves[v].vc = VC_W'(v);
         grow_leaves[v].depth = ring_size[v];
       end
     end
-    donor = deepest_tree(donor_leaves);
-    grow  = shallowest_tree(grow_leaves);
+    grow = shallowest_tree(grow_leaves);
+    for (int unsigned v = 0; v < NVC; v++) begin
+      lender[v] = depth_q[v] >= DEPTH_W'(2);
+    end
   end
 
   // Pick the lowest missing entry of the VC to grow
@@ -267,41 +253,28 @@ module lnc_ibuf_pool
   // least one cycle after its last step, so a candidate one cycle old is exact.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      donor_q <= '0;
       grow_q <= '0;
       grow_index_q <= '0;
     end else begin
-      donor_q <= donor;
       grow_q <= grow;
       grow_index_q <= grow_index;
     end
   end
 
-  // Pick the highest entry of the donor VC
-  always_comb begin
-    donor_index = '0;
-    for (int unsigned i = 0; i < DEPTH_MAX; i++) begin
-      if (entry_on[target_vc_q][i]) begin
-        donor_index = INDEX_W'(i);
-      end
-    end
-  end
-
   // Request the ring change of the current step
   // The VC applies it in a cycle its entry allows and reports when it did.
-  assign target_entry_slot = entry_slot[target_vc_q][target_index_q];
-
   always_comb begin
     ring_request = RING_NONE;
     ring_vc = target_vc_q;
     ring_index = target_index_q;
     ring_slot = target_slot_q;
-    case (seq_q)
-      SEQ_SWAP: ring_request = RING_SWAP;
-      SEQ_REMOVE: ring_request = RING_REMOVE;
-      SEQ_INSERT: ring_request = RING_INSERT;
-      default: ;
-    endcase
+    if ((seq_q & SEQ_SWAP) != '0) begin
+      ring_request = RING_SWAP;
+    end else if ((seq_q & SEQ_REMOVE) != '0) begin
+      ring_request = RING_REMOVE;
+    end else if ((seq_q & SEQ_INSERT) != '0) begin
+      ring_request = RING_INSERT;
+    end
   end
 
   // Run service commands
@@ -313,7 +286,6 @@ module lnc_ibuf_pool
       target_vc_q <= '0;
       target_index_q <= '0;
       target_slot_q <= '0;
-      lending_q <= 1'b0;
       skipped_q <= 1'b0;
       exhausted_q <= 1'b0;
       retired_q <= '0;
@@ -362,17 +334,11 @@ module lnc_ibuf_pool
               end else if (command_state == SLOT_USED) begin
                 target_vc_q <= command_vc;
                 target_index_q <= command_index;
-                lending_q <= 1'b0;
                 if (spare_any) begin
                   target_slot_q <= spare_lowest;
                   seq_q <= SEQ_SWAP;
-                end else if (depth_q[command_vc] >= DEPTH_W'(2)) begin
-                  shrink_pending_q[command_vc] <= 1'b1;
-                  seq_q <= SEQ_SHRINK;
-                end else if (donor_q.valid) begin
-                  shrink_pending_q[donor_q.vc] <= 1'b1;
-                  target_vc_q <= donor_q.vc;
-                  lending_q <= 1'b1;
+                end else if (|lender) begin
+                  shrink_pending_q <= lender;
                   seq_q <= SEQ_SHRINK;
                 end else begin
                   skipped_q <= 1'b1;
@@ -417,42 +383,34 @@ module lnc_ibuf_pool
         end
 
         // Wait for the SHRINK in the message register
+        // The first VC that frees a slot lends it.
         SEQ_SHRINK: begin
-          if (shrink_sent[target_vc_q]) begin
-            if (lending_q) begin
-              target_index_q <= donor_index;
-            end
+          if (shrink_sent) begin
+            target_vc_q <= credit_q.vc;
             seq_q <= SEQ_REMOVE;
           end else if (take_cancel) begin
             skipped_q <= 1'b1;
-            shrink_pending_q[target_vc_q] <= 1'b0;
+            shrink_pending_q <= '0;
             seq_q <= SEQ_CANCEL;
           end
         end
 
         // Give the credit back if the SHRINK left in the cycle of the cancel
         SEQ_CANCEL: begin
-          if (shrink_sent[target_vc_q]) begin
+          if (shrink_sent) begin
             grow_pending_q <= 1'b1;
-            grow_vc_q <= target_vc_q;
+            grow_vc_q <= credit_q.vc;
             seq_q <= SEQ_GROW;
           end else begin
             seq_q <= SEQ_DONE;
           end
         end
 
-        // Free the removed entry's slot, as a spare when it comes from a donor VC
+        // Make the lent slot a spare and decide the take again
         SEQ_REMOVE: begin
           if (ring_applied) begin
-            if (lending_q) begin
-              state_q[target_entry_slot] <= SLOT_SPARE;
-              spare_valid_q[0] <= 1'b1;
-              spare_slot_q[0] <= target_entry_slot;
-              seq_q <= SEQ_DECIDE;
-            end else begin
-              state_q[target_entry_slot] <= SLOT_OUT;
-              seq_q <= SEQ_DONE;
-            end
+            target_slot_q <= ring_op_slot;
+            seq_q <= SEQ_LENT;
           end else if (take_cancel) begin
             skipped_q <= 1'b1;
             grow_pending_q <= 1'b1;
@@ -461,22 +419,36 @@ module lnc_ibuf_pool
           end
         end
 
+        SEQ_LENT: begin
+          state_q[target_slot_q] <= SLOT_SPARE;
+          spare_valid_q[0] <= 1'b1;
+          spare_slot_q[0] <= target_slot_q;
+          seq_q <= SEQ_DECIDE;
+        end
+
         SEQ_SWAP: begin
           if (ring_applied) begin
-            state_q[target_slot_q] <= SLOT_USED;
-            owner_vc_q[target_slot_q] <= target_vc_q;
-            owner_index_q[target_slot_q] <= target_index_q;
-            state_q[command_slot_q] <= SLOT_OUT;
-            for (int unsigned k = 0; k < SPARE_SLOTS; k++) begin
-              if (spare_valid_q[k] && (spare_slot_q[k] == target_slot_q)) begin
-                spare_valid_q[k] <= 1'b0;
-              end
-            end
-            seq_q <= SEQ_DONE;
+            seq_q <= SEQ_SWAPPED;
           end else if (take_cancel) begin
             skipped_q <= 1'b1;
             seq_q <= SEQ_DONE;
           end
+        end
+
+        // Update the slot table the cycle after the ring change
+        // The late write valid then reaches one state flop instead of the
+        // table. No command reads the table in between.
+        SEQ_SWAPPED: begin
+          state_q[target_slot_q] <= SLOT_USED;
+          owner_vc_q[target_slot_q] <= target_vc_q;
+          owner_index_q[target_slot_q] <= target_index_q;
+          state_q[command_slot_q] <= SLOT_OUT;
+          for (int unsigned k = 0; k < SPARE_SLOTS; k++) begin
+            if (spare_valid_q[k] && (spare_slot_q[k] == target_slot_q)) begin
+              spare_valid_q[k] <= 1'b0;
+            end
+          end
+          seq_q <= SEQ_DONE;
         end
 
         SEQ_INSERT: begin
@@ -504,8 +476,8 @@ module lnc_ibuf_pool
       endcase
 
       // Settle credit side effects
-      if (credit_q.op == CREDIT_SHRINK) begin
-        shrink_pending_q[credit_q.vc] <= 1'b0;
+      if (shrink_sent) begin
+        shrink_pending_q <= '0;
       end
       if (grow_go) begin
         grow_pending_q <= 1'b0;
@@ -543,13 +515,15 @@ module lnc_ibuf_pool
     end
   end
 
-  // Withhold one credit per SHRINK
-  // The pending flag clears from the message register, off the grant path, so
-  // a SHRINK in the register masks its flag for the cycle until then.
+  // Withhold one credit per take
+  // Every VC that can lend is armed, and the first freed credit among them
+  // becomes the SHRINK. The flags clear from the message register, off the
+  // grant path, so a SHRINK in the register masks them for the cycle until then.
+  assign shrink_sent = credit_q.op == CREDIT_SHRINK;
+
   always_comb begin
     for (int unsigned v = 0; v < NVC; v++) begin
-      shrink_sent[v]  = (credit_q.op == CREDIT_SHRINK) && (credit_q.vc == VC_W'(v));
-      shrink_armed[v] = shrink_pending_q[v] && !shrink_sent[v];
+      shrink_armed[v] = shrink_pending_q[v] && !shrink_sent;
     end
   end
 
@@ -598,5 +572,13 @@ module lnc_ibuf_pool
   assign slot_state = state_q;
   assign owner_vc = owner_vc_q;
   assign owner_index = owner_index_q;
+
+  // Show the table update of the next edge to the checker
+  assign table_swap = (seq_q & SEQ_SWAPPED) != '0;
+  assign table_lend = (seq_q & SEQ_LENT) != '0;
+  assign table_vc = target_vc_q;
+  assign table_index = target_index_q;
+  assign table_slot = target_slot_q;
+  assign table_old_slot = command_slot_q;
 
 endmodule

@@ -45,6 +45,8 @@ module lnc_ibuf_vc
     input  logic     [INDEX_W-1:0] ring_index,
     input  logic     [SLOT_AW-1:0] ring_slot,
     output ring_op_e               ring_op,
+    output logic     [INDEX_W-1:0] ring_op_index,
+    output logic     [SLOT_AW-1:0] ring_op_slot,
     output logic                   ring_applied,
 
     output logic [DEPTH_MAX-1:0]              entry_on,
@@ -103,11 +105,18 @@ module lnc_ibuf_vc
   logic tail_held_q;
   index_t insert_after;
   index_t insert_before;
-  logic skip;
   index_t op_index;
-  logic target_free;
-  logic target_parked;
-  logic target_alone;
+  logic [ENTRIES-1:0] removable;
+  index_t remove_index;
+  index_t remove_index_q;
+  logic remove_go;
+  logic insert_go;
+  index_t write_next;
+  logic full_after_write;
+  logic target_empty;
+  logic swap_go;
+  logic swap_write;
+  logic [SLOT_AW-1:0] write_slot_now;
   logic rewinding;
   logic read_held;
   logic read_deferred;
@@ -153,29 +162,46 @@ module lnc_ibuf_vc
   front_t front_d;
 
   // Decide the ring change
-  // An entry may change only while it holds no flit and is not the write entry.
-  // An empty VC parked on the entry is stepped past it first. A VC with one entry
-  // is always parked on it, so its swap waits only for a cycle without a write.
-  assign op_index = index_t'(ring_index);
-  assign target_free = on_q[op_index] && !occupied_q[op_index] && (write_q != op_index);
-  assign target_parked = pointer_empty && (write_q == op_index);
-  assign target_alone = pointer_empty && (ring_size_q == DEPTH_W'(1));
+  // A swap waits only until its entry holds no flit. When the entry is the
+  // write entry, a write in the same cycle goes to the new slot, so the swap
+  // never waits for the late write valid. A removal gives up the lowest entry
+  // that held no flit and was not the write entry in the cycle before, if it
+  // still is free, so that the slot it frees comes from a register.
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      removable[i] = on_q[i] && !occupied_q[i] && (write_q != index_t'(i));
+    end
+    remove_index = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (removable[i]) remove_index = index_t'(i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      remove_index_q <= '0;
+    end else begin
+      remove_index_q <= remove_index;
+    end
+  end
+
+  assign op_index = (ring_request == RING_REMOVE) ? remove_index_q : index_t'(ring_index);
+  assign target_empty = on_q[op_index] && !occupied_q[op_index];
+  assign swap_go = (ring_request == RING_SWAP) && target_empty;
+  assign swap_write = swap_go && (write_q == op_index);
+  assign write_slot_now = swap_write ? ring_slot : map_q[write_q];
 
   always_comb begin
     ring_op = RING_NONE;
     case (ring_request)
       RING_SWAP: begin
-        if (target_free || (target_alone && !write_valid)) begin
+        if (swap_go) begin
           ring_op = RING_SWAP;
-        end else if (target_parked && !write_valid) begin
-          ring_op = RING_SKIP;
         end
       end
       RING_REMOVE: begin
-        if (target_free) begin
+        if (remove_go) begin
           ring_op = RING_REMOVE;
-        end else if (target_parked && !write_valid) begin
-          ring_op = RING_SKIP;
         end
       end
       RING_INSERT: begin
@@ -185,6 +211,15 @@ module lnc_ibuf_vc
     endcase
   end
 
+  // Decide removals and inserts from registers only
+  // Neither waits for the write valid, so the ring links and the pointers
+  // that follow them do not wait for it either.
+  assign remove_go = (ring_request == RING_REMOVE) && removable[remove_index_q]
+      && (ring_size_q > DEPTH_W'(1));
+  assign insert_go = ring_request == RING_INSERT;
+
+  assign ring_op_index = INDEX_W'(op_index);
+  assign ring_op_slot = map_q[op_index];
   assign ring_applied = (ring_op == ring_request);
 
   // Update ring links
@@ -196,29 +231,39 @@ module lnc_ibuf_vc
     insert_after = write_valid ? write_q : prev_q[write_q];
     insert_before = write_valid ? next_q[write_q] : write_q;
     ring_size_d = ring_size_q;
-    case (ring_op)
-      RING_SWAP: begin
-        map_d[op_index] = ring_slot;
-      end
-      RING_REMOVE: begin
-        next_d[prev_q[op_index]] = next_q[op_index];
-        prev_d[next_q[op_index]] = prev_q[op_index];
-        on_d[op_index] = 1'b0;
-        ring_size_d = ring_size_q - 1'b1;
-      end
-      // Link the new entry in as the write entry, so it is never inside the occupied run
-      RING_INSERT: begin
-        next_d[insert_after] = op_index;
-        prev_d[op_index] = insert_after;
-        next_d[op_index] = insert_before;
-        prev_d[insert_before] = op_index;
-        on_d[op_index] = 1'b1;
-        map_d[op_index] = ring_slot;
-        ring_size_d = ring_size_q + 1'b1;
-      end
-      default: ;
-    endcase
+    if (swap_go) begin
+      map_d[op_index] = ring_slot;
+    end
+    if (remove_go) begin
+      next_d[prev_q[op_index]] = next_q[op_index];
+      prev_d[next_q[op_index]] = prev_q[op_index];
+      on_d[op_index] = 1'b0;
+      ring_size_d = ring_size_q - 1'b1;
+    end
+
+    // Link the new entry in as the write entry, so it is never inside the occupied run
+    if (insert_go) begin
+      next_d[insert_after] = op_index;
+      prev_d[op_index] = insert_after;
+      next_d[op_index] = insert_before;
+      prev_d[insert_before] = op_index;
+      on_d[op_index] = 1'b1;
+      map_d[op_index] = ring_slot;
+      ring_size_d = ring_size_q + 1'b1;
+    end
   end
+
+  // Form the write pointer after a write without the write valid
+  // A write never meets an insert's link change here, because an insert makes
+  // the new entry the write entry.
+  always_comb begin
+    write_next = next_q[write_q];
+    if (remove_go && (prev_q[op_index] == write_q)) begin
+      write_next = next_q[op_index];
+    end
+  end
+
+  assign full_after_write = write_next == base_q;
 
   // Classify the read
   // A read frees its slot at once only when nothing older waits for a free and
@@ -233,18 +278,11 @@ module lnc_ibuf_vc
   assign free = free_grant;
 
   // Step pointers
-  assign skip = (ring_op == RING_SKIP);
-
   always_comb begin
     base_d = base_q;
     held_start_d = held_start_q;
     read_d = read_q;
     write_d = write_q;
-    if (skip) begin
-      base_d  = next_q[base_q];
-      read_d  = next_q[read_q];
-      write_d = next_q[write_q];
-    end
     if (read_held && (held_q == '0)) begin
       held_start_d = read_q;
     end
@@ -257,9 +295,9 @@ module lnc_ibuf_vc
       base_d = next_d[base_q];
     end
     if (write_valid) begin
-      write_d = next_d[write_q];
+      write_d = write_next;
     end
-    if (ring_op == RING_INSERT) begin
+    if (insert_go) begin
       write_d = op_index;
       if ((unread_q == '0) && !write_valid) begin
         read_d = op_index;
@@ -272,10 +310,10 @@ module lnc_ibuf_vc
 
   // Track the runs, full flag and occupancy
   always_comb begin
-    if (ring_op == RING_INSERT) begin
+    if (insert_go) begin
       full_d = 1'b0;
     end else if (write_valid && !free) begin
-      full_d = (write_d == base_q);
+      full_d = full_after_write;
     end else if (free && !write_valid) begin
       full_d = 1'b0;
     end else begin
@@ -398,7 +436,7 @@ module lnc_ibuf_vc
         new_side.route_switch = write_switch;
         new_side.qos = write_qos;
         new_side.age = write_age;
-        new_slot = map_q[write_q];
+        new_slot = write_slot_now;
       end else begin
         new_side = ring_front_side;
         new_slot = ring_front_slot;
@@ -481,7 +519,7 @@ module lnc_ibuf_vc
   assign front_prio   = prio_q;
   assign front_switch = route_switch_q;
   assign front_slot   = front_slot_q;
-  assign write_slot   = map_q[write_q];
+  assign write_slot   = write_slot_now;
   assign held_none    = (held_q == '0) && (releasing_q == '0);
   assign room         = room_q;
 
@@ -492,7 +530,7 @@ module lnc_ibuf_vc
     entry_slot = '0;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       entry_on[i]   = on_q[i];
-      entry_free[i] = on_q[i] && !occupied_q[i] && (write_q != index_t'(i));
+      entry_free[i] = removable[i];
       entry_slot[i] = map_q[i];
     end
   end
