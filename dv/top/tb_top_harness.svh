@@ -224,9 +224,13 @@
     assign port.pslverr = s_apb_pslverr[t];
   end
 
+  // Name the build parameters by package, since tb_top_bist_pkg declares FLIT_W as well
   lnc_mesh_axi #(
       .MESH_X  (MESH_X),
       .MESH_Y  (MESH_Y),
+      .FLIT_W  (tb_top_pkg::FLIT_W),
+      .NUM_VC  (tb_top_pkg::NORMAL_VCS),
+      .VC_DEPTH(tb_top_pkg::NORMAL_DEPTH),
       .ADDR_W  (ADDR_W),
       .TILE_LSB(TILE_LSB)
   ) dut (

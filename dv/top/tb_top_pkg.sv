@@ -6,6 +6,15 @@
 `ifndef TB_TOP_MESH_Y
 `define TB_TOP_MESH_Y 4
 `endif
+`ifndef TB_TOP_FLIT_W
+`define TB_TOP_FLIT_W 256
+`endif
+`ifndef TB_TOP_NUM_VC
+`define TB_TOP_NUM_VC 2
+`endif
+`ifndef TB_TOP_VC_DEPTH
+`define TB_TOP_VC_DEPTH 8
+`endif
 
 package tb_top_pkg;
 
@@ -17,12 +26,26 @@ package tb_top_pkg;
   localparam int unsigned BUS_BYTES = 8;
   localparam int unsigned BUS_MASK = BUS_BYTES - 1;
   localparam int unsigned PAGE_BYTES = 4096;
-  localparam int unsigned OWNER_W = NT > 16 ? 6 : 4;
+  localparam int unsigned OWNER_W = NT > 64 ? 8 : NT > 16 ? 6 : 4;
   localparam int unsigned OFFSET_W = 28 - OWNER_W;
-  localparam int unsigned PAGES_PER_AREA = NT > 16 ? 64 : 256;
-  localparam int unsigned FLIT_W = lnc_pkg::FLIT_W_DEFAULT;
+  localparam int unsigned PAGES_PER_AREA = NT > 64 ? 16 : NT > 16 ? 64 : 256;
+
+  // Build parameters, set by the file list
+  // The VC names differ from NUM_VC and VC_DEPTH because tb_top_bist also imports
+  // tb_top_bist_pkg, which declares those.
+  localparam int unsigned FLIT_W = `TB_TOP_FLIT_W;
+  localparam int unsigned NORMAL_VCS = `TB_TOP_NUM_VC;
+  localparam int unsigned NORMAL_DEPTH = `TB_TOP_VC_DEPTH;
+  localparam int unsigned RECOVERY_VCS = lnc_pkg::NUM_RVC_DEFAULT;
+  localparam int unsigned RECOVERY_DEPTH = lnc_pkg::RVC_DEPTH_DEFAULT;
   localparam int unsigned LINK_W = lnc_pkg::link_word_w(FLIT_W);
-  localparam int unsigned LONGEST_PACKET = 87;
+
+  // Longest packet in flits, a 256-beat write with its strobes
+  localparam int unsigned LONGEST_PACKET = FLIT_W == 64 ? 515 : FLIT_W == 128 ? 258 : FLIT_W == 256 ? 87 : 38;
+
+  // The tile field covers every coordinate of a 16-wide mesh, so an address outside it exists
+  // only in a narrower dimension.
+  localparam bit OUTSIDE_EXISTS = MESH_X < 16 || MESH_Y < 16;
 
   typedef bit [ADDR_W-1:0] addr_t;
 
@@ -36,7 +59,7 @@ package tb_top_pkg;
   localparam bit [1:0] BURST_WRAP = 2'd2;
 
   // Address areas inside a tile, offset bits 31:28
-  // Bits 27:24 (27:22 above 16 tiles) name the initiator that owns the area, so a request seen at a
+  // Bits 27:24 (27:22 above 16 tiles, 27:20 above 64) name the initiator that owns the area, so a request seen at a
   // target port tells its source.
   typedef enum bit [3:0] {
     AREA_PATTERN = 4'h0,

@@ -31,6 +31,9 @@ package tb_top_test_pkg;
   localparam bit [11:0] REG_INT_ENABLE = 12'h144;
 
   localparam bit [31:0] SHORT_ROUTE_CFG = 32'h0010_2620;
+
+  // Tile whose FAULT_SET the register test writes
+  localparam int FAULT_TILE = 5 % NT;
   localparam string COUNTER_NAMES[8] = '{"CNT_CRC_ERROR", "CNT_REPLAY", "CNT_CORRECTED", "CNT_POISONED",
                                          "CNT_LINK_DEATH", "CNT_DECERR", "CNT_SLVERR", "CNT_TIMEOUT"};
 
@@ -443,11 +446,10 @@ package tb_top_test_pkg;
     function axi_txn make_outside(int source, bit write);
       axi_txn txn = shaped(source, write);
       bit [3:0] x = 4'($urandom_range(0, 15));
-      bit [3:0] y = 4'($urandom_range(MESH_Y, 15));
-      if (chance(50)) begin
-        x = 4'($urandom_range(MESH_X, 15));
-        y = 4'($urandom_range(0, 15));
-      end
+      bit [3:0] y = 4'($urandom_range(0, 15));
+      if (!OUTSIDE_EXISTS) $fatal(1, "no tile field lies outside a %0d x %0d mesh", MESH_X, MESH_Y);
+      if (MESH_Y < 16 && (MESH_X == 16 || chance(50))) y = 4'($urandom_range(MESH_Y, 15));
+      else x = 4'($urandom_range(MESH_X, 15));
       txn.addr = make_addr({y, x}, AREA_DATA, source, $urandom_range(0, PAGES_PER_AREA - 1), txn.pick_offset(1));
       if (write) txn.fill_data();
       return txn;
@@ -522,9 +524,10 @@ package tb_top_test_pkg;
       int target = random_target(source);
       int unsigned choice = $urandom_range(0, 99);
       if (model.tile_dead[source]) return make(source, $urandom_range(0, NT - 1), AREA_DATA, chance(50));
+      if (target < 0 && !OUTSIDE_EXISTS && model.round_trip(source, source)) return make(source, source, AREA_DATA, chance(50));
       if (target < 0) return make_outside(source, chance(50));
       if (with_errors && choice < 3) return make(source, target, chance(50) ? AREA_SLVERR : AREA_DECERR, chance(50));
-      if (with_errors && choice < 5) return make_outside(source, chance(50));
+      if (with_errors && choice < 5 && OUTSIDE_EXISTS) return make_outside(source, chance(50));
       if (choice < 45) return make(source, target, AREA_DATA, 1);
       if (choice < 75) return make(source, target, AREA_DATA, 0);
       return make(source, target, AREA_PATTERN, 0);
@@ -707,13 +710,24 @@ package tb_top_test_pkg;
       string test = name;
 
       // Every transaction ends by NI_TIMEOUT, so a long silence in the fault tests is a hang
+      // After a timeout the NI holds new requests to that tile for up to two drain bounds and the
+      // errored tag for up to three, so the limit covers three drain bounds past NI_TIMEOUT.
       if (name.substr(0, 2) == "uc1" || name.substr(0, 2) == "uc3") begin
-        env.stall_limit = 8000;
+        env.stall_limit = 3 * env.drain_bound() + 32'h1000 + 64;
+        if (env.stall_limit < 8000) env.stall_limit = 8000;
         env.report_every = 1000;
       end
-      if (test.len() > 4 && test.substr(test.len() - 4, test.len() - 1) == "_8x8") begin
-        test = test.substr(0, test.len() - 5);
-        if (MESH_X != 8 || MESH_Y != 8) $fatal(1, "test top_%s needs the 8 x 8 build", name);
+
+      // Report often on the large meshes, which simulate slowly
+      if (NT > 16) env.report_every = 1000;
+
+      // Drop the suffix that names the build's size, as in uc1_kill_8x8; another size stays in the name
+      // and fails as an unknown test
+      begin
+        string size = $sformatf("_%0dx%0d", MESH_X, MESH_Y);
+        if (test.len() > size.len() && test.substr(test.len() - size.len(), test.len() - 1) == size) begin
+          test = test.substr(0, test.len() - size.len() - 1);
+        end
       end
       env.start();
       case (test)
@@ -740,7 +754,7 @@ package tb_top_test_pkg;
         "uc1_kill": uc1_kill();
         "uc3_crc", "uc3_crc_long": uc3_crc();
         "uc3_cut": uc3_cut();
-        default: $fatal(1, "unknown test %s", name);
+        default: $fatal(1, "unknown test %s on the %0d x %0d build", name, MESH_X, MESH_Y);
       endcase
       env.finish();
     endtask
@@ -1186,14 +1200,14 @@ package tb_top_test_pkg;
       env.tile_reset(0);
       env.wait_mesh(20);
       env.reg_check(0, REG_NI_TIMEOUT, 32'h1234, "NI_TIMEOUT after a tile reset");
-      env.reg_write(5, REG_FAULT_SET, 32'hFFFF_FFFF);
-      env.reg_check(5, REG_FAULT_SET, 32'h0000_000F, "FAULT_SET");
-      env.reg_check(5, REG_FAULT_MAP, fault_map_reset(5) | 32'h00F0_0000, "FAULT_MAP after FAULT_SET");
+      env.reg_write(FAULT_TILE, REG_FAULT_SET, 32'hFFFF_FFFF);
+      env.reg_check(FAULT_TILE, REG_FAULT_SET, 32'h0000_000F, "FAULT_SET");
+      env.reg_check(FAULT_TILE, REG_FAULT_MAP, fault_map_reset(FAULT_TILE) | 32'h00F0_0000, "FAULT_MAP after FAULT_SET");
       env.mesh_reset(20);
       env.wait_mesh(20);
       env.reg_check(0, REG_NI_TIMEOUT, 32'h1000, "NI_TIMEOUT after a mesh reset");
-      env.reg_check(5, REG_FAULT_SET, 32'h0, "FAULT_SET after a mesh reset");
-      env.reg_check(5, REG_FAULT_MAP, fault_map_reset(5), "FAULT_MAP after a mesh reset");
+      env.reg_check(FAULT_TILE, REG_FAULT_SET, 32'h0, "FAULT_SET after a mesh reset");
+      env.reg_check(FAULT_TILE, REG_FAULT_MAP, fault_map_reset(FAULT_TILE), "FAULT_MAP after a mesh reset");
     endtask
 
     function bit [31:0] fault_map_reset(int t);
@@ -1212,15 +1226,31 @@ package tb_top_test_pkg;
       return value;
     endfunction
 
+    // Reset depth of one VC, numbered with the normal VCs of a class ahead of its recovery VCs
+    function bit [4:0] vc_depth_reset(int vc, bit local_port);
+      int per_class = NORMAL_VCS + RECOVERY_VCS;
+      if (vc >= 2 * per_class) return 0;
+      if (vc % per_class < NORMAL_VCS) return 5'(NORMAL_DEPTH);
+      return local_port ? 5'd0 : 5'(RECOVERY_DEPTH);
+    endfunction
+
+    function bit [31:0] vc_depth_register(int n, bit local_port);
+      bit [31:0] value = '0;
+      for (int k = 0; k < 4; k++) value[8*k+:5] = vc_depth_reset(4 * n + k, local_port);
+      return value;
+    endfunction
+
+    function bit [31:0] build_info_reset();
+      return {3'd0, 5'(RECOVERY_DEPTH), 3'd0, 5'(NORMAL_DEPTH), 2'(RECOVERY_VCS), 2'(NORMAL_VCS), 2'd0, 10'(FLIT_W)};
+    endfunction
+
     function void register_list(int t, ref reg_info_t registers[$], ref bit [31:0] resets[$]);
-      bit [31:0] depth_mesh[3] = '{32'h0404_0808, 32'h0408_0804, 32'h0000_0404};
-      bit [31:0] depth_local[3] = '{32'h0000_0808, 32'h0008_0800, 32'h0000_0000};
       registers.push_back('{REG_ID, "ID", ACCESS_RO, 0});
       resets.push_back(32'h4C4E_0001);
       registers.push_back('{REG_TILE_INFO, "TILE_INFO", ACCESS_RO, 0});
       resets.push_back({15'd0, 1'b0, 4'(MESH_Y - 1), 4'(MESH_X - 1), 4'(tile_y(t)), 4'(tile_x(t))});
       registers.push_back('{REG_BUILD_INFO, "BUILD_INFO", ACCESS_RO, 0});
-      resets.push_back(32'h0408_E100);
+      resets.push_back(build_info_reset());
       registers.push_back('{REG_ROUTE_CFG, "ROUTE_CFG", ACCESS_RW, 32'h00FF_7FFF});
       resets.push_back(32'h0040_2680);
       registers.push_back('{REG_BIST_CFG, "BIST_CFG", ACCESS_RW, 32'h80FF_FFFF});
@@ -1242,7 +1272,7 @@ package tb_top_test_pkg;
       for (int p = 0; p < 5; p++) begin
         for (int n = 0; n < 3; n++) begin
           registers.push_back('{12'(32'(REG_VC_DEPTH) + 16 * p + 4 * n), $sformatf("VC_DEPTH_%0d_%0d", p, n), ACCESS_RO, 0});
-          resets.push_back(p == 0 ? depth_local[n] : depth_mesh[n]);
+          resets.push_back(vc_depth_register(n, p == 0));
         end
       end
       for (int i = 0; i < 8; i++) begin
@@ -1549,7 +1579,8 @@ package tb_top_test_pkg;
 
     // Use case 1 with dead links from the fuses at boot
     task automatic uc1_fuses(bit hotspot);
-      int dead_links = NT >= 64 ? 6 : 2;
+      // Fuse one link on 2 x 2, where any two dead links split the ring of four
+      int dead_links = NT >= 64 ? 6 : NT > 4 ? 2 : 1;
       int per_tile = count(NT >= 64 ? 40 : 30);
       real rate = uc1_rate();
       int base = $urandom();
@@ -1635,7 +1666,7 @@ package tb_top_test_pkg;
       env.note($sformatf("DECERR bound %0d mesh cycles", env.decerr_bound()));
 
       // Requests from three live tiles, from the cut-off tile, and to itself
-      while (sources.size() < 3) begin
+      while (sources.size() < 3 && sources.size() < NT - 2) begin
         int t = $urandom_range(0, NT - 1);
         if (t != fused && t != cut_off && !(t inside {sources})) sources.push_back(t);
       end
