@@ -9,6 +9,7 @@ Leticia-NoC is a fault-tolerant 2D-mesh network on chip for up to 16 x 16 tiles,
    interface
    architecture
    ni_formats
+   stream
    link
    ibuf
    router

@@ -126,7 +126,7 @@ tready  out         in          1
 Ports of one tile
 -----------------
 
-``lnc_tile_axi`` is the tile of the memory build and is placed NT times by ``lnc_mesh_axi``. It has one copy of every per-tile group above (``clk_tile``, ``rst_tile_n``, ``s_axi_*``, ``m_axi_*``, ``s_apb_*``, ``irq``), the mesh clock and reset, and the following. ``lnc_tile_axis`` is the same with the stream ports.
+``lnc_tile_axi`` is the tile of the memory build and is placed NT times by ``lnc_mesh_axi``. It has one copy of every per-tile group above (``clk_tile``, ``rst_tile_n``, ``s_apb_*``, ``irq``), the mesh clock and reset, and the following. Its AXI4 groups are two ``lnc_axi_if`` ports, ``s_axi`` (slave modport) and ``m_axi`` (master modport), in place of the flat ``s_axi_*`` and ``m_axi_*`` signals. ``lnc_tile_axis`` has the flat stream ports of one tile instead.
 
 =======================  ===  ====================  ======  ==========================================================================
 Signal                   Dir  Width                 Clock   Description
@@ -258,7 +258,7 @@ Tile reset alone
 ~~~~~~~~~~~~~~~~
 
 * The tile's AXI or stream side, its APB side and ``irq`` restart. The registers keep their values.
-* The NI's mesh side ends every partly injected packet with a poisoned tail before it accepts new flits, and sinks the rest of every partly ejected packet.
+* The NI's mesh side ends every partly injected packet with a poisoned tail before it accepts new flits, and sinks the rest of every partly ejected packet. The stream NI injects only whole segments, so it never has a partly injected packet to end.
 * While the tile is in reset, the target side answers requests with SLVERR, and it answers the requests that were outstanding on ``m_axi`` at the reset with SLVERR.
 * Responses for transactions issued before the reset are dropped. The NI recognizes them by the 4-bit reset epoch that every tag carries, which advances at each tile reset.
 * Destinations with transactions outstanding at the reset are held, and tag numbers are reused at once, as in `Timeouts and tag reuse`_.
@@ -284,41 +284,48 @@ The register values are reset by the mesh reset. A tile reset alone does not cha
 Register map
 ~~~~~~~~~~~~
 
-======  =================  ======  ======================================================
-Offset  Name               Access  Contents
-======  =================  ======  ======================================================
-0x000   ID                 RO      block identifier and version
-0x004   TILE_INFO          RO      tile coordinates, mesh size, build
-0x008   BUILD_INFO         RO      flit width, VC counts and depths
-0x010   ROUTE_CFG          RW      probe TTL, detour limit, K, backoff limit
-0x014   BIST_CFG           RW      buffer test period, retention delay, enable
-0x018   LINK_CFG           RW      heartbeat timeout, replay timeout, error threshold
-0x01C   ERROR_WINDOW       RW      link error window
-0x020   NI_TIMEOUT         RW      NI transaction timeout
-0x040   FAULT_MAP          RO      link and router fault state
-0x044   FAULT_SET          RW      links marked dead by software
-0x04C   FAULT_STATUS       W1C     the fault state changed
-0x050   FAULT_ENABLE       RW      fault state interrupt enable
-0x080   SLOT_STATUS0 to 4  RO      slot pool status of input port 0 to 4 (0x080 + 4p)
-0x0A0   VC_DEPTH_p_n       RO      current VC depths of input port p (0x0A0 + 0x10p + 4n)
-0x100   CNT_CRC_ERROR      RO      CRC errors
-0x104   CNT_REPLAY         RO      link replays
-0x108   CNT_CORRECTED      RO      corrected slot errors
-0x10C   CNT_POISONED       RO      poisoned flits
-0x110   CNT_LINK_DEATH     RO      link deaths
-0x114   CNT_DECERR         RO      DECERR completions
-0x118   CNT_SLVERR         RO      SLVERR completions
-0x11C   CNT_TIMEOUT        RO      NI timeouts
-0x120   CNT_CLEAR          W1C     counter clear
-0x124   CNT_THRESHOLD      RW      counter interrupt threshold
-0x140   INT_STATUS         W1C     interrupt status
-0x144   INT_ENABLE         RW      interrupt enable
-0x160   CNT_PROBE          RO      probes launched
-0x164   CNT_NACK           RO      NACKs sent
-0x168   CNT_KILL           RO      KILLs sent
-0x16C   CNT_NOTICE         RO      DECERR notices sent
-0x170   CNT_DROPPED        RO      class 1 packets dropped
-======  =================  ======  ======================================================
+======  ==================  ======  ======================================================
+Offset  Name                Access  Contents
+======  ==================  ======  ======================================================
+0x000   ID                  RO      block identifier and version
+0x004   TILE_INFO           RO      tile coordinates, mesh size, build
+0x008   BUILD_INFO          RO      flit width, VC counts and depths
+0x010   ROUTE_CFG           RW      probe TTL, detour limit, K, backoff limit
+0x014   BIST_CFG            RW      buffer test period, retention delay, enable
+0x018   LINK_CFG            RW      heartbeat timeout, replay timeout, error threshold
+0x01C   ERROR_WINDOW        RW      link error window
+0x020   NI_TIMEOUT          RW      NI transaction timeout, stream sync period
+0x030   STREAM_CFG          RW      segment length (stream build)
+0x040   FAULT_MAP           RO      link and router fault state
+0x044   FAULT_SET           RW      links marked dead by software
+0x04C   FAULT_STATUS        W1C     the fault state changed
+0x050   FAULT_ENABLE        RW      fault state interrupt enable
+0x080   SLOT_STATUS0 to 4   RO      slot pool status of input port 0 to 4 (0x080 + 4p)
+0x0A0   VC_DEPTH_p_n        RO      current VC depths of input port p (0x0A0 + 0x10p + 4n)
+0x100   CNT_CRC_ERROR       RO      CRC errors
+0x104   CNT_REPLAY          RO      link replays
+0x108   CNT_CORRECTED       RO      corrected slot errors
+0x10C   CNT_POISONED        RO      poisoned flits
+0x110   CNT_LINK_DEATH      RO      link deaths
+0x114   CNT_DECERR          RO      DECERR completions
+0x118   CNT_SLVERR          RO      SLVERR completions
+0x11C   CNT_TIMEOUT         RO      NI timeouts
+0x120   CNT_CLEAR           W1C     counter clear
+0x124   CNT_THRESHOLD       RW      counter interrupt threshold
+0x140   INT_STATUS          W1C     interrupt status
+0x144   INT_ENABLE          RW      interrupt enable
+0x160   CNT_PROBE           RO      probes launched
+0x164   CNT_NACK            RO      NACKs sent
+0x168   CNT_KILL            RO      KILLs sent
+0x16C   CNT_NOTICE          RO      DECERR notices sent
+0x170   CNT_DROPPED         RO      class 1 packets dropped
+0x200   STREAM_STATUS0-15   RO      stream channel c state (0x200 + 4c, stream build)
+0x240   STREAM_SENT0-15     RO      segments sent by stream channel c (0x240 + 4c, stream build)
+0x280   STREAM_NOTICES0-15  RO      error notices taken for stream channel c (0x280 + 4c, stream build)
+0x2C0   STREAM_SKIPPED0-15  RO      segments skipped by stream channel c (0x2C0 + 4c, stream build)
+======  ==================  ======  ======================================================
+
+STREAM_CFG, STREAM_STATUS and the channel counters (STREAM_SENT, STREAM_NOTICES, STREAM_SKIPPED) exist only in the stream build, and their fields are given in *Stream network interface*. In the memory build their addresses complete with PSLVERR. The registers of a channel at or above STREAM_CHANNELS read 0.
 
 Ports are numbered as in ``lnc_pkg::port_e`` (0 local, 1 north, 2 east, 3 south, 4 west). Fields with one bit per mesh port use the mesh index (bit 0 north, 1 east, 2 south, 3 west). North is the neighbor at y - 1.
 
@@ -427,7 +434,7 @@ Bits   Field       Access  Reset  Description
 15:0   NI_TIMEOUT  RW      4096   cycles a transaction tag may stay outstanding (0 acts as 1)
 =====  ==========  ======  =====  ===========================================================
 
-Values below the round-trip time of the network are accepted and make transactions time out. A HEARTBEAT_TIMEOUT below the replay timeout, or an ERROR_THRESHOLD of 0, will kill links that are healthy. A REPLAY_TIMEOUT below 8 causes replays on a healthy link, and an ERROR_WINDOW of 0 turns the error count off.
+In the stream build, NI_TIMEOUT is the number of cycles without a segment after which a channel with credits outstanding sends a sync. Values below the round-trip time of the network are accepted and make transactions time out. A HEARTBEAT_TIMEOUT below the replay timeout, or an ERROR_THRESHOLD of 0, will kill links that are healthy. A REPLAY_TIMEOUT below 8 causes replays on a healthy link, and an ERROR_WINDOW of 0 turns the error count off.
 
 Fault state
 ~~~~~~~~~~~
@@ -548,14 +555,15 @@ CNT_DROPPED     RO      0      class 1 packets dropped by this router for an unr
 
 Counters 0 to 7 are at 0x100 + 4i (CNT_CRC_ERROR to CNT_TIMEOUT), and counters 8 to 12 at 0x160 + 4(i - 8) (CNT_PROBE to CNT_DROPPED).
 
-CNT_DECERR and CNT_SLVERR count one per transaction (one B, or one R burst), whatever the cause, including responses passed through from the target. In the stream build they count the error notices received by the sending NI, and CNT_TIMEOUT counts the segments the receiving NI skipped.
+CNT_DECERR and CNT_SLVERR count one per transaction (one B, or one R burst), whatever the cause, including responses passed through from the target. In the stream build, CNT_DECERR counts one per message that lost a segment to DECERR or was dropped at the sender, CNT_SLVERR counts the SLVERR notices received by the sending NI, and CNT_TIMEOUT counts the segments the receiving NI skipped.
 
 **CNT_CLEAR** (0x120, reset 0x0000_0000)
 
 =====  ========  ======  =====  ============================================
 Bits   Field     Access  Reset  Description
 =====  ========  ======  =====  ============================================
-31:13  reserved  RO      0
+31:16  reserved  RO      0
+15:13  STREAM    W1C     0      stream build: clears the channel counters, reads 0
 12:0   CLEAR     W1C     0      writing 1 to bit i clears counter i, reads 0
 =====  ========  ======  =====  ============================================
 
@@ -569,7 +577,7 @@ Bits  Field      Access  Reset       Description
 31:0  THRESHOLD  RW      0xFFFFFFFF  counter value that raises COUNTER_LIMIT
 ====  =========  ======  ==========  =======================================
 
-COUNTER_LIMIT is set in the cycle in which any event counter goes from below THRESHOLD to THRESHOLD or above. A THRESHOLD of 0 never raises it.
+COUNTER_LIMIT is set in the cycle in which any event counter, the stream channel counters included, goes from below THRESHOLD to THRESHOLD or above. A THRESHOLD of 0 never raises it.
 
 Interrupts
 ~~~~~~~~~~

@@ -49,3 +49,22 @@ lnc_router_syn_FLIST := syn/lnc_router_syn.f
 LINT_TOPS += lnc_mesh_axi
 lnc_mesh_axi_FLIST := rtl/lnc_mesh_axi.f
 lnc_mesh_axi_PARAMS := MESH_X=2 MESH_Y=2
+
+# AXI NI and memory build tile, through their flat synthesis wrappers
+LINT_TOPS += lnc_axi_ni
+lnc_axi_ni_FLIST := syn/lnc_axi_ni_syn.f
+lnc_axi_ni_TOP := lnc_axi_ni_syn
+
+LINT_TOPS += lnc_tile_axi
+lnc_tile_axi_FLIST := syn/lnc_tile_axi_syn.f
+lnc_tile_axi_TOP := lnc_tile_axi_syn
+
+# Stream build
+# The stream NI has interface ports toward the router, so its tile is the
+# smallest top with flat ports that holds it.
+LINT_TOPS += lnc_tile_axis
+lnc_tile_axis_FLIST := rtl/lnc_mesh_axis.f
+
+LINT_TOPS += lnc_mesh_axis
+lnc_mesh_axis_FLIST := rtl/lnc_mesh_axis.f
+lnc_mesh_axis_PARAMS := MESH_X=2 MESH_Y=2

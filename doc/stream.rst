@@ -1,0 +1,230 @@
+Stream network interface
+========================
+
+The stream network interface (``lnc_axis_ni``) carries AXI4-Stream messages between tiles. Its tile side holds the AXI4-Stream slave (``s_axis``) and master (``m_axis``) and runs in the tile clock. Everything else runs in the mesh clock: the sender, which cuts messages into segments, the receiver, which puts segments back in order, and the injection and ejection at the router's local port. Two asynchronous FIFOs join the sides, one beat wide each, so the tile side only passes beats and all protocol state sits in the mesh domain beside the registers.
+
+You connect the stream build through ``lnc_mesh_axis``. The behavior at its ports is given in :doc:`interface` ("Stream build operation"). This page gives the packet formats, the sender and receiver rules that verification needs, and the registers the stream build adds.
+
+Mesh top
+--------
+
+``lnc_mesh_axis`` has these parameters. The first seven are those of ``lnc_mesh_axi`` and have the same ranges.
+
+================  ===========  =======  ===============================================
+Parameter         Range        Default  Meaning
+================  ===========  =======  ===============================================
+MESH_X, MESH_Y    2 to 16      4, 4     mesh width and height in tiles
+FLIT_W            64 to 512    256      flit payload width, a multiple of 64
+NUM_VC            1 to 3       2        normal VCs per message class
+NUM_RVC           1 to 3       3        recovery VCs per message class
+VC_DEPTH          4 to 16      8        slots per normal VC
+RVC_DEPTH         4 to 16      4        slots per recovery VC
+STREAM_CHANNELS   1 to 16      4        channels per tile, sending and receiving
+SEGMENT_FLITS     1 to 16      4        largest segment in data units
+CHANNEL_SEGMENTS  2 to 16      4        receive buffer per channel in segments
+================  ===========  =======  ===============================================
+
+NT is MESH_X * MESH_Y. Every per-tile port is a packed array over the tile number t, and every port of tile t is synchronous to ``clk_tile[t]`` unless the table says otherwise.
+
+=================  ===  =======================  ======  ==============================================
+Signal             Dir  Width                    Clock   Description
+=================  ===  =======================  ======  ==============================================
+clk_mesh           in   1                        mesh    mesh clock
+rst_mesh_n         in   1                        mesh    synchronous mesh reset, active low
+clk_tile           in   [NT-1:0]                 tile t  clock of tile t's stream and APB sides
+rst_tile_n         in   [NT-1:0]                 tile t  synchronous reset of tile t, active low
+s_axis_tdata       in   [NT-1:0][63:0]                   data the tile sends
+s_axis_tkeep       in   [NT-1:0][7:0]
+s_axis_tlast       in   [NT-1:0]
+s_axis_tdest       in   [NT-1:0][7:0]                    destination tile {y, x}
+s_axis_tid         in   [NT-1:0][3:0]                    channel, below STREAM_CHANNELS
+s_axis_tvalid      in   [NT-1:0]
+s_axis_tready      out  [NT-1:0]
+m_axis_tdata       out  [NT-1:0][63:0]                   data the tile receives
+m_axis_tkeep       out  [NT-1:0][7:0]
+m_axis_tlast       out  [NT-1:0]
+m_axis_tdest       out  [NT-1:0][7:0]                    source tile {y, x}
+m_axis_tid         out  [NT-1:0][3:0]                    channel as sent
+m_axis_tuser       out  [NT-1:0]                         last beat of a message that lost a segment
+m_axis_tvalid      out  [NT-1:0]
+m_axis_tready      in   [NT-1:0]
+s_apb_psel         in   [NT-1:0]
+s_apb_penable      in   [NT-1:0]
+s_apb_pwrite       in   [NT-1:0]
+s_apb_paddr        in   [NT-1:0][11:0]
+s_apb_pwdata       in   [NT-1:0][31:0]
+s_apb_prdata       out  [NT-1:0][31:0]
+s_apb_pready       out  [NT-1:0]
+s_apb_pslverr      out  [NT-1:0]
+irq                out  [NT-1:0]                         tile interrupt, active high
+fuse_tile_dead     in   [NT-1:0]                 static  tile t is fused off
+fuse_link_dead_h   in   [(MESH_X-1)*MESH_Y-1:0]  static  link (x, y) to (x+1, y) is dead
+fuse_link_dead_v   in   [MESH_X*(MESH_Y-1)-1:0]  static  link (x, y) to (x, y+1) is dead
+=================  ===  =======================  ======  ==============================================
+
+``lnc_tile_axis`` is one tile. It has the ports of ``lnc_tile_axi`` with the stream ports of one tile in place of the AXI4 ports, and the three stream parameters. It holds ``lnc_tile_core`` (router, register block and reset synchronizers, shared with the memory build) and ``lnc_axis_ni``.
+
+Packet formats
+--------------
+
+A flit is seen as C = FLIT_W / 64 chunks of 64 bits, as in *NI packet formats*. Every stream packet starts with two header chunks: the routing head (``lnc_pkg::head_t``) in chunk 0 and the stream chunk in chunk 1. The header is one flit when C is 2 or more and two flits at 64 bits. Unused chunks of a header flit are zero.
+
+The NI fills the head as follows. The channel, the sending tile's reset epoch and whether the segment starts a message travel in the ``ret`` handle, so an error notice that a router builds from the head names the channel, the epoch and the message start of the segment or sync that failed.
+
+============  ===================================================================================
+Field         Value
+============  ===================================================================================
+dst, src      destination and source tile
+mclass        0 for data and sync, 1 for credits
+qos           0
+ptype         ``PKT_DATA``
+msg           ``MSG_STREAM_DATA``, ``MSG_STREAM_SYNC`` or ``MSG_STREAM_CREDIT``
+ret.write     0
+ret.tag       channel (TID) in bits 3:0, the segment's ``first`` mark in bit 4 (data only), bit 5 zero
+ret.epoch     reset epoch of the sending tile (in a credit, the epoch copied from the data it answers)
+resp          OKAY
+probe fields  0
+============  ===================================================================================
+
+The stream chunk (``lnc_axis_ni_pkg::stream_chunk_t``) is the same for all three messages.
+
+=====  =========  ==========================================================================
+Bits   Field      Meaning
+=====  =========  ==========================================================================
+63:16  reserved   0
+15:14  reserved   0
+13     last       data: the segment ends a message (holds the beat with TLAST)
+12     first      data: the segment starts a message
+11:8   gen        generation of the sending channel, see `Sender`_
+7:0    seq        data: sequence number; sync: segments sent; credit: running total freed
+=====  =========  ==========================================================================
+
+Stream data
+~~~~~~~~~~~
+
+``MSG_STREAM_DATA`` travels in class 0. The header is followed by one to SEGMENT_LEN data units, the last of which is the tail. A unit is one flit at C of 2 or more, holding a sideband chunk in chunk 0 and G = C - 1 beats in chunks 1 to G. At 64 bits a unit is two flits, the sideband flit and then one beat, so G is 1.
+
+=====  =========  =====================================================
+Bits   Field      Sideband chunk
+=====  =========  =====================================================
+63:56  beats      beats in this unit, 1 to G
+55:0   keep       byte j holds the TKEEP of the beat in chunk j + 1
+=====  =========  =====================================================
+
+At C = 8 the seventh TKEEP byte (bits 55:48) is used, so ``beats`` never overlaps a TKEEP byte. Only the last unit of a segment can hold fewer than G beats. Beats appear in the order they were accepted on ``s_axis``, and TDATA travels unchanged.
+
+=========  ====  ===============  ======================
+FLIT_W     C     Beats per unit   Longest segment, flits
+=========  ====  ===============  ======================
+64         1     1 (two flits)    2 + 2 SEGMENT_FLITS
+128        2     1                1 + SEGMENT_FLITS
+256        4     3                1 + SEGMENT_FLITS
+512        8     7                1 + SEGMENT_FLITS
+=========  ====  ===============  ======================
+
+Stream sync
+~~~~~~~~~~~
+
+``MSG_STREAM_SYNC`` travels in class 0 and is the header alone (one flit, two at 64 bits). Its ``seq`` is the number of segments the channel has sent in its generation, modulo 256, so every segment below it exists. It needs no credit.
+
+Stream credit
+~~~~~~~~~~~~~
+
+``MSG_STREAM_CREDIT`` travels in class 1 from the receiving tile to the sending tile and is the header alone. Its ``gen`` and ``ret.epoch`` are those of the receiver's state for the channel, and its ``seq`` is the running total of segments the receiver has freed for the channel in that generation, modulo 256. A later credit packet makes up for an earlier one that was lost.
+
+Error notices
+~~~~~~~~~~~~~
+
+A segment or sync that ends with DECERR at a switch router comes back as a class 1 notice built by that router: ``ptype`` is ``PKT_NOTICE``, ``resp`` is DECERR, ``dst`` is the sending tile, and ``msg`` and ``ret`` are copied, so the notice names the channel and the epoch. The sender takes a notice only when its epoch is the current one. A credit packet that fails is dropped in the network and repaired by the next one. A poisoned segment is discarded by the receiver and later skipped like a lost one.
+
+Sender
+------
+
+The sender takes beats from the tile crossing in order, one per mesh cycle, and keeps a table of STREAM_CHANNELS channels in flops: destination, generation, next sequence number, running credit total, sync timer and the unreachable flag.
+
+* A segment holds beats of one channel. It ends after its last beat with TLAST, when it holds SEGMENT_LEN full units, when the next beat is of another channel, or when no beat has arrived for 16 mesh cycles.
+* A beat that opens a segment needs a credit of its channel. The channel holds CHANNEL_SEGMENTS minus (next sequence number minus running credit total) credits. While it holds none, the beat waits at the front of the crossing, so every channel waits.
+* A beat that starts a message with a new TDEST waits until every credit of the channel has returned. The channel then moves on to the next generation and starts again at sequence number 0.
+* While a channel has credits outstanding, it sends a sync once NI_TIMEOUT cycles have passed without a segment or sync of the channel.
+* A credit packet is taken when its source, generation and epoch match the channel and its total lies between the running total and the next sequence number. Any other credit packet is dropped.
+* A DECERR notice marks the channel unreachable. While it is marked, the rest of the message in progress and every further message of the channel are taken and dropped up to each TLAST. The mark is cleared at the start of a message once one drain bound has passed since the last notice, or at the start of a message with another TDEST. The channel then starts a new generation with full credits. A SLVERR notice is counted in CNT_SLVERR and changes nothing else.
+* CNT_DECERR counts one per message that lost a segment to DECERR or was dropped. A notice is counted when its segment starts a message, or when the channel was not yet marked (the message's start got through). A dropped message is counted at its first beat. A notice for a sync marks the channel and is not counted.
+* A beat whose TID is STREAM_CHANNELS or above is taken and dropped, and its TLAST counts one DECERR. A fused-off tile takes and drops every beat in the same way.
+* After a tile reset the sender takes no beat for one drain bound, then starts every channel at sequence number 0 with full credits and the new epoch. A segment that was being filled when the reset reached the mesh side is closed and sent with what it holds, so no packet is cut in the network.
+
+Receiver
+--------
+
+The receiver keeps, for every channel number, the key of the sending channel (source tile, epoch and generation), the next sequence number to deliver, a bit per buffer place, and the running total of freed segments. Segments are written into one buffer (``lnc_ram_1r1w``) with a region per channel, a place per segment and a word per unit. The place and unit counts are CHANNEL_SEGMENTS and SEGMENT_FLITS rounded up to powers of two, and a segment goes to place ``seq`` modulo the place count. The receiver (``lnc_axis_ni_recv``) parses packets, writes the buffer and keeps the channel state. It picks the next segment and hands it to the delivery unit (``lnc_axis_ni_deliver``), which reads the segment's units from the buffer and serializes them into beats toward the tile crossing.
+
+* A segment or sync whose key differs from the stored one resets the channel to the new key, with sequence number 0 and total 0. A message that was partly delivered is ended with the added beat below.
+* A segment whose sequence number lies outside the window of CHANNEL_SEGMENTS from the next number to deliver, or whose place is taken, is dropped and counted nowhere, because only a stale packet can be there.
+* Segments are delivered in sequence order, one whole segment at a time, with round-robin between channels that have their next segment. A freed segment adds one to the running total and asks for a credit packet. Requests of one channel are merged until the packet is sent.
+* A sync asks for a credit packet and raises the known end of the channel to its ``seq`` when that lies within the window.
+* While the next segment is missing and a later one has arrived or is known from a sync, a timer counts mesh cycles. When it reaches the drain bound, the segment is skipped, its credit is returned, and CNT_TIMEOUT and the NI_TIMEOUT interrupt count it. The timer then starts again for the next missing segment.
+* The last beat of a message that lost a segment carries TUSER. If a segment that starts a message is delivered while the previous message has not ended, the receiver first delivers an added beat with TKEEP zero, TDATA zero, and TLAST and TUSER set.
+* While the tile side is in reset, delivered beats are dropped, and afterwards the beats of every channel are dropped until a segment that starts a message.
+
+Registers
+---------
+
+The stream build adds the following registers. In the memory build their addresses complete with PSLVERR, as every unlisted address does.
+
+**STREAM_CFG** (0x030, reset SEGMENT_FLITS)
+
+=====  ===========  ======  =============  ====================================================
+Bits   Field        Access  Reset          Description
+=====  ===========  ======  =============  ====================================================
+31:5   reserved     RO      0
+4:0    SEGMENT_LEN  RW      SEGMENT_FLITS  data units per segment at most, 1 to SEGMENT_FLITS
+=====  ===========  ======  =============  ====================================================
+
+A write of 0 or of a value above SEGMENT_FLITS completes with PSLVERR and changes nothing. A new value applies to segments opened after the write.
+
+**STREAM_STATUS0 to STREAM_STATUS15** (0x200 + 4c for channel c, reads 0 for c at or above STREAM_CHANNELS)
+
+=====  ===========  ======  ================  ==========================================================
+Bits   Field        Access  Reset             Description
+=====  ===========  ======  ================  ==========================================================
+31:24  RECV_SEQ     RO      0                 receiver: next sequence number to deliver
+23:16  SEND_SEQ     RO      0                 sender: next sequence number to send
+15:13  reserved     RO      0
+12:8   CREDITS      RO      CHANNEL_SEGMENTS  sender: credits held
+7:2    reserved     RO      0
+1      GAP          RO      0                 receiver: the next segment is missing and its timer runs
+0      UNREACHABLE  RO      0                 sender: the channel's destination is marked unreachable
+=====  ===========  ======  ================  ==========================================================
+
+The NI event counters and the NI_TIMEOUT interrupt of *Interface* count the stream events: CNT_DECERR and CNT_SLVERR the notices as described under `Sender`_, CNT_TIMEOUT the skipped segments.
+
+Every channel also has three event counters of its own. They are 32 bits wide and saturate at 0xFFFF_FFFF, and they behave as the tile's event counters do: CNT_THRESHOLD applies to them, each can raise COUNTER_LIMIT, and CNT_CLEAR clears them by kind (bits 13 to 15). Counters of a channel at or above STREAM_CHANNELS read 0.
+
+==============================  ======================  ======  ======================================================================
+Register                        Address                 Access  Counts
+==============================  ======================  ======  ======================================================================
+STREAM_SENT0 to STREAM_SENT15   0x240 + 4c              RO      segments of sending channel c handed to the router
+STREAM_NOTICES0 to 15           0x280 + 4c              RO      error notices (DECERR and SLVERR) taken for sending channel c
+STREAM_SKIPPED0 to 15           0x2C0 + 4c              RO      segments skipped by receiving channel c, counted in CNT_TIMEOUT too
+==============================  ======================  ======  ======================================================================
+
+A segment is counted in STREAM_SENT when its head is injected, so a segment that is later lost or ends with DECERR is counted. Syncs and credit packets are not counted. A notice is counted in STREAM_NOTICES only when the sender takes it, that is when its epoch is the current one, so notices for segments sent before a tile reset are not counted. The counters of a channel count one event per mesh cycle each and are updated one mesh cycle after the event.
+
+**CNT_CLEAR** bits in the stream build
+
+====  =====================  ======  ============================================
+Bit   Field                  Access  Description
+====  =====================  ======  ============================================
+15    CLEAR_STREAM_SKIPPED   W1C     writing 1 clears every STREAM_SKIPPED counter
+14    CLEAR_STREAM_NOTICES   W1C     writing 1 clears every STREAM_NOTICES counter
+13    CLEAR_STREAM_SENT      W1C     writing 1 clears every STREAM_SENT counter
+====  =====================  ======  ============================================
+
+Limits
+------
+
+* Sequence numbers, totals and generations wrap (8, 8 and 4 bits). A channel that changes its TDEST sixteen times and comes back to a receiver within one drain bound can meet a stale sync there. A segment that stays in the network longer than the drain bound, after 256 later segments of its channel, can be taken as new.
+* A whole message inside a skipped segment leaves no mark on ``m_axis``. It is seen only in CNT_TIMEOUT.
+* Trailing segments lost together are skipped one drain bound apart.
+* The receiver spends about four mesh cycles between two segments. One channel between neighbors carries one beat per tile cycle with messages of a few hundred beats, and about 0.8 beats per tile cycle with messages of 1 to 23 beats at 256 bits.
+* A segment is sent only when it is closed, so a source that stops in the middle of a message delays its last beats by 16 mesh cycles.
+* Because segments are whole before their head is injected, a tile reset never leaves a partly injected stream packet, and the poisoned tail of *Interface* is not needed in the stream build.

@@ -1,0 +1,871 @@
+// Stream NI testbench on a 2 x 2 mesh
+
+`ifndef TB_AXIS_FLIT_W
+`define TB_AXIS_FLIT_W 256
+`endif
+
+`ifndef TB_AXIS_SEGMENT_FLITS
+`define TB_AXIS_SEGMENT_FLITS 4
+`endif
+
+module tb_lnc_axis_ni;
+  import lnc_pkg::*;
+
+  localparam int FLIT_W = `TB_AXIS_FLIT_W;
+  localparam int SEGMENT_FLITS = `TB_AXIS_SEGMENT_FLITS;
+  localparam int MESH_X = 2;
+  localparam int MESH_Y = 2;
+  localparam int NT = MESH_X * MESH_Y;
+  localparam int CHANNELS = 4;
+  localparam int MESH_PERIOD_PS = 1876;
+  localparam logic [11:0] ADDR_TILE_INFO = 12'h004;
+  localparam logic [11:0] ADDR_ROUTE_CFG = 12'h010;
+  localparam logic [11:0] ADDR_NI_TIMEOUT = 12'h020;
+  localparam logic [11:0] ADDR_STREAM_CFG = 12'h030;
+  localparam logic [11:0] ADDR_DECERR_COUNT = 12'h114;
+  localparam logic [11:0] ADDR_TIMEOUT_COUNT = 12'h11C;
+  localparam logic [11:0] ADDR_STREAM_STATUS = 12'h200;
+  localparam logic [11:0] ADDR_STREAM_SENT = 12'h240;
+  localparam logic [11:0] ADDR_STREAM_NOTICES = 12'h280;
+  localparam logic [11:0] ADDR_STREAM_SKIPPED = 12'h2C0;
+  localparam logic [11:0] ADDR_CNT_CLEAR = 12'h120;
+  localparam logic [11:0] ADDR_CNT_THRESHOLD = 12'h124;
+  localparam logic [11:0] ADDR_INT_STATUS = 12'h140;
+  localparam logic [31:0] CLEAR_CHANNEL_COUNTERS = 32'h0000_E000;
+  localparam int COUNTER_LIMIT_BIT = 3;
+  localparam int MAX_MSGS = 4096;
+
+  logic clk_mesh = 1'b0;
+  logic [NT-1:0] clk_tile = '0;
+  logic rst_mesh_n = 1'b0;
+  logic [NT-1:0] rst_tile_n = '0;
+  longint mesh_cycle = 0;
+  longint watchdog = 200000;
+  string test;
+  string name;
+  int seed = 1;
+  int messages = 40;
+  int min_length = 1;
+  int ready_percent = 100;
+  int valid_percent = 100;
+  bit loss_allowed = 0;
+  bit lose_last = 0;
+  logic [NT-1:0] fuse_tile_dead = '0;
+  bit failed = 0;
+
+  logic [NT-1:0][63:0] s_axis_tdata;
+  logic [NT-1:0][7:0] s_axis_tkeep;
+  logic [NT-1:0] s_axis_tlast;
+  logic [NT-1:0][7:0] s_axis_tdest;
+  logic [NT-1:0][3:0] s_axis_tid;
+  logic [NT-1:0] s_axis_tvalid;
+  logic [NT-1:0] s_axis_tready;
+  logic [NT-1:0][63:0] m_axis_tdata;
+  logic [NT-1:0][7:0] m_axis_tkeep;
+  logic [NT-1:0] m_axis_tlast;
+  logic [NT-1:0][7:0] m_axis_tdest;
+  logic [NT-1:0][3:0] m_axis_tid;
+  logic [NT-1:0] m_axis_tuser;
+  logic [NT-1:0] m_axis_tvalid;
+  logic [NT-1:0] m_axis_tready;
+  logic [NT-1:0] s_apb_psel = '0;
+  logic [NT-1:0] s_apb_penable = '0;
+  logic [NT-1:0] s_apb_pwrite = '0;
+  logic [NT-1:0][11:0] s_apb_paddr = '0;
+  logic [NT-1:0][31:0] s_apb_pwdata = '0;
+  logic [NT-1:0][31:0] s_apb_prdata;
+  logic [NT-1:0] s_apb_pready;
+  logic [NT-1:0] s_apb_pslverr;
+  logic [NT-1:0] irq;
+
+  // Sender plan and receiver state, by tile and channel
+  int sent_msgs[NT][CHANNELS];
+  int plan_msgs[NT][CHANNELS];
+  int expect_msg[NT][NT][CHANNELS];
+  int expect_beat[NT][NT][CHANNELS];
+  bit gap_seen[NT][NT][CHANNELS];
+  int got_msgs[NT][NT][CHANNELS];
+  int beats_checked = 0;
+  int syncs_sent[NT];
+  int segments_injected[NT][16];
+  int notices_ejected[NT][16];
+  longint first_beat_cycle[NT];
+  longint last_beat_cycle[NT];
+  longint tile_cycle[NT];
+  int beats_at[NT];
+  int user_marks = 0;
+  int added_beats = 0;
+  bit sending_done[NT];
+
+  // Clocks
+  always #(MESH_PERIOD_PS / 2) clk_mesh = ~clk_mesh;
+
+  for (genvar t = 0; t < NT; t++) begin : g_clock
+    initial begin
+      #(211 * t + 90);
+      forever #(1250 + 5 * t) clk_tile[t] = ~clk_tile[t];
+    end
+  end
+
+  // Stop a hung run
+  always @(posedge clk_mesh) begin
+    mesh_cycle++;
+    if (mesh_cycle > watchdog) begin
+      $display("FAIL %s: watchdog expired after %0d mesh cycles", name, mesh_cycle);
+      $finish;
+    end
+    if (mesh_cycle % 20000 == 0) begin
+      $display("[%0d] progress: %0d beats checked", mesh_cycle, beats_checked);
+    end
+  end
+
+  lnc_mesh_axis #(
+      .MESH_X       (MESH_X),
+      .MESH_Y       (MESH_Y),
+      .FLIT_W       (FLIT_W),
+      .SEGMENT_FLITS(SEGMENT_FLITS)
+  ) u_mesh (
+      .clk_mesh        (clk_mesh),
+      .rst_mesh_n      (rst_mesh_n),
+      .clk_tile        (clk_tile),
+      .rst_tile_n      (rst_tile_n),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tkeep    (s_axis_tkeep),
+      .s_axis_tlast    (s_axis_tlast),
+      .s_axis_tdest    (s_axis_tdest),
+      .s_axis_tid      (s_axis_tid),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .m_axis_tdata    (m_axis_tdata),
+      .m_axis_tkeep    (m_axis_tkeep),
+      .m_axis_tlast    (m_axis_tlast),
+      .m_axis_tdest    (m_axis_tdest),
+      .m_axis_tid      (m_axis_tid),
+      .m_axis_tuser    (m_axis_tuser),
+      .m_axis_tvalid   (m_axis_tvalid),
+      .m_axis_tready   (m_axis_tready),
+      .s_apb_psel      (s_apb_psel),
+      .s_apb_penable   (s_apb_penable),
+      .s_apb_pwrite    (s_apb_pwrite),
+      .s_apb_paddr     (s_apb_paddr),
+      .s_apb_pwdata    (s_apb_pwdata),
+      .s_apb_prdata    (s_apb_prdata),
+      .s_apb_pready    (s_apb_pready),
+      .s_apb_pslverr   (s_apb_pslverr),
+      .irq             (irq),
+      .fuse_tile_dead  (fuse_tile_dead),
+      .fuse_link_dead_h('0),
+      .fuse_link_dead_v('0)
+  );
+
+  // Message shape, a function of sender, channel and message number
+  function automatic int msg_length(int src, int ch, int msg);
+    int h;
+    h = (src * 7919 + ch * 104729 + msg * 1299709 + seed * 15485863) % 9973;
+    if (h < 0) h = -h;
+    return min_length + h % 23;
+  endfunction
+
+  function automatic logic [63:0] beat_data(int src, int ch, int msg, int beat);
+    return {
+      16'(msg * 31 + beat * 17 + seed),
+      8'(beat ^ msg),
+      8'(src * 16 + ch),
+      4'(src),
+      4'(ch),
+      12'(msg),
+      12'(beat)
+    };
+  endfunction
+
+  function automatic logic [7:0] beat_keep(int src, int ch, int msg, int beat);
+    if (beat == msg_length(src, ch, msg) - 1) begin
+      return 8'hFF >> ((src + ch + msg) % 5);
+    end
+    return 8'hFF;
+  endfunction
+
+  function automatic int dest_of(int src, int ch);
+    return (src + ch + 1) % NT;
+  endfunction
+
+  // An XY route that passes through a tile on its way
+  function automatic bit crosses(int src, int dst, int tile);
+    int sx, sy, dx, dy, tx, ty;
+    sx = src % MESH_X;
+    sy = src / MESH_X;
+    dx = dst % MESH_X;
+    dy = dst / MESH_X;
+    tx = tile % MESH_X;
+    ty = tile / MESH_X;
+    if (tile == dst || tile == src) return 0;
+    if (ty == sy && ((tx > sx && tx <= dx) || (tx < sx && tx >= dx))) return 1;
+    if (tx == dx && ((ty > sy && ty <= dy) || (ty < sy && ty >= dy))) return 1;
+    return 0;
+  endfunction
+
+  // Register access
+  task automatic apb_access(int t, bit write, logic [11:0] addr, logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    @(posedge clk_tile[t]);
+    s_apb_psel[t]   <= 1'b1;
+    s_apb_pwrite[t] <= write;
+    s_apb_paddr[t]  <= addr;
+    s_apb_pwdata[t] <= wdata;
+    @(posedge clk_tile[t]);
+    s_apb_penable[t] <= 1'b1;
+    do @(posedge clk_tile[t]); while (!s_apb_pready[t]);
+    rdata = s_apb_prdata[t];
+    error = s_apb_pslverr[t];
+    s_apb_psel[t] <= 1'b0;
+    s_apb_penable[t] <= 1'b0;
+  endtask
+
+  task automatic apb_write(int t, logic [11:0] addr, logic [31:0] wdata);
+    logic [31:0] rdata;
+    bit error;
+    apb_access(t, 1'b1, addr, wdata, rdata, error);
+    if (error) begin
+      $display("FAIL %s: APB write 0x%03h on tile %0d refused", name, addr, t);
+      failed = 1;
+    end
+  endtask
+
+  task automatic apb_read(int t, logic [11:0] addr, output logic [31:0] rdata);
+    bit error;
+    apb_access(t, 1'b0, addr, '0, rdata, error);
+    if (error) begin
+      $display("FAIL %s: APB read 0x%03h on tile %0d refused", name, addr, t);
+      failed = 1;
+    end
+  endtask
+
+  // Send the plan of one tile, channels interleaved beat by beat
+  task automatic send_tile(int t);
+    int beat_pos[CHANNELS];
+    int ch;
+    int left;
+    for (int c = 0; c < CHANNELS; c++) beat_pos[c] = 0;
+    @(posedge clk_tile[t]);
+    forever begin
+      left = 0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (sent_msgs[t][c] < plan_msgs[t][c]) left++;
+      end
+      if (left == 0) break;
+      do ch = $urandom_range(CHANNELS - 1); while (sent_msgs[t][ch] >= plan_msgs[t][ch]);
+      while ($urandom_range(
+          99
+      ) >= valid_percent) begin
+        s_axis_tvalid[t] <= 1'b0;
+        @(posedge clk_tile[t]);
+      end
+      s_axis_tvalid[t] <= 1'b1;
+      s_axis_tid[t] <= 4'(ch);
+      s_axis_tdest[t] <= 8'({4'(dest_of(t, ch) / MESH_X), 4'(dest_of(t, ch) % MESH_X)});
+      s_axis_tdata[t] <= beat_data(t, ch, sent_msgs[t][ch], beat_pos[ch]);
+      s_axis_tkeep[t] <= beat_keep(t, ch, sent_msgs[t][ch], beat_pos[ch]);
+      s_axis_tlast[t] <= (beat_pos[ch] == msg_length(t, ch, sent_msgs[t][ch]) - 1);
+      do @(posedge clk_tile[t]); while (!s_axis_tready[t] && rst_tile_n[t]);
+
+      // Abandon every message in progress when the tile is reset
+      if (!s_axis_tready[t]) begin
+        s_axis_tvalid[t] <= 1'b0;
+        for (int c = 0; c < CHANNELS; c++) begin
+          if (beat_pos[c] != 0 || c == ch) begin
+            beat_pos[c] = 0;
+            sent_msgs[t][c]++;
+          end
+        end
+        wait (rst_tile_n[t]);
+        continue;
+      end
+      if (beat_pos[ch] == msg_length(t, ch, sent_msgs[t][ch]) - 1) begin
+        beat_pos[ch] = 0;
+        sent_msgs[t][ch]++;
+      end else begin
+        beat_pos[ch]++;
+      end
+    end
+    s_axis_tvalid[t] <= 1'b0;
+    sending_done[t] = 1;
+  endtask
+
+  // Check every delivered beat
+  task automatic check_beat(int r);
+    int src;
+    int ch;
+    int msg;
+    int beat;
+    int len;
+    logic [63:0] data;
+    src  = int'(m_axis_tdest[r][7:4]) * MESH_X + int'(m_axis_tdest[r][3:0]);
+    ch   = int'(m_axis_tid[r]);
+    data = m_axis_tdata[r];
+    if (src >= NT || ch >= CHANNELS || dest_of(src, ch) != r) begin
+      $display("FAIL %s: cycle %0d tile %0d got TDEST 0x%02h TID %0d, no such channel", name,
+               mesh_cycle, r, m_axis_tdest[r], ch);
+      failed = 1;
+      return;
+    end
+
+    // Added end of a message
+    if (m_axis_tkeep[r] == '0 && m_axis_tlast[r]) begin
+      added_beats++;
+      if (!m_axis_tuser[r] || expect_beat[r][src][ch] == 0 || !loss_allowed) begin
+        $display(
+            "FAIL %s: cycle %0d tile %0d src %0d ch %0d unexpected end beat at msg %0d beat %0d",
+            name, mesh_cycle, r, src, ch, expect_msg[r][src][ch], expect_beat[r][src][ch]);
+        failed = 1;
+      end
+      expect_msg[r][src][ch]++;
+      expect_beat[r][src][ch] = 0;
+      gap_seen[r][src][ch] = 0;
+      return;
+    end
+
+    msg  = int'(data[23:12]);
+    beat = int'(data[11:0]);
+    len  = msg_length(src, ch, msg);
+    if (data != beat_data(src, ch, msg, beat) && m_axis_tkeep[r] == 8'hFF) begin
+      $display("FAIL %s: cycle %0d tile %0d src %0d ch %0d data %h corrupt", name, mesh_cycle, r,
+               src, ch, data);
+      failed = 1;
+    end
+    if (m_axis_tkeep[r] != beat_keep(src, ch, msg, beat)) begin
+      $display("FAIL %s: cycle %0d tile %0d src %0d ch %0d msg %0d beat %0d TKEEP %h expected %h",
+               name, mesh_cycle, r, src, ch, msg, beat, m_axis_tkeep[r], beat_keep(src, ch, msg,
+                                                                                   beat));
+      failed = 1;
+    end
+    if (msg != expect_msg[r][src][ch] || beat != expect_beat[r][src][ch]) begin
+      if (!loss_allowed || msg < expect_msg[r][src][ch] ||
+          (msg == expect_msg[r][src][ch] && beat < expect_beat[r][src][ch]) ||
+          (msg > expect_msg[r][src][ch] && expect_beat[r][src][ch] != 0)) begin
+        $display(
+            "FAIL %s: cycle %0d tile %0d src %0d ch %0d expected msg %0d beat %0d, seen msg %0d beat %0d",
+            name, mesh_cycle, r, src, ch, expect_msg[r][src][ch], expect_beat[r][src][ch], msg,
+            beat);
+        failed = 1;
+      end
+      gap_seen[r][src][ch]   = (msg != expect_msg[r][src][ch]) ? (beat != 0) : 1'b1;
+      expect_msg[r][src][ch] = msg;
+    end
+    if (m_axis_tlast[r] != (beat == len - 1)) begin
+      $display("FAIL %s: cycle %0d tile %0d src %0d ch %0d msg %0d beat %0d TLAST %0d", name,
+               mesh_cycle, r, src, ch, msg, beat, m_axis_tlast[r]);
+      failed = 1;
+    end
+    if (m_axis_tuser[r] != (m_axis_tlast[r] && gap_seen[r][src][ch])) begin
+      $display("FAIL %s: cycle %0d tile %0d src %0d ch %0d msg %0d beat %0d TUSER %0d expected %0d",
+               name, mesh_cycle, r, src, ch, msg, beat, m_axis_tuser[r],
+               m_axis_tlast[r] && gap_seen[r][src][ch]);
+      failed = 1;
+    end
+    if (m_axis_tuser[r]) user_marks++;
+    beats_checked++;
+    if (m_axis_tlast[r]) begin
+      got_msgs[r][src][ch]++;
+      expect_msg[r][src][ch] = msg + 1;
+      expect_beat[r][src][ch] = 0;
+      gap_seen[r][src][ch] = 0;
+    end else begin
+      expect_beat[r][src][ch] = beat + 1;
+    end
+  endtask
+
+  for (genvar r = 0; r < NT; r++) begin : g_sink
+    // Partly received messages are discarded by a tile reset
+    always @(negedge rst_tile_n[r]) begin
+      for (int s = 0; s < NT; s++) begin
+        for (int c = 0; c < CHANNELS; c++) begin
+          if (expect_beat[r][s][c] != 0) begin
+            expect_msg[r][s][c]++;
+          end
+          expect_beat[r][s][c] = 0;
+          gap_seen[r][s][c] = 0;
+        end
+      end
+    end
+
+    always @(posedge clk_tile[r]) begin
+      tile_cycle[r]++;
+      m_axis_tready[r] <= ($urandom_range(99) < ready_percent);
+      if (m_axis_tvalid[r] && m_axis_tready[r]) begin
+        if (beats_at[r] == 0) first_beat_cycle[r] = tile_cycle[r];
+        last_beat_cycle[r] = tile_cycle[r];
+        beats_at[r]++;
+        check_beat(r);
+      end
+    end
+  end
+
+  // Report notices and skips as they happen
+  for (genvar y = 0; y < MESH_Y; y++) begin : g_watch_row
+    for (genvar x = 0; x < MESH_X; x++) begin : g_watch_column
+      always @(posedge clk_mesh) begin
+        if (u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_ok) begin
+          $display("[%0d] tile %0d: notice resp %0d for channel %0d", mesh_cycle, y * MESH_X + x,
+                   u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_resp,
+                   u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_channel);
+        end
+        if (u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.sync_valid &&
+            u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.sync_ready) begin
+          syncs_sent[y*MESH_X+x]++;
+        end
+        if (u_mesh.g_row[y].g_column[x].u_tile.u_core.router_events.probe.decerr_notice) begin
+          $display("[%0d] router %0d: sent a DECERR notice", mesh_cycle, y * MESH_X + x);
+        end
+        if (u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_recv.skip != '0) begin
+          $display("[%0d] tile %0d: skipped a segment, channels %b", mesh_cycle, y * MESH_X + x,
+                   u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_recv.skip);
+        end
+      end
+    end
+  end
+
+  // Count stream segments at injection and stream notices at ejection
+  for (genvar y = 0; y < MESH_Y; y++) begin : g_count_row
+    for (genvar x = 0; x < MESH_X; x++) begin : g_count_column
+      always @(posedge clk_mesh) begin
+        lnc_pkg::head_t head;
+        head = lnc_pkg::head_t'(u_mesh.g_row[y].g_column[x].u_tile.inject.data[63:0]);
+        if (u_mesh.g_row[y].g_column[x].u_tile.inject.valid &&
+            u_mesh.g_row[y].g_column[x].u_tile.inject.sb.kind[0] &&
+            head.ptype == lnc_pkg::PKT_DATA && head.msg == lnc_pkg::MSG_STREAM_DATA) begin
+          segments_injected[y*MESH_X+x][head.ret.tag[3:0]]++;
+        end
+        head = lnc_pkg::head_t'(u_mesh.g_row[y].g_column[x].u_tile.eject.data[63:0]);
+        if (u_mesh.g_row[y].g_column[x].u_tile.eject.valid &&
+            u_mesh.g_row[y].g_column[x].u_tile.eject.sb.kind[0] &&
+            head.ptype == lnc_pkg::PKT_NOTICE &&
+            (head.msg == lnc_pkg::MSG_STREAM_DATA || head.msg == lnc_pkg::MSG_STREAM_SYNC)) begin
+          notices_ejected[y*MESH_X+x][head.ret.tag[3:0]]++;
+        end
+      end
+    end
+  end
+
+  // Compare the channel counters of a tile with the counts seen
+  // A negative channel lets skips fall on any channel, and their sum must
+  // then equal the tile's CNT_TIMEOUT.
+  task automatic check_channel_counters(int t, int skipped_channel, int skipped);
+    logic [31:0] sent;
+    logic [31:0] notices;
+    logic [31:0] skips;
+    logic [31:0] timeouts;
+    int skip_total;
+    skip_total = 0;
+    for (int c = 0; c < 16; c++) begin
+      apb_read(t, ADDR_STREAM_SENT + 12'(4 * c), sent);
+      apb_read(t, ADDR_STREAM_NOTICES + 12'(4 * c), notices);
+      apb_read(t, ADDR_STREAM_SKIPPED + 12'(4 * c), skips);
+      if (sent != 0 || notices != 0 || skips != 0) begin
+        $display("%s: tile %0d channel %0d: %0d sent, %0d notices, %0d skipped", name, t, c, sent,
+                 notices, skips);
+      end
+      skip_total += int'(skips);
+      if (skipped_channel < 0) begin
+        skips = 0;
+      end
+      if (sent != 32'(segments_injected[t][c]) || notices != 32'(notices_ejected[t][c]) ||
+          skips != ((c == skipped_channel) ? 32'(skipped) : 32'd0)) begin
+        $display("FAIL %s: tile %0d channel %0d counters %0d %0d %0d, expected %0d %0d %0d", name,
+                 t, c, sent, notices, skips, segments_injected[t][c], notices_ejected[t][c],
+                 (c == skipped_channel) ? skipped : 0);
+        failed = 1;
+      end
+    end
+    if (skipped_channel < 0) begin
+      apb_read(t, ADDR_TIMEOUT_COUNT, timeouts);
+      if (32'(skip_total) != timeouts) begin
+        $display("FAIL %s: tile %0d channels skipped %0d segments, CNT_TIMEOUT is %0d", name, t,
+                 skip_total, timeouts);
+        failed = 1;
+      end
+    end
+  endtask
+
+  // Wait until every planned message has arrived, or a limit
+  task automatic wait_delivered(longint limit);
+    bit done;
+    do begin
+      @(posedge clk_mesh);
+      done = 1;
+      for (int t = 0; t < NT; t++) begin
+        for (int c = 0; c < CHANNELS; c++) begin
+          if (!fuse_tile_dead[t] && !fuse_tile_dead[dest_of(
+                  t, c
+              )] && expect_msg[dest_of(
+                  t, c
+              )][t][c] < plan_msgs[t][c]) begin
+            done = 0;
+          end
+        end
+      end
+    end while (!done && mesh_cycle < limit);
+  endtask
+
+  // Shorten the drain bound and set the sync period on every tile
+  task automatic setup_registers(int ni_timeout);
+    for (int t = 0; t < NT; t++) begin
+      apb_write(t, ADDR_ROUTE_CFG, 32'h0001_2608);
+      apb_write(t, ADDR_NI_TIMEOUT, 32'(ni_timeout));
+    end
+  endtask
+
+  task automatic check_credits_home();
+    logic [31:0] value;
+    for (int t = 0; t < NT; t++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        apb_read(t, ADDR_STREAM_STATUS + 12'(4 * c), value);
+        if (value[12:8] != 5'd4) begin
+          $display("FAIL %s: tile %0d channel %0d holds %0d credits at the end, expected 4", name,
+                   t, c, value[12:8]);
+          failed = 1;
+        end
+      end
+    end
+  endtask
+
+  // Lose one segment at a receiver by poisoning it as it is written
+  task automatic lose_segment(int r, int seq);
+    wait (mesh_cycle > 0);
+    forever begin
+      @(posedge clk_mesh);
+      if (r == 3 && u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_data_ok &&
+          (lose_last ? (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.last &&
+                        !u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.first &&
+                        u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.seq >=
+                        8'(seq)) :
+           (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.seq == 8'(seq))) &&
+          u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_ch == 2'd2) begin
+        @(negedge clk_mesh);
+        force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_poison = 1'b1;
+        $display("[%0d] poisoning segment %0d of channel 2 at tile 3", mesh_cycle,
+                 u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_seq);
+        wait (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.parse == 3'd0);
+        @(negedge clk_mesh);
+        release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_poison;
+        break;
+      end
+    end
+  endtask
+
+  initial begin
+    longint start_cycle;
+    logic [31:0] value;
+    if (!$value$plusargs("test=%s", test)) test = "smoke";
+    if (!$value$plusargs("name=%s", name)) name = {"axis_", test};
+    if (!$value$plusargs("shape=%d", seed)) seed = int'($urandom_range(1 << 20));
+    void'($value$plusargs("messages=%d", messages));
+    void'($value$plusargs("min_length=%d", min_length));
+    lose_last = $test$plusargs("lose_last");
+    s_axis_tvalid = '0;
+    m_axis_tready = '0;
+    for (int t = 0; t < NT; t++) begin
+      sending_done[t] = 0;
+      tile_cycle[t] = 0;
+      syncs_sent[t] = 0;
+      beats_at[t] = 0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        sent_msgs[t][c] = 0;
+        plan_msgs[t][c] = messages;
+        for (int s = 0; s < NT; s++) begin
+          expect_msg[t][s][c] = 0;
+          expect_beat[t][s][c] = 0;
+          gap_seen[t][s][c] = 0;
+          got_msgs[t][s][c] = 0;
+        end
+      end
+    end
+    $display("%s: message shape %0d, %0d messages per channel, FLIT_W %0d", name, seed, messages,
+             FLIT_W);
+
+    if (test == "decerr") begin
+      fuse_tile_dead[NT-1] = 1'b1;
+      if ($test$plusargs("no_detour")) begin
+        for (int t = 0; t < NT; t++) begin
+          for (int c = 0; c < CHANNELS; c++) begin
+            if (crosses(t, dest_of(t, c), NT - 1)) begin
+              plan_msgs[t][c] = 0;
+              $display("%s: tile %0d channel %0d idle, its route passes the dead tile", name, t, c);
+            end
+          end
+        end
+      end
+    end
+    repeat (20) @(posedge clk_mesh);
+    rst_mesh_n <= 1'b1;
+    rst_tile_n <= '1;
+    repeat (20) @(posedge clk_mesh);
+
+    case (test)
+      "smoke": begin
+        setup_registers(4096);
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        wait_delivered(watchdog - 1000);
+        check_credits_home();
+      end
+      "backpressure": begin
+        ready_percent = 30;
+        valid_percent = 60;
+        setup_registers(4096);
+        apb_write(0, ADDR_STREAM_CFG, 32'd2);
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        wait_delivered(watchdog - 1000);
+        check_credits_home();
+      end
+      "lost_segment": begin
+        loss_allowed = 1;
+        setup_registers(256);
+        fork
+          lose_segment(3, 5);
+        join_none
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        wait_delivered(watchdog - 1000);
+        apb_read(3, ADDR_TIMEOUT_COUNT, value);
+        $display("%s: CNT_TIMEOUT of tile 3 is %0d, %0d TUSER marks, %0d added beats", name, value,
+                 user_marks, added_beats);
+        if (value != 1 || user_marks + added_beats == 0) begin
+          $display("FAIL %s: expected one skipped segment with a mark, seen %0d and %0d", name,
+                   value, user_marks + added_beats);
+          failed = 1;
+        end
+        check_channel_counters(3, 2, 1);
+        check_credits_home();
+      end
+      "lost_credit": begin
+        setup_registers(128);
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        repeat (300) @(posedge clk_mesh);
+        $display("[%0d] dropping every credit packet at tile 0 for 2000 cycles", mesh_cycle);
+        force u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.credit_in_valid = 1'b0;
+        repeat (2000) @(posedge clk_mesh);
+        release u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.credit_in_valid;
+        wait_delivered(watchdog - 1000);
+        $display("%s: tile 0 sent %0d syncs", name, syncs_sent[0]);
+        if (syncs_sent[0] == 0) begin
+          $display("FAIL %s: no sync was sent while credits were lost", name);
+          failed = 1;
+        end
+        check_credits_home();
+      end
+      "tile_reset": begin
+        loss_allowed = 1;
+        setup_registers(256);
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        repeat (400) @(posedge clk_mesh);
+        $display("[%0d] resetting tile 0 in mid-message", mesh_cycle);
+        @(posedge clk_tile[0]);
+        rst_tile_n[0] <= 1'b0;
+        repeat (10) @(posedge clk_tile[0]);
+        rst_tile_n[0] <= 1'b1;
+        wait_delivered(watchdog - 1000);
+        check_credits_home();
+      end
+      "mesh_reset": begin
+        loss_allowed  = 1;
+        ready_percent = 50;
+        setup_registers(256);
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        repeat (400) @(posedge clk_mesh);
+        $display("[%0d] resetting the mesh in mid-message", mesh_cycle);
+        rst_mesh_n <= 1'b0;
+        repeat (30) @(posedge clk_mesh);
+        rst_mesh_n <= 1'b1;
+        repeat (40) @(posedge clk_mesh);
+        $display("[%0d] mesh back, setting the registers again", mesh_cycle);
+        setup_registers(256);
+        wait_delivered(watchdog - 1000);
+        $display("%s: %0d added beats closed messages cut by the reset", name, added_beats);
+        if (added_beats == 0) begin
+          $display("FAIL %s: no message was cut on m_axis, the reset missed the traffic", name);
+          failed = 1;
+        end
+        check_credits_home();
+      end
+      "registers": begin
+        apb_read(0, ADDR_TILE_INFO, value);
+        if (!value[16]) begin
+          $display("FAIL %s: TILE_INFO.STREAM is 0", name);
+          failed = 1;
+        end
+        apb_read(0, ADDR_STREAM_CFG, value);
+        if (value != 32'(SEGMENT_FLITS)) begin
+          $display("FAIL %s: STREAM_CFG reset %0d, expected %0d", name, value, SEGMENT_FLITS);
+          failed = 1;
+        end
+        for (int v = 0; v < 3; v++) begin
+          logic [31:0] wdata;
+          bit error;
+          wdata = (v == 0) ? 32'd0 : (v == 1) ? 32'(SEGMENT_FLITS + 1) : 32'h0000_0020;
+          apb_access(0, 1'b1, ADDR_STREAM_CFG, wdata, value, error);
+          apb_read(0, ADDR_STREAM_CFG, value);
+          $display("%s: STREAM_CFG write %h: PSLVERR %0d, reads %0d", name, wdata, error, value);
+          if (!error || value != 32'(SEGMENT_FLITS)) begin
+            $display("FAIL %s: STREAM_CFG write %h not refused", name, wdata);
+            failed = 1;
+          end
+        end
+        apb_write(0, ADDR_STREAM_CFG, 32'd1);
+        apb_read(0, ADDR_STREAM_CFG, value);
+        if (value != 32'd1) begin
+          $display("FAIL %s: STREAM_CFG reads %0d after writing 1", name, value);
+          failed = 1;
+        end
+        for (int c = 0; c < 16; c++) begin
+          apb_read(1, ADDR_STREAM_STATUS + 12'(4 * c), value);
+          if (value != ((c < CHANNELS) ? 32'h0000_0400 : 32'h0)) begin
+            $display("FAIL %s: STREAM_STATUS%0d of an idle tile is %h", name, c, value);
+            failed = 1;
+          end
+        end
+
+        // Run traffic with one-unit segments from tile 0
+        setup_registers(4096);
+        apb_write(0, ADDR_STREAM_CFG, 32'd1);
+        apb_write(0, ADDR_CNT_THRESHOLD, 32'd5);
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        wait_delivered(watchdog - 1000);
+        repeat (500) @(posedge clk_mesh);
+        apb_read(1, ADDR_STREAM_STATUS, value);
+        $display("%s: STREAM_STATUS0 of tile 1 after traffic %h", name, value);
+        if (value[12:8] != 5'd4 || value[31:24] == 8'd0 || value[23:16] == 8'd0) begin
+          $display("FAIL %s: STREAM_STATUS0 of tile 1 is %h after traffic", name, value);
+          failed = 1;
+        end
+        check_credits_home();
+
+        // Check the channel counters, the limit they raise, and their clear
+        for (int t = 0; t < NT; t++) begin
+          check_channel_counters(t, 0, 0);
+        end
+        apb_read(0, ADDR_INT_STATUS, value);
+        $display("%s: INT_STATUS of tile 0 is %h with CNT_THRESHOLD 5", name, value);
+        if (!value[COUNTER_LIMIT_BIT]) begin
+          $display("FAIL %s: channel counters above 5 did not raise COUNTER_LIMIT", name);
+          failed = 1;
+        end
+        apb_read(1, ADDR_INT_STATUS, value);
+        if (value[COUNTER_LIMIT_BIT]) begin
+          $display("FAIL %s: tile 1 raised COUNTER_LIMIT at the reset threshold", name);
+          failed = 1;
+        end
+        apb_write(0, ADDR_CNT_CLEAR, CLEAR_CHANNEL_COUNTERS);
+        for (int c = 0; c < 16; c++) begin
+          segments_injected[0][c] = 0;
+        end
+        check_channel_counters(0, 0, 0);
+      end
+      "throughput": begin
+        setup_registers(4096);
+        for (int t = 0; t < NT; t++) begin
+          for (int c = 0; c < CHANNELS; c++) begin
+            if (t != 0 || c != 0) plan_msgs[t][c] = 0;
+          end
+        end
+        fork
+          send_tile(0);
+        join_none
+        wait_delivered(watchdog - 1000);
+        $display(
+            "%s: %0d beats from tile 0 channel 0 to tile 1 in %0d tile cycles, %0d beats per 100 cycles",
+            name, beats_at[1], last_beat_cycle[1] - first_beat_cycle[1] + 1,
+            100 * beats_at[1] / (last_beat_cycle[1] - first_beat_cycle[1] + 1));
+      end
+      "decerr": begin
+        for (int t = 0; t < NT; t++) begin
+          apb_write(t, ADDR_NI_TIMEOUT, 32'd256);
+        end
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        wait_delivered(60000);
+        for (int t = 0; t < NT; t++) begin
+          wait (sending_done[t]);
+        end
+        repeat (2000) @(posedge clk_mesh);
+        for (int t = 0; t < NT; t++) begin
+          int expected;
+          expected = 0;
+          for (int c = 0; c < CHANNELS; c++) begin
+            if (fuse_tile_dead[t] || fuse_tile_dead[dest_of(t, c)]) expected += plan_msgs[t][c];
+          end
+          apb_read(t, ADDR_DECERR_COUNT, value);
+          $display("%s: CNT_DECERR of tile %0d is %0d, expected %0d", name, t, value, expected);
+          if (value != 32'(expected)) begin
+            $display("FAIL %s: tile %0d CNT_DECERR %0d, expected %0d", name, t, value, expected);
+            failed = 1;
+          end
+          check_channel_counters(t, -1, 0);
+        end
+      end
+      default: begin
+        $display("FAIL %s: no such test", name);
+        $finish;
+      end
+    endcase
+
+    for (int t = 0; t < NT; t++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (!fuse_tile_dead[t] && !fuse_tile_dead[dest_of(
+                t, c
+            )] && expect_msg[dest_of(
+                t, c
+            )][t][c] < plan_msgs[t][c]) begin
+          $display("FAIL %s: tile %0d channel %0d delivered %0d of %0d messages", name, dest_of(
+                   t, c), c, expect_msg[dest_of(t, c)][t][c], plan_msgs[t][c]);
+          failed = 1;
+        end
+      end
+    end
+    $display("%s: %0d beats checked in %0d mesh cycles, %0d TUSER marks, %0d added beats", name,
+             beats_checked, mesh_cycle, user_marks, added_beats);
+    if (failed) begin
+      $display("FAIL %s", name);
+    end else begin
+      $display("PASS %s", name);
+    end
+    $finish;
+  end
+
+endmodule

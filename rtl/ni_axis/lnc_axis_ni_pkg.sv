@@ -1,0 +1,81 @@
+// Stream NI formats
+
+package lnc_axis_ni_pkg;
+  import lnc_pkg::*;
+
+  // Stream side
+  localparam int unsigned DATA_W = 64;
+  localparam int unsigned KEEP_W = DATA_W / 8;
+  localparam int unsigned TID_W = 4;
+
+  // Sequence numbers, totals and generations
+  localparam int unsigned SEQUENCE_W = 8;
+  localparam int unsigned GEN_W = 4;
+  localparam int unsigned LEN_W = 5;
+
+  // Payload chunks
+  localparam int unsigned CHUNK_W = 64;
+  localparam int unsigned BEATS_LSB = 56;
+
+  // Idle cycles before an open segment is sent
+  localparam int unsigned FLUSH_IDLE = 16;
+
+  // Stream chunk, chunk 1 of every stream packet
+  typedef struct packed {
+    logic [49:0]           reserved;
+    logic                  last;
+    logic                  first;
+    logic [GEN_W-1:0]      gen;
+    logic [SEQUENCE_W-1:0] seq;
+  } stream_chunk_t;
+
+  // Beat from the tile side
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    coord_t            dest;
+    logic [TID_W-1:0]  id;
+  } in_beat_t;
+
+  // Beat to the tile side
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    logic              user;
+    coord_t            dest;
+    logic [TID_W-1:0]  id;
+  } out_beat_t;
+
+  // Packet to build at injection
+  typedef struct packed {
+    coord_t                dst;
+    logic [TID_W-1:0]      channel;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [GEN_W-1:0]      gen;
+    logic [SEQUENCE_W-1:0] seq;
+    logic                  first;
+    logic                  last;
+    logic [LEN_W-1:0]      unit_count;
+  } packet_desc_t;
+
+  // Flit layout for a given width
+  function automatic int unsigned chunks_per_flit(int unsigned flit_w);
+    return flit_w / CHUNK_W;
+  endfunction
+
+  function automatic int unsigned beats_per_unit(int unsigned flit_w);
+    return (flit_w / CHUNK_W > 1) ? flit_w / CHUNK_W - 1 : 1;
+  endfunction
+
+  function automatic int unsigned unit_width(int unsigned flit_w);
+    return CHUNK_W * (beats_per_unit(flit_w) + 1);
+  endfunction
+
+  // Smallest power of two at or above a count
+  function automatic int unsigned pow2_ceil(int unsigned count);
+    return (count > 1) ? (1 << $clog2(count)) : 1;
+  endfunction
+
+endpackage

@@ -1,0 +1,502 @@
+// Stream receiver
+
+module lnc_axis_ni_recv #(
+    parameter int FLIT_W = 256,
+    parameter int CHANNELS = 4,
+    parameter int SEGMENT_FLITS = 4,
+    parameter int CHANNEL_SEGMENTS = 4,
+    localparam int SEQ_W = lnc_axis_ni_pkg::SEQUENCE_W,
+    localparam int DRAIN_W = lnc_ni_pkg::DRAIN_W
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               tile_up,
+    input logic [DRAIN_W-1:0] drain_bound,
+
+    // Class 0 packets from ejection
+    input  logic                             in_valid,
+    output logic                             in_ready,
+    input  lnc_pkg::flit_kind_e              in_kind,
+    input  logic                             in_poison,
+    input  logic                [FLIT_W-1:0] in_data,
+
+    // Beats to the tile crossing
+    output logic                       out_valid,
+    input  logic                       out_ready,
+    output lnc_axis_ni_pkg::out_beat_t out_beat,
+
+    // Credit packets to inject
+    output logic                          credit_valid,
+    input  logic                          credit_ready,
+    output lnc_axis_ni_pkg::packet_desc_t credit_desc,
+
+    // Events and status
+    output logic                           timeout_event,
+    output logic [CHANNELS-1:0]            skip_event,
+    output logic [CHANNELS-1:0][SEQ_W-1:0] status_seq,
+    output logic [CHANNELS-1:0]            status_gap
+);
+
+  import lnc_pkg::*;
+  import lnc_ni_pkg::is_head;
+  import lnc_ni_pkg::is_tail;
+  import lnc_axis_ni_pkg::*;
+
+  localparam int C = chunks_per_flit(FLIT_W);
+  localparam int UNIT_W = unit_width(FLIT_W);
+  localparam int CH_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
+  localparam int PLACES = pow2_ceil(CHANNEL_SEGMENTS);
+  localparam int SLOT_W = (PLACES > 1) ? $clog2(PLACES) : 1;
+  localparam int UNITS = pow2_ceil(SEGMENT_FLITS);
+  localparam int DEPTH = CHANNELS * PLACES * UNITS;
+  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int BACKLOG_W = 8;
+
+  typedef enum logic [2:0] {
+    PARSE_HEAD,
+    PARSE_CHUNK,
+    PARSE_SIDEBAND,
+    PARSE_UNIT,
+    PARSE_DROP
+  } parse_e;
+
+  // Channel state
+  logic [CHANNELS-1:0] key_valid;
+  coord_t key_src[CHANNELS];
+  logic [EPOCH_W-1:0] key_epoch[CHANNELS];
+  logic [GEN_W-1:0] key_gen[CHANNELS];
+  logic [SEQ_W-1:0] head_seq[CHANNELS];
+  logic [SEQ_W-1:0] known[CHANNELS];
+  logic [SEQ_W-1:0] total[CHANNELS];
+  logic [PLACES-1:0] slot_valid[CHANNELS];
+  logic [PLACES-1:0] slot_first[CHANNELS];
+  logic [PLACES-1:0] slot_last[CHANNELS];
+  logic [LEN_W-1:0] slot_units[CHANNELS][PLACES];
+  logic [CHANNELS-1:0] in_msg;
+  logic [CHANNELS-1:0] lost;
+  logic [CHANNELS-1:0] discard;
+  logic [CHANNELS-1:0] need_end;
+  coord_t end_src[CHANNELS];
+  logic [CHANNELS-1:0] credit_req;
+  logic [DRAIN_W-1:0] timer[CHANNELS];
+  logic [CHANNELS-1:0] gap;
+  logic [CHANNELS-1:0] skip;
+  logic [CHANNELS-1:0] head_ready;
+  logic [CHANNELS-1:0] candidate;
+  logic [CHANNELS-1:0] grant;
+  logic [CHANNELS-1:0] credit_grant;
+  logic [BACKLOG_W-1:0] timeout_backlog;
+
+  // Parser
+  parse_e parse;
+  logic [CHUNK_W-1:0] saved_head;
+  logic [CHUNK_W-1:0] saved_sideband;
+  head_t hdr_head;
+  stream_chunk_t hdr_chunk;
+  logic hdr_now;
+  logic [CH_W-1:0] hdr_ch;
+  logic hdr_ch_ok;
+  logic hdr_stream;
+  logic hdr_match;
+  logic [SEQ_W-1:0] hdr_base;
+  logic [SEQ_W-1:0] hdr_rel;
+  logic hdr_stall;
+  logic hdr_reset;
+  logic hdr_data_ok;
+  logic hdr_sync;
+  logic [CH_W-1:0] wr_ch;
+  logic [SEQ_W-1:0] wr_seq;
+  logic wr_first;
+  logic wr_last;
+  logic wr_poison;
+  logic [LEN_W-1:0] wr_units;
+  logic unit_write;
+  logic [UNIT_W-1:0] unit_word;
+  logic [ADDR_W-1:0] wr_addr;
+  logic seg_done;
+  logic seg_keep;
+  logic [SEQ_W-1:0] done_rel;
+  logic [SEQ_W-1:0] sync_rel;
+
+  // Delivery
+  logic deliver_busy;
+  logic [CH_W-1:0] dch;
+  logic [CH_W-1:0] pick;
+  logic [SLOT_W-1:0] pick_slot;
+  logic [SLOT_W-1:0] d_slot;
+  logic d_last;
+  logic d_drop;
+  logic rd_en;
+  logic [LEN_W-1:0] rd_unit;
+  logic [ADDR_W-1:0] rd_addr;
+  logic [UNIT_W-1:0] rd_data;
+  logic seg_delivered;
+  logic start;
+  logic start_end;
+
+  // RAM address of a unit
+  function automatic logic [ADDR_W-1:0] unit_addr(logic [CH_W-1:0] ch, logic [SLOT_W-1:0] slot,
+                                                  logic [LEN_W-1:0] unit);
+    return ADDR_W'((int'(ch) * PLACES + int'(slot)) * UNITS + int'(unit));
+  endfunction
+
+  // Decode the header
+  assign hdr_head = head_t'((C == 1) ? saved_head : in_data[CHUNK_W-1:0]);
+  assign hdr_chunk = stream_chunk_t'((C == 1) ? in_data[CHUNK_W-1:0] :
+                                     in_data[2*CHUNK_W-1:CHUNK_W]);
+  assign hdr_now = in_valid && (((C > 1) && parse == PARSE_HEAD) ||
+                                ((C == 1) && parse == PARSE_CHUNK));
+  assign hdr_ch = CH_W'(hdr_head.ret.tag[TID_W-1:0]);
+  assign hdr_ch_ok = (int'(hdr_head.ret.tag[TID_W-1:0]) < CHANNELS);
+  assign hdr_stream = (hdr_head.ptype == PKT_DATA) &&
+      ((hdr_head.msg == MSG_STREAM_DATA) || (hdr_head.msg == MSG_STREAM_SYNC));
+  assign hdr_match = key_valid[hdr_ch] && (key_src[hdr_ch] == hdr_head.src) &&
+      (key_epoch[hdr_ch] == hdr_head.ret.epoch) && (key_gen[hdr_ch] == hdr_chunk.gen);
+  assign hdr_base = hdr_match ? head_seq[hdr_ch] : '0;
+  assign hdr_rel = hdr_chunk.seq - hdr_base;
+  assign hdr_stall = hdr_now && hdr_ch_ok && hdr_stream && !hdr_match && !in_poison &&
+      deliver_busy && (dch == hdr_ch);
+  assign hdr_reset = hdr_now && hdr_ch_ok && hdr_stream && !hdr_match && !in_poison && !hdr_stall;
+  assign hdr_data_ok = hdr_now && hdr_ch_ok && hdr_stream && !in_poison && !hdr_stall &&
+      (hdr_head.msg == MSG_STREAM_DATA) && !is_tail(
+      in_kind
+  ) && (hdr_rel < SEQ_W'(CHANNEL_SEGMENTS)) &&
+      !(hdr_match && slot_valid[hdr_ch][SLOT_W'(hdr_chunk.seq)]);
+  assign hdr_sync = hdr_now && hdr_ch_ok && hdr_stream && !in_poison && !hdr_stall &&
+      (hdr_head.msg == MSG_STREAM_SYNC);
+
+  assign in_ready = !hdr_stall;
+
+  // Walk through packets
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parse <= PARSE_HEAD;
+      saved_head <= '0;
+      saved_sideband <= '0;
+      wr_ch <= '0;
+      wr_seq <= '0;
+      wr_first <= 1'b0;
+      wr_last <= 1'b0;
+      wr_poison <= 1'b0;
+      wr_units <= '0;
+    end else if (in_valid && in_ready) begin
+      if (hdr_now) begin
+        wr_ch <= hdr_ch;
+        wr_seq <= hdr_chunk.seq;
+        wr_first <= hdr_chunk.first;
+        wr_last <= hdr_chunk.last;
+        wr_poison <= 1'b0;
+        wr_units <= '0;
+        if (is_tail(in_kind)) begin
+          parse <= PARSE_HEAD;
+        end else if (hdr_data_ok) begin
+          parse <= (C == 1) ? PARSE_SIDEBAND : PARSE_UNIT;
+        end else begin
+          parse <= PARSE_DROP;
+        end
+      end else begin
+        case (parse)
+          PARSE_HEAD: begin
+            saved_head <= in_data[CHUNK_W-1:0];
+            if (is_tail(in_kind)) begin
+              parse <= PARSE_HEAD;
+            end else if (in_poison || !is_head(in_kind)) begin
+              parse <= PARSE_DROP;
+            end else begin
+              parse <= PARSE_CHUNK;
+            end
+          end
+          PARSE_SIDEBAND: begin
+            saved_sideband <= in_data[CHUNK_W-1:0];
+            wr_poison <= wr_poison || in_poison;
+            parse <= is_tail(in_kind) ? PARSE_HEAD : PARSE_UNIT;
+          end
+          PARSE_UNIT: begin
+            wr_poison <= wr_poison || in_poison;
+            wr_units  <= wr_units + LEN_W'(1);
+            if (is_tail(in_kind)) begin
+              parse <= PARSE_HEAD;
+            end else begin
+              parse <= (C == 1) ? PARSE_SIDEBAND : PARSE_UNIT;
+            end
+          end
+          default: begin
+            if (is_tail(in_kind)) begin
+              parse <= PARSE_HEAD;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // Write units into the buffer
+  assign unit_write = in_valid && (parse == PARSE_UNIT) && (int'(wr_units) < SEGMENT_FLITS);
+  assign unit_word = (C == 1) ? UNIT_W'({in_data[CHUNK_W-1:0], saved_sideband}) : UNIT_W'(in_data);
+  assign wr_addr = unit_addr(wr_ch, SLOT_W'(wr_seq), wr_units);
+
+  lnc_ram_1r1w #(
+      .WIDTH(UNIT_W),
+      .DEPTH(DEPTH)
+  ) u_buffer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (unit_write),
+      .wr_addr(wr_addr),
+      .wr_data(unit_word),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  // Finish a segment at its tail
+  assign seg_done = in_valid && (parse == PARSE_UNIT) && is_tail(in_kind);
+  assign done_rel = wr_seq - head_seq[wr_ch];
+  assign seg_keep = seg_done && !wr_poison && !in_poison && (int'(wr_units) < SEGMENT_FLITS) &&
+      (done_rel < SEQ_W'(CHANNEL_SEGMENTS)) && !slot_valid[wr_ch][SLOT_W'(wr_seq)];
+  assign sync_rel = hdr_chunk.seq - hdr_base;
+
+  // Time missing segments
+  always_comb begin
+    for (int i = 0; i < CHANNELS; i++) begin
+      head_ready[i] = key_valid[i] && slot_valid[i][SLOT_W'(head_seq[i])];
+      gap[i] = key_valid[i] && !slot_valid[i][SLOT_W'(head_seq[i])] && (known[i] != head_seq[i]);
+      skip[i] = gap[i] && (timer[i] >= drain_bound) &&
+          !(deliver_busy && (dch == CH_W'(i))) &&
+          !(hdr_reset && hdr_ch == CH_W'(i));
+    end
+  end
+
+  // Pick the next channel to deliver
+  always_comb begin
+    for (int i = 0; i < CHANNELS; i++) begin
+      candidate[i] = need_end[i] || head_ready[i];
+    end
+  end
+
+  lnc_rr_arb #(
+      .N(CHANNELS)
+  ) u_deliver_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (candidate),
+      .advance(start),
+      .grant  (grant)
+  );
+
+  always_comb begin
+    pick = '0;
+    for (int i = 0; i < CHANNELS; i++) begin
+      if (grant[i]) begin
+        pick = CH_W'(i);
+      end
+    end
+  end
+
+  assign start = !deliver_busy && (candidate != '0) && !(hdr_reset && hdr_ch == pick);
+  assign start_end = start && (need_end[pick] ||
+                               (slot_first[pick][SLOT_W'(head_seq[pick])] && in_msg[pick]));
+
+  // Deliver the picked segment
+  assign pick_slot = SLOT_W'(head_seq[pick]);
+  assign rd_addr = unit_addr(dch, d_slot, rd_unit);
+
+  lnc_axis_ni_deliver #(
+      .FLIT_W          (FLIT_W),
+      .CHANNELS        (CHANNELS),
+      .CHANNEL_SEGMENTS(CHANNEL_SEGMENTS)
+  ) u_deliver (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tile_up        (tile_up),
+      .start          (start),
+      .start_end      (start_end),
+      .start_channel  (pick),
+      .start_src      (need_end[pick] ? end_src[pick] : key_src[pick]),
+      .start_slot     (pick_slot),
+      .start_units    (slot_units[pick][pick_slot]),
+      .start_last     (slot_last[pick][pick_slot]),
+      .start_lost     (lost[pick] && !slot_first[pick][pick_slot]),
+      .start_drop     (!tile_up || (discard[pick] && !slot_first[pick][pick_slot])),
+      .busy           (deliver_busy),
+      .channel        (dch),
+      .channel_discard(discard[dch]),
+      .delivered      (seg_delivered),
+      .delivered_slot (d_slot),
+      .delivered_last (d_last),
+      .delivered_drop (d_drop),
+      .rd_en          (rd_en),
+      .rd_unit        (rd_unit),
+      .rd_data        (rd_data),
+      .out_valid      (out_valid),
+      .out_ready      (out_ready),
+      .out_beat       (out_beat)
+  );
+
+  // Update the channel state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_valid <= '0;
+      in_msg <= '0;
+      lost <= '0;
+      discard <= '0;
+      need_end <= '0;
+      credit_req <= '0;
+      for (int i = 0; i < CHANNELS; i++) begin
+        key_src[i] <= '0;
+        key_epoch[i] <= '0;
+        key_gen[i] <= '0;
+        head_seq[i] <= '0;
+        known[i] <= '0;
+        total[i] <= '0;
+        slot_valid[i] <= '0;
+        slot_first[i] <= '0;
+        slot_last[i] <= '0;
+        end_src[i] <= '0;
+        timer[i] <= '0;
+        for (int s = 0; s < PLACES; s++) begin
+          slot_units[i][s] <= '0;
+        end
+      end
+    end else begin
+      // Credit packet sent, before any new request
+      if (credit_valid && credit_ready) begin
+        for (int i = 0; i < CHANNELS; i++) begin
+          if (credit_grant[i]) begin
+            credit_req[i] <= 1'b0;
+          end
+        end
+      end
+
+      // Timers and skips
+      for (int i = 0; i < CHANNELS; i++) begin
+        if (!gap[i] || skip[i]) begin
+          timer[i] <= '0;
+        end else if (timer[i] < drain_bound) begin
+          timer[i] <= timer[i] + DRAIN_W'(1);
+        end
+        if (skip[i]) begin
+          head_seq[i] <= head_seq[i] + SEQ_W'(1);
+          total[i] <= total[i] + SEQ_W'(1);
+          credit_req[i] <= 1'b1;
+          lost[i] <= 1'b1;
+        end
+      end
+
+      // Partly received messages of a tile in reset
+      if (!tile_up) begin
+        discard <= '1;
+      end
+
+      // Delivery
+      if (start && start_end) begin
+        need_end[pick] <= 1'b0;
+        in_msg[pick]   <= 1'b0;
+      end
+      if (start && !start_end) begin
+        if (slot_first[pick][SLOT_W'(head_seq[pick])]) begin
+          lost[pick] <= 1'b0;
+          if (tile_up) begin
+            discard[pick] <= 1'b0;
+          end
+        end
+      end
+      if (seg_delivered) begin
+        head_seq[dch] <= head_seq[dch] + SEQ_W'(1);
+        total[dch] <= total[dch] + SEQ_W'(1);
+        slot_valid[dch][d_slot] <= 1'b0;
+        credit_req[dch] <= 1'b1;
+        in_msg[dch] <= !d_last && !d_drop;
+        if (d_last) begin
+          lost[dch] <= 1'b0;
+        end
+      end
+
+      // Segment arrival
+      if (seg_keep) begin
+        slot_valid[wr_ch][SLOT_W'(wr_seq)] <= 1'b1;
+        slot_first[wr_ch][SLOT_W'(wr_seq)] <= wr_first;
+        slot_last[wr_ch][SLOT_W'(wr_seq)]  <= wr_last;
+        slot_units[wr_ch][SLOT_W'(wr_seq)] <= wr_units + LEN_W'(1);
+        if (done_rel + SEQ_W'(1) > known[wr_ch] - head_seq[wr_ch]) begin
+          known[wr_ch] <= wr_seq + SEQ_W'(1);
+        end
+      end
+
+      // Sync
+      if (hdr_sync && hdr_match && sync_rel <= SEQ_W'(CHANNEL_SEGMENTS) &&
+          sync_rel > known[hdr_ch] - head_seq[hdr_ch]) begin
+        known[hdr_ch] <= hdr_chunk.seq;
+      end
+      if (hdr_sync) begin
+        credit_req[hdr_ch] <= 1'b1;
+      end
+
+      // New sending channel
+      if (hdr_reset) begin
+        key_valid[hdr_ch] <= 1'b1;
+        key_src[hdr_ch] <= hdr_head.src;
+        key_epoch[hdr_ch] <= hdr_head.ret.epoch;
+        key_gen[hdr_ch] <= hdr_chunk.gen;
+        head_seq[hdr_ch] <= '0;
+        total[hdr_ch] <= '0;
+        slot_valid[hdr_ch] <= '0;
+        lost[hdr_ch] <= 1'b0;
+        need_end[hdr_ch] <= in_msg[hdr_ch] && !(start && pick == hdr_ch);
+        end_src[hdr_ch] <= key_src[hdr_ch];
+        in_msg[hdr_ch] <= in_msg[hdr_ch] && !(start && pick == hdr_ch);
+        credit_req[hdr_ch] <= hdr_sync;
+        known[hdr_ch] <= ((hdr_head.msg == MSG_STREAM_SYNC) &&
+                          hdr_chunk.seq <= SEQ_W'(CHANNEL_SEGMENTS)) ? hdr_chunk.seq : '0;
+      end
+    end
+  end
+
+  // Return credits
+  lnc_rr_arb #(
+      .N(CHANNELS)
+  ) u_credit_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (credit_req),
+      .advance(credit_valid && credit_ready),
+      .grant  (credit_grant)
+  );
+
+  always_comb begin
+    credit_desc = '0;
+    for (int i = 0; i < CHANNELS; i++) begin
+      if (credit_grant[i]) begin
+        credit_desc.dst = key_src[i];
+        credit_desc.channel = TID_W'(i);
+        credit_desc.epoch = key_epoch[i];
+        credit_desc.gen = key_gen[i];
+        credit_desc.seq = total[i];
+      end
+    end
+  end
+
+  assign credit_valid = (credit_req != '0);
+
+  // Count skipped segments
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_backlog <= '0;
+      skip_event <= '0;
+    end else begin
+      timeout_backlog <= timeout_backlog + BACKLOG_W'($countones(skip)) - BACKLOG_W'(timeout_event);
+      skip_event <= skip;
+    end
+  end
+
+  assign timeout_event = (timeout_backlog != '0);
+
+  // Report channel state
+  always_comb begin
+    for (int i = 0; i < CHANNELS; i++) begin
+      status_seq[i] = head_seq[i];
+      status_gap[i] = gap[i];
+    end
+  end
+
+endmodule

@@ -1,0 +1,14 @@
+// Stream receiver checker bind
+
+bind lnc_axis_ni_recv lnc_axis_ni_recv_chk #(
+    .CHANNELS        (CHANNELS),
+    .CHANNEL_SEGMENTS(CHANNEL_SEGMENTS)
+) u_recv_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .credit_valid(credit_valid),
+    .credit_ready(credit_ready),
+    .seg_keep    (seg_keep),
+    .head_seq    (head_seq),
+    .known       (known)
+);

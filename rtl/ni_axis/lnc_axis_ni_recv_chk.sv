@@ -1,0 +1,33 @@
+// Stream receiver checker
+
+module lnc_axis_ni_recv_chk #(
+    parameter int CHANNELS = 4,
+    parameter int CHANNEL_SEGMENTS = 4
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       credit_valid,
+    input logic       credit_ready,
+    input logic       seg_keep,
+    input logic [7:0] head_seq    [CHANNELS],
+    input logic [7:0] known       [CHANNELS]
+);
+
+  // Hold credit requests until taken
+  a_credit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   credit_valid && !credit_ready |=> credit_valid)
+  else $error("credit request withdrawn before it was sent");
+
+  // Keep the known end within the window
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
+    a_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     int'(8'(known[c] - head_seq[c])) <= CHANNEL_SEGMENTS)
+    else $error("channel %0d knows of segments beyond its window", c);
+  end
+
+  c_segment_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) seg_keep);
+
+endmodule

@@ -1,0 +1,514 @@
+// Stream sender
+
+module lnc_axis_ni_send #(
+    parameter int FLIT_W = 256,
+    parameter int CHANNELS = 4,
+    parameter int SEGMENT_FLITS = 4,
+    parameter int CHANNEL_SEGMENTS = 4,
+    localparam int UNIT_W = lnc_axis_ni_pkg::unit_width(FLIT_W),
+    localparam int LEN_W = lnc_axis_ni_pkg::LEN_W,
+    localparam int SEQ_W = lnc_axis_ni_pkg::SEQUENCE_W,
+    localparam int GEN_W = lnc_axis_ni_pkg::GEN_W,
+    localparam int TID_W = lnc_axis_ni_pkg::TID_W,
+    localparam int DRAIN_W = lnc_ni_pkg::DRAIN_W,
+    localparam int EPOCH_W = lnc_pkg::EPOCH_W
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               tile_up,
+    input logic               tile_dead,
+    input logic [       15:0] ni_timeout,
+    input logic [DRAIN_W-1:0] drain_bound,
+    input logic [  LEN_W-1:0] segment_len,
+
+    // Beats from the tile crossing
+    input  logic                      beat_valid,
+    output logic                      beat_ready,
+    input  lnc_axis_ni_pkg::in_beat_t beat,
+
+    // Credit packets and error notices
+    input logic                          credit_valid,
+    input lnc_pkg::coord_t               credit_src,
+    input logic            [  TID_W-1:0] credit_channel,
+    input logic            [  GEN_W-1:0] credit_gen,
+    input logic            [EPOCH_W-1:0] credit_epoch,
+    input logic            [  SEQ_W-1:0] credit_total,
+    input logic                          notice_valid,
+    input logic            [  TID_W-1:0] notice_channel,
+    input logic            [EPOCH_W-1:0] notice_epoch,
+    input logic                          notice_first,
+    input logic                          notice_sync,
+    input lnc_pkg::resp_e                notice_resp,
+
+    // Segments and syncs to inject
+    output logic                                       unit_valid,
+    input  logic                                       unit_ready,
+    output logic                          [UNIT_W-1:0] unit_data,
+    output logic                                       desc_valid,
+    input  logic                                       desc_ready,
+    output lnc_axis_ni_pkg::packet_desc_t              desc,
+    output logic                                       sync_valid,
+    input  logic                                       sync_ready,
+    output lnc_axis_ni_pkg::packet_desc_t              sync_desc,
+
+    // Events and status
+    output logic [ EPOCH_W-1:0]            epoch,
+    output logic                           decerr_event,
+    output logic                           slverr_event,
+    output logic [CHANNELS-1:0]            sent_event,
+    output logic [CHANNELS-1:0]            notice_event,
+    output logic [CHANNELS-1:0][LEN_W-1:0] status_credits,
+    output logic [CHANNELS-1:0][SEQ_W-1:0] status_seq,
+    output logic [CHANNELS-1:0]            status_unreachable
+);
+
+  import lnc_pkg::*;
+  import lnc_axis_ni_pkg::*;
+
+  localparam int G = beats_per_unit(FLIT_W);
+  localparam int BEAT_W = (G > 1) ? $clog2(G + 1) : 1;
+  localparam int UNIT_DEPTH = 2 * SEGMENT_FLITS;
+  localparam int UNIT_COUNT_W = $clog2(UNIT_DEPTH + 1);
+  localparam int DESC_DEPTH = 2;
+  localparam int DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
+  localparam int CH_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
+  localparam int IDLE_W = $clog2(FLUSH_IDLE + 1);
+  localparam int BACKLOG_W = 8;
+
+  // Channel table
+  coord_t dest[CHANNELS];
+  logic [CHANNELS-1:0] dest_valid;
+  logic [GEN_W-1:0] gen[CHANNELS];
+  logic [SEQ_W-1:0] seq[CHANNELS];
+  logic [SEQ_W-1:0] acked[CHANNELS];
+  logic [CHANNELS-1:0] in_msg;
+  logic [CHANNELS-1:0] drop_msg;
+  logic [CHANNELS-1:0] unreachable;
+  logic [CHANNELS-1:0] notice_old;
+  logic [DRAIN_W-1:0] notice_age[CHANNELS];
+  logic [15:0] sync_timer[CHANNELS];
+  logic [CHANNELS-1:0] sync_pending;
+  logic [CHANNELS-1:0] sync_grant;
+
+  // Open segment
+  logic open;
+  logic [CH_W-1:0] open_ch;
+  logic [SEQ_W-1:0] open_seq;
+  logic open_first;
+  logic [EPOCH_W-1:0] open_epoch;
+  logic [LEN_W-1:0] open_len;
+  logic [LEN_W-1:0] open_units;
+  logic [IDLE_W-1:0] idle;
+  logic [BEAT_W-1:0] acc_beats;
+  logic [G-1:0][DATA_W-1:0] acc_data;
+  logic [G-1:0][KEEP_W-1:0] acc_keep;
+
+  // Tile reset
+  logic tile_up_q;
+  logic restarting;
+  logic [DRAIN_W-1:0] restart_count;
+
+  // Decisions on the front beat
+  logic id_ok;
+  logic [CH_W-1:0] c;
+  logic msg_start;
+  logic [SEQ_W-1:0] outstanding;
+  logic has_credit;
+  logic retry_ok;
+  logic take_drop;
+  logic take_seg;
+  logic act_open;
+  logic act_close;
+  logic act_switch;
+  logic act_retry;
+  logic count_drop;
+  logic flush;
+  logic seg_end;
+  logic unit_push;
+  logic [UNIT_W-1:0] unit_in;
+  logic [BEAT_W-1:0] new_beats;
+  logic unit_full;
+  logic [UNIT_COUNT_W-1:0] unit_count;
+  logic [DESC_COUNT_W-1:0] desc_count;
+  logic unit_in_ready;
+  logic desc_in_ready;
+  logic desc_push;
+  packet_desc_t desc_in;
+  logic notice_ok;
+  logic credit_ok;
+  logic [CH_W-1:0] notice_ch;
+  logic [CH_W-1:0] credit_ch;
+  logic [CH_W-1:0] sync_ch;
+  logic [1:0] decerr_add;
+  logic [BACKLOG_W-1:0] decerr_backlog;
+  logic [15:0] sync_period;
+
+  // Read the front beat
+  assign id_ok = (int'(beat.id) < CHANNELS);
+  assign c = CH_W'(beat.id);
+  assign msg_start = !in_msg[c];
+  assign outstanding = seq[c] - acked[c];
+  assign has_credit = (outstanding < SEQ_W'(CHANNEL_SEGMENTS));
+  assign retry_ok = notice_old[c] || (beat.dest != dest[c]);
+
+  // Choose one action per cycle
+  always_comb begin
+    take_drop = 1'b0;
+    take_seg = 1'b0;
+    act_open = 1'b0;
+    act_close = 1'b0;
+    act_switch = 1'b0;
+    act_retry = 1'b0;
+    count_drop = 1'b0;
+    flush = open && (idle >= IDLE_W'(FLUSH_IDLE));
+    if (beat_valid && !restarting) begin
+      if (tile_dead || !id_ok) begin
+        take_drop  = 1'b1;
+        count_drop = beat.last;
+      end else if (drop_msg[c]) begin
+        take_drop = 1'b1;
+      end else if (open && (open_ch != c || msg_start)) begin
+        act_close = 1'b1;
+      end else if (unreachable[c] && msg_start) begin
+        if (retry_ok) begin
+          act_retry = 1'b1;
+        end else begin
+          take_drop  = 1'b1;
+          count_drop = 1'b1;
+        end
+      end else if (open) begin
+        take_seg = 1'b1;
+      end else if (msg_start && (!dest_valid[c] || beat.dest != dest[c])) begin
+        act_switch = (outstanding == '0);
+      end else if (has_credit && (int'(unit_count) + int'(segment_len) <= UNIT_DEPTH) &&
+                   (int'(desc_count) < DESC_DEPTH)) begin
+        act_open = 1'b1;
+        take_seg = 1'b1;
+      end
+    end
+    if (flush && !take_seg) begin
+      act_close = 1'b1;
+    end
+  end
+
+  assign beat_ready = take_drop || take_seg;
+
+  // Fill the unit
+  assign new_beats = acc_beats + BEAT_W'(1);
+  assign unit_full = (new_beats == BEAT_W'(G));
+  assign seg_end = take_seg && (beat.last || (unit_full &&
+      (open ? open_units : '0) + LEN_W'(1) >= (open ? open_len : segment_len)));
+  assign unit_push = (take_seg && (unit_full || beat.last || seg_end)) ||
+      (act_close && (acc_beats != '0));
+
+  always_comb begin
+    logic [G-1:0][DATA_W-1:0] data;
+    logic [G-1:0][KEEP_W-1:0] keep;
+    logic [BEAT_W-1:0] beats;
+    data  = acc_data;
+    keep  = acc_keep;
+    beats = acc_beats;
+    if (take_seg) begin
+      data[acc_beats] = beat.data;
+      keep[acc_beats] = beat.keep;
+      beats = new_beats;
+    end
+    unit_in = '0;
+    unit_in[BEATS_LSB+:8] = 8'(beats);
+    for (int b = 0; b < G; b++) begin
+      unit_in[KEEP_W*b+:KEEP_W] = keep[b];
+      unit_in[CHUNK_W*(b+1)+:DATA_W] = data[b];
+    end
+  end
+
+  lnc_axi_ni_fifo #(
+      .WIDTH(UNIT_W),
+      .DEPTH   (UNIT_DEPTH),
+      .RESERVED(1'b1)
+  ) u_units (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (unit_push),
+      .in_ready (unit_in_ready),
+      .in_data  (unit_in),
+      .out_valid(unit_valid),
+      .out_ready(unit_ready),
+      .out_data (unit_data),
+      .count    (unit_count)
+  );
+
+  // Close the segment
+  assign desc_push = seg_end || act_close;
+
+  always_comb begin
+    desc_in = '0;
+    desc_in.dst = dest[open?open_ch : c];
+    desc_in.channel = TID_W'(open ? open_ch : c);
+    desc_in.epoch = open ? open_epoch : epoch;
+    desc_in.gen = gen[open?open_ch : c];
+    desc_in.seq = open ? open_seq : seq[c];
+    desc_in.first = open ? open_first : msg_start;
+    desc_in.last = take_seg && beat.last;
+    desc_in.unit_count = (open ? open_units : '0) + LEN_W'(unit_push);
+  end
+
+  lnc_axi_ni_fifo #(
+      .WIDTH($bits(packet_desc_t)),
+      .DEPTH   (DESC_DEPTH),
+      .RESERVED(1'b1)
+  ) u_descs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (desc_push),
+      .in_ready (desc_in_ready),
+      .in_data  (desc_in),
+      .out_valid(desc_valid),
+      .out_ready(desc_ready),
+      .out_data (desc),
+      .count    (desc_count)
+  );
+
+  // Track the open segment
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+      open_ch <= '0;
+      open_seq <= '0;
+      open_first <= 1'b0;
+      open_epoch <= '0;
+      open_len <= '0;
+      open_units <= '0;
+      idle <= '0;
+      acc_beats <= '0;
+      acc_data <= '0;
+      acc_keep <= '0;
+    end else begin
+      if (take_seg) begin
+        acc_data[acc_beats] <= beat.data;
+        acc_keep[acc_beats] <= beat.keep;
+        idle <= '0;
+      end else if (open && idle < IDLE_W'(FLUSH_IDLE)) begin
+        idle <= idle + IDLE_W'(1);
+      end
+      if (unit_push) begin
+        acc_beats <= '0;
+      end else if (take_seg) begin
+        acc_beats <= new_beats;
+      end
+      if (act_open) begin
+        open <= 1'b1;
+        open_ch <= c;
+        open_seq <= seq[c];
+        open_first <= msg_start;
+        open_epoch <= epoch;
+        open_len <= segment_len;
+        open_units <= LEN_W'(unit_push);
+      end else if (unit_push) begin
+        open_units <= open_units + LEN_W'(1);
+      end
+      if (desc_push) begin
+        open <= 1'b0;
+        idle <= '0;
+      end
+    end
+  end
+
+  // Take notices and credit packets
+  assign notice_ch = CH_W'(notice_channel);
+  assign credit_ch = CH_W'(credit_channel);
+  assign notice_ok = notice_valid && (int'(notice_channel) < CHANNELS) && (notice_epoch == epoch) &&
+      !restarting;
+  assign credit_ok = credit_valid && (int'(credit_channel) < CHANNELS) &&
+      (credit_epoch == epoch) && (credit_gen == gen[credit_ch]) &&
+      (credit_src == dest[credit_ch]) && dest_valid[credit_ch] &&
+      ((credit_total - acked[credit_ch]) <= (seq[credit_ch] - acked[credit_ch]));
+
+  // Restart after a tile reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_up_q <= 1'b0;
+      restarting <= 1'b0;
+      restart_count <= '0;
+      epoch <= '0;
+    end else begin
+      tile_up_q <= tile_up;
+      if (tile_up_q && !tile_up) begin
+        epoch <= epoch + EPOCH_W'(1);
+        restarting <= 1'b1;
+        restart_count <= drain_bound;
+      end else if (restarting) begin
+        if (restart_count == '0) begin
+          restarting <= 1'b0;
+        end else begin
+          restart_count <= restart_count - DRAIN_W'(1);
+        end
+      end
+    end
+  end
+
+  // Pick a channel that owes a sync
+  lnc_rr_arb #(
+      .N(CHANNELS)
+  ) u_sync_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (sync_pending),
+      .advance(sync_valid && sync_ready),
+      .grant  (sync_grant)
+  );
+
+  always_comb begin
+    sync_ch = '0;
+    for (int i = 0; i < CHANNELS; i++) begin
+      if (sync_grant[i]) begin
+        sync_ch = CH_W'(i);
+      end
+    end
+  end
+
+  assign sync_valid = (sync_pending != '0);
+
+  always_comb begin
+    sync_desc = '0;
+    sync_desc.dst = dest[sync_ch];
+    sync_desc.channel = TID_W'(sync_ch);
+    sync_desc.epoch = epoch;
+    sync_desc.gen = gen[sync_ch];
+    sync_desc.seq = seq[sync_ch] - SEQ_W'(open && (open_ch == sync_ch));
+  end
+
+  assign sync_period = (ni_timeout == '0) ? 16'd1 : ni_timeout;
+
+  // Update the channel table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dest_valid <= '0;
+      in_msg <= '0;
+      drop_msg <= '0;
+      unreachable <= '0;
+      notice_old <= '0;
+      sync_pending <= '0;
+      for (int i = 0; i < CHANNELS; i++) begin
+        dest[i] <= '0;
+        gen[i] <= '0;
+        seq[i] <= '0;
+        acked[i] <= '0;
+        notice_age[i] <= '0;
+        sync_timer[i] <= '0;
+      end
+    end else if (restarting && restart_count == '0) begin
+      in_msg <= '0;
+      drop_msg <= '0;
+      unreachable <= '0;
+      sync_pending <= '0;
+      for (int i = 0; i < CHANNELS; i++) begin
+        seq[i] <= '0;
+        acked[i] <= '0;
+        sync_timer[i] <= '0;
+      end
+    end else begin
+      // Beat actions
+      if (take_seg) begin
+        in_msg[c] <= !beat.last;
+      end
+      if (take_drop && id_ok && !tile_dead) begin
+        drop_msg[c] <= !beat.last;
+      end
+      if (act_open) begin
+        seq[c] <= seq[c] + SEQ_W'(1);
+      end
+      if (act_switch || act_retry) begin
+        dest[c] <= beat.dest;
+        dest_valid[c] <= 1'b1;
+        gen[c] <= gen[c] + GEN_W'(1);
+        seq[c] <= '0;
+        acked[c] <= '0;
+        unreachable[c] <= 1'b0;
+        sync_pending[c] <= 1'b0;
+      end
+
+      // Credits
+      if (credit_ok && !((act_switch || act_retry) && credit_ch == c)) begin
+        acked[credit_ch] <= credit_total;
+      end
+
+      // Notices
+      for (int i = 0; i < CHANNELS; i++) begin
+        if (notice_age[i] >= drain_bound) begin
+          notice_old[i] <= 1'b1;
+        end else begin
+          notice_age[i] <= notice_age[i] + DRAIN_W'(1);
+        end
+      end
+      if (notice_ok && notice_resp == RESP_DECERR) begin
+        unreachable[notice_ch]  <= 1'b1;
+        notice_age[notice_ch]   <= '0;
+        notice_old[notice_ch]   <= 1'b0;
+        sync_pending[notice_ch] <= 1'b0;
+        if (in_msg[notice_ch] && !(take_seg && notice_ch == c && beat.last)) begin
+          drop_msg[notice_ch] <= 1'b1;
+          in_msg[notice_ch]   <= 1'b0;
+        end
+      end
+
+      // Syncs
+      for (int i = 0; i < CHANNELS; i++) begin
+        if (seq[i] == acked[i] || unreachable[i] || (act_open && c == CH_W'(i))) begin
+          sync_timer[i] <= '0;
+        end else if (sync_timer[i] + 16'd1 >= sync_period) begin
+          sync_timer[i]   <= '0;
+          sync_pending[i] <= 1'b1;
+        end else begin
+          sync_timer[i] <= sync_timer[i] + 16'd1;
+        end
+      end
+      if (sync_valid && sync_ready) begin
+        sync_pending[sync_ch] <= 1'b0;
+      end
+    end
+  end
+
+  // Count DECERR once per message
+  // A notice counts when its segment starts a message, or when it is the
+  // first of a message whose start got through. Syncs carry no message.
+  assign decerr_add = 2'(count_drop) + 2'(notice_ok && notice_resp == RESP_DECERR &&
+                                          !notice_sync &&
+                                          (notice_first || !unreachable[notice_ch]));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decerr_backlog <= '0;
+      slverr_event   <= 1'b0;
+    end else begin
+      decerr_backlog <= decerr_backlog + BACKLOG_W'(decerr_add) - BACKLOG_W'(decerr_event);
+      slverr_event   <= notice_ok && (notice_resp == RESP_SLVERR);
+    end
+  end
+
+  assign decerr_event = (decerr_backlog != '0);
+
+  // Flag channel events for the counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_event   <= '0;
+      notice_event <= '0;
+    end else begin
+      for (int i = 0; i < CHANNELS; i++) begin
+        sent_event[i]   <= desc_valid && desc_ready && (desc.channel == TID_W'(i));
+        notice_event[i] <= notice_ok && (notice_ch == CH_W'(i));
+      end
+    end
+  end
+
+  // Report channel state
+  always_comb begin
+    for (int i = 0; i < CHANNELS; i++) begin
+      status_credits[i] = LEN_W'(CHANNEL_SEGMENTS) - LEN_W'(seq[i] - acked[i]);
+      status_seq[i] = seq[i];
+      status_unreachable[i] = unreachable[i];
+    end
+  end
+
+endmodule

@@ -1,0 +1,26 @@
+// Stream sender checker bind
+
+bind lnc_axis_ni_send lnc_axis_ni_send_chk #(
+    .CHANNELS        (CHANNELS),
+    .CHANNEL_SEGMENTS(CHANNEL_SEGMENTS),
+    .SEGMENT_FLITS   (SEGMENT_FLITS)
+) u_send_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .beat_valid   (beat_valid),
+    .beat_ready   (beat_ready),
+    .unit_push    (unit_push),
+    .unit_in_ready(unit_in_ready),
+    .desc_push    (desc_push),
+    .desc_in_ready(desc_in_ready),
+    .desc_valid   (desc_valid),
+    .desc_ready   (desc_ready),
+    .seq          (seq),
+    .acked        (acked),
+    .take_seg     (take_seg),
+    .open         (open),
+    .act_open     (act_open),
+    .open_units   (open_units),
+    .sync_valid   (sync_valid),
+    .sync_ready   (sync_ready)
+);

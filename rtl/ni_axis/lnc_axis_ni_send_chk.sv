@@ -1,0 +1,68 @@
+// Stream sender checker
+
+module lnc_axis_ni_send_chk #(
+    parameter int CHANNELS = 4,
+    parameter int CHANNEL_SEGMENTS = 4,
+    parameter int SEGMENT_FLITS = 4
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       beat_valid,
+    input logic       beat_ready,
+    input logic       unit_push,
+    input logic       unit_in_ready,
+    input logic       desc_push,
+    input logic       desc_in_ready,
+    input logic       desc_valid,
+    input logic       desc_ready,
+    input logic [7:0] seq          [CHANNELS],
+    input logic [7:0] acked        [CHANNELS],
+    input logic       take_seg,
+    input logic       open,
+    input logic       act_open,
+    input logic [4:0] open_units,
+    input logic       sync_valid,
+    input logic       sync_ready
+);
+
+  // Push only into queues with room
+  a_unit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_push |-> unit_in_ready)
+  else $error("unit pushed into a full queue");
+
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_in_ready)
+  else $error("segment closed into a full queue");
+
+  // Take beats only when offered
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ready |-> beat_valid)
+  else $error("beat taken without a valid");
+
+  // Fill only an open segment
+  a_take_open :
+  assert property (@(posedge clk) disable iff (!rst_n) take_seg |-> open || act_open)
+  else $error("beat added to no segment");
+
+  a_units :
+  assert property (@(posedge clk) disable iff (!rst_n) open |-> int'(open_units) <= SEGMENT_FLITS)
+  else $error("segment holds more units than SEGMENT_FLITS");
+
+  // Keep within the end-to-end credits
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
+    a_credits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     int'(8'(seq[c] - acked[c])) <= CHANNEL_SEGMENTS)
+    else $error("channel %0d has more segments out than credits", c);
+  end
+
+  // Hold offers until taken
+  a_desc_held :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid && !desc_ready |=> desc_valid)
+  else $error("segment withdrawn before it was sent");
+
+  a_sync_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_valid && !sync_ready |=> sync_valid)
+  else $error("sync withdrawn before it was sent");
+
+endmodule
