@@ -1,0 +1,252 @@
+// Stream top testbench port agents
+
+package tb_top_axis_agent_pkg;
+  import tb_top_axis_pkg::*;
+
+  typedef virtual tb_top_axis_tile_if tile_vif_t;
+
+  // Stream master on one send port
+  class stream_source;
+    int               tile;
+    tile_vif_t        vif;
+    stream_scoreboard scoreboard;
+
+    // Traffic shape
+    int unsigned      gap_percent                       = 20;
+    int unsigned      interleave_percent                = 0;
+    bit               pause;
+
+    stream_msg        pending           [CHANNELS] [$];
+    stream_msg        current           [CHANNELS];
+    int               beat              [CHANNELS];
+    int               presenting                        = -1;
+    int               open_channel                      = -1;
+    bit               in_reset                          = 1;
+    longint unsigned  beats_taken;
+    longint           last_taken                        = -1;
+
+    function new(int tile, tile_vif_t vif, stream_scoreboard scoreboard);
+      this.tile = tile;
+      this.vif = vif;
+      this.scoreboard = scoreboard;
+    endfunction
+
+    function void queue(stream_msg message);
+      pending[message.channel].push_back(message);
+    endfunction
+
+    // Messages not yet fully taken
+    function int waiting();
+      int count = 0;
+      for (int c = 0; c < CHANNELS; c++) count += pending[c].size() + (current[c] != null);
+      return count;
+    endfunction
+
+    function bit channel_waiting(int channel);
+      return pending[channel].size() != 0 || current[channel] != null;
+    endfunction
+
+    // Drop the messages cut by a tile reset and keep the others for later
+    function void enter_reset();
+      in_reset = 1;
+      presenting = -1;
+      open_channel = -1;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (current[c] == null) continue;
+        if (beat[c] != 0) begin
+          current[c].abandoned = 1;
+          $display("[%0d] tile %0d: reset cuts %s after %0d beats", tb_clock::mesh_cycle, tile,
+                   current[c].describe(), beat[c]);
+        end else begin
+          pending[c].push_front(current[c]);
+        end
+        current[c] = null;
+        beat[c] = 0;
+      end
+    endfunction
+
+    // Take the handshake of the cycle that ends
+    function void sample ();
+      stream_msg message;
+      if (!vif.rst_n) begin
+        if (!in_reset) enter_reset();
+        return;
+      end
+      in_reset = 0;
+      if (!(vif.s_tvalid && vif.s_tready)) return;
+      message = current[presenting];
+      if (beat[presenting] == 0) scoreboard.started(message);
+      scoreboard.beat_accepted(message);
+      beats_taken++;
+      last_taken = tb_clock::mesh_cycle;
+      beat[presenting]++;
+      if (beat[presenting] == message.length()) begin
+        current[presenting] = null;
+        beat[presenting] = 0;
+        open_channel = -1;
+      end else begin
+        open_channel = presenting;
+      end
+      presenting = -1;
+    endfunction
+
+    // Pick the next beat, or a gap
+    function void drive();
+      int choices[$];
+      int channel;
+      stream_msg message;
+      if (in_reset || !vif.rst_n) begin
+        vif.s_tvalid = 1'b0;
+        return;
+      end
+      if (presenting >= 0) return;
+      if (pause || chance(gap_percent)) begin
+        vif.s_tvalid = 1'b0;
+        return;
+      end
+      if (open_channel >= 0 && !chance(interleave_percent)) begin
+        channel = open_channel;
+      end else begin
+        for (int c = 0; c < CHANNELS; c++) if (channel_waiting(c)) choices.push_back(c);
+        if (choices.size() == 0) begin
+          vif.s_tvalid = 1'b0;
+          return;
+        end
+        channel = choices[$urandom_range(0, choices.size()-1)];
+      end
+      if (current[channel] == null) begin
+        current[channel] = pending[channel].pop_front();
+        beat[channel] = 0;
+      end
+      message = current[channel];
+      vif.s_tdata = message.data[beat[channel]];
+      vif.s_tkeep = message.keep[beat[channel]];
+      vif.s_tlast = beat[channel] == message.length() - 1;
+      vif.s_tdest = tile_field(message.target);
+      vif.s_tid = 4'(message.channel);
+      vif.s_tvalid = 1'b1;
+      presenting = channel;
+    endfunction
+
+    task automatic run();
+      vif.s_tvalid = 1'b0;
+      vif.s_tdata = '0;
+      vif.s_tkeep = '0;
+      vif.s_tlast = 1'b0;
+      vif.s_tdest = '0;
+      vif.s_tid = '0;
+      forever begin
+        @(posedge vif.clk);
+        sample ();
+        @(negedge vif.clk);
+        drive();
+      end
+    endtask
+  endclass
+
+  // Stream slave on one receive port
+  class stream_sink;
+    int               tile;
+    tile_vif_t        vif;
+    stream_scoreboard scoreboard;
+
+    int unsigned      ready_percent = 70;
+    bit               stall;
+    bit               in_reset      = 1;
+    longint unsigned  beats_taken;
+    longint           first_taken   = -1;
+    longint           last_taken    = -1;
+
+    function new(int tile, tile_vif_t vif, stream_scoreboard scoreboard);
+      this.tile = tile;
+      this.vif = vif;
+      this.scoreboard = scoreboard;
+    endfunction
+
+    function void sample ();
+      if (!vif.rst_n) begin
+        if (!in_reset) scoreboard.void_open(tile);
+        in_reset = 1;
+        return;
+      end
+      in_reset = 0;
+      if (!(vif.m_tvalid === 1'b1 && vif.m_tready)) return;
+      beats_taken++;
+      if (first_taken < 0) first_taken = tb_clock::mesh_cycle;
+      last_taken = tb_clock::mesh_cycle;
+      scoreboard.delivered(tile, vif.m_tid, vif.m_tdest, vif.m_tdata, vif.m_tkeep, vif.m_tlast,
+                           vif.m_tuser);
+    endfunction
+
+    function void drive();
+      vif.m_tready = vif.rst_n && !stall && chance(ready_percent);
+    endfunction
+
+    task automatic run();
+      vif.m_tready = 1'b0;
+      forever begin
+        @(posedge vif.clk);
+        sample ();
+        @(negedge vif.clk);
+        drive();
+      end
+    endtask
+  endclass
+
+  // APB master on one register port
+  class apb_master;
+    int          tile;
+    tile_vif_t   vif;
+    bit          busy;
+    int unsigned wait_limit = 2000;
+
+    function new(int tile, tile_vif_t vif);
+      this.tile = tile;
+      this.vif  = vif;
+    endfunction
+
+    // One access; aborted when the tile is reset during it
+    task automatic access (input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+                           output bit [31:0] rdata, output bit slverr, output bit aborted);
+      int waited = 0;
+      while (busy) @(posedge vif.clk);
+      busy = 1;
+      aborted = 0;
+      rdata = '0;
+      slverr = 0;
+      @(negedge vif.clk);
+      while (!vif.rst_n) @(negedge vif.clk);
+      vif.psel = 1;
+      vif.penable = 0;
+      vif.pwrite = write;
+      vif.paddr = addr;
+      vif.pwdata = wdata;
+      @(negedge vif.clk);
+      vif.penable = 1;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) begin
+          aborted = 1;
+          break;
+        end
+        if (vif.pready) begin
+          rdata  = vif.prdata;
+          slverr = vif.pslverr;
+          break;
+        end
+        waited++;
+        if (waited > wait_limit) begin
+          $error("[%0d] tile %0d APB access to %h got no PREADY in %0d cycles",
+                 tb_clock::mesh_cycle, tile, addr, waited);
+          aborted = 1;
+          break;
+        end
+      end
+      @(negedge vif.clk);
+      vif.psel = 0;
+      vif.penable = 0;
+      busy = 0;
+    endtask
+  endclass
+
+endpackage
