@@ -282,6 +282,9 @@ N ?= 30
 UNITS ?=
 MUTANT_SEED ?=
 MUTANT_TIMEOUT ?=
+# A result folder of a test step on this same tree, so the mutant step need not
+# run its tests again without a mutant (CI passes its own test step's folder)
+MUTANT_REFERENCE ?=
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_SCRIPT := $(PYTHON) scripts/mutants.py --work $(MUTANT_DIR)
 
@@ -289,7 +292,8 @@ MUTANT_SCRIPT := $(PYTHON) scripts/mutants.py --work $(MUTANT_DIR)
 mutants:
 	@$(call require,$(PYTHON),Python)
 	@start=$$SECONDS; status=0; \
-	$(MUTANT_SCRIPT) run --jobs $(JOBS) $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT)) || status=$$?; \
+	$(MUTANT_SCRIPT) run --jobs $(JOBS) $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT)) \
+	  $(if $(MUTANT_REFERENCE),--reference $(MUTANT_REFERENCE)) || status=$$?; \
 	echo "mutants: $$((SECONDS - start)) s on $(JOBS) jobs"; \
 	exit $$status
 
@@ -339,7 +343,7 @@ ci: tools-check
 	for step in $(CI_STEPS); do \
 	  echo "==== ci: $$step"; \
 	  start=$$SECONDS; \
-	  $(MAKE) -j$(JOBS) $$step 2>&1 | tee $(CI_DIR)/$$step.log || failed="$$failed $$step"; \
+	  $(MAKE) -j$(JOBS) $$step MUTANT_REFERENCE=$(abspath $(TEST_DIR)) 2>&1 | tee $(CI_DIR)/$$step.log || failed="$$failed $$step"; \
 	  times="$$times$$(printf '%-8s %5d s' $$step $$((SECONDS - start)))\n"; \
 	done; \
 	echo "==== ci: step times"; \

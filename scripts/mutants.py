@@ -353,14 +353,26 @@ def run_make(copy, target, test, log, extra=()):
 # Run every named test on the tree as it is
 # A test that fails without a mutant cannot tell a mutant apart, so its rows
 # are reported instead of being counted as killed.
-def run_reference(tests, jobs, timeout):
+# Results of the same tree's test step (CI) are taken instead of a new run.
+def run_reference(tests, jobs, timeout, results_dir):
+    failing = set()
+    remaining = set()
+    for test in tests:
+        found = [path.read_text().strip() for path in results_dir.glob(f"{test}.*.result")] if results_dir else []
+        if not found:
+            remaining.add(test)
+        elif any(not result.startswith("PASS") for result in found):
+            failing.add(test)
+    if results_dir:
+        print(f"mutants: {len(tests) - len(remaining)} tests taken from {results_dir}, {len(remaining)} to run")
+    if not remaining:
+        return failing
     copy = copy_tree("reference")
     log = WORK / "reference.log"
     log.unlink(missing_ok=True)
     extra = [f"JOBS={jobs}"] + ([f"TEST_TIMEOUT={timeout}"] if timeout else [])
-    run_make(copy, "test", " ".join(sorted(tests)), log, extra)
-    failing = set()
-    for test in tests:
+    run_make(copy, "test", " ".join(sorted(remaining)), log, extra)
+    for test in remaining:
         found = [path.read_text().strip() for path in (copy / "build/test").glob(f"{test}.*.result")]
         if not found or any(not result.startswith("PASS") for result in found):
             failing.add(test)
@@ -430,8 +442,9 @@ def run(arguments):
 
     # Check the tests on the tree without a mutant first
     tests = {test for row in selected for test in row["test"].split()}
-    print(f"mutants: running {len(tests)} tests without a mutant", flush=True)
-    failing = run_reference(tests, arguments.jobs, arguments.timeout)
+    print(f"mutants: checking {len(tests)} tests without a mutant", flush=True)
+    results_dir = Path(arguments.reference) if arguments.reference else None
+    failing = run_reference(tests, arguments.jobs, arguments.timeout, results_dir)
     if failing:
         print(f"mutants: these tests fail without a mutant, see {WORK / 'reference.log'}: {' '.join(sorted(failing))}")
     for row in selected:
@@ -499,6 +512,8 @@ def main():
     run_parser = commands.add_parser("run", help="run the mutants of the enabled units")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=0, help="seconds per test run")
+    run_parser.add_argument("--reference", default="",
+                            help="result folder of a test step on this tree, used instead of a reference run")
     commands.add_parser("prune", help="remove rows whose line is gone or that do not build")
     arguments = parser.parse_args()
     global WORK
