@@ -90,7 +90,7 @@ A record or entry is freed as rule 9 says. An input record is freed when its tai
 Packet identity
 ~~~~~~~~~~~~~~~
 
-Two probes belong to one packet when class, msg, source, destination and return handle agree. A hop held by the same packet and attempt is a loop, and a hop of the same packet with another attempt is busy. The attempt number is three bits and wraps after eight attempts.
+Two probes belong to one packet when class, msg, source, destination and return handle agree. A hop held by the same packet and attempt is a loop while it is not completed, and a hop of the same packet with another attempt is busy. A completed hop is busy even when its owner and attempt match, because a probe never meets a completed hop of its own attempt. Such a hop belongs to an earlier packet with the same identity whose tail or credits have not yet cleared it, as happens between two segments of one stream message. The attempt number is three bits and wraps after eight attempts.
 
 Pipeline
 --------
@@ -320,7 +320,7 @@ Limitations
 
 * From its second busy failure on, a claimant's retries come more than C cycles apart, so its claims can lapse between them. Rules 13 and 14 cannot both hold for one packet at that point, because the backoff must exceed C and C must exceed the backoff. The packet still retries with a growing backoff.
 * A class 0 packet whose notice port is dead here is dropped without a notice, and the initiator's timeout answers.
-* Two packets with equal identity (class, msg, source, destination and return handle) in flight at once are taken for one packet, so a hop of the other one counts as a loop, not busy.
+* Two packets with equal identity (class, msg, source, destination and return handle) whose circuits are both still being set up are taken for one packet, so an uncompleted hop of the other one counts as a loop, not busy, and the later packet can end with DECERR although its destination is reachable. A packet that switches only after the COMPLETE of an equal-identity packet on the same VC is not affected, because every hop of that packet is completed by then.
 * The attempt number wraps after eight attempts. A fragment from eight attempts earlier would be taken as a loop.
 * Only one packet per normal VC can be in circuit mode, because ``rewind`` returns the VC to its oldest held flit. The next switching head of a VC waits for the COMPLETE of the packet ahead of it, which returns after the round trip of that packet's probe and COMPLETE.
 * A waiting context gets a freed recovery VC ahead of a younger packet only through the claim its refused launch set, which lapses after C cycles.

@@ -672,7 +672,8 @@ package tb_circuit_pkg;
   // Every packet of the run, with its deliveries and notices
   class tb_circuit_board;
     tb_circuit_config cfg;
-    tb_circuit_packet by_ret[longint];
+    tb_circuit_packet by_ret[longint][$];
+    bit reuse_handles = 0;
     tb_circuit_packet packets[$];
     longint injected = 0;
     longint delivered = 0;
@@ -695,20 +696,31 @@ package tb_circuit_pkg;
 
     function void add(tb_circuit_packet packet);
       longint key = ret_key(packet.src, packet.ret());
-      if (by_ret.exists(key) && !done(by_ret[key])) begin
+      tb_circuit_packet open_packet = find(packet.src, packet.ret());
+      if (open_packet != null && !done(open_packet) && !reuse_handles) begin
         tb_circuit_log::fail("testbench reused a return handle", "a free handle",
-                             by_ret[key].describe());
+                             open_packet.describe());
       end
-      by_ret[key] = packet;
+      by_ret[key].push_back(packet);
       packets.push_back(packet);
       injected++;
       if (packet.expect_outcome == OUT_DROP) dropped_expected++;
     endfunction
 
+    // Oldest unfinished packet of a handle, else its latest packet
     function tb_circuit_packet find(int unsigned src, ret_handle_t ret);
       longint key = ret_key(src, ret);
+      if (!by_ret.exists(key) || by_ret[key].size() == 0) return null;
+      foreach (by_ret[key][i]) if (!done(by_ret[key][i])) return by_ret[key][i];
+      return by_ret[key][$];
+    endfunction
+
+    // Packet of a handle with a given sequence number, for heads that carry it
+    function tb_circuit_packet find_seq(int unsigned src, ret_handle_t ret, logic [15:0] seq);
+      longint key = ret_key(src, ret);
       if (!by_ret.exists(key)) return null;
-      return by_ret[key];
+      foreach (by_ret[key][i]) if (by_ret[key][i].seq[15:0] == seq) return by_ret[key][i];
+      return null;
     endfunction
 
     // Latest unfinished packet between two tiles, for probes that carry no usable handle
@@ -1104,7 +1116,12 @@ package tb_circuit_pkg;
           take_notice(got, sb, cycle);
           return 1;
         end
-        packet = board.find(cfg.tile_at(int'(got.src.x), int'(got.src.y)), got.ret);
+        if (cfg.flit_w >= 128) begin
+          packet =
+              board.find_seq(cfg.tile_at(int'(got.src.x), int'(got.src.y)), got.ret, data[95:80]);
+        end else begin
+          packet = board.find(cfg.tile_at(int'(got.src.x), int'(got.src.y)), got.ret);
+        end
         if (packet == null || packet.dst != tile || (cfg.flit_w >= 128 &&
                                                      data[95:80] != packet.seq[15:0])) begin
           if (!(sb.poison && deaths)) begin

@@ -525,6 +525,7 @@ package tb_circuit_test_pkg;
         "budget_backtrack": test_budget_backtrack();
         "review_row7": test_review_row7();
         "unreachable": test_unreachable();
+        "fused_detour": test_fused_detour();
         "drain": test_drain();
         "death_worm": test_death_worm();
         "death_circuit": test_death_circuit();
@@ -1070,6 +1071,80 @@ package tb_circuit_test_pkg;
              $sformatf("%0d", board.decerr_worst));
       end
       drain(cfg.b_drain(), "unreachable loaded");
+    endtask
+
+    // Detours around a fused-off corner router of a 2 x 2 mesh, beside DECERR traffic to it
+    task test_fused_detour();
+      int dead = tile(1, 1);
+      int src = tile(0, 1);
+      int dst = tile(1, 0);
+      longint start = cycle;
+      tb_circuit_packet packets[$];
+      route_from_plusargs(2, 128, 6, 64);
+      faults.clear();
+      faults.fuse_tile_xy(1, 1);
+      reset_mesh();
+      limit = cycle + 40 * cfg.b_drain();
+
+      // Send one detour at a time on an idle mesh
+      for (int i = 0; i < 4; i++) begin
+        tb_circuit_packet packet = send(src, dst, 1'(i % 2), 1 + i);
+        wait_for('{packet}, cfg.b_drain(), "detour at zero load");
+      end
+      note($sformatf("idle detours done at cycle %0d", cycle));
+      drain(cfg.b_drain(), "fused_detour idle");
+
+      // Send each detour once the last one of its identity reaches the destination
+      board.reuse_handles = 1;
+      for (int i = 0; i < 6; i++) begin
+        tb_circuit_packet first = send(src, dst, 1'(i % 2), 8);
+        tb_circuit_packet second;
+        for (int c = 0; c < cfg.b_drain() && first.deliveries == 0; c++) @(posedge bus.clk);
+        seq_next[src] = first.seq + 2048;
+        second = send(src, dst, 1'(i % 2), 2 + i % 3);
+        wait_for('{first, second}, 2 * cfg.b_drain(), "detours of one identity");
+      end
+      // Send detours of one identity together, on separate VCs of the source
+      if (plusarg("parallel", 0) != 0) begin
+        for (int i = 0; i < 6; i++) begin
+          tb_circuit_packet first = send(src, dst, 1'(i % 2), 3);
+          tb_circuit_packet second;
+          seq_next[src] = first.seq + 2048;
+          second = send(src, dst, 1'(i % 2), 2 + i % 3);
+          wait_for('{first, second}, 2 * cfg.b_drain(), "parallel detours of one identity");
+        end
+      end
+      board.reuse_handles = 0;
+      note($sformatf("detours of one identity done at cycle %0d", cycle));
+      drain(cfg.b_drain(), "fused_detour identity");
+
+      // Send detours and DECERR packets from the same switch router together
+      for (int i = 0; i < 6; i++) begin
+        packets.push_back(send(src, dst, 1'(i % 2), 2 + i % 3));
+        packets.push_back(send(src, dead, 1'(i % 2), 2));
+        packets.push_back(send(tile(0, 0), dead, 1'b0, 3));
+        packets.push_back(send(dst, dead, 1'b0, 2));
+      end
+      wait_for(packets, 4 * cfg.b_drain(), "detours beside DECERR traffic");
+      note($sformatf("mixed burst done at cycle %0d", cycle));
+      drain(cfg.b_drain(), "fused_detour mixed");
+
+      // Repeat under background load among the live tiles
+      use_live_endpoints();
+      rate_ppm = 20_000;
+      min_length = 1;
+      max_length = 6;
+      budget = -1;
+      generate_on = 1;
+      packets.delete();
+      for (int i = 0; i < 12; i++) begin
+        packets.push_back(send(src, dst, 1'(i % 2), 1 + i % 4));
+        packets.push_back(send(src, dead, 1'(i % 2), 1 + i % 3));
+        wait_cycles(40);
+      end
+      wait_for(packets, 4 * cfg.b_drain(), "detours under load");
+      note($sformatf("loaded detours done at cycle %0d, %0d cycles in all", cycle, cycle - start));
+      drain(cfg.b_drain(), "fused_detour loaded");
     endtask
 
     // Random connected fault sets, random traffic, then the mesh must empty within B_DRAIN

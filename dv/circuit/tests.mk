@@ -26,3 +26,5 @@ $(call ci_test,circuit_use_case1_short,dv/circuit/tb_circuit.f,tb_circuit,1,+tes
 $(call regression_test,circuit_drain_8x8,dv/circuit/tb_circuit_8x8_w128.f,tb_circuit,1,+test=drain +links=6 +routers=1 +cycles=4000 +name=circuit_drain_8x8,2 3,,3600)
 $(call regression_test,circuit_use_case1,dv/circuit/tb_circuit_8x8_w128.f,tb_circuit,1,+test=use_case1 +warmup=500 +window=3000 +name=circuit_use_case1,,,3600)
 $(call regression_test,circuit_use_case1_window,dv/circuit/tb_circuit_8x8_w128.f,tb_circuit,1,+test=use_case1 +warmup=300 +window=1000 +name=circuit_use_case1_window,,,3600)
+$(call ci_test,circuit_fused_detour,dv/circuit/tb_circuit_2x2_fused.f,tb_circuit,1,+test=fused_detour +name=circuit_fused_detour)
+$(call regression_test,circuit_fused_detour_parallel,dv/circuit/tb_circuit_2x2_fused.f,tb_circuit,1,+test=fused_detour +parallel=1 +name=circuit_fused_detour_parallel)

@@ -130,7 +130,10 @@ module lnc_probe_view #(
       assign vc_ready[m][i] = !entry.valid && credit;
       assign vc_held[m][i] = entry.valid;
       assign vc_same_packet[m][i] = entry.valid && entry.owner == view.owner;
-      assign vc_same_attempt[m][i] = vc_same_packet[m][i] && entry.attempt == view.attempt;
+      // Count a completed hop of the same packet and attempt as busy. A loop never meets a
+      // completed hop, so it is left by an earlier packet with the same identity.
+      assign vc_same_attempt[m][i] = vc_same_packet[m][i] && entry.attempt == view.attempt
+          && !entry.cpl;
       assign vc_switch_held[m][i] = entry.valid && entry.src >= REC_W'(NREC_IN);
       assign vc_pending[m][i] = !entry.valid && !credit;
     end
