@@ -34,8 +34,13 @@ module lnc_probe_claim_chk (
   end
 
   // Keep the first backoff within 1 to BACKOFF_LIMIT
+  // The seed is registered from the previous cycle's limit, so a register write
+  // that lowers the limit is checked against the limit the seed was made from.
   a_seed_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ##1 backoff_seed >= BACKOFF_W'(1) && backoff_seed <= BACKOFF_W'(backoff_limit) + BACKOFF_W'(1))
+      ##1 backoff_seed >= BACKOFF_W'(1)
+      && backoff_seed <= BACKOFF_W'($past(
+      backoff_limit
+  )) + BACKOFF_W'(1))
   else $error("backoff seed %0d outside 1 to the limit", backoff_seed);
 endmodule
