@@ -1,7 +1,7 @@
 Stream network interface
 ========================
 
-The stream network interface (``lnc_axis_ni``) carries AXI4-Stream messages between tiles. Its tile side holds the AXI4-Stream slave (``s_axis``) and master (``m_axis``) and runs in the tile clock. Everything else runs in the mesh clock: the sender, which cuts messages into segments, the receiver, which puts segments back in order, and the injection and ejection at the router's local port. Two asynchronous FIFOs join the sides, one beat wide each, so the tile side only passes beats and all protocol state sits in the mesh domain beside the registers.
+The stream network interface (``lnc_axis_ni``) carries AXI4-Stream messages between tiles. Its tile side holds the AXI4-Stream slave (``s_axis``) and master (``m_axis``) and runs in the tile clock. Everything else runs in the mesh clock: the sender, which cuts messages into segments, the receiver, which puts segments back in order, and the injection and ejection at the router's local port. Two asynchronous FIFOs join the sides, one beat wide each. The tile side (``lnc_axis_ni_tile``) holds the ``m_axis`` output register and a few bits per channel that carry messages through a mesh reset. All other protocol state sits in the mesh domain beside the registers.
 
 You connect the stream build through ``lnc_mesh_axis``. The behavior at its ports is given in :doc:`interface` ("Stream build operation"). This page gives the packet formats, the sender and receiver rules that verification needs, and the registers the stream build adds.
 
@@ -164,6 +164,18 @@ The receiver keeps, for every channel number, the key of the sending channel (so
 * While the next segment is missing and a later one has arrived or is known from a sync, a timer counts mesh cycles. When it reaches the drain bound, the segment is skipped, its credit is returned, and CNT_TIMEOUT and the NI_TIMEOUT interrupt count it. The timer then starts again for the next missing segment.
 * The last beat of a message that lost a segment carries TUSER. If a segment that starts a message is delivered while the previous message has not ended, the receiver first delivers an added beat with TKEEP zero, TDATA zero, and TLAST and TUSER set.
 * While the tile side is in reset, delivered beats are dropped, and afterwards the beats of every channel are dropped until a segment that starts a message.
+
+Mesh reset
+----------
+
+A mesh reset empties both crossings and resets the sender and receiver, so a message that was in flight at the reset loses its remaining beats. The tile side keeps running and ends such messages on both of its ports.
+
+* The beat offered on ``m_axis`` is held with its payload until TREADY takes it. The receiving crossing is not read again until the tile side has closed every message that was open on ``m_axis``.
+* A message is open on ``m_axis`` when a beat of its channel (TID) without TLAST has been offered. After the reset, every open message is ended with the added beat of `Receiver`_ (TKEEP and TDATA zero, TLAST and TUSER set, the TDEST and TID of the message), lowest TID first, before any later beat.
+* A message is open on ``s_axis`` when a beat of its channel without TLAST has been taken. Its remaining beats are taken and dropped up to its TLAST once the mesh side is back, so they never reach the receiver as a message of their own. A message that starts after the reset is sent as usual, and the dropped beats are counted nowhere.
+* While the mesh side is in reset, TREADY of ``s_axis`` is low.
+
+A message of which no beat reached ``m_axis`` before the reset is lost without a mark, as is a message whose beats were all taken on ``s_axis`` but were still in the sending crossing.
 
 Registers
 ---------

@@ -135,7 +135,8 @@ module lnc_axis_ni #(
   lnc_axis_ni_tile u_tile (
       .clk         (clk_tile),
       .rst_n       (rst_tile_n),
-      .s_beat      (tile_in_beat),
+      .s_id        (s_axis_tid),
+      .s_last      (s_axis_tlast),
       .s_valid     (s_axis_tvalid),
       .s_ready     (s_axis_tready),
       .send_valid  (tile_send_valid),

@@ -8,12 +8,13 @@ module lnc_axis_ni_tile #(
     input logic rst_n,
 
     // Beats the tile sends, toward the send crossing
-    input  lnc_axis_ni_pkg::in_beat_t s_beat,
-    input  logic                      s_valid,
-    output logic                      s_ready,
-    output logic                      send_valid,
-    input  logic                      send_ready,
-    input  logic                      send_side_up,
+    input  logic [TID_W-1:0] s_id,
+    input  logic             s_last,
+    input  logic             s_valid,
+    output logic             s_ready,
+    output logic             send_valid,
+    input  logic             send_ready,
+    input  logic             send_side_up,
 
     // Beats from the receive crossing, toward the tile
     input  lnc_axis_ni_pkg::out_beat_t recv_beat,
@@ -37,6 +38,7 @@ module lnc_axis_ni_tile #(
   coord_t recv_source[CHANNEL_IDS];
   logic closing;
   logic [TID_W-1:0] close_id;
+  logic out_valid;
   logic out_free;
   logic load_close;
   logic load_recv;
@@ -45,7 +47,7 @@ module lnc_axis_ni_tile #(
   // A mesh reset loses the beats in the crossing and the segment being
   // filled, so the beats that follow up to TLAST are taken and dropped
   // instead of reaching the receiver as a message of their own.
-  assign send_drop = send_cut[s_beat.id];
+  assign send_drop = send_cut[s_id];
   assign s_ready = send_drop ? send_side_up : send_ready;
   assign send_valid = s_valid && !send_drop;
   assign send_take = s_valid && s_ready;
@@ -60,9 +62,9 @@ module lnc_axis_ni_tile #(
         send_open <= '0;
       end else if (send_take) begin
         if (send_drop) begin
-          send_cut[s_beat.id] <= !s_beat.last;
+          send_cut[s_id] <= !s_last;
         end else begin
-          send_open[s_beat.id] <= !s_beat.last;
+          send_open[s_id] <= !s_last;
         end
       end
     end
@@ -93,17 +95,20 @@ module lnc_axis_ni_tile #(
   end
 
   // Hold the offered beat until it is taken
-  assign out_free   = !m_valid || m_ready;
+  // Gate TVALID with the tile reset, which asserts ahead of the clock edge
+  // that clears the register, so no beat is taken while the tile is in reset.
+  assign m_valid = out_valid && rst_n;
+  assign out_free = !out_valid || m_ready;
   assign load_close = out_free && closing && |recv_open;
-  assign load_recv  = out_free && !closing && recv_valid;
+  assign load_recv = out_free && !closing && recv_valid;
   assign recv_ready = out_free && !closing;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_valid   <= 1'b0;
+      out_valid <= 1'b0;
       recv_open <= '0;
     end else if (out_free) begin
-      m_valid <= load_close || load_recv;
+      out_valid <= load_close || load_recv;
       if (load_close) begin
         recv_open[close_id] <= 1'b0;
       end else if (load_recv) begin
