@@ -192,7 +192,7 @@ Each input port has one slot pool holding one physical slot per logical entry of
 
 ``lnc_bist`` tests one slot per BIST_PERIOD while BIST_ENABLE is set. It sweeps the pool in ascending slot order and then in descending order, and repeats. The ascending pass catches coupling faults whose aggressor lies above its victim, and the descending pass those below. The test of the reference makes one ascending pass only. A stuck-at or transition fault is found within one pass, and a coupling fault within the two.
 
-To take slot s out of service, the engine swaps a free spare into s's logical entry, so the VC keeps its depth. The swap is made only in a cycle when the entry holds no flit, is not the VC's write entry and has no write in flight toward it. A VC with a single entry always sits on it, so its swap is made in a cycle without a write to that VC. When no spare is free, the engine withholds the next credit freed on s's VC (SHRINK), takes s out once it is empty, and gives it back with GROW after the test. On the slot it runs the sequence of the reference (section 2.1):
+To take slot s out of service, the engine swaps a free spare into s's logical entry, so the VC keeps its depth. The swap is made only in a cycle when the entry holds no flit, is not the VC's write entry and has no write in flight toward it. A VC with a single entry always sits on it, so its swap is made in a cycle without a write to that VC. When no spare is free, the pool withholds the first credit freed by any VC of the port that advertises at least two entries (SHRINK), makes that VC's empty entry a spare and swaps it in, and gives the entry back with GROW after the test. On the slot it runs the sequence of the reference (section 2.1):
 
 #. read
 #. write the inverse, read and compare
@@ -200,7 +200,7 @@ To take slot s out of service, the engine swaps a free spare into s's logical en
 #. write the original back, read and compare
 #. wait BIST_RETENTION cycles, read and compare
 
-The slot tested in the previous period stays out of service until the current test ends and is then read again, so a write that disturbs a neighbor slot is caught. Because a test keeps two slots out of service, both spares are in use during every test, and after the first retirement each test borrows one credit (SHRINK, then GROW). In each period the engine also checks the flag logic of one VC in turn, comparing its full and empty flags with both occupancy counts and its current depth. The engine uses RAM port cycles that the datapath leaves idle.
+The slot tested in the previous period stays out of service until the current test ends and is then read again, so a write that disturbs a neighbor slot is caught. Because a test keeps two slots out of service, both spares are in use during every test, and each test borrows one credit after the first retirement and two after the second (SHRINK, then GROW). In each period the engine also checks the flag logic of one VC in turn, comparing its full and empty flags with both occupancy counts and its current depth. The engine uses RAM port cycles that the datapath leaves idle.
 
 A slot that fails is retired. A retirement with no spare left makes its VC one shallower for good (SHRINK without GROW). Before a VC would reach zero, a slot is moved to it from the deepest VC of the same port (SHRINK there, GROW here). When the port can no longer give every VC one slot, the port fails. A failed mesh port reports its link dead, and the link-death rules close what was in flight. A failed local port kills the router's four links, so the tile becomes unreachable and its NI completes new requests with DECERR. The redirection table stays a one-to-one map onto healthy slots.
 
@@ -214,7 +214,7 @@ The rules of this section were settled by the probe model. *Protocol models* num
 Probe protocol
 ~~~~~~~~~~~~~~
 
-The switch router keeps the packet in its normal input VC and sets up a circuit for it with a probe. A probe is a single flit on a recovery VC of the packet's class. At every router its candidates are the live productive ports first, then, while its detour budget lasts, the live non-productive ports other than the one it came in on. At the switch router the port the packet arrived on is a candidate too, so a packet can turn back the way it came. A port named by the reroute cache for the destination is tried first within its group. A probe never waits, so a candidate without a free recovery VC is refused at once. A refusal is dead (link or neighbor dead), budget, loop (a hop held by the same attempt of the same packet, counted like dead) or busy (a hop held by another circuit or by an earlier attempt of the same packet, or claimed by an older packet). A busy refusal sets a busy flag, which PROBE, NACK and KILL carry back to the switch router. At the destination router the local recovery VC is the only candidate and costs no TTL, so no flit reaches an NI before its circuit is complete.
+The switch router keeps the packet in its normal input VC and sets up a circuit for it with a probe. A probe is a single flit on a recovery VC of the packet's class. At every router its candidates are the live productive ports first, then, while its detour budget lasts, the live non-productive ports other than the one it came in on. At the switch router the port the packet arrived on is a candidate too, so a packet can turn back the way it came. A port named by the reroute cache for the destination is tried first within its group. A probe never waits, so a candidate without a free recovery VC is refused at once. A refusal is dead (link or neighbor dead), budget, loop (a hop held by the same attempt of the same packet and not yet completed, counted like dead) or busy (a hop held by another circuit, by an earlier attempt of the same packet or by a completed hop of the same identity, or claimed by an older packet). Packet identity is the class, msg, source, destination and return handle, so an NI must keep the handles of its packets in flight unique. A busy refusal sets a busy flag, which PROBE, NACK and KILL carry back to the switch router. At the destination router the local recovery VC is the only candidate and costs no TTL, so no flit reaches an NI before its circuit is complete.
 
 A probe flit takes no credit. The output unit sends it in a cycle that the switch leaves free, and the next router's ``lnc_route`` takes it out of stage 1 before the pool, so it lands in the circuit record of its input recovery VC. The sender holds that VC for the circuit, so at most one probe is ever in flight on it. Recovery output VCs are given only by ``lnc_probe``, never by VC allocation. Once a hop is committed, ``lnc_probe`` binds the input VC to its output port and recovery VC, and the allocator then moves the circuit's flits with the credits of that VC like any active VC. At the switch router the packet's own normal VC is bound to the first hop, and its reads keep their slots (held copies) until COMPLETE frees them or a KILL rewinds the VC to the packet's head. The signals between ``lnc_probe`` and the datapath are described in *Router* and *Probe unit*.
 
@@ -252,7 +252,7 @@ An attempt ends in one of the following ways.
 * A KILL marked cut arrives (see `Link death`_). The switch router drops the rest of the packet without a notice.
 * Any other attempt that ends before COMPLETE (a front stuck with u = 0, a TTL spent outside hold mode, or any failure after a busy refusal) is retried in hold mode after a backoff. A connected packet is never dropped for lack of a free recovery VC.
 
-The first backoff is at most BACKOFF_LIMIT cycles, and the backoff doubles after each busy failure. From the second retry on it must exceed the longest hop hold time (see `Recovery VC hold`_) plus the claim timeout, so that the retry finds every circuit and claim of its competitor gone or meets the older packet first. An attempt refused at the switch router's own ports ends at once and spends no TTL.
+The first backoff is at most BACKOFF_LIMIT cycles, and the backoff doubles after each busy failure. From the second retry on it must exceed the longest hop hold time (see `Recovery VC hold`_) plus the claim timeout, so that the retry finds every circuit and claim of its competitor gone or meets the older packet first. An attempt refused at the switch router's own ports ends at once and spends no TTL. A launch refused only because the switch router's own circuits hold every live port's recovery VCs is not counted as an attempt. It waits and launches again with the same attempt number when one of its output VCs is freed, or after 64 cycles, with no backoff. This wait is an edge from the normal class to the recovery class, which the deadlock argument allows.
 
 Older packets get the recovery VCs first through claims. A probe refused busy at a port claims that recovery VC for its packet, unless an older packet holds the claim. A free VC with a claim is granted only to the claimant or an older packet, and the grant clears the claim. A probe refused by its own packet's circuit sets no claim. A claim times out after the claim timeout, which must exceed the claimant's longest retry interval, so a claim left by a cut-off fragment cannot block others for good.
 

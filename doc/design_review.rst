@@ -113,7 +113,7 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - A stream receiver's last credit return is lost, or the last segment of a burst is lost, and the sender waits for credit forever.
      - high
      - While credits are outstanding the sender sends a sync packet with its last sequence number. The receiver answers with its running total and skips a segment still missing one drain bound after it learned of the gap, with an error mark, and returns its credit.
-     - stream test that drops the last credit return and, separately, the last segment by force (pending, ``lnc_axis_ni`` is not built)
+     - ``top_axis_credit_loss`` and ``top_axis_segment_loss`` (the last credit return and the last segment of a burst lost by force on 4 x 4), ``axis_lost_credit``, ``axis_lost_segment`` and ``axis_lost_last`` (2 x 2)
    * - 21
      - Two tiles hold different K. An acknowledgment started with one K commits a hop that the probe, counting with the other K, still treats as uncommitted, as in row 4.
      - medium
@@ -138,7 +138,7 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - A stream destination becomes unreachable. Its channel never gets credit back and its beats hold ``s_axis`` for every other channel.
      - medium
      - While the destination is unreachable, the sender accepts and drops that channel's beats and counts one DECERR per message.
-     - stream test with a destination cut off in operation (pending, ``lnc_axis_ni`` is not built)
+     - ``top_axis_dest_cut`` (a destination cut off with FAULT_SET on 4 x 4, other channels keep flowing, one DECERR per message), ``axis_decerr`` (2 x 2, a fused-off tile)
    * - 26
      - The reorder buffer releases a read burst before the whole response has arrived, and a poisoned tail or a mesh reset then needs to change beats already delivered.
      - medium

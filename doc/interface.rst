@@ -249,8 +249,9 @@ Mesh reset alone
 ~~~~~~~~~~~~~~~~
 
 * Every router, link and NI mesh side returns to its reset state, and every packet in the network is lost. The registers return to their reset values and the fuses are sampled again.
-* Every tile port is not ready: AWREADY, WREADY and ARREADY (``s_axi``), TREADY (``s_axis``), BREADY and RREADY (``m_axi``) are low. No new AW or AR is raised on ``m_axi``, and no B or R on ``s_axi``. A VALID that was already asserted stays asserted with its payload until it is accepted, as AXI requires. A write burst already started on ``m_axi`` is finished with its real data, and requests not yet issued on ``m_axi`` are dropped.
+* Every tile port is not ready: AWREADY, WREADY and ARREADY (``s_axi``), TREADY (``s_axis``), BREADY and RREADY (``m_axi``) are low. No new AW or AR is raised on ``m_axi``, and no B or R on ``s_axi``. A VALID that was already asserted stays asserted with its payload until it is accepted, as AXI requires. A write burst already started on ``m_axi`` is finished with its real data, and requests not yet issued on ``m_axi`` are dropped. In the stream build this holds for TVALID on ``m_axis`` too.
 * APB accesses complete with PSLVERR.
+* In the stream build, a message left open on ``m_axis`` by the reset is ended with an added beat (TKEEP zero, TLAST and TUSER set) before any later beat, and the rest of a message left open on ``s_axis`` is taken and dropped up to its TLAST.
 * Transactions outstanding at ``s_axi`` complete with SLVERR once the mesh side is back. A read burst of which some beats were already delivered is not cut, because the NI releases a burst only when the whole response is in its buffer.
 * After the reset, the target side accepts the responses of transactions it issued before the reset and discards them.
 
@@ -423,7 +424,7 @@ Bits   Field         Access  Reset  Description
 15:0   ERROR_WINDOW  RW      4096   length of the window for ERROR_THRESHOLD
 =====  ============  ======  =====  ========================================
 
-Each side of a link counts its receiver's CRC errors plus its transmitter's replays in sub-windows of S = ceil(ERROR_WINDOW / 8) cycles, which follow each other from the mesh reset. The side declares the link dead in the cycle after the count of the current sub-window and the eight before it exceeds ERROR_THRESHOLD. Because any ERROR_WINDOW consecutive cycles lie inside those nine sub-windows, more than ERROR_THRESHOLD errors within ERROR_WINDOW cycles always kill the link, wherever they fall. Errors more than 9S - 1 cycles apart never count together, so the window can reach up to 9S cycles (4,608 at the default of 4,096). A write to ERROR_WINDOW takes effect in the current sub-window and keeps the counts already made, except that writing 0 clears them.
+Each side of a link counts its receiver's CRC errors plus its transmitter's replays in sub-windows of S = ceil(ERROR_WINDOW / 8) cycles, which follow each other from the mesh reset. The side declares the link dead in the cycle after the count of the current sub-window and the eight before it exceeds ERROR_THRESHOLD. Because any ERROR_WINDOW consecutive cycles lie inside those nine sub-windows, more than ERROR_THRESHOLD errors within ERROR_WINDOW cycles always kill the link, wherever they fall. Errors more than 9S - 1 cycles apart never count together, so the window can reach up to 9S cycles (4,608 at the default of 4,096). A write to ERROR_WINDOW takes effect in the current sub-window and keeps the counts already made, except that writing 0 clears them. An error enters the count in the cycle after it occurs.
 
 **NI_TIMEOUT** (0x020, reset 0x0000_1000)
 

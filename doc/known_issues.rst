@@ -12,22 +12,22 @@ Features not yet built
 
    * - Issue
      - Reason
-   * - ``lnc_axis_ni`` and the stream build (``lnc_tile_axis``, ``lnc_mesh_axis``) are not built
-     - The stream NI comes last in the build order. Lint, elab and the tests cover the memory build only, and the stream fields of the register map are not defined.
-   * - Coverage is not run
-     - Line, branch and functional coverage need the top-level suite in Verilator, and the 4 x 4 top takes about half an hour to build there. ``make coverage`` is not provided.
+   * - Coverage has been run on one unit test only
+     - ``make coverage`` builds the testbench in Verilator with line, branch and cover-point coverage. It ran on ``common_crc16``. The top-level suite builds flat in Verilator, in about half an hour and up to 17 GB, so its coverage was not run.
    * - Formal proofs are not run
      - ``make formal`` is not provided. The one-to-one redirection table, the credit invariant, replay without loss or duplication and one-hot grants are checked by assertions in simulation only.
    * - Placement and routing are not run
      - ``make pnr`` is not provided. Clock tree, hold timing and the fast corner are therefore not checked.
-   * - The tile and the mesh top are not synthesized
-     - The router (``make synth TOP=lnc_router_syn``) and the NI (``make synth TOP=lnc_axi_ni_syn``) are synthesized on their own.
-   * - The AXI4 interface joins the NI's inner units only
-     - ``lnc_axi_ni`` still has flat AXI ports, so ``lnc_tile_axi`` and its testbenches connect it port by port.
-   * - The suite has not been run at every size of use case 5
-     - The mesh tests ran 2 x 2, 4 x 4, 3 x 5, 16 x 2 and 8 x 8 with FLIT_W 64, 256 and 512. The top-level and circuit suites ran at 4 x 4 and 8 x 8 only, and no 16 x 16 mesh has been simulated.
-   * - The mutant table holds 16 rows, and ``lnc_probe``, ``lnc_bist``, ``lnc_fmgr``, ``lnc_link``, ``lnc_xbar``, ``lnc_route`` and the common units have none
-     - Fourteen rows left the table because their lines were rewritten. New rows for the remaining units are not drawn yet, so the table is below the 30 that the mutant step asks for.
+   * - The mesh tops, the stream NI and the stream tile are not synthesized
+     - The router, the AXI NI and the memory build tile are (``make synth TOP=lnc_router_syn``, ``lnc_axi_ni_syn``, ``lnc_tile_axi_syn``).
+   * - No 16 x 16 mesh has been simulated, and the stream build runs at 2 x 2 and 4 x 4 only
+     - The memory build's top-level suite ran at 2 x 2, 3 x 5, 16 x 2 and 4 x 4 (*Sizes and parameters* in *Verification*). ``top_smoke_16x16`` and ``top_random_16x16`` are registered in the regression and were not run, because no run had the memory free.
+   * - The mutant table has no rows for ``lnc_probe``, ``lnc_bist``, ``lnc_link``, ``lnc_xbar``, ``lnc_route`` and ``lnc_alloc``
+     - Their lines were being rewritten when the 31 rows were drawn, so the new rows come from the common units, ``lnc_fmgr``, the registers and the NI's inner units.
+   * - The stream NI has no credit or timeout register
+     - Credits are fixed at CHANNEL_SEGMENTS, and the receive timeout is the drain bound taken from ROUTE_CFG.
+   * - ``lnc_axis_ni`` has no lint top of its own
+     - slang refuses a top with interface ports, so it is linted inside ``lnc_tile_axis``.
 
 Missed and unmeasured targets
 -----------------------------
@@ -38,16 +38,24 @@ Missed and unmeasured targets
 
    * - Issue
      - Reason
-   * - Use case 1 latency is 5.67 times the fault-free mean, against at most 2
-     - ``circuit_use_case1`` (8 x 8, six dead links, 0.1 flits/node/cycle, 4-flit packets) measured 168.1 cycles against 29.6 fault-free, with 1,534 switched packets, one launch each and no NACK or KILL. Each input port has one switch context per class, so the packets that switch at one port set up their circuits one after another, and each waits for the previous circuit's COMPLETE. More switch contexts per port, or carrying several packets over one circuit, would be needed.
+   * - Use case 1 latency is 2.02 times the fault-free mean, against at most 2
+     - ``circuit_use_case1_window`` (8 x 8, six dead links, 0.1 flits/node/cycle, 4-flit packets, a 1,000-cycle window, seed 1) measured 59.7 cycles against 29.6. Every normal VC now has its own switch context, but a VC carries one circuit at a time and a probe hop costs about 12 cycles round trip, so the next switching head of a VC waits for the COMPLETE of the packet ahead of it. The 3,000-cycle ``circuit_use_case1`` did not complete. On the memory build the ratio was 2.46 on 2 x 2 with one dead link and 5.02 on 3 x 5 with two, where the target does not apply.
    * - The router misses the mesh clock of 1,876 ps in several path groups
-     - ``make synth TOP=lnc_router_syn`` gives -538 ps in stage 1 (the write decode of the slot sideband, mostly unbuffered fan-out), -254 ps in stage 2 (credit flag through the switch arbiters to the RAM read address), -413 ps inside the probe unit (record stage to the claim timers and record table), -258 ps from the fault map through the dead-port mask to the RAM read address, -231 ps in the slot pool's lending, -140 ps into the buffer test's raw read and -44 ps in the link's error monitor. The layout estimate misses by 137 ps. Stage 2 missed by 175 ps after two attempts before the probe unit was added and was not redesigned since. The fault map needs a register stage or a written multicycle exception.
-   * - Two tile-side RAM address paths of the NI miss in the stage reports
-     - ``make synth TOP=lnc_axi_ni_syn`` gives -545 ps (initiator) and -1,707 ps (target) before placement, where a full adder drives 16 macro pins without buffers. The layout estimate meets both with 395 ps or more.
-   * - A slot test can stall for 1,023 cycles on an idle VC once the spares are in use
-     - The SHRINK that frees the tested slot needs a freed credit of its VC, which an idle VC never gives, so the detection bound of one sweep does not hold for a pool with spares in use. The top-level buffer tests above fail on it.
-   * - Use case 1 latency on the memory build is measured on 4 x 4 only
-     - ``top_uc1_fuses`` with two dead links gave 75.5 cycles against 15.5 fault-free (ratio 4.89, printed and not held to 2 on 4 x 4). The 8 x 8 regression runs (``top_uc1_fuses_8x8``, ``top_uc1_fuses_hotspot_8x8``, ``top_uc1_kill_8x8``) were not completed.
+     - ``make synth TOP=lnc_router_syn`` gives -289 ps in stage 2, -261 ps in stage 1, -523 ps inside the probe unit (record stage to the claim timers), -65 ps in the slot pool and -43 ps into the buffer test's raw read. The layout estimate misses by 63 ps, on a path from the link's input register to the probe unit's stage 1. Stage 2 was redesigned (an arbiter without a search, one-hot grants, grant registers loaded every cycle) after two earlier attempts, and moved from -254 to -289 ps as other units changed. The allocator's own endpoints are at -170 to -226 ps. The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address passes (+143 ps in a trial) once the buffer reads from the input arbiter's early request, which needs a new signal in ``lnc_ivc_if``. In stage 1 the late flit valid reaches the ring pointers through an insert's link choice. The fault-map and link-monitor misses are closed.
+   * - The memory build tile misses the mesh clock
+     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 738 ps short. Before placement, stage 2 is at -1,008, the probe unit at -851, the buffer test at -692, stage 1 at -539 and the register block's event counter to ``irq`` at -869 ps. Because the mesh clock cannot be met, synthesis trades timing for area across the whole tile, so these figures are worse than the router's own.
+   * - The initiator's read release is one tile cycle of arbitration and lookup
+     - It is -384 ps in the tile run and +152 ps in the NI's own run. Choosing the next tag a cycle ahead would close it at the cost of one tile cycle between back-to-back reads.
+   * - The NI's own synthesis misses by a few picoseconds before placement
+     - ``make synth TOP=lnc_axi_ni_syn`` gives -14 ps (mesh_deliver) and -7 ps (tile_target). The layout estimate meets with 7 ps to spare.
+   * - The Verilator build of the 4 x 4 top takes about half an hour, against at most 10 minutes
+     - The tile takes its AXI ports as interfaces, and Verilator cannot compile a module with interface ports as a hierarchical block, so the mesh is built flat (about 1.2 GB of C++, up to 17 GB). With the tile as a block the build used 0.5 GB per process and produced 75 MB of code, but took 42 minutes on a machine at load 50, so the 10-minute figure was not shown either way. A flat-port tile wrapper in the mesh would let the tile be built once.
+   * - One stream channel carries about 0.8 beats per tile cycle with short messages
+     - ``axis_throughput`` gives 0.79 with messages of 1 to 23 beats, because the receiver's delivery unit idles about three mesh cycles between segments and does not read the next segment early. Long messages reach 0.974.
+   * - A slot test waits on a port without traffic once the spares are in use
+     - No VC frees a credit to lend, so the take is cancelled after 1,023 cycles and the slot is tested in a later pass. A lending VC whose only empty entry is its write entry waits for its next read.
+   * - Use case 1 on the 8 x 8 memory build has no verdict
+     - ``top_uc1_fuses_8x8`` needs about 2,500 CPU seconds and reached its time-out with 2,110 of 2,560 faulty-phase requests completed, all OKAY. ``top_uc1_fuses_hotspot_8x8`` and ``top_uc1_kill_8x8`` were not run.
    * - The slot test's detection bound is computed, not simulated at the defaults
      - One sweep is 2 (S - 1) test periods, 116,736 cycles for a mesh port at the defaults. The unit tests run at BIST_RETENTION 4 and a 48-cycle period.
 
@@ -62,12 +70,18 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
 
    * - Test
      - Reason
-   * - ``circuit_use_case1`` (regression)
-     - The latency ratio is 5.67 against the target of 2, see above.
-   * - ``top_bist_detect``, ``top_bist_detect_side`` and ``top_bist_tail`` (regression)
-     - Every fault is found and retired within the bound and every transaction completes exactly once, but SLOT_STATUS.SPARES_FREE reads 0 instead of 1 with the test idle. A slot test that waits for a freed credit on an idle VC holds a spare until its take is cancelled after 1,023 cycles, also after BIST_ENABLE is cleared.
-   * - ``top_bist_spares``, ``top_bist_port_fail`` and ``top_bist_local_fail`` (regression)
-     - Once the spares are in use, every slot test borrows a credit of the tested slot's VC, and a test of a slot of an idle VC (recovery VCs in a fault-free mesh) waits up to 1,023 cycles. The sweep slows down, so the second retirement comes after the detection bound and a pool with every slot faulty does not reach PORT_FAILED within it (23 of 58 and 13 of 34 slots retired). The checks after a port failure (link death, rerouting, DECERR) are not reached.
+   * - ``circuit_use_case1`` and ``circuit_use_case1_window`` (regression)
+     - The latency ratio is above the target of 2, see above. ``circuit_use_case1`` did not complete.
+   * - ``top_bist_local_fail`` (regression)
+     - PORT_FAILED comes 525 cycles after T_DETECT, after 29 retirements. With every slot faulty each test also retires a slot and borrows an entry, so it takes about 159 cycles instead of the 64 the bound assumes. Link death, DECERR and every transaction are then correct.
+   * - ``top_bist_port_fail`` (regression)
+     - PORT_FAILED came within the bound (5,777 of 7,688 cycles) and the link died, but the run did not complete.
+   * - ``top_uc1_fuses_16x2`` (regression)
+     - With links 1-17 and 26-27 fused at 0.031 requests per tile and cycle, 73 requests end with SLVERR from NI_TIMEOUT from cycle 5,880 on. The bisection of 16 x 2 is two links wide, and the circuits around the fused links do not carry the load.
+   * - ``top_uc1_kill_16x2`` (regression)
+     - 63 cycles after router 22 is cut, the east input of tile 21 takes a write to VC 1 without a credit (``a_write_with_credit`` in ``lnc_ibuf_chk``, cycle 1,925).
+   * - ``axis_decerr_detour`` and ``circuit_fused_detour_parallel`` (regression)
+     - On 2 x 2 with tile 3 fused off, router 2 sends DECERR for a packet that is reachable through tile 0, because another packet of the same identity holds an uncompleted hop there (see the limitation on packet identity below).
 
 Departures from the specification
 ---------------------------------
@@ -84,14 +98,24 @@ The specification keeps its rule for each of these, because the built behavior i
      - The allocator drops the rest of every active VC whose port died, so such a packet is not rerouted by a circuit. The initiator's timeout answers with SLVERR. Heads that have not won a VC switch to circuit mode as specified.
    * - A class 0 packet whose notice port is dead at its switch router gets no notice
      - The notice leaves on the XY port toward the source. When that port is dead, the packet is dropped and counted as ``class1_dropped``, and the initiator's timeout answers.
-   * - The waiting age of a head is not written back into the flit
-     - ``lnc_ibuf`` uses it only for ``front_prio``. The age in ``head_t`` counts hops alone, so a packet that waited long gains no priority downstream.
    * - The error window can span up to 9 ceil(ERROR_WINDOW / 8) cycles
      - The window slides in steps of one eighth of ERROR_WINDOW, so errors up to one eighth further apart can add up.
    * - At 64-bit flits, W and R run at about half a beat per tile cycle
      - Every beat takes a strobe or response flit and a data flit.
    * - At 256-bit flits, single-beat writes enter the network at one every two cycles
      - Every write carries a header flit before its data.
+   * - A head granted in the cycle after its output's death reaches the fault map is lost, and its hop is marked cut
+     - The allocator registers the dead-port mask, so such a packet is answered by the initiator's timeout instead of a retry. The same can happen in the window before the fault map shows the death.
+   * - The link counts each error one cycle late
+     - The error pulses are registered ahead of the window count, so a link dies one cycle later than the error that crosses the threshold.
+   * - A stream message of which no beat reached ``m_axis`` before a mesh reset is lost without a mark
+     - A mesh reset loses every message in flight. One that had started on ``m_axis`` is ended with the added beat (TKEEP zero, TLAST and TUSER set), but one still in the network or in the sending crossing leaves no trace at the receiver, and the rest of a message cut at the sender is dropped up to its TLAST and counted nowhere. Such a loss can be found only at the application level, for example by numbering messages.
+   * - A stream message whose segment with TLAST is lost stays open on ``m_axis`` until its channel sends another message
+     - The receiver adds the end beat only before the next message's first segment, so a channel that goes quiet leaves its receiver in mid-message.
+   * - A whole stream message inside a skipped segment leaves no mark on ``m_axis``
+     - Only CNT_TIMEOUT and STREAM_SKIPPED show it.
+   * - Trailing stream segments lost together are skipped one drain bound apart
+     - The receiver learns of the next gap only after it skips the first.
    * - The error counters can be slightly off around resets
      - Counts of events close to a reset of either domain are not exact.
 
@@ -111,7 +135,7 @@ Design limitations and open points
    * - Under load, an unreachable destination can still answer SLVERR
      - DECERR comes only from an attempt that met no busy VC. When busy refusals keep forcing retries past NI_TIMEOUT, the initiator's timeout answers first.
    * - Two packets in flight with equal class, msg, source, destination and return handle are taken for one
-     - A hop of the other then counts as a loop, not as busy. The AXI NI keeps return handles unique. The stream NI must do the same.
+     - An uncompleted hop of the other then counts as a loop, not as busy (a completed one counts as busy). The AXI NI keeps return handles unique. The stream NI does not: every segment of a channel has the same handle, and a channel can have segments on several VCs at once, so a segment that must detour can end with DECERR and be skipped at the receiver (``axis_decerr_detour``, ``circuit_fused_detour_parallel``). Distinct handles for segments in flight together, or a launch tag carried by the probe, would remove it.
    * - The attempt number of a probe wraps after eight attempts
      - A fragment of a circuit that old would be taken as a loop.
    * - A router's death notice can be lost
@@ -150,8 +174,6 @@ Design limitations and open points
      - No slot can then be taken without emptying a VC. Only a corrected error can still fail the port.
    * - Raw test accesses wait for idle RAM cycles
      - A port that is written or read in every cycle stalls the slot test.
-   * - Slot sideband flops that were never written are unknown in simulation
-     - They hold data, so they are not reset. A slot test of a slot that never held a flit compares unknown values and stops in simulation, so the top-level buffer tests fill the RAM words and sideband flops with random values at time zero. Silicon powers up with some value, which the transparent test handles.
    * - The sideband of every slot is stored three times
      - A single stuck flop must not misroute a flit. This costs 1,914 flops per mesh port at the defaults, and the area is not measured after layout.
    * - The flag check catches a wrong count only when the VC is empty or full
@@ -174,10 +196,20 @@ Design limitations and open points
      - They are below the 4,096 bits at which the wrapper places a macro, so the logic is the same, but the wrapper's checker does not see them.
    * - The RAM macro's write mask is tied high
      - This assumes that a high mask bit means write, which the PDK does not state.
-   * - Synthesis warns that reads of arrays in the probe unit can pass their end
-     - In ``lnc_probe``, ``lnc_probe_decide``, ``lnc_probe_switch`` and ``lnc_probe_fifo``, an index beyond the last entry gives X in simulation and any value in the netlist.
-   * - ``lnc_probe.sv`` and ``lnc_probe_decide.sv`` are longer than about 600 lines of logic
-     - They were not split further.
+   * - ``lnc_probe.sv`` (688 lines), ``lnc_probe_decide.sv`` (621) and ``lnc_regs_file.sv`` (610) are longer than about 600 lines
+     - Most of ``lnc_probe.sv`` is the port wiring of its sub-units. The stream channel counters would be the next unit to split from ``lnc_regs_file``.
+   * - A mesh port with every slot faulty fails only through a corrected error whose take runs out of time
+     - Its idle recovery VCs can never lend, so retirement stops at 30 of 58 slots, and a take of a slot with a corrected error that times out with no spare left fails the port.
+   * - The slot test's read right after its write checks the sideband write register
+     - The sideband is written one cycle after its flit, from a register. The re-read after BIST_RETENTION checks the sideband flops.
+   * - A waiting switch context gets a freed recovery VC ahead of younger packets only through its claim
+     - A launch refused only by the router's own circuits waits and relaunches when an output VC is freed or after 64 cycles, and its claim lapses after C cycles. There is no other bound on the wait.
+   * - Lint is clean at the default parameters only
+     - At 2 x 2 with FLIT_W 64, NUM_VC 1 and VC_DEPTH 4, Verilator warns of VC indices truncated in ``lnc_ibuf``, ``lnc_alloc_in``, ``lnc_probe`` and ``lnc_probe_switch``, and of slices past the flit in ``lnc_axi_ni_req_unpack`` and ``lnc_axi_ni_resp_unpack``. The simulations at those parameters pass.
+   * - Stream sequence numbers are 8 bits and generations 4 bits
+     - A segment held longer than the drain bound could be taken as new after 256 later segments, and a stale sync can reach a receiver again after 16 TDEST changes within one drain bound.
+   * - The per-channel stream events travel in reserved STREAM_STATUS bits inside the tile
+     - ``lnc_tile_core`` takes them off before the registers see the status, so its ports stayed those that both tiles share.
 
 Verification gaps
 -----------------

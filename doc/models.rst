@@ -221,9 +221,10 @@ Commitment and backtracking
    sends KILL with cause stuck or TTL and keeps its record, killed, until the
    ABORT arrives. The u in a NACK must equal the receiver's u.
 7. A candidate is refused as dead (link or neighbor dead), budget, loop (held
-   by the same attempt of the same packet, counted like dead) or busy (held by
-   another circuit, by an earlier attempt of the same packet, or claimed by an
-   older packet). A busy refusal sets the busy flag, which PROBE, NACK and KILL
+   by the same attempt of the same packet and not yet completed, counted like
+   dead) or busy (held by another circuit, by an earlier attempt of the same
+   packet, by a completed hop of the same identity, or claimed by an older
+   packet). A busy refusal sets the busy flag, which PROBE, NACK and KILL
    carry back to the switch router.
 8. At the destination router the local recovery VC is the only candidate and
    costs no TTL. COMPLETE is sent when it is reserved.

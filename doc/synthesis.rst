@@ -69,38 +69,26 @@ The figures below come from ``make synth TOP=lnc_router_syn`` on the router with
 ============  ======================================  ===========================================  ============  ======  ==========
 Stage         Worst path start                        Worst path end                               Arrival (ps)  Levels  Slack (ps)
 ============  ======================================  ===========================================  ============  ======  ==========
-1_bw_rc       east link input register (``word``)     east input sideband (``side_q``)             2,403         29      -538
-2_va_sa       west output credit (``credit_ok_q``)    west input RAM read address                  2,080         46      -254
-3_st          local input slot RAM                    local output register (``out_sb_q``)         1,541         21      +324
-4_lt          south link sequence (``send_seq``)      south ``link_tx_word``                       1,170         19      +143
-4_lt_capture  south ``link_rx_valid``                 south link input valid (``word_valid``)      1,713         1       +134
-5_link        south link skid count (``skid_count``)  south link error count (``error_count``)     1,890         29      -44
-5_pool        local pool target (``target_index_q``)  local slot state (``state_q``)               2,077         22      -231
-5_probe       probe record stage (``s2_rec``)         probe claim timer (``claim_timer``)          2,260         39      -413
-5_bist        north output credit (``credit_ok_q``)   north input raw sideband (``side_rdata_q``)  1,986         47      -140
-5_fmgr        fault map (``map_q``)                   west input RAM read address                  2,084         46      -258
+1_bw_rc       link input register (``word``)          input VC read pointer (``read_q``)           2,107         32      -261
+2_va_sa       input VC age (``age_q``)                input VC release state (``releasing_q``)     2,135         47      -289
+3_st          slot RAM                                output register (``out_data_q``)             1,623         22      +223
+4_lt          link dead flag (``dead``)               ``link_tx_word``                             1,142         19      +171
+4_lt_capture  ``link_rx_valid``                       link input valid (``word_valid``)            1,713         1       +135
+5_link        credit queue (``pending``)              credit queue (``pending``)                   1,835         31      +11
+5_pool        pool lending VC (``target_vc_q``)       pool lending slot (``target_slot_q``)        1,931         29      -65
+5_probe       probe record stage (``s2_rec``)         probe claim timer (``claim_timer``)          2,370         41      -523
+5_bist        input VC age (``age_q``)                raw access (``access_read_q``)               1,889         40      -43
+5_fmgr        fault map (``map_q``)                   probe stage 1 (``s1_id``)                    1,570         36      +295
 ============  ======================================  ===========================================  ============  ======  ==========
 
-The synthesis log also estimates the layout of the whole design (wires, clock tree and port buffers). By that estimate the clock is missed by 137 ps, on a path from the fault map to the credit counter of the west input pool.
-
-=====================================  ========
-Area                                   Value
-=====================================  ========
-Cells                                  332,041
-Registers                              52,378
-Cell area (um\ :sup:`2`)               45,555
-``fakeregfile_64x64`` macros           25
-Macro area (um\ :sup:`2`)              5,733
-=====================================  ========
-
-Each input port holds five macros side by side, because a slot word is 273 bits wide and a macro is 64 bits wide. The register count has more than doubled since the router had no probe unit and no buffer test (123,160 cells and 23,183 registers then), mostly from the circuit records and from the slot sideband, which is stored three times in flops.
+By the layout estimate in the synthesis log the clock is missed by 63 ps, on a path from the link's input register to the probe unit's stage 1 (``s1_id``). The router has 339,892 cells, 54,497 registers and 52,308 um\ :sup:`2` of area with its 25 ``fakeregfile_64x64`` macros. Each input port holds five macros side by side, because a slot word is 273 bits wide and a macro is 64 bits wide. Most of the registers are the circuit records and the slot sideband, which is stored three times in flops.
 
 Missed stages
 -------------
 
-Stage 1 misses by 538 ps. The write slot is decoded into the enables of the slot sideband (``side_q``, 8,778 bits), and these nets fan out to more than 30 loads each, so most of the miss is unbuffered load that layout will reduce. Stage 2 misses by 254 ps on the path from a registered credit flag through the switch arbiters to the RAM read address, 79 ps more than before the probe unit was added. The fault map reaches the same endpoints through the dead-port mask and misses by 258 ps, because it is timed as a single-cycle path and no constraint relaxes it. The probe unit misses by 413 ps inside its own pipeline, from the record stage (``s2_rec``) to the claim timers, record table and transmit queues. The slot pool misses by 231 ps when it lends a slot, and the link monitor by 44 ps from the skid count to the error counter. *Known issues* lists the misses.
+Stage 2 misses by 289 ps. It was redesigned after two attempts that kept its structure (-175 ps before the probe unit was added). The class arbiter (``lnc_prio_rr_arb``) no longer searches its requests: it works out from the classes and pointers which input goes before which, so a grant is one AND across the requests, and it gives the grant's class. The output units take the VC and switch grants as one-hot vectors, the grant registers and the notice head load every cycle instead of on the late grant, and an idle VC loads its offered route in advance, so that the grant only sets its active bit. These changes took the stage from -254 to -187 ps with the other units unchanged, and the allocator's own endpoints are now at -170 to -226 ps. The worst endpoints are in the input buffer's VC state, which the late switch grant still drives. A trial in which the slot RAM read address is taken from the input arbiter's winner, so that the output grant only validates the read in stage 3, brought the RAM address to +143 ps. It needs a read-request signal in ``lnc_ivc_if`` and the input buffer's VC advance applied from a registered grant, which were not made.
 
-Two attempts were made on stage 2 before the probe unit was added, with changes that keep the cycle behavior of the router. In the first, the front state of a VC is formed for both outcomes of the read grant, and the grant only selects between them. In the second, the class arbiter (``lnc_prio_rr_arb``) searches one vector in which each class has a segment above its pointer and a segment of all its requests, highest class first, instead of finding the top class and then searching within it. The input register of the link is also captured in every cycle, so that ``rx_valid`` no longer enables all 317 bits. These gave -175 ps on stage 2 and a layout estimate 52 ps short.
+Stage 1 misses by 261 ps, where the late flit valid reaches the VC ring pointers through an insert's link choice. The sideband write, which missed by 538 ps before, is now made one cycle after its flit from a register. The probe unit misses by 523 ps inside its own pipeline, from the record stage to the claim timers. The slot pool misses by 65 ps in its lending, and the buffer test by 43 ps into its raw access, where the allocator's read grant arrives late. The fault map reaches the allocator through a registered dead-port mask, and the link monitor counts registered error pulses, which closes both of their earlier misses. *Known issues* lists the misses.
 
 Network interface
 -----------------
@@ -193,7 +181,7 @@ Cell area (um\ :sup:`2`)               82,684
 Macro area (um\ :sup:`2`)              17,887
 =====================================  ========
 
-By the layout estimate in the synthesis log the mesh clock is missed by 741 ps, on a path from an output credit flag through the switch arbiters to the room flag of a VC ring. The estimate names the mesh clock only. The misses of the mesh clock are those of the router's own run, grown by the heavier netlist, together with the register block's event counters (-869 ps from a 32-bit count through the interrupt condition to the interrupt flop).
+By the layout estimate in the synthesis log the mesh clock is missed by 738 ps, on a path from a link's input register to the probe unit's stage 1. The estimate names the mesh clock only. The misses of the mesh clock are those of the router's own run, grown by the heavier netlist, together with the register block's event counters (-869 ps from a 32-bit count through the interrupt condition to the interrupt flop).
 
 Because the mesh clock is out of reach, synthesis optimizes the tile netlist for what it can reach and trades spare time for area elsewhere, so the NI's stages come out worse here than in the NI's own run (``tile_initiator`` -384 ps against +152 ps, ``mesh_deliver`` -218 ps against -14 ps). The NI's own run is the measure of the NI until the router meets the clock. The worst tile-domain path is the release of a completed read: a round-robin choice among 64 tags and the read of the chosen tag's entry within one tile cycle.
 

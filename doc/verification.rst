@@ -8,7 +8,7 @@ The mesh clock runs at 533 MHz (1,876 ps) and every tile clock at 400 MHz with i
 Running the tests
 -----------------
 
-Every test is registered in ``dv/top/tests.mk`` and runs in the simulator with assertions on:
+The top-level tests are registered in ``dv/top/tests.mk``, one line each, and run in the simulator with assertions on:
 
 .. code-block:: sh
 
@@ -16,9 +16,9 @@ Every test is registered in ``dv/top/tests.mk`` and runs in the simulator with a
    make test T=top_random SEED=7     # one seed
    make test-verilator T=top_smoke   # the same testbench built by Verilator
 
-A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. The Verilator build of the mesh with this testbench takes about half an hour, about 5 GB while Verilator converts it and up to 4 GB per compile job, so give it ``JOBS=3`` or fewer on a 24 GB machine. In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``.
+A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. ``make test-verilator`` builds each file list once into ``build/verilator/model/<list>`` and runs every seed of the named tests. The router's units are joined by interfaces, so Verilator writes separate code for every tile instance, and the 4 x 4 testbench built flat comes to about 1.2 GB of C++. It takes about half an hour with three compile jobs and up to 17 GB, so give it ``JOBS=3`` or fewer. ``VERILATOR_HIER_tb_top`` can name a module to compile once as a hierarchical block, which needs plain ports. On a tree in which the tile still had plain AXI ports, building ``lnc_tile_axi`` as a block cut the code to 65.6 MB for the tile and 9.2 MB for the rest, and ``top_random``, ``top_smoke`` and ``top_ni_latency`` passed with seed 1. The tile now takes its AXI ports as interfaces, so the block is not set and the build is flat. In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``. ``make coverage`` builds the same testbench with line, branch and cover-point coverage, runs the top-level CI tests (or ``T=``) and writes ``build/coverage/summary.txt`` with annotated sources. It has been run on ``common_crc16`` only.
 
-``make test`` and CI run the tests registered with ``TESTS`` on their first seeds (``<test>_SEEDS``). ``make regression`` adds the tests registered with ``REGRESSION_TESTS`` and the seeds in ``<test>_REGRESSION_SEEDS``, so the seeds in the tables below are those of the full regression. A run prints its progress every 10,000 mesh cycles and after every phase, and ends with ``PASS top_<test>``. A check that fails calls ``$error``, and the run ends with ``$fatal``. Two plusargs change the load of the random tests: ``+transactions=N`` sets the transactions per tile and ``+window=N`` the largest number in flight per initiator.
+``make test`` and CI run the tests registered with ``ci_test`` on their CI seeds. ``make regression`` adds the tests registered with ``regression_test`` and the regression seeds of every test, so the seeds in the tables below are those of the full regression. A run prints its progress every 10,000 mesh cycles and after every phase, and ends with ``PASS top_<test>``. A check that fails calls ``$error``, and the run ends with ``$fatal``. Two plusargs change the load of the random tests: ``+transactions=N`` sets the transactions per tile and ``+window=N`` the largest number in flight per initiator.
 
 Testbench structure
 -------------------
@@ -215,7 +215,18 @@ Tests                      What they check
 ``regs_fault``             FAULT_STATUS, FAULT_ENABLE, ``irq`` and FAULT_MAP through a mesh reset
 ``ni_recovery_eject``      packets ejected on recovery VCs of both classes while the normal VCs are full, with every credit back at the end
 ``ni_exclusive``           an exclusive read and write paired on one ID at the target, a pair failed by another master's write, and an exclusive write with no read
+``probe_parallel``         two VCs of one port and class launch, bind and complete at once
+``probe_handover``         a switch context takes its VC's next head while another VC's circuit is open
+``probe_wait``             a launch refused only by the router's own circuits waits, then takes the freed recovery VC
+``bist_idle``              with a spare retired and traffic on one VC only, a full sweep lends to the idle VCs without a cancel, and a waiting take is given back within 20 cycles of clearing BIST_ENABLE (``bist_local_idle`` at the local port)
+``circuit_fused_detour``   2 x 2 with router (1,1) fused off: packets from (0,1) to (1,0) detour through (0,0) one at a time, with one identity repeated after the previous packet arrived, beside DECERR traffic to the dead tile and under load, every one delivered with no DECERR, and the mesh drains. ``circuit_fused_detour_parallel`` (regression) adds packets of equal identity on separate VCs at once
+``router_age``             a head that waited 200 cycles behind an output without credits leaves with its age raised, and overtakes a fresh head of equal hop age downstream
+``ni_write_tag_reuse``     128 OKAY writes with up to 32 outstanding finish within 2,000 cycles at a drain bound of 1,311, which fails if tags are held after a good response
+``ni_read_beat_resp``      SLVERR on a middle beat of a read burst reaches the initiator on that beat alone, and 128 EXOKAY exclusive bursts finish within 2,000 cycles
+``ni_reset_read``          mesh resets at shifting times around the return of the first read after a tile reset; no RVALID while the NI's mesh side is down, except to continue a held beat or a burst in progress
 =========================  ==============================================================================================================
+
+Every NI unit test fails if RVALID is raised while the NI's mesh side is down. ``lnc_axi_ni_rob_chk`` checks that no reorder-buffer word is read in the cycle it is written. The router scoreboard accepts a head age between the hop's value and that plus one step per 16 cycles since the head was sent, and ``lnc_alloc_out_chk`` checks that the one-hot VC and switch grants match the binary ones.
 
 Circuit tests
 -------------
@@ -351,7 +362,7 @@ Buffer test acceptance
 
 The in-field buffer test (use case 2) is accepted in two testbenches in ``dv/top_bist``. ``tb_top_bist`` drives the 4 x 4 memory build through its ports with the agents, reference model and scoreboard of the top-level testbench. It adds fault injection into the slot pools, an interrupt monitor and a credit-invariant checker (``lnc_credit_link_chk``) on every link direction. ``tb_bist_cost`` is a mesh of ``lnc_router`` instances with the synthetic sources and sinks of ``dv/mesh`` and measures what the test costs in accepted throughput, running the same traffic twice, with the test off and with BIST_PERIOD 1,024.
 
-A fault sits in one cell of one slot, a RAM word bit or a sideband bit, at the paths of *Fault injection points* in *Input slot pool*. A cell can be stuck at 0 or 1, slow to rise or fall, or the victim of a coupling fault that inverts it whenever a write raises the aggressor bit in the slot below. The testbench sets each faulty cell again at every falling edge of the mesh clock, so every read sees the faulty value. It fills every slot word and sideband word with random values at time zero (``+no_ram_fill`` turns this off), because silicon powers up with some value.
+A fault sits in one cell of one slot, a RAM word bit or a sideband bit, at the paths of *Fault injection points* in *Input slot pool*. A cell can be stuck at 0 or 1, slow to rise or fall, or the victim of a coupling fault that inverts it whenever a write raises the aggressor bit in the slot below. The testbench sets each faulty cell again at every falling edge of the mesh clock, so every read sees the faulty value. Slots are not filled at time zero. An unwritten slot holds unknown values, and ``lnc_ibuf_chk`` checks that none of them reaches the front, the read port or a control output.
 
 A stuck-at or transition fault must be reported within T_DETECT = 2 N max(BIST_PERIOD, 2 BIST_RETENTION + 48) + BIST_PERIOD + 200 cycles, where N is the pool size. A coupling fault must be reported only after the descending pass has tested its pair.
 
@@ -374,4 +385,62 @@ top_bist_coupling_1024     the coupling test at BIST_PERIOD 1,024               
 bist_cost                  throughput cost on 8 x 8 at 0.3 flits/node/cycle, 4-flit packets, at most 3%                         1 2      regression
 =========================  ===================================================================================================  =======  ==========
 
-``top_bist_off``, ``top_bist_coupling`` (found at cycles 5,705 and 6,694, after the descending pass reached the pair), ``bist_cost_4x4`` and ``bist_cost`` seed 1 (0.3007 flits/node/cycle with and without the test, a loss of 0.00%) pass. ``top_bist_detect``, ``top_bist_detect_side``, ``top_bist_tail``, ``top_bist_spares``, ``top_bist_port_fail`` and ``top_bist_local_fail`` fail on the pool-status and timing checks while every transaction completes exactly once (see *Known issues*). ``top_bist_acceptance``, ``top_bist_coupling_1024`` and ``bist_cost`` seed 2 were not run.
+``top_bist_off``, ``top_bist_coupling``, ``bist_cost_4x4``, ``top_bist_detect``, ``top_bist_detect_side``, ``top_bist_spares`` and ``top_bist_tail`` pass with seed 1, and ``bist_cost`` seed 1 gave 0.3007 flits/node/cycle with and without the test, a loss of 0.00%. ``top_bist_local_fail`` fails: PORT_FAILED comes 29 retirements and 5,141 cycles after the faults, 525 cycles after T_DETECT, because each test of a fully faulty pool also retires a slot and borrows an entry and takes about 159 cycles instead of the 64 the bound assumes. Link death, DECERR and every one of its 1,238 transactions are then correct. ``top_bist_port_fail`` reached PORT_FAILED 5,777 cycles after the faults (bound 7,688) with 30 retirements and the link died, but the run did not complete. Regression seed 2 of ``top_bist_detect`` and ``top_bist_coupling``, ``top_bist_acceptance``, ``top_bist_coupling_1024`` and ``bist_cost`` seed 2 were not run. While a test runs, a pool may show up to min(2, retired) entries less than its settled depth, because after the second retirement two slots are out and each borrows an entry.
+
+Sizes and parameters
+--------------------
+
+The top-level suite of the memory build runs at every mesh size and parameter extreme of the specification. A file list ``dv/top/tb_top_<X>x<Y>.f`` sets the testbench defines ``TB_TOP_MESH_X``, ``TB_TOP_MESH_Y``, ``TB_TOP_FLIT_W``, ``TB_TOP_NUM_VC`` and ``TB_TOP_VC_DEPTH``, and every test name ends in its build's size (for example ``top_smoke_2x2``). The register test computes the expected BUILD_INFO and VC_DEPTH values from the build parameters. On 2 x 2, ``uc1_fuses`` fuses a single link, because two dead links would split the ring of four, and ``uc1_kill`` is not run. At 16 x 16, ``decerr`` is not run, because every tile field then names a tile.
+
+=====  ======  ======  ========  =====================================================  ============================  ==========
+Size   FLIT_W  NUM_VC  VC_DEPTH  Tests                                                  Result                        Set
+=====  ======  ======  ========  =====================================================  ============================  ==========
+2x2    64      1       4         smoke, regs, decerr, tile_reset, uc1_fuses             pass                          CI
+2x2    64      1       4         random                                                 pass                          regression
+3x5    512     3       16        smoke, regs, decerr, random, tile_reset, uc1_fuses,    pass                          regression
+                                 uc1_kill
+16x2   256     2       8         smoke, regs, decerr, tile_reset, random                pass                          regression
+16x2   256     2       8         uc1_fuses, uc1_kill                                    fail (*Known issues*)         regression
+16x16  256     2       8         smoke, random                                          not run                       regression
+=====  ======  ======  ========  =====================================================  ============================  ==========
+
+All runs are seed 1, ``make test T=<test>_<size>``. Use case 1 on these builds gave a latency ratio of 2.46 on 2 x 2 with one dead link and 5.02 on 3 x 5 with two. The 8 x 8 acceptance run ``top_uc1_fuses_8x8`` reached cycle 6,000 of its faulty phase with 2,110 of 2,560 requests completed, all OKAY, and then reached its time-out, so it printed no ratio. ``top_uc1_fuses_hotspot_8x8`` and ``top_uc1_kill_8x8`` were not run.
+
+Stream build
+------------
+
+The stream build is verified at two levels. ``dv/axis_ni`` runs ``lnc_mesh_axis`` on a 2 x 2 mesh with every checker bound. Every tile sends on four channels to fixed destinations with the channels interleaved beat by beat, and each beat's data carries its source, channel, message and beat numbers, so every delivered beat is checked for order, TKEEP, TLAST, TUSER, TDEST and TID. A segment is lost by forcing the receiver's poison input, and credit packets are dropped by forcing their valid low. The testbench also counts stream data heads at each injection port and notices at each ejection port and compares them with the per-channel counters.
+
+``dv/top_axis`` drives the 4 x 4 stream build through its ports only and is written from :doc:`interface` and :doc:`stream`. Random sources and sinks send random lengths, TKEEP, TIDs and destinations with gaps and channel interleaving. A channel changes TDEST only once its burst is delivered, and one sending channel at a time holds a TID toward a receiving tile. A reference model checks per-channel order, exactly-once delivery, the data, TID, TDEST and TUSER, and allows a loss only after a fault or a reset, in which case the message must end with TUSER on its last beat or on an added TKEEP=0 TLAST beat. A segment or a credit is lost by recognizing its head on the sending tile's link word and forcing the receiving tile's link valid low from then on, so the link dies by heartbeat and takes that packet with it. CI shortens the drain bound through ROUTE_CFG (``+short_bounds``).
+
+=============================  =====================================================================================================  ==========
+Test                           Checks                                                                                                 Set
+=============================  =====================================================================================================  ==========
+axis_smoke, axis_smoke_w64     full delivery on every channel and every credit home at the end                                        CI
+axis_backpressure              the same with random TREADY gaps                                                                       CI
+axis_lost_segment              one segment lost: exactly one skip, TUSER on its message, STREAM_SKIPPED and CNT_TIMEOUT 1             CI
+axis_lost_last                 the segment holding TLAST lost: the added TKEEP=0 TLAST TUSER beat                                     CI
+axis_lost_credit               credit returns dropped: the credits come back through syncs                                            CI
+axis_tile_reset                a tile reset: the sender restarts, the receiver discards                                               CI
+axis_mesh_reset                a mesh reset in mid traffic: open messages end with the added beat, every credit home                  CI
+axis_decerr                    exact CNT_DECERR per tile with a fused-off tile                                                        CI
+axis_registers                 STREAM_CFG, STREAM_STATUS, the per-channel counters, COUNTER_LIMIT and CNT_CLEAR                       CI
+axis_decerr_detour             traffic around a fused-off tile on 2 x 2                                                               regression
+top_axis_smoke                 one message per channel, 4 x 4                                                                         CI
+top_axis_random                random all-to-all traffic with backpressure                                                            CI
+top_axis_credit_stall          one channel's sink stalled until s_axis holds, other channels flowing                                  CI
+top_axis_credit_loss           the last credit return of a burst lost: repaired by the sync                                           CI
+top_axis_segment_loss          the last segment of a burst lost: skipped after the drain bound, CNT_TIMEOUT, NI_TIMEOUT interrupt     CI
+top_axis_dest_cut              a destination cut off with FAULT_SET: its messages accepted and dropped, CNT_DECERR one per message    CI
+top_axis_mesh_reset            the mesh reset alone in mid traffic                                                                    CI
+top_axis_tile_reset            one tile reset alone in mid traffic                                                                    CI
+top_axis_perf                  latency at zero load and the rate of one channel between neighbors                                     CI
+=============================  =====================================================================================================  ==========
+
+The ``_long`` variants of the ``top_axis`` tests run the reset register values and more messages in the regression. ``top_axis_perf`` measured 23 mesh cycles from the ``s_axis`` handshake to the ``m_axis`` handshake between adjacent tiles at zero load (42.5 on average from tile 0 to tile 15) and 0.974 beats per tile cycle on one channel with long messages. ``axis_throughput`` gives 0.79 beats per tile cycle with messages of 1 to 23 beats. Not checked: that ``m_axis`` interleaves channels only at segment boundaries, SLVERR notices, fuses in the stream build at 4 x 4, and other sizes and widths at the top level.
+
+Mutants
+-------
+
+``make mutants-draw N= UNITS= [MUTANT_SEED=]`` adds one-line mutants to ``dv/mutants/mutants.tsv``, and each row keeps its draw seed, so a draw can be repeated. ``make mutants`` checks every named test on the tree without a mutant first (CI takes these results from its own test step), then runs each mutant of an enabled unit in a copy of the tree, running the row's tests in turn until one fails. A surviving mutant is either a gap in the tests, which gets a test, or an equivalent mutant, which is waived with its reason (at most two waivers).
+
