@@ -221,7 +221,9 @@ Verification gaps
    * - Issue
      - Reason
    * - The CI time on two cores is estimated, not measured
-     - ``.ci/run`` took 13 minutes with five jobs on eight cores and used 89 minutes of CPU time, which gives about 45 minutes on two cores. No run was made on a two-core machine.
+     - ``.ci/run`` on a clean clone took 20 minutes with five jobs on eight cores and used 142 minutes of CPU time, 134 of them in the simulator, which would be about 71 minutes on two cores. Runs worth about 48 CPU minutes then moved to the regression (the list in the README), which gives about 47 minutes on two cores. The reduced set was not run as a whole, and no run was made on a two-core machine.
+   * - Synthesis warns of array reads that can pass their end in ``lnc_ibuf``, ``lnc_ibuf_pool``, ``lnc_xbar_out`` and ``lnc_alloc_in``
+     - ``make elab`` lists them. An index beyond the last entry gives X in simulation and any value in the netlist. The probe unit and the NI no longer have such reads.
    * - The full regression has not been run as a whole
      - Its 8 x 8 memory-build runs (``top_uc1_fuses_8x8``, ``top_uc1_fuses_hotspot_8x8``, ``top_uc1_kill_8x8``), ``top_bist_acceptance``, ``top_bist_coupling_1024``, ``top_uc3_crc_long``, ``circuit_drain_8x8`` seed 3 and the extra seeds were not completed. The regression runs that were made are named in *Verification*.
    * - Synchronizer uncertainty is modelled only as a whole word resolved one cycle late

@@ -371,7 +371,7 @@ Test                       Checks                                               
 =========================  ===================================================================================================  =======  ==========
 top_bist_off               random traffic with the test off, no retirement, every transaction exactly once                      1        CI
 top_bist_coupling          one coupling fault, no traffic: found only after the descending pass has tested the pair             1 2      CI
-bist_cost_4x4              throughput cost on 4 x 4 at 0.3 flits/node/cycle, 5,000-cycle window                                 1        CI
+bist_cost_4x4              throughput cost on 4 x 4 at 0.3 flits/node/cycle, 5,000-cycle window                                 1        regression
 top_bist_detect            one fault in a RAM word bit of each of six random pools under traffic: each reported within          1 2      regression
                            T_DETECT, no corrected or poisoned read afterwards, SPARES_FREE 1 with the test idle
 top_bist_detect_side       the same with the faults in sideband bits                                                            1        regression

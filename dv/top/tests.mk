@@ -9,24 +9,24 @@ $(call regression_test,top_slave_errors,dv/top/tb_top.f,tb_top,1,+test=slave_err
 $(call ci_test,top_timeout,dv/top/tb_top.f,tb_top,1,+test=timeout)
 $(call ci_test,top_ni_latency,dv/top/tb_top.f,tb_top,1,+test=ni_latency)
 $(call regression_test,top_mesh_reset,dv/top/tb_top.f,tb_top,1,+test=mesh_reset,2)
-$(call ci_test,top_tile_reset,dv/top/tb_top.f,tb_top,1,+test=tile_reset,2)
+$(call regression_test,top_tile_reset,dv/top/tb_top.f,tb_top,1,+test=tile_reset,2)
 $(call regression_test,top_tile_reset_long_write,dv/top/tb_top.f,tb_top,1,+test=tile_reset_long_write)
 $(call regression_test,top_reset_order,dv/top/tb_top.f,tb_top,1,+test=reset_order)
 $(call ci_test,top_apb_mesh_reset,dv/top/tb_top.f,tb_top,1,+test=apb_mesh_reset)
-$(call ci_test,top_regs,dv/top/tb_top.f,tb_top,1,+test=regs)
-$(call ci_test,top_fused_tile,dv/top/tb_top.f,tb_top,1,+test=fused_tile)
-$(call ci_test,top_random_init,dv/top/tb_top.f,tb_top,1,+test=random_init,,lnc_mesh_axi)
-$(call ci_test,top_error_counters,dv/top/tb_top.f,tb_top,1,+test=error_counters)
+$(call regression_test,top_regs,dv/top/tb_top.f,tb_top,1,+test=regs)
+$(call regression_test,top_fused_tile,dv/top/tb_top.f,tb_top,1,+test=fused_tile)
+$(call regression_test,top_random_init,dv/top/tb_top.f,tb_top,1,+test=random_init,,lnc_mesh_axi)
+$(call regression_test,top_error_counters,dv/top/tb_top.f,tb_top,1,+test=error_counters)
 
 # Use case 1, dead links and routers, at 4 x 4 in CI and 8 x 8 in the regression
 $(call ci_test,top_uc1_fuses,dv/top/tb_top.f,tb_top,1,+test=uc1_fuses)
-$(call ci_test,top_uc1_kill,dv/top/tb_top.f,tb_top,1,+test=uc1_kill)
+$(call regression_test,top_uc1_kill,dv/top/tb_top.f,tb_top,1,+test=uc1_kill)
 $(call regression_test,top_uc1_fuses_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_fuses_8x8,2,,5400)
 $(call regression_test,top_uc1_fuses_hotspot_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_fuses_hotspot_8x8,2,,5400)
 $(call regression_test,top_uc1_kill_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_kill_8x8,2,,5400)
 
 # Use case 3, link errors and a link that dies under a packet
-$(call ci_test,top_uc3_crc,dv/top/tb_top.f,tb_top,1,+test=uc3_crc)
+$(call regression_test,top_uc3_crc,dv/top/tb_top.f,tb_top,1,+test=uc3_crc)
 $(call ci_test,top_uc3_cut,dv/top/tb_top.f,tb_top,1,+test=uc3_cut)
 $(call regression_test,top_uc3_crc_long,dv/top/tb_top.f,tb_top,1,+test=uc3_crc_long +transactions=150 +crc_interval=25,2 3,,1800)
 

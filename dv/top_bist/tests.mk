@@ -10,7 +10,7 @@ $(call regression_test,top_bist_port_fail,dv/top_bist/tb_top_bist.f,tb_top_bist,
 $(call regression_test,top_bist_local_fail,dv/top_bist/tb_top_bist.f,tb_top_bist,1,+test=bist_local_fail +name=top_bist_local_fail +sites=ram +cycles=5000 $(TOP_BIST_SHORT))
 $(call ci_test,top_bist_coupling,dv/top_bist/tb_top_bist.f,tb_top_bist,1,+test=bist_coupling +name=top_bist_coupling $(TOP_BIST_SHORT),2)
 $(call regression_test,top_bist_tail,dv/top_bist/tb_top_bist.f,tb_top_bist,1,+test=bist_tail +name=top_bist_tail $(TOP_BIST_SHORT))
-$(call ci_test,bist_cost_4x4,dv/top_bist/tb_bist_cost_4x4.f,tb_bist_cost,1,+name=bist_cost_4x4 +period=1024 +load=300 +warmup=500 +window=5000)
+$(call regression_test,bist_cost_4x4,dv/top_bist/tb_bist_cost_4x4.f,tb_bist_cost,1,+name=bist_cost_4x4 +period=1024 +load=300 +warmup=500 +window=5000)
 
 # Acceptance runs at the default BIST_PERIOD of 1,024
 $(call regression_test,top_bist_acceptance,dv/top_bist/tb_top_bist.f,tb_top_bist,1,+test=bist_acceptance +name=top_bist_acceptance +sites=both +faults=8 +window=4,2,,14400)
