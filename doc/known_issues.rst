@@ -221,7 +221,7 @@ Verification gaps
    * - Issue
      - Reason
    * - The CI time on two cores is estimated, not measured
-     - ``.ci/run`` on a clean clone took 20 minutes with five jobs on eight cores and used 142 minutes of CPU time, 134 of them in the simulator, which would be about 71 minutes on two cores. Runs worth about 48 CPU minutes then moved to the regression (the list in the README), which gives about 47 minutes on two cores. The reduced set was not run as a whole, and no run was made on a two-core machine.
+     - ``.ci/run`` on a clean clone took 15 minutes with five jobs on eight cores and used 97 minutes of CPU time, 90 of them in the simulator, which gives about 49 minutes on two cores. No run was made on a two-core machine.
    * - Synthesis warns of array reads that can pass their end in ``lnc_ibuf``, ``lnc_ibuf_pool``, ``lnc_xbar_out`` and ``lnc_alloc_in``
      - ``make elab`` lists them. An index beyond the last entry gives X in simulation and any value in the netlist. The probe unit and the NI no longer have such reads.
    * - The full regression has not been run as a whole
