@@ -12,7 +12,9 @@ Running the models
 
 You need the Debian package ``rumur`` and gcc. ``model/run.sh`` installs
 nothing. It fails at once if either tool is missing, then generates, compiles
-(``gcc -O2 -mcx16``) and runs every configuration in ``build/model/``. Every
+(``gcc -O2 -mcx16``) and runs every configuration in ``model/`` under the
+build folder (``BUILD``, or ``MODEL_BUILD_DIR`` if set), compiling ``JOBS``
+configurations at a time (``MODEL_JOBS`` if set, every core otherwise). Every
 run has a limit of five minutes, and a run that times out or ends without a
 verdict counts as a failure. The script prints a summary and exits non-zero if
 any run failed. ``make model`` calls it.
@@ -35,7 +37,11 @@ The packet with the lower number is the older one. Each link direction is a FIFO
 that carries flits, PROBE and ABORT forward and ACK, NACK, COMPLETE and KILL for
 the opposite direction, in the order sent. A router handles one message as one
 step. The search tries productive ports first, then other ports while the detour
-budget lasts, and always in the order E, W, N, S within a group.
+budget lasts, and always in the order E, W, N, S within a group. A probe names
+its packet and attempt, as the launch tag does in the design, and carries the K
+of its switch router: K for packet 0 and K_SECOND for packet 1. Equal values
+stand for tiles that agree, and different values for tiles that differ or for
+a change of K between the two launches.
 
 The model checks the following.
 
@@ -88,9 +94,21 @@ Scenario   K = 0      K = 1      K = 2      K = 3      K = 4
 5          85,285     60,782     86,351     40,689     15,664
 =========  =========  =========  =========  =========  =========
 
-Every run passes, and the longest (scenario 3 at K = 1) checks in 14 s. Each
-configuration takes longer to compile than to check. The three runs with
-replaced rules find their counterexamples within 50,000 states.
+The runs with two values of K give packet 0 the first value and packet 1 the
+second.
+
+=========  ================  ================
+Scenario   K 0, K_SECOND 4   K 4, K_SECOND 1
+=========  ================  ================
+1          180,417           94,327
+2          7,199             8,011
+3          191,046           827,392
+4          2,587             1,142
+=========  ================  ================
+
+Every run passes, and the longest (scenario 3 at K = 1) checked in 88 s on a
+loaded machine. Each configuration takes longer to compile than to check. The
+three runs with replaced rules find their counterexamples within 60,000 states.
 
 What the probe model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -202,17 +220,20 @@ Messages and ordering
 2. Flits and control messages of one link direction share one sequence space,
    so a circuit's messages on one hop arrive in the order sent. When one step
    sends ACK and then NACK or KILL on the same hop, ACK goes first.
-3. A circuit record holds the owner (source tile, tag and attempt number), the
-   output port, the ports tried, its own detour budget, u, the TTL, the busy
-   flag, hold mode, and the flags for COMPLETE passed, killed and input link
-   dead. The output VC state holds the owner, the attempt number, committed,
-   COMPLETE received, flit sent and tail sent.
+3. A circuit record holds the owner (the packet and its attempt, which the
+   probe names by its launch tag), the K of the probe, the output port, the
+   ports tried, its own detour budget, u, the TTL, the busy flag, hold mode,
+   and the flags for COMPLETE passed, killed and input link dead. The output
+   VC state holds the owner, the attempt, committed, COMPLETE received, flit
+   sent and tail sent. No two packets in flight share an owner, and an
+   attempt is never taken for another attempt of its packet.
 
 Commitment and backtracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 4. A router accepting a probe on hop m computes u + 1. Outside hold mode, if
-   that exceeds K it sends ACK(K) back and keeps u = K.
+   that exceeds the K carried by the probe it sends ACK(K) back and keeps
+   u = K. The probe carries the K that its switch router applied.
 5. ACK(0) commits the receiver's output hop. ACK(d) with d above zero lowers
    the receiver's u by one and goes back as ACK(d - 1). An ACK with d above
    zero at the switch router is an error.
@@ -223,8 +244,7 @@ Commitment and backtracking
 7. A candidate is refused as dead (link or neighbor dead), budget, loop (held
    by the same attempt of the same packet and not yet completed, counted like
    dead) or busy (held by another circuit, by an earlier attempt of the same
-   packet, by a completed hop of the same identity, or claimed by an older
-   packet). A busy refusal sets the busy flag, which PROBE, NACK and KILL
+   packet, by a completed hop, or claimed by an older packet). A busy refusal sets the busy flag, which PROBE, NACK and KILL
    carry back to the switch router.
 8. At the destination router the local recovery VC is the only candidate and
    costs no TTL. COMPLETE is sent when it is reserved.

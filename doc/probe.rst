@@ -47,8 +47,9 @@ Field           Meaning
 ==============  ==================================================================================
 valid           the record belongs to a circuit
 drain           the circuit is over and its input VC is discarded until empty
-owner           message class, msg, source tile, destination tile and return handle of the packet
-attempt         attempt number carried by the probe
+owner           class, switch router, switch context and destination of the packet
+launch_seq      launch sequence number carried by the probe
+k               K carried by the probe
 age             age of the packet when it switched, for claims
 out_valid, out  output VC entry that the record holds
 tried           mesh ports tried in this search
@@ -75,8 +76,8 @@ An entry exists for every recovery VC of every output, the local output included
 Field       Meaning
 ==========  =========================================================================
 valid       the VC belongs to a circuit
-owner       packet identity, as in the record
-attempt     attempt number
+owner       packet, as in the record
+launch_seq  launch sequence number
 src         index of the record that holds the VC
 com         the hop is committed
 cpl         COMPLETE was received
@@ -90,7 +91,42 @@ A record or entry is freed as rule 9 says. An input record is freed when its tai
 Packet identity
 ~~~~~~~~~~~~~~~
 
-Two probes belong to one packet when class, msg, source, destination and return handle agree. A hop held by the same packet and attempt is a loop while it is not completed, and a hop of the same packet with another attempt is busy. A completed hop is busy even when its owner and attempt match, because a probe never meets a completed hop of its own attempt. Such a hop belongs to an earlier packet with the same identity whose tail or credits have not yet cleared it, as happens between two segments of one stream message. The attempt number is three bits and wraps after eight attempts.
+Every probe carries the launch tag of its attempt: the coordinates of the switch router, the index of the switch context that launched it, and the launch sequence number of that context. The switch context index of the normal VC i of class c at port p is ``p * 2 * NUM_VC + c * NUM_VC + i``, in the order of the switch records. A context advances its sequence number at every launch of a new attempt, both for a new packet and for every retry, and keeps it through a wait (see *Waiting for the router's own circuits*). The sequence number is never reset for a new packet.
+
+Two probes belong to one packet when class, switch router, switch context and destination agree, and to one attempt when the sequence number agrees as well. A context holds one packet at a time, so no two packets in flight share a launch tag, whatever their msg, source and return handle. Two segments of one stream channel on separate VCs are two packets, for example.
+
+A hop held by the same attempt is a loop while it is not completed. A hop of another attempt of the same packet, or of any other packet, is busy. A completed hop is busy as well, because a probe never meets a completed hop of its own attempt.
+
+The sequence number is 12 bits wide and wraps after 4,096 launches of one context. A fragment of an earlier attempt would be taken for a loop only if it still held an uncompleted hop when the sequence number came round again, and no fragment lives that long:
+
+* A context advances its sequence number only after its previous attempt has ended and a backoff or cooldown of at least one cycle has passed, and its entry is masked for four cycles while its step is in the pipeline. A wrap therefore takes more than 16,000 cycles.
+* A fragment of a killed attempt is freed hop by hop by the ABORT that every hop sends ``ABORT_DELAY`` cycles after the KILL passed it, so it is gone a few cycles after the KILL reaches the switch router.
+* A fragment cut off from its switch router by a dead link lasts until its front completes or fails, which takes at most the attempt time of 6 PROBE_TTL cycles (1,530 cycles at the largest TTL), and is then freed by ABORT.
+
+Probe head
+~~~~~~~~~~
+
+A probe is a single flit, and its bits 63:0 are ``lnc_pkg::probe_head_t``. The fields that the route unit reads from every head (``ptype``, ``la_port``, ``age``, ``mclass`` and ``dst``) sit where ``head_t`` has them. A probe carries no msg, return handle, source or QoS bit, and its launch tag and K take their bits.
+
+=====  ==============  =========================================================
+Bits   Field           Meaning
+=====  ==============  =========================================================
+63:56  ttl             remaining TTL of the attempt
+55:52  detour          remaining detour budget
+51:49  uncommitted     u, uncommitted hops behind the front
+48     hold            hold mode
+47:45  k               K applied by the switch router
+44     busy            the attempt met a busy refusal
+43:39  switch_context  switch context index at the switch router
+38:27  launch_seq      launch sequence number of that context
+26:25  ptype           ``PKT_PROBE``
+24:22  la_port         ``PORT_LOCAL``
+21:18  age             age of the packet when it switched
+17     reserved        zero
+16     mclass          message class
+15:8   switch_tile     switch router, y in 15:12 and x in 11:8
+7:0    dst             destination tile, y in 7:4 and x in 3:0
+=====  ==============  =========================================================
 
 Pipeline
 --------
@@ -132,7 +168,7 @@ output entry  ACK, COMPLETE or NACK or KILL, output link dead, ABORT due, releas
 Message handling
 ----------------
 
-A probe that enters hop m computes u + 1. Outside hold mode, when that exceeds K (``cfg.k_distance``), the record sends ACK(K) back and keeps u = K. At the destination router the local recovery VC of the class is the only candidate and costs no TTL, and COMPLETE goes back behind that ACK. Elsewhere the record searches.
+A probe that enters hop m computes u + 1. Outside hold mode, when that exceeds the K that the probe carries, the record sends ACK(K) back and keeps u = K. At the destination router the local recovery VC of the class is the only candidate and costs no TTL, and COMPLETE goes back behind that ACK. Elsewhere the record searches.
 
 =============  ===================================================================================
 Event          Action
@@ -162,15 +198,17 @@ ABORT     zero                                   zero
 
 A NACK is sent only with a TTL of at least one, so the TTL cause bit is free in it. Outside hold mode u - 1 is at most three, so the check that the u carried by a NACK equals the receiver's u is exact. In hold mode u counts modulo 8 and the check compares the low two bits.
 
+The switch router writes its own K (``cfg.k_distance``) into every probe it launches, and every hop keeps that K in its record, so the ACKs, u and the commit distance of a circuit follow the K of its switch router whatever the K of the tiles it crosses. A write of K applies to the launches after it, and circuits already being set up keep the K of their launch. Every retry takes the K of its own launch, which matters only for a first attempt, because a probe in hold mode commits nothing before COMPLETE.
+
 Candidates
 ~~~~~~~~~~
 
-The candidates of a search are the live mesh ports that the record has not tried, without the port its probe came in on. At the switch router no port is left out, so a packet can turn back the way it came. Productive ports come first, then non-productive ports while the own detour budget is above zero. Within each group the port that the reroute cache names for the destination comes first, then ports that do not turn back against a productive direction, then X before Y, then N, E, S, W. A port is refused as dead (link or neighbor router dead), budget, loop (a VC of the same attempt is held there, counted as dead) or busy (no free VC, or a claim by an older packet). A free VC needs every credit back. A busy refusal marks the port tried, sets the busy flag and claims the port unless every holder is the same packet or an older packet holds the claim. A probe costs one unit of TTL and a non-productive hop one unit of the budget it carries.
+The candidates of a search are the live mesh ports that the record has not tried, without the port its probe came in on. At the switch router no port is left out, so a packet can turn back the way it came. Productive ports come first, then non-productive ports while the own detour budget is above zero. Within each group the port that the reroute cache names for the destination comes first, then ports that do not turn back against a productive direction, then X before Y, then N, E, S, W. A port is refused as dead (link or neighbor router dead), budget, loop (an uncompleted hop of the same attempt is held there, counted as dead) or busy (no free VC, or a claim by an older packet). A free VC needs every credit back. A busy refusal marks the port tried, sets the busy flag and claims the port unless every holder is the same packet or an older packet holds the claim. A launch that takes a VC claims no port whose recovery VCs only this router's own circuits hold, because such a claim would outrank the router's next launch, which waits for those circuits instead. A probe costs one unit of TTL and a non-productive hop one unit of the budget it carries.
 
 Claims
 ~~~~~~
 
-There is one claim per output port and class, holding the claimant's identity and age. A free VC of a claimed port and class is granted only to the claimant or to an older packet, and the grant clears the claim. The age order is strict: age, then source tile, then tag. A claim times out ``CLAIM_TIMEOUT`` cycles after it was set or renewed.
+There is one claim per output port and class, holding the claimant's packet (class, switch router, switch context and destination) and age. A claim belongs to the packet and not to one attempt, so the claimant's retry is served. A free VC of a claimed port and class is granted only to the claimant or to an older packet, and the grant clears the claim. The age order is strict: age, then switch router, then switch context, then destination. A claim times out ``CLAIM_TIMEOUT`` cycles after it was set or renewed.
 
 Switch contexts
 ---------------
@@ -184,22 +222,24 @@ Outcome          Action of the context
 ===============  ================================================================================
 ACK(0)           ``bind_load`` of the head's VC to the output port and recovery VC, ``hold`` set
 COMPLETE         ``release_held`` with ``hold`` dropped, or in hold mode ``bind_load`` without hold
-KILL not cut     ``rewind`` if bound, backoff, retry in hold mode with the next attempt number
+KILL not cut     ``rewind`` if bound, backoff, retry in hold mode with the next sequence number
 KILL cut         ``rewind`` if bound, ``hold`` dropped, ``sink_packet`` once the head is back
-no path, DECERR  a notice toward the source for class 0, ``sink_packet`` and a count for class 1
+no path, DECERR  a notice toward the source for class 0 (by a circuit when its port is dead), ``sink_packet`` and a count for class 1 and notice circuits
 other failure    backoff, retry in hold mode
 ===============  ================================================================================
 
 ``hold`` stays set through the backoff of a retry and drops with the release on COMPLETE or when the packet is dropped.
 
-DECERR comes only from an attempt that met no busy refusal and either found no candidate left or ran out of TTL in hold mode. The notices of a port's class 0 contexts leave one at a time, the lowest context first. The notice is a single class 1 flit with ``ptype`` PKT_NOTICE, ``resp`` DECERR, ``dst`` the failed packet's source, ``src`` its destination, ``msg``, ``ret`` and ``qos`` copied, and ``la_port`` and ``fault_ahead`` set for the router after the first hop. Its port is the XY port toward the source. When that port is dead here, the packet is dropped and counted with ``class1_dropped`` instead.
+DECERR comes only from an attempt that met no busy refusal and either found no candidate left or ran out of TTL in hold mode. The notices of a port's class 0 contexts leave one at a time, the lowest context first. The notice is a single class 1 flit with ``ptype`` PKT_NOTICE, ``resp`` DECERR, ``dst`` the failed packet's source, ``src`` its destination, ``msg``, ``ret`` and ``qos`` copied, and ``la_port`` and ``fault_ahead`` set for the router after the first hop. Its port is the XY port toward the source.
+
+When that port is dead here, the notice switches to a circuit of its own, as any class 1 packet would. The context builds the notice from the head it keeps (with the head's age, so its claims rank as the packet's), puts it in place of the head and launches a class 1 probe toward the source from its own switch record, which then counts as class 1. The context ignores the ACK that would commit the first hop, so the notice is never held, and it binds its VC onto the class 1 recovery VC when COMPLETE arrives. It then offers the notice for that VC, and the allocator sends it on the bound VC in place of the head and sinks the rest of the packet. A notice whose port dies while it waits for its grant is withdrawn and switches to a circuit in the same way. The withdrawal is the only case in which an offered notice goes without ``notice_sent``. A notice circuit that ends with DECERR, or whose first hop dies before the notice leaves, is dropped and counted with ``class1_dropped``, and the initiator's timeout answers. ``decerr_notice`` counts a notice when the allocator sends it, so every notice counted leaves the router.
 
 A poisoned head is dropped with ``sink_packet`` and no notice. The input unit already counts the poisoned read.
 
 Waiting for the router's own circuits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two contexts of one router can want the same recovery VCs. A launch whose search takes no VC, met a busy refusal, and finds every live mesh port of its class held only by this router's switch contexts (or freed with credits still out, and not claimed by an older foreign packet) does not count as an attempt. The step frees the context's record, keeps any claim the search set, and answers ``ACT_WAIT``. The context then waits in ``CTX_WAIT`` and launches again, with the same attempt number and no change to its backoff, when an output VC of the router is freed or after ``WAIT_CYCLES`` (64) cycles. The normal VC waits for recovery VCs of its own class at its switch router, which is an edge the deadlock argument allows. Without the wait, two packets of one port would refuse each other busy, and the loser's second backoff (over 2,800 cycles with the defaults) would be spent waiting for a neighbor in the same router.
+Two contexts of one router can want the same recovery VCs. A launch whose search takes no VC, met a busy refusal, and finds every live mesh port of its class held only by this router's switch contexts (or freed with credits still out, and not claimed by an older foreign packet) does not count as an attempt. The step frees the context's record, keeps any claim the search set, and answers ``ACT_WAIT``. The context then waits in ``CTX_WAIT`` and launches again, with the same launch sequence number and no change to its backoff, when an output VC of the router is freed or after ``WAIT_CYCLES`` (64) cycles. The normal VC waits for recovery VCs of its own class at its switch router, which is an edge the deadlock argument allows. Without the wait, two packets of one port would refuse each other busy, and the loser's second backoff (over 2,800 cycles with the defaults) would be spent waiting for a neighbor in the same router.
 
 Backoff and claim timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -288,7 +328,8 @@ probe_switch_complete    switch router: release of held copies on COMPLETE, hop 
 probe_kill_cut           KILL marked cut: rewind, then sink, no notice
 probe_busy_retry         refusals at the switch router's own ports, doubling backoff, claim
 probe_ttl_hold           TTL spent in hold mode: DECERR without busy, retry with busy
-probe_decerr             notice for class 0, drop for class 1, drop when the notice port is dead
+probe_decerr             notice for class 0, drop for class 1, a notice circuit at a dead notice port, drop when it finds no path
+probe_notice_circuit     a notice withdrawn when its port dies before its grant, then sent by a circuit
 probe_turn_back          a switch router's probe leaves by the packet's input port
 probe_parallel           two VCs of one port and class launch, bind and complete circuits at once
 probe_handover           a context takes the next head of its VC while another VC's circuit is open
@@ -297,6 +338,10 @@ probe_destination        local recovery VCs, COMPLETE, busy at the destination, 
 probe_dead_uncommitted   output death under an uncommitted hop searches on
 probe_dead_committed     output death under a committed hop: KILL cut, discard until ABORT
 probe_input_dead         input death: ABORT forward on COMPLETE, absorbed COMPLETE after a flit
+probe_identity           two packets of one switch router share a port, a loop of one launch is
+                         refused as dead, the next launch of the same packet is busy
+probe_k_carried          hops follow the K of the probe at a tile of another K, a launch takes
+                         the K of the switch router, a retry after a change of K takes the new K
 model_pipe_no_bypass     two circuits race for one output VC in back-to-back steps
 model_pipe_stall_only    the same behind ACK(1), as in ``dv/tests/cases``
 =======================  ========================================================================
@@ -319,8 +364,5 @@ Limitations
 -----------
 
 * From its second busy failure on, a claimant's retries come more than C cycles apart, so its claims can lapse between them. Rules 13 and 14 cannot both hold for one packet at that point, because the backoff must exceed C and C must exceed the backoff. The packet still retries with a growing backoff.
-* A class 0 packet whose notice port is dead here is dropped without a notice, and the initiator's timeout answers.
-* Two packets with equal identity (class, msg, source, destination and return handle) whose circuits are both still being set up are taken for one packet, so an uncompleted hop of the other one counts as a loop, not busy, and the later packet can end with DECERR although its destination is reachable. A packet that switches only after the COMPLETE of an equal-identity packet on the same VC is not affected, because every hop of that packet is completed by then.
-* The attempt number wraps after eight attempts. A fragment from eight attempts earlier would be taken as a loop.
 * Only one packet per normal VC can be in circuit mode, because ``rewind`` returns the VC to its oldest held flit. The next switching head of a VC waits for the COMPLETE of the packet ahead of it, which returns after the round trip of that packet's probe and COMPLETE.
 * A waiting context gets a freed recovery VC ahead of a younger packet only through the claim its refused launch set, which lapses after C cycles.

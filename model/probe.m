@@ -3,6 +3,7 @@
 const
   SCENARIO: 1;
   K: 0;
+  K_SECOND: 0;
   TTL_INIT: 12;
   BUDGET: 2;
   CAP: 7;
@@ -133,6 +134,16 @@ var
   pk: array [pkt_t] of pk_t;
 
 -- mesh geometry
+
+-- K applied by the switch router when it launched the packet's probe
+function k_of(x: pkt_t): dist_t;
+begin
+  if x = 0 then
+    return K;
+  else
+    return K_SECOND;
+  end;
+end;
 
 function xof(n: node_t): 0..2;
 begin
@@ -668,11 +679,11 @@ begin
   rec[n][ip].ptail := false;
   rec[n][ip].outp := NONE;
 
-  -- accept the hop, committing hop m - K once u exceeds K
+  -- accept the hop, committing hop m - K once u exceeds the K of the probe
   u := m.u + 1;
-  if !m.hold & u > K then
-    send_ack(n, ip, m.pkt, K);
-    u := K;
+  if !m.hold & u > k_of(m.pkt) then
+    send_ack(n, ip, m.pkt, k_of(m.pkt));
+    u := k_of(m.pkt);
   end;
   assert u <= TTL_INIT "uncommitted count out of range";
   rec[n][ip].u := u;

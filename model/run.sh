@@ -3,7 +3,7 @@
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-work=${MODEL_BUILD_DIR:-$root/build/model}
+work=${MODEL_BUILD_DIR:-${BUILD:-$root/build}/model}
 limit=${MODEL_TIME_LIMIT:-300}
 probe_k=${MODEL_PROBE_K:-"0 1 2 3 4"}
 
@@ -16,6 +16,7 @@ for tool in rumur gcc timeout; do
 done
 mkdir -p "$work"
 
+jobs_max=${MODEL_JOBS:-${JOBS:-$(nproc)}}
 failures=0
 summary=()
 names=()
@@ -53,7 +54,8 @@ build() {
   local name=$1 base=$work/$1
   # shellcheck disable=SC2086
   configure "$root/model/${source[$name]}" "$base.m" ${settings[$name]} \
-    && rumur --deadlock-detection stuck --output "$base.c" "$base.m" >"$base.gen.log" 2>&1 \
+    && rumur --deadlock-detection stuck --threads "$jobs_max" --output "$base.c" "$base.m" \
+      >"$base.gen.log" 2>&1 \
     && gcc -O2 -mcx16 -o "$base" "$base.c" -lpthread >"$base.cc.log" 2>&1
 }
 
@@ -100,8 +102,14 @@ check() {
 # Probe protocol, every scenario at every K
 for scenario in 1 2 3 4 5; do
   for k in $probe_k; do
-    add "probe_s${scenario}_k$k" probe.m pass SCENARIO=$scenario K=$k
+    add "probe_s${scenario}_k$k" probe.m pass SCENARIO=$scenario K=$k K_SECOND=$k
   done
+done
+
+# Two packets whose switch routers applied different K
+for scenario in 1 2 3 4; do
+  add "probe_s${scenario}_k0_k4" probe.m pass SCENARIO=$scenario K=0 K_SECOND=4
+  add "probe_s${scenario}_k4_k1" probe.m pass SCENARIO=$scenario K=4 K_SECOND=1
 done
 
 # Replaced rules must still be caught
@@ -122,7 +130,6 @@ add probe_pipe_no_bypass probe_pipe.m "the message-level model" HAZARD_RULE=0
 add probe_pipe_stall_only probe_pipe.m "the message-level model" HAZARD_RULE=1
 
 # Build every configuration in parallel, then check them one at a time
-jobs_max=$(nproc)
 echo "model: building ${#names[@]} configurations, $jobs_max at a time"
 for name in "${names[@]}"; do
   rm -f "$work/$name"

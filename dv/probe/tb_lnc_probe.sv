@@ -15,6 +15,7 @@ module tb_lnc_probe;
   localparam logic [VC_W-1:0] R2 = 4'd4;
   localparam logic [VC_W-1:0] N0 = 4'd0;
   localparam logic [VC_W-1:0] N1_0 = 4'd5;
+  localparam logic [VC_W-1:0] R1_0 = 4'd7;
 
   // Mesh indices and router ports
   localparam int MN = 0;
@@ -47,6 +48,7 @@ module tb_lnc_probe;
   logic [4:0][VC_W-1:0] arrive_vc;
   head_t [4:0] arrive_head;
   logic [4:0][NVC-1:0] switch_front;
+  logic [2:0] probe_k;
   logic [4:0] peek_grant;
   logic [4:0] peek_head_valid;
   head_t [4:0] peek_head;
@@ -209,21 +211,36 @@ module tb_lnc_probe;
     #1;
   endtask
 
+  // Probe of a packet switched at tile src; tag names its switch context and launch
   function automatic head_t probe_head(coord_t src, coord_t dst, logic [7:0] ttl,
                                        logic [3:0] detour, logic [2:0] u, logic hold,
                                        logic [5:0] tag, logic [3:0] age);
-    head_t h;
+    return probe_launch(src, 5'(tag), 12'(tag), dst, ttl, detour, u, hold, age, probe_k);
+  endfunction
+
+  function automatic head_t probe_launch(coord_t switch_tile, logic [4:0] switch_context,
+                                         logic [11:0] launch_seq, coord_t dst, logic [7:0] ttl,
+                                         logic [3:0] detour, logic [2:0] u, logic hold,
+                                         logic [3:0] age, logic [2:0] k);
+    probe_head_t h;
     h = '0;
     h.ttl = ttl;
     h.detour = detour;
     h.uncommitted = u;
     h.hold = hold;
+    h.k = k;
     h.ptype = PKT_PROBE;
-    h.ret.tag = tag;
+    h.switch_context = switch_context;
+    h.launch_seq = launch_seq;
     h.age = age;
-    h.src = src;
+    h.switch_tile = switch_tile;
     h.dst = dst;
-    return h;
+    return head_t'(h);
+  endfunction
+
+  // Probe fields of a head seen on a link
+  function automatic probe_head_t launch_of(head_t h);
+    return probe_head_t'(h);
   endfunction
 
   function automatic coord_t at(int x, int y);
@@ -414,6 +431,7 @@ module tb_lnc_probe;
     tile = at(1, 1);
     cfg = MESH_CFG_RESET;
     cfg.k_distance = 3'(k);
+    probe_k = 3'(k);
     cfg.probe_ttl = 8'd20;
     cfg.backoff_limit = 8'd8;
     fault_map = '0;

@@ -184,6 +184,7 @@ endtask
 task automatic test_probe_kill_retry();
   circ_msg_t msg;
   head_t h;
+  probe_head_t first;
   logic [VC_W-1:0] retry_vc;
   reset_dut(2);
   fault_map.own_dead[ME] = 1'b1;
@@ -192,7 +193,11 @@ task automatic test_probe_kill_retry();
   switch_front[PORT_LOCAL][N0] = 1'b1;
   serve_peek(PORT_LOCAL, data_head(at(1, 1), at(3, 1), 1'b0, 6'd7));
   expect_probe(MN, R0, h);
-  if (h.hold || h.attempt != 3'd0 || h.ttl != 8'd19 || h.detour != 4'd5) fail("first probe");
+  first = launch_of(h);
+  if (h.hold || h.ttl != 8'd19 || h.detour != 4'd5 || first.switch_tile != at(1, 1)
+      || first.switch_context != 5'd0 || first.k != 3'd2) begin
+    fail("first probe");
+  end
   if (count_launched != 1) fail("launched event");
 
   $display("step: the first hop commits, the head is bound with hold");
@@ -211,7 +216,7 @@ task automatic test_probe_kill_retry();
 
   $display("step: the retry runs in hold mode");
   expect_probe_any(MN, retry_vc, h);
-  if (!h.hold || h.attempt != 3'd1) fail("retry fields");
+  if (!h.hold || launch_of(h).launch_seq != first.launch_seq + 1'b1) fail("retry fields");
   if (retry_vc != R0 && retry_vc != R1) fail($sformatf("retry on VC %0d", retry_vc));
   expect_quiet(5);
 
@@ -226,6 +231,7 @@ endtask
 // An unreachable destination ends in a notice for class 0 and a drop for class 1
 task automatic test_probe_decerr();
   int waited;
+  head_t h;
   reset_dut(2);
   cfg.detour_limit = 4'd0;
   fault_map.own_dead = 4'b0111;
@@ -266,15 +272,55 @@ task automatic test_probe_decerr();
   if (sinks[PORT_WEST][N1_0] != 1 || count_dropped != 1) fail("class 1 drop");
   switch_front[PORT_WEST][N1_0] = 1'b0;
 
-  $display("step: class 0 head whose notice port is dead is dropped");
+  // A notice whose XY port is dead here is routed like any class 1 packet,
+  // so it switches to a circuit of its own, and only a failed notice circuit
+  // is dropped. Here N is dead and W is over the budget, so it fails.
+  $display("step: class 0 head whose notice circuit finds no path is dropped");
   tick(10);
   switch_front[PORT_WEST][N0] = 1'b1;
   serve_peek(PORT_WEST, data_head(at(1, 0), at(3, 1), 1'b0, 6'd23));
-  tick(10);
+  waited = 0;
+  while (sinks[PORT_WEST][N0] == 0 && waited < WAIT_CYCLES) begin
+    tick();
+    waited++;
+  end
+  tick(2);
+  $display("  cycle %0d: sink after %0d cycles", cycle, waited);
   if (sinks[PORT_WEST][N0] != 1 || count_dropped != 2 || pin[PORT_WEST].notice_valid) begin
-    fail("drop without a live notice port");
+    fail($sformatf("drop of a notice without a path: %0d sinks, %0d drops, notice %0d",
+                   sinks[PORT_WEST][N0], count_dropped, pin[PORT_WEST].notice_valid));
   end
   switch_front[PORT_WEST][N0] = 1'b0;
+  expect_quiet(10);
+
+  $display("step: class 0 head whose notice port is dead sends its notice by a circuit");
+  fault_map.own_dead = 4'b1010;
+  tick(2);
+  switch_front[PORT_SOUTH][N0] = 1'b1;
+  serve_peek(PORT_SOUTH, data_head(at(0, 0), at(3, 1), 1'b0, 6'd24));
+  expect_probe(MN, R1_0, h);
+  send_msg(MN, CIRC_ACK, R1_0, 8'd0);
+  send_msg(MN, CIRC_COMPLETE, R1_0);
+  expect_bind(PORT_SOUTH, N0, PORT_NORTH, R1_0);
+  waited = 0;
+  while (!pin[PORT_SOUTH].notice_valid && waited < WAIT_CYCLES) begin
+    tick();
+    waited++;
+  end
+  if (!pin[PORT_SOUTH].notice_valid || pin[PORT_SOUTH].notice_vc != N0
+      || pin[PORT_SOUTH].notice_head.dst != at(0, 0)
+      || pin[PORT_SOUTH].notice_head.src != at(3, 1)
+      || pin[PORT_SOUTH].notice_head.ret.tag != 6'd24
+      || pin[PORT_SOUTH].notice_head.ptype != PKT_NOTICE || pin[PORT_SOUTH].hold[N0]) begin
+    fail("notice on the circuit");
+  end
+  switch_front[PORT_SOUTH][N0] = 1'b0;
+  tick(2);
+  notice_sent[PORT_SOUTH] = 1'b1;
+  tick();
+  notice_sent[PORT_SOUTH] = 1'b0;
+  tick(3);
+  if (pin[PORT_SOUTH].notice_valid || count_dropped != 2) fail("notice circuit end");
   expect_quiet(10);
 endtask
 
@@ -414,6 +460,7 @@ endtask
 task automatic test_probe_busy_retry();
   circ_msg_t msg_unused;
   head_t h;
+  logic [11:0] first_seq;
   int first_retry;
   int second_retry;
   int waited;
@@ -436,13 +483,14 @@ task automatic test_probe_busy_retry();
   switch_front[PORT_LOCAL][N0] = 1'b1;
   serve_peek(PORT_LOCAL, data_head(at(1, 1), at(3, 1), 1'b0, 6'd7));
   waited = 0;
-  while (dut.context_attempt[0][0] == 3'd0 && waited < 100) begin
+  first_seq = dut.context_seq[0][0];
+  while (dut.context_seq[0][0] == first_seq && waited < 100) begin
     tick();
     waited++;
   end
   first_retry = cycle;
   waited = 0;
-  while (dut.context_attempt[0][0] == 3'd1 && waited < 4000) begin
+  while (dut.context_seq[0][0] == first_seq + 1'b1 && waited < 4000) begin
     tick();
     waited++;
   end
@@ -462,7 +510,7 @@ task automatic test_probe_busy_retry();
     waited++;
   end
   expect_probe(MN, R0, h);
-  if (!h.hold || h.attempt < 3'd2) fail("retry fields");
+  if (!h.hold || launch_of(h).launch_seq - first_seq < 12'd2) fail("retry fields");
   switch_front[PORT_LOCAL][N0] = 1'b0;
 endtask
 
@@ -582,6 +630,7 @@ endtask
 task automatic test_probe_ttl_hold();
   circ_msg_t msg;
   head_t h;
+  probe_head_t first;
   cause_t cause;
   logic [VC_W-1:0] vc;
   int waited;
@@ -591,12 +640,16 @@ task automatic test_probe_ttl_hold();
   switch_front[PORT_WEST][N0] = 1'b1;
   serve_peek(PORT_WEST, data_head(at(0, 1), at(3, 1), 1'b0, 6'd9));
   expect_probe(MN, R0, h);
+  first = launch_of(h);
 
   $display("step: a stuck KILL before any commit retries without a rewind");
   send_msg(MN, CIRC_KILL, R0, 8'(lnc_probe_pkg::KILL_STUCK));
   expect_msg(MN, CIRC_ABORT, R0, -1, msg);
   expect_probe_any(MN, vc, h);
-  if (!h.hold || h.attempt != 3'd1 || rewinds[PORT_WEST][N0] != 0) fail("hold retry");
+  if (!h.hold || launch_of(h).launch_seq != first.launch_seq + 1'b1
+      || rewinds[PORT_WEST][N0] != 0) begin
+    fail("hold retry");
+  end
 
   $display("step: the hold-mode attempt runs out of TTL");
   cause = '0;
@@ -621,6 +674,7 @@ task automatic test_probe_ttl_hold();
   switch_front[PORT_WEST][N0] = 1'b1;
   serve_peek(PORT_WEST, data_head(at(0, 1), at(3, 1), 1'b0, 6'd10));
   expect_probe_any(MN, vc, h);
+  first = launch_of(h);
   send_msg(MN, CIRC_KILL, vc, 8'(lnc_probe_pkg::KILL_STUCK));
   expect_msg(MN, CIRC_ABORT, vc, -1, msg);
   expect_probe_any(MN, vc, h);
@@ -633,7 +687,9 @@ task automatic test_probe_ttl_hold();
     waited++;
   end
   expect_probe_any(MN, vc, h);
-  if (h.attempt != 3'd2 || count_notice != 1) fail("retry after a busy TTL end");
+  if (launch_of(h).launch_seq != first.launch_seq + 2'd2 || count_notice != 1) begin
+    fail("retry after a busy TTL end");
+  end
   switch_front[PORT_WEST][N0] = 1'b0;
 endtask
 
@@ -666,7 +722,10 @@ task automatic test_probe_parallel();
   serve_peek_vc(PORT_LOCAL, N1, data_head(at(1, 1), at(3, 1), 1'b0, 6'd8));
   expect_probe(MN, R0, h);
   expect_probe(MN, R1, h_other);
-  if (h.ret.tag != 6'd7 || h_other.ret.tag != 6'd8) fail("probe owners");
+  if (launch_of(h).switch_context != 5'd0 || launch_of(h_other).switch_context != 5'd1
+      || launch_of(h).switch_tile != at(1, 1) || launch_of(h_other).switch_tile != at(1, 1)) begin
+    fail("probe owners");
+  end
   if (count_launched != 2) fail($sformatf("%0d launches before any answer", count_launched));
 
   $display("step: both first hops commit and both VCs are bound");
@@ -693,6 +752,7 @@ endtask
 // A context takes the next head of its VC while another circuit of the port is open
 task automatic test_probe_handover();
   head_t h;
+  probe_head_t first;
   localparam logic [VC_W-1:0] N1 = 4'd1;
   reset_dut(0);
   fault_map.own_dead[ME] = 1'b1;
@@ -709,6 +769,7 @@ task automatic test_probe_handover();
   switch_front[PORT_LOCAL][N0] = 1'b1;
   serve_peek_vc(PORT_LOCAL, N0, data_head(at(1, 1), at(3, 1), 1'b0, 6'd10));
   expect_probe(MN, R1, h);
+  first = launch_of(h);
   send_msg(MN, CIRC_ACK, R1, 8'd0);
   expect_bind(PORT_LOCAL, N0, PORT_NORTH, R1);
   switch_front[PORT_LOCAL][N0] = 1'b0;
@@ -720,7 +781,10 @@ task automatic test_probe_handover();
   switch_front[PORT_LOCAL][N0] = 1'b1;
   serve_peek_vc(PORT_LOCAL, N0, data_head(at(1, 1), at(3, 1), 1'b0, 6'd11));
   expect_probe(MN, R2, h);
-  if (h.ret.tag != 6'd11 || h.hold) fail("probe of the next head");
+  if (launch_of(h).switch_context != 5'd0 || launch_of(h).launch_seq == first.launch_seq
+      || h.hold) begin
+    fail("probe of the next head");
+  end
   if (!pin[PORT_LOCAL].hold[N1]) fail("VC 1 lost its hold");
   send_msg(MN, CIRC_ACK, R2, 8'd0);
   expect_bind(PORT_LOCAL, N0, PORT_NORTH, R2);
@@ -759,7 +823,8 @@ task automatic test_probe_wait();
   if (dut.g_switch[PORT_WEST].u_switch.g_context[1].u_context.state != lnc_probe_pkg::CTX_WAIT) begin
     fail("fourth context not waiting");
   end
-  if (dut.claim[PORT_WEST][0].valid && dut.claim[PORT_WEST][0].owner.ret.tag != 6'd4) begin
+  if (dut.claim[PORT_WEST][0].valid && dut.claim[PORT_WEST][0].owner.switch_context != 5'd17)
+  begin
     fail("claim of another packet");
   end
 
@@ -775,13 +840,121 @@ task automatic test_probe_wait();
   st_valid[PORT_WEST] = 1'b0;
   st_tail[PORT_WEST] = 1'b0;
   expect_probe(MW, R0, h);
-  if (h.ret.tag != 6'd4 || h.hold || h.attempt != 3'd0 || h.busy) fail("probe of the waiting head");
+  if (launch_of(h).switch_context != 5'd17 || launch_of(h).launch_seq != 12'd1 || h.hold
+      || h.busy) begin
+    fail("probe of the waiting head");
+  end
   if (count_launched != 4) fail($sformatf("%0d launches", count_launched));
   switch_front[PORT_WEST][N1] = 1'b0;
 endtask
 
+// Two packets of one switch router share a port, and a loop of one launch is refused
+task automatic test_probe_identity();
+  circ_msg_t msg;
+  head_t h;
+  reset_dut(2);
+  $display("step: two contexts of switch router (0,1) take VCs of E for equal packets");
+  send_probe(MW, R0, probe_launch(at(0, 1), 5'd0, 12'd5, at(3, 1), 8'd20, 4'd0, 3'd0, 1'b0, 4'd2,
+                                  3'd2));
+  expect_probe(ME, R0, h);
+  send_probe(MW, R1, probe_launch(at(0, 1), 5'd1, 12'd5, at(3, 1), 8'd20, 4'd0, 3'd0, 1'b0, 4'd2,
+                                  3'd2));
+  expect_probe(ME, R1, h);
+  if (launch_of(h).switch_context != 5'd1 || launch_of(h).launch_seq != 12'd5) fail("launch tag");
+  expect_quiet(10);
+
+  $display("step: the first launch comes back from N and is refused as a loop");
+  send_probe(MN, R0, probe_launch(at(0, 1), 5'd0, 12'd5, at(3, 1), 8'd15, 4'd0, 3'd1, 1'b0, 4'd2,
+                                  3'd2));
+  expect_msg(MN, CIRC_NACK, R0, 14, msg);
+  if (!msg.cause.dead || msg.cause.busy) fail("loop refusal is dead, not busy");
+  expect_quiet(10);
+
+  $display("step: the next launch of the first context finds its old hop busy, not a loop");
+  send_probe(MN, R0, probe_launch(at(0, 1), 5'd0, 12'd6, at(3, 1), 8'd15, 4'd0, 3'd1, 1'b1, 4'd2,
+                                  3'd2));
+  expect_probe(ME, R2, h);
+  if (launch_of(h).launch_seq != 12'd6 || !h.hold) fail("next launch");
+
+  $display("step: with every VC of E held, a further launch is refused busy and claims E");
+  send_probe(MS, R0, probe_launch(at(0, 1), 5'd0, 12'd7, at(3, 1), 8'd15, 4'd0, 3'd1, 1'b1, 4'd2,
+                                  3'd2));
+  expect_msg(MS, CIRC_NACK, R0, 14, msg);
+  if (!msg.cause.busy || msg.cause.dead) fail("refusal by other launches is busy");
+  if (!dut.claim[PORT_EAST][0].valid || dut.claim[PORT_EAST][0].owner.switch_context != 5'd0) begin
+    fail("claim of E");
+  end
+
+  $display("step: both packets of equal identity complete");
+  send_msg(ME, CIRC_COMPLETE, R1);
+  expect_msg(MW, CIRC_COMPLETE, R1, -1, msg);
+  expect_bind(PORT_WEST, R1, PORT_EAST, R1);
+  send_msg(ME, CIRC_COMPLETE, R0);
+  expect_msg(MW, CIRC_COMPLETE, R0, -1, msg);
+  expect_bind(PORT_WEST, R0, PORT_EAST, R0);
+  expect_quiet(10);
+endtask
+
+// Every hop follows the K carried by the probe, not the K of its own tile
+task automatic test_probe_k_carried();
+  circ_msg_t msg;
+  head_t h;
+  logic [VC_W-1:0] vc;
+  reset_dut(0);
+  $display("step: a K = 2 probe with u = 0 crosses a K = 0 tile without an ACK");
+  send_probe(MW, R0, probe_launch(at(0, 1), 5'd0, 12'd1, at(3, 1), 8'd20, 4'd6, 3'd0, 1'b0, 4'd2,
+                                  3'd2));
+  expect_probe(ME, R0, h);
+  if (h.uncommitted != 3'd1 || launch_of(h).k != 3'd2) fail("u and K carried forward");
+  expect_quiet(10);
+
+  $display("step: a K = 2 probe with u = 2 commits hop m - 2");
+  send_probe(MW, R1, probe_launch(at(0, 1), 5'd1, 12'd1, at(3, 1), 8'd20, 4'd6, 3'd2, 1'b0, 4'd2,
+                                  3'd2));
+  expect_msg(MW, CIRC_ACK, R1, 2, msg);
+  expect_probe(ME, R1, h);
+  if (h.uncommitted != 3'd2) fail("u kept at the probe's K");
+
+  $display("step: a K = 4 probe with u = 3 needs no ACK");
+  send_probe(MW, R2, probe_launch(at(0, 1), 5'd2, 12'd1, at(3, 1), 8'd20, 4'd6, 3'd3, 1'b0, 4'd2,
+                                  3'd4));
+  expect_probe(ME, R2, h);
+  if (h.uncommitted != 3'd4 || launch_of(h).k != 3'd4) fail("u and K of the K = 4 probe");
+  expect_quiet(10);
+
+  $display("step: ACK(1) of the K = 2 circuit passes back as ACK(0), then ACK(0) commits");
+  send_msg(ME, CIRC_ACK, R0, 8'd1);
+  expect_msg(MW, CIRC_ACK, R0, 0, msg);
+  send_msg(ME, CIRC_ACK, R0, 8'd0);
+  expect_bind(PORT_WEST, R0, PORT_EAST, R0);
+  send_msg(ME, CIRC_ACK, R2, 8'd3);
+  expect_msg(MW, CIRC_ACK, R2, 2, msg);
+  expect_quiet(10);
+
+  $display("step: a launch here carries this tile's K at its launch");
+  fault_map.own_dead[MS] = 1'b1;
+  tick(2);
+  switch_front[PORT_LOCAL][N0] = 1'b1;
+  serve_peek(PORT_LOCAL, data_head(at(1, 1), at(1, 3), 1'b0, 6'd7));
+  expect_probe_any(MW, vc, h);
+  if (launch_of(h).k != 3'd0 || launch_of(h).switch_tile != at(1, 1)) fail("K of the launch");
+
+  $display("step: K changes, the open circuit keeps K = 0 and the retry takes the new K");
+  cfg.k_distance = 3'd3;
+  tick(2);
+  send_msg(MW, CIRC_ACK, vc, 8'd0);
+  expect_bind(PORT_LOCAL, N0, PORT_WEST, vc);
+  send_msg(MW, CIRC_KILL, vc, 8'(lnc_probe_pkg::KILL_STUCK));
+  expect_msg(MW, CIRC_ABORT, vc, -1, msg);
+  expect_probe_any(MW, vc, h);
+  if (launch_of(h).k != 3'd3 || !h.hold) fail("K of the retry");
+  switch_front[PORT_LOCAL][N0] = 1'b0;
+endtask
+
 task automatic run_test(string name);
   case (name)
+    "probe_identity": test_probe_identity();
+    "probe_k_carried": test_probe_k_carried();
     "probe_k0": test_probe_k0();
     "probe_k2": test_probe_k2();
     "probe_nack": test_probe_nack();
@@ -803,6 +976,63 @@ task automatic run_test(string name);
     "probe_wait": test_probe_wait();
     "model_pipe_no_bypass": test_probe_pipe_race(1'b0);
     "model_pipe_stall_only": test_probe_pipe_race(1'b1);
+    "probe_notice_circuit": test_probe_notice_circuit();
     default: fail($sformatf("unknown test %s", name));
   endcase
+endtask
+
+// A notice whose port dies while it waits for its grant goes by a circuit
+// E is dead and the budget is zero, so the class 0 packet from (0,0) to (3,1)
+// ends with DECERR. Its notice is offered toward W, which then dies, so the
+// offer is withdrawn and the notice leaves by a class 1 circuit through N.
+task automatic test_probe_notice_circuit();
+  head_t h;
+  int waited;
+  reset_dut(2);
+  cfg.detour_limit = 4'd0;
+  fault_map.own_dead = 4'b0010;
+  tick(2);
+  $display("step: class 0 head from S ends with DECERR, notice offered toward W");
+  switch_front[PORT_SOUTH][N0] = 1'b1;
+  serve_peek(PORT_SOUTH, data_head(at(0, 0), at(3, 1), 1'b0, 6'd25));
+  waited = 0;
+  while (!pin[PORT_SOUTH].notice_valid && waited < WAIT_CYCLES) begin
+    tick();
+    waited++;
+  end
+  if (!pin[PORT_SOUTH].notice_valid || pin[PORT_SOUTH].notice_port != PORT_WEST) begin
+    fail("no notice toward W");
+  end
+
+  $display("step: W dies before the notice is sent");
+  fault_map.own_dead = 4'b1010;
+  waited = 0;
+  while (pin[PORT_SOUTH].notice_valid && waited < WAIT_CYCLES) begin
+    tick();
+    waited++;
+  end
+  if (pin[PORT_SOUTH].notice_valid) fail("notice toward the dead port not withdrawn");
+  expect_probe(MN, R1_0, h);
+  send_msg(MN, CIRC_ACK, R1_0, 8'd0);
+  send_msg(MN, CIRC_COMPLETE, R1_0);
+  expect_bind(PORT_SOUTH, N0, PORT_NORTH, R1_0);
+  waited = 0;
+  while (!pin[PORT_SOUTH].notice_valid && waited < WAIT_CYCLES) begin
+    tick();
+    waited++;
+  end
+  if (!pin[PORT_SOUTH].notice_valid || pin[PORT_SOUTH].notice_head.dst != at(0, 0)
+      || pin[PORT_SOUTH].notice_head.ret.tag != 6'd25 || pin[PORT_SOUTH].hold[N0]) begin
+    fail("notice on the circuit");
+  end
+  switch_front[PORT_SOUTH][N0] = 1'b0;
+  tick(2);
+  notice_sent[PORT_SOUTH] = 1'b1;
+  tick();
+  notice_sent[PORT_SOUTH] = 1'b0;
+  tick(3);
+  if (pin[PORT_SOUTH].notice_valid || count_notice != 1 || count_dropped != 0) begin
+    fail($sformatf("notice circuit end: %0d notices, %0d drops", count_notice, count_dropped));
+  end
+  expect_quiet(10);
 endtask

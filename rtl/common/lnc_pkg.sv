@@ -125,6 +125,30 @@ package lnc_pkg;
     coord_t                   dst;
   } head_t;
 
+  // Probe launch tag
+  localparam int unsigned SWITCH_CONTEXT_W = 5;
+  localparam int unsigned LAUNCH_SEQ_W = 12;
+  localparam int unsigned K_W = 3;
+
+  // Bits 63:0 of a probe; ptype, la_port, age, mclass and dst sit where head_t has them
+  typedef struct packed {
+    logic [TTL_W-1:0]            ttl;
+    logic [DETOUR_W-1:0]         detour;
+    logic [UNCOMMITTED_W-1:0]    uncommitted;
+    logic                        hold;
+    logic [K_W-1:0]              k;
+    logic                        busy;
+    logic [SWITCH_CONTEXT_W-1:0] switch_context;
+    logic [LAUNCH_SEQ_W-1:0]     launch_seq;
+    pkt_type_e                   ptype;
+    port_e                       la_port;
+    logic [AGE_W-1:0]            age;
+    logic                        reserved;
+    logic                        mclass;
+    coord_t                      switch_tile;
+    coord_t                      dst;
+  } probe_head_t;
+
   // Link control messages
   localparam int unsigned SEQ_W = 4;
   localparam int unsigned REPLAY_DEPTH = 8;
@@ -228,13 +252,17 @@ package lnc_pkg;
       ni_timeout: 16'd4096
   };
 
-  // Probe event pulses of one router
+  // Probe events of one router
+  // Notices and drops are counts, because several ports can send a notice or
+  // drop a packet in one cycle.
+  localparam int unsigned EVENT_COUNT_W = 3;
+
   typedef struct packed {
-    logic launched;
-    logic nack;
-    logic kill;
-    logic decerr_notice;
-    logic class1_dropped;
+    logic                     launched;
+    logic                     nack;
+    logic                     kill;
+    logic [EVENT_COUNT_W-1:0] decerr_notice;
+    logic [EVENT_COUNT_W-1:0] class1_dropped;
   } probe_events_t;
 
   // Router event pulses for counters and interrupts

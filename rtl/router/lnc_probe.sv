@@ -81,13 +81,20 @@ module lnc_probe #(
 
   // Switch contexts, one per normal VC of every port
   head_t [NUM_PORTS-1:0][NCTX-1:0] context_head;
-  logic [NUM_PORTS-1:0][NCTX-1:0][ATTEMPT_W-1:0] context_attempt;
+  logic [NUM_PORTS-1:0][NCTX-1:0][LAUNCH_SEQ_W-1:0] context_seq;
+  logic [NUM_PORTS-1:0][NCTX-1:0] context_hold;
   head_t [NSW-1:0] switch_head;
-  logic [NSW-1:0][ATTEMPT_W-1:0] switch_attempt;
+  logic [NSW-1:0][LAUNCH_SEQ_W-1:0] switch_seq;
+  logic [NSW-1:0] switch_hold;
   logic [NUM_PORTS-1:0][NCTX-1:0] launch_request;
   logic [NUM_PORTS-1:0][NCTX-1:0] action_valid;
   logic [NUM_PORTS-1:0][NCTX-1:0] context_dropped;
   logic [NUM_PORTS-1:0][NCTX-1:0] context_noticed;
+  localparam int DROPS_W = $clog2(NUM_PORTS * NCTX + 1);
+  localparam int DROPS_MAX = (1 << EVENT_COUNT_W) - 1;
+  logic [EVENT_COUNT_W-1:0] notice_count;
+  logic [DROPS_W-1:0] drops;
+  logic [EVENT_COUNT_W-1:0] drop_count;
   action_e action_q;
   port_e action_port_q;
   logic [VC_W-1:0] action_vc_q;
@@ -107,6 +114,11 @@ module lnc_probe #(
     $error("lnc_probe: %0d records do not fit REC_W", NREC);
   end
 
+  // Keep every switch context index within the probe's field
+  if (NSW > (1 << SWITCH_CONTEXT_W)) begin : g_context_width
+    $error("lnc_probe: %0d switch contexts do not fit SWITCH_CONTEXT_W", NSW);
+  end
+
   assign own_dead = faults.map.own_dead;
   assign dead = faults.map.own_dead | faults.map.neighbor_router_dead;
 
@@ -121,7 +133,9 @@ module lnc_probe #(
       localparam int unsigned P = (r - NREC_IN) / NCTX;
       localparam int unsigned K = (r - NREC_IN) % NCTX;
       assign rec_port[r] = 3'(P);
-      assign rec_class[r] = 1'(K / NUM_VC);
+
+      // A notice circuit of a class 0 context is a class 1 circuit
+      assign rec_class[r] = 1'(K / NUM_VC) || context_head[P][K].ptype == PKT_NOTICE;
       assign rec_vc[r] = normal_vc(1'(K / NUM_VC), K % NUM_VC, NUM_VC, NUM_RVC);
     end
   end
@@ -402,7 +416,8 @@ module lnc_probe #(
   logic s2_tail_out;
   head_t s2_arrival;
   head_t s2_context_head;
-  logic [ATTEMPT_W-1:0] s2_context_attempt;
+  logic [LAUNCH_SEQ_W-1:0] s2_context_seq;
+  logic s2_context_hold;
   logic [2:0] s2_out_port;
   logic [VC_W-1:0] s2_out_vc;
   logic s2_flit_sent;
@@ -423,7 +438,8 @@ module lnc_probe #(
       .tail_out       (tail_out),
       .arrival_head   (arrival_head),
       .switch_head    (switch_head),
-      .switch_attempt (switch_attempt),
+      .switch_seq     (switch_seq),
+      .switch_hold    (switch_hold),
       .out_port       (out_port),
       .out_vc         (out_vc),
       .flit_sent      (flit_sent),
@@ -437,7 +453,8 @@ module lnc_probe #(
       .tail_out_read  (s2_tail_out),
       .arrival_read   (s2_arrival),
       .context_head   (s2_context_head),
-      .context_attempt(s2_context_attempt),
+      .context_seq    (s2_context_seq),
+      .context_hold   (s2_context_hold),
       .out_port_read  (s2_out_port),
       .out_vc_read    (s2_out_vc),
       .flit_sent_read (s2_flit_sent),
@@ -464,9 +481,10 @@ module lnc_probe #(
       .rec_vc         (s2_rec_vc),
       .rec_got        (s2_got),
       .rec_tail_out   (s2_tail_out),
-      .arrival        (s2_arrival),
+      .arrival        (probe_head_t'(s2_arrival)),
       .context_head   (s2_context_head),
-      .context_attempt(s2_context_attempt),
+      .context_seq    (s2_context_seq),
+      .context_hold   (s2_context_hold),
       .out_index      (s2_out),
       .out_port       (s2_out_port),
       .out_vc         (s2_out_vc),
@@ -652,7 +670,8 @@ module lnc_probe #(
     for (genvar k = 0; k < NCTX; k++) begin : g_context
       assign action_valid[p][k] = action_hot_q[p*NCTX+k];
       assign switch_head[p*NCTX+k] = context_head[p][k];
-      assign switch_attempt[p*NCTX+k] = context_attempt[p][k];
+      assign switch_seq[p*NCTX+k] = context_seq[p][k];
+      assign switch_hold[p*NCTX+k] = context_hold[p][k];
     end
 
     lnc_probe_switch #(
@@ -688,7 +707,8 @@ module lnc_probe #(
         .notice_sent    (pin[p].notice_sent),
         .launch_request (launch_request[p]),
         .context_head   (context_head[p]),
-        .context_attempt(context_attempt[p]),
+        .context_seq    (context_seq[p]),
+        .context_hold   (context_hold[p]),
         .action_valid   (action_valid[p]),
         .action         (action_q),
         .action_port    (action_port_q),
@@ -785,6 +805,22 @@ module lnc_probe #(
 
   // ---------------------------------------------------------------- events
 
+  // Count notices and drops of every context
+  // A port sends at most one notice a cycle. Drops saturate at the count's
+  // largest value, which needs more dropping contexts in one cycle than a
+  // link death can end.
+  always_comb begin
+    notice_count = '0;
+    drops = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      notice_count += EVENT_COUNT_W'(context_noticed[p] != '0);
+      for (int k = 0; k < NCTX; k++) begin
+        drops += DROPS_W'(context_dropped[p][k]);
+      end
+    end
+    drop_count = (drops > DROPS_W'(DROPS_MAX)) ? '1 : EVENT_COUNT_W'(drops);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events <= '0;
@@ -795,8 +831,8 @@ module lnc_probe #(
       events.launched <= fire && decision.launched;
       events.nack <= fire && decision.nack;
       events.kill <= fire && decision.kill;
-      events.decerr_notice <= context_noticed != '0;
-      events.class1_dropped <= context_dropped != '0;
+      events.decerr_notice <= notice_count;
+      events.class1_dropped <= drop_count;
       cache_fill <= fire && decision.fill;
       cache_fill_dst <= decision.fill_dst;
       cache_fill_index <= decision.fill_index;

@@ -15,7 +15,6 @@ module lnc_probe_chk #(
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n,
-    input logic [2:0] k_distance,
     input logic fire,
     input lnc_probe_pkg::decision_t decision,
     input lnc_probe_pkg::protocol_error_t protocol_error,
@@ -130,7 +129,8 @@ module lnc_probe_chk #(
 
     a_ack_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rx_valid[m] && rx_msg[m].op == CIRC_ACK |-> ack_count[e] <= ACK_COUNT_W'(k_distance))
+        rx_valid[m] && rx_msg[m].op == CIRC_ACK |->
+          ack_count[e] <= ACK_COUNT_W'(rec[out[e].src].k))
     else $error("more than K + 1 ACKs waiting on port %0d VC %0d", m, rx_msg[m].vc);
 
     a_abort_once :

@@ -33,12 +33,14 @@ module lnc_probe_context #(
     // Notice toward the failed packet's source
     output logic notice_request,
     output lnc_pkg::port_e notice_port,
+    input logic notice_owned,
     input logic notice_sent,
 
     // Launch request and outcomes of the probe pipeline
     output logic launch_request,
     output lnc_pkg::head_t context_head,
-    output logic [lnc_pkg::ATTEMPT_W-1:0] context_attempt,
+    output logic [lnc_pkg::LAUNCH_SEQ_W-1:0] context_seq,
+    output logic context_hold,
     input logic action_valid,
     input lnc_probe_pkg::action_e action,
     input lnc_pkg::port_e action_port,
@@ -61,13 +63,39 @@ module lnc_probe_context #(
   logic [COOL_W-1:0] cool;
   logic ending;
   logic notice_dead;
+  logic notice_circuit;
+  logic circuit_dead;
+  lnc_pkg::head_t notice_head;
   logic [FAILS_W-1:0] fails_next;
   logic [BACKOFF_W-1:0] backoff_next;
   logic [2:0] shift;
 
   // Find the notice port, which only class 0 uses
-  assign notice_port = xy_port(tile, context_head.src);
+  // A notice circuit keeps the dead XY port, so the notice is never allocated
+  // a normal VC there.
+  assign notice_port = xy_port(tile, notice_circuit ? context_head.dst : context_head.src);
   assign notice_dead = notice_port != PORT_LOCAL && dead[mesh_index(notice_port)];
+
+  // Build the notice that travels by a circuit
+  // It keeps the failed head's age, so that its claims rank as the packet's.
+  always_comb begin
+    notice_head = '0;
+    notice_head.resp = RESP_DECERR;
+    notice_head.msg = context_head.msg;
+    notice_head.ret = context_head.ret;
+    notice_head.ptype = PKT_NOTICE;
+    notice_head.qos = context_head.qos;
+    notice_head.age = context_head.age;
+    notice_head.mclass = 1'b1;
+    notice_head.src = context_head.dst;
+    notice_head.dst = context_head.src;
+  end
+
+  // A notice circuit whose first hop died before the notice left is given up
+  // The allocator drops the bound packet, as for any worm toward a dead port.
+  assign circuit_dead = notice_circuit && bound && bind_port != PORT_LOCAL && dead[mesh_index(
+      bind_port
+  )];
 
   // Double the backoff after every busy failure
   assign fails_next = busy_fails + FAILS_W'(action == ACT_RETRY_BUSY && busy_fails != '1);
@@ -78,13 +106,13 @@ module lnc_probe_context #(
 
   assign peek_want = state == CTX_IDLE && front;
   assign launch_request = state == CTX_LAUNCH;
-  assign notice_request = state == CTX_NOTICE;
+  assign notice_request = state == CTX_NOTICE && !circuit_dead;
   assign sink_request = state == CTX_SINK && front && !rewind_request;
 
   // An attempt that ends before its bind is issued needs no rewind
   assign ending = action_valid && (action == ACT_RETRY || action == ACT_RETRY_BUSY
                                    || action == ACT_DECERR || action == ACT_CUT);
-  assign bind_request = bind_due && front && !ending;
+  assign bind_request = bind_due && front && !ending && (!notice_circuit || notice_owned);
   assign rewind_request = ending && bound;
   assign release_request = action_valid && action == ACT_COMPLETE && bound;
   assign hold_request = holding && !(action_valid && action == ACT_COMPLETE);
@@ -93,12 +121,14 @@ module lnc_probe_context #(
     if (!rst_n) begin
       state <= CTX_IDLE;
       context_head <= '0;
-      context_attempt <= '0;
+      context_seq <= '0;
+      context_hold <= 1'b0;
       bound <= 1'b0;
       bind_due <= 1'b0;
       bind_port <= PORT_LOCAL;
       bind_vc <= '0;
       holding <= 1'b0;
+      notice_circuit <= 1'b0;
       backoff <= '0;
       busy_fails <= '0;
       cool <= '0;
@@ -125,9 +155,11 @@ module lnc_probe_context #(
         CTX_HEAD: begin
           if (peek_head_valid) begin
             context_head <= peek_head;
-            context_attempt <= '0;
+            context_seq <= context_seq + 1'b1;
+            context_hold <= 1'b0;
             busy_fails <= '0;
             bound <= 1'b0;
+            notice_circuit <= 1'b0;
             state <= peek_poison ? CTX_SINK : CTX_LAUNCH;
           end
         end
@@ -136,11 +168,14 @@ module lnc_probe_context #(
           if (action_valid) begin
             case (action)
               ACT_SENT: state <= CTX_SEARCH;
+              // A notice circuit binds at COMPLETE, so its notice is never held
               ACT_COMMIT: begin
-                bind_due  <= 1'b1;
-                holding   <= 1'b1;
-                bind_port <= action_port;
-                bind_vc   <= action_vc;
+                if (!notice_circuit) begin
+                  bind_due  <= 1'b1;
+                  holding   <= 1'b1;
+                  bind_port <= action_port;
+                  bind_vc   <= action_vc;
+                end
               end
               ACT_COMPLETE: begin
                 if (!bound && !bind_due) begin
@@ -149,7 +184,7 @@ module lnc_probe_context #(
                   bind_vc   <= action_vc;
                 end
                 holding <= 1'b0;
-                state <= CTX_COOL;
+                state <= notice_circuit ? CTX_NOTICE : CTX_COOL;
                 cool <= COOL_W'(COOLDOWN_CYCLES);
               end
               ACT_RETRY, ACT_RETRY_BUSY: begin
@@ -182,7 +217,8 @@ module lnc_probe_context #(
 
         CTX_BACKOFF: begin
           if (backoff <= BACKOFF_W'(1)) begin
-            context_attempt <= context_attempt + 1'b1;
+            context_seq <= context_seq + 1'b1;
+            context_hold <= 1'b1;
             state <= CTX_LAUNCH;
           end else begin
             backoff <= backoff - 1'b1;
@@ -197,19 +233,39 @@ module lnc_probe_context #(
           end
         end
 
-        // Class 1 packets and notices without a live port are dropped
+        // Class 1 packets and notices that fail are dropped
+        // A notice whose port is dead here launches its own circuit as a
+        // class 1 packet of this router.
         CTX_DECERR: begin
-          if (!MCLASS && !notice_dead) begin
-            state <= CTX_NOTICE;
-          end else begin
+          if (MCLASS || notice_circuit) begin
             state <= CTX_SINK;
+          end else if (notice_dead) begin
+            context_head <= notice_head;
+            context_seq <= context_seq + 1'b1;
+            context_hold <= 1'b0;
+            busy_fails <= '0;
+            notice_circuit <= 1'b1;
+            state <= CTX_LAUNCH;
+          end else begin
+            state <= CTX_NOTICE;
           end
         end
 
+        // Switch a waiting notice to a circuit when its port dies
         CTX_NOTICE: begin
           if (notice_sent) begin
             state <= CTX_COOL;
             cool  <= COOL_W'(COOLDOWN_CYCLES);
+          end else if (circuit_dead) begin
+            state <= CTX_COOL;
+            cool  <= COOL_W'(COOLDOWN_CYCLES);
+          end else if (!notice_circuit && notice_dead) begin
+            context_head <= notice_head;
+            context_seq <= context_seq + 1'b1;
+            context_hold <= 1'b0;
+            busy_fails <= '0;
+            notice_circuit <= 1'b1;
+            state <= CTX_LAUNCH;
           end
         end
 
@@ -231,7 +287,9 @@ module lnc_probe_context #(
     end
   end
 
-  assign dropped = state == CTX_DECERR && (MCLASS || notice_dead);
-  assign noticed = state == CTX_DECERR && !MCLASS && !notice_dead;
+  assign dropped = (state == CTX_DECERR && (MCLASS || notice_circuit))
+      || (state == CTX_NOTICE && circuit_dead && !notice_sent);
+  // Count a notice when it leaves, so a notice circuit that fails counts as a drop only
+  assign noticed = notice_sent;
 
 endmodule

@@ -9,7 +9,7 @@ module lnc_probe_decide #(
     input lnc_pkg::coord_t tile,
     input logic [lnc_pkg::TTL_W-1:0] probe_ttl,
     input logic [lnc_pkg::DETOUR_W-1:0] detour_limit,
-    input logic [2:0] k_distance,
+    input logic [lnc_pkg::K_W-1:0] k_distance,
     input logic [3:0] dead,
     input logic [3:0] own_dead,
 
@@ -25,10 +25,11 @@ module lnc_probe_decide #(
     input logic rec_tail_out,
     // Only the identity and search fields of a head are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input lnc_pkg::head_t arrival,
+    input lnc_pkg::probe_head_t arrival,
     input lnc_pkg::head_t context_head,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [lnc_pkg::ATTEMPT_W-1:0] context_attempt,
+    input logic [lnc_pkg::LAUNCH_SEQ_W-1:0] context_seq,
+    input logic context_hold,
     input logic [lnc_probe_pkg::OVC_W-1:0] out_index,
     input logic [2:0] out_port,
     input logic [lnc_pkg::VC_W-1:0] out_vc,
@@ -69,7 +70,7 @@ module lnc_probe_decide #(
   // Search inputs and results
   logic [3:0][NUM_RVC-1:0] vc_ready;
   logic [3:0][NUM_RVC-1:0] vc_held;
-  logic [3:0][NUM_RVC-1:0] vc_same_attempt;
+  logic [3:0][NUM_RVC-1:0] vc_same_launch;
   logic [3:0][NUM_RVC-1:0] vc_same_packet;
   logic [3:0] claim_valid;
   logic [3:0] claim_ours;
@@ -139,14 +140,17 @@ module lnc_probe_decide #(
   ) u_view (
       .probe_ttl      (probe_ttl),
       .detour_limit   (detour_limit),
+      .tile           (tile),
       .k_distance     (k_distance),
       .dead           (dead),
       .kind           (kind),
+      .rec_index      (rec_index),
       .rec_read       (rec_read),
       .rec_class      (rec_class),
       .arrival        (arrival),
       .context_head   (context_head),
-      .context_attempt(context_attempt),
+      .context_seq    (context_seq),
+      .context_hold   (context_hold),
       .term           (term),
       .out_committed  (out_read.com),
       .table_out      (table_out),
@@ -156,7 +160,7 @@ module lnc_probe_decide #(
       .ack_first      (ack_first),
       .vc_ready       (vc_ready),
       .vc_held        (vc_held),
-      .vc_same_attempt(vc_same_attempt),
+      .vc_same_launch (vc_same_launch),
       .vc_same_packet (vc_same_packet),
       .claim_valid    (claim_valid),
       .claim_ours     (claim_ours),
@@ -186,7 +190,7 @@ module lnc_probe_decide #(
       .dead           (dead),
       .vc_ready       (vc_ready),
       .vc_held        (vc_held),
-      .vc_same_attempt(vc_same_attempt),
+      .vc_same_launch (vc_same_launch),
       .vc_same_packet (vc_same_packet),
       .claim_valid    (claim_valid),
       .claim_ours     (claim_ours),
@@ -212,7 +216,7 @@ module lnc_probe_decide #(
     logic free_record;
     logic [VC_INDEX_W-1:0] local_pick;
     logic local_found;
-    head_t probe;
+    probe_head_t probe;
     circ_msg_t up;
     logic up_valid;
 
@@ -239,7 +243,7 @@ module lnc_probe_decide #(
     if (ack_first) begin
       decision.up_first = 1'b1;
       decision.up_first_msg = message(CIRC_ACK, rec_vc);
-      decision.up_first_msg.info = CIRC_INFO_W'(k_distance);
+      decision.up_first_msg.info = CIRC_INFO_W'(view.k);
     end
 
     case (kind)
@@ -260,7 +264,7 @@ module lnc_probe_decide #(
             decision.alloc_index = OVC_W'(int'(rec_class) * NUM_RVC) + OVC_W'(local_pick);
             decision.alloc_data.valid = 1'b1;
             decision.alloc_data.owner = view.owner;
-            decision.alloc_data.attempt = view.attempt;
+            decision.alloc_data.launch_seq = view.launch_seq;
             decision.alloc_data.src = rec_index;
             decision.alloc_data.com = 1'b1;
             decision.alloc_data.cpl = 1'b1;
@@ -546,8 +550,11 @@ module lnc_probe_decide #(
       r.causes.busy = view.causes.busy || search_causes.busy;
       r.causes.budget = view.causes.budget || search_causes.budget;
       r.causes.dead = view.causes.dead || search_causes.dead;
+      // Claim no port held by this router's own circuits once a launch has its VC
+      // Such a claim would outrank this router's next launch, which waits for
+      // those circuits instead, until the claim times out.
       for (int m = 0; m < 4; m++) begin
-        decision.claim_set[m+1]   = claim_set[m];
+        decision.claim_set[m+1] = claim_set[m] && !(kind == EV_LAUNCH && taken && port_local_busy[m]);
         decision.claim_clear[m+1] = claim_clear[m];
       end
       if (taken) begin
@@ -556,7 +563,7 @@ module lnc_probe_decide #(
             + OVC_W'(take_vc);
         decision.alloc_data.valid = 1'b1;
         decision.alloc_data.owner = view.owner;
-        decision.alloc_data.attempt = view.attempt;
+        decision.alloc_data.launch_seq = view.launch_seq;
         decision.alloc_data.src = rec_index;
         r.out_valid = 1'b1;
         r.out = decision.alloc_index;
@@ -568,19 +575,19 @@ module lnc_probe_decide #(
         probe.uncommitted = r.u;
         probe.hold = r.hold;
         probe.busy = r.busy;
-        probe.attempt = r.attempt;
-        probe.msg = r.owner.msg;
-        probe.ret = r.owner.ret;
+        probe.k = r.k;
+        probe.switch_context = r.owner.switch_context;
+        probe.launch_seq = r.launch_seq;
         probe.ptype = PKT_PROBE;
         probe.la_port = PORT_LOCAL;
         probe.age = r.age;
         probe.mclass = r.owner.mclass;
-        probe.src = r.owner.src;
+        probe.switch_tile = r.owner.switch_tile;
         probe.dst = r.owner.dst;
         decision.probe = 1'b1;
         decision.probe_mesh = take_index;
         decision.probe_vc = recovery_vc(rec_class, int'(take_vc), NUM_VC, NUM_RVC);
-        decision.probe_head = probe;
+        decision.probe_head = head_t'(probe);
         if (is_switch) begin
           decision.act = 1'b1;
           decision.act_kind = ACT_SENT;

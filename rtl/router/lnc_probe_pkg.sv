@@ -17,13 +17,12 @@ package lnc_probe_pkg;
   localparam int unsigned COOLDOWN_CYCLES = 4;
   localparam int unsigned WAIT_CYCLES = 64;
 
-  // Packet identity of a circuit
+  // Packet of a circuit: its switch context and destination
   typedef struct packed {
-    logic        mclass;
-    msg_e        msg;
-    coord_t      src;
-    coord_t      dst;
-    ret_handle_t ret;
+    logic                        mclass;
+    coord_t                      switch_tile;
+    logic [SWITCH_CONTEXT_W-1:0] switch_context;
+    coord_t                      dst;
   } owner_t;
 
   // Pipeline events, one per entry and cycle
@@ -81,7 +80,8 @@ package lnc_probe_pkg;
     logic                     valid;
     logic                     drain;
     owner_t                   owner;
-    logic [ATTEMPT_W-1:0]     attempt;
+    logic [LAUNCH_SEQ_W-1:0]  launch_seq;
+    logic [K_W-1:0]           k;
     logic [AGE_W-1:0]         age;
     logic                     out_valid;
     logic [OVC_W-1:0]         out;
@@ -101,13 +101,13 @@ package lnc_probe_pkg;
 
   // Upstream end of a hop
   typedef struct packed {
-    logic                 valid;
-    owner_t               owner;
-    logic [ATTEMPT_W-1:0] attempt;
-    logic [REC_W-1:0]     src;
-    logic                 com;
-    logic                 cpl;
-    logic                 abort_due;
+    logic                    valid;
+    owner_t                  owner;
+    logic [LAUNCH_SEQ_W-1:0] launch_seq;
+    logic [REC_W-1:0]        src;
+    logic                    com;
+    logic                    cpl;
+    logic                    abort_due;
   } ovc_t;
 
   // Claim of the recovery VCs of one class at one output
@@ -178,9 +178,8 @@ package lnc_probe_pkg;
   } protocol_error_t;
 
   // Strict age order: the older packet has the larger rank
-  function automatic logic [AGE_W+2*COORD_W+TAG_W-1:0] rank_of(logic [AGE_W-1:0] age, coord_t src,
-                                                               logic [TAG_W-1:0] tag);
-    return {age, src, tag};
+  function automatic logic [AGE_W+$bits(owner_t)-1:0] rank_of(logic [AGE_W-1:0] age, owner_t owner);
+    return {age, owner};
   endfunction
 
   // Mesh ports that bring a packet closer to its destination

@@ -21,7 +21,8 @@ module lnc_probe_read #(
     input logic [NREC_IN-1:0] tail_out,
     input lnc_pkg::head_t [NREC_IN-1:0] arrival_head,
     input lnc_pkg::head_t [NSW-1:0] switch_head,
-    input logic [NSW-1:0][lnc_pkg::ATTEMPT_W-1:0] switch_attempt,
+    input logic [NSW-1:0][lnc_pkg::LAUNCH_SEQ_W-1:0] switch_seq,
+    input logic [NSW-1:0] switch_hold,
     input logic [NOVC-1:0][2:0] out_port,
     input logic [NOVC-1:0][lnc_pkg::VC_W-1:0] out_vc,
     input logic [NOVC-1:0] flit_sent,
@@ -37,7 +38,8 @@ module lnc_probe_read #(
     output logic tail_out_read,
     output lnc_pkg::head_t arrival_read,
     output lnc_pkg::head_t context_head,
-    output logic [lnc_pkg::ATTEMPT_W-1:0] context_attempt,
+    output logic [lnc_pkg::LAUNCH_SEQ_W-1:0] context_seq,
+    output logic context_hold,
     output logic [2:0] out_port_read,
     output logic [lnc_pkg::VC_W-1:0] out_vc_read,
     output logic flit_sent_read,
@@ -59,7 +61,8 @@ module lnc_probe_read #(
   logic [NREC_PAD-1:0] tail_out_pad;
   head_t [NREC_PAD-1:0] arrival_pad;
   head_t [NREC_PAD-1:0] switch_head_pad;
-  logic [NREC_PAD-1:0][ATTEMPT_W-1:0] switch_attempt_pad;
+  logic [NREC_PAD-1:0][LAUNCH_SEQ_W-1:0] switch_seq_pad;
+  logic [NREC_PAD-1:0] switch_hold_pad;
   logic [NOVC_PAD-1:0][2:0] out_port_pad;
   logic [NOVC_PAD-1:0][VC_W-1:0] out_vc_pad;
   logic [NOVC_PAD-1:0] flit_sent_pad;
@@ -76,7 +79,8 @@ module lnc_probe_read #(
     tail_out_pad = '0;
     arrival_pad = '0;
     switch_head_pad = '0;
-    switch_attempt_pad = '0;
+    switch_seq_pad = '0;
+    switch_hold_pad = '0;
     for (int r = 0; r < NREC; r++) begin
       rec_pad[r] = rec[r];
       rec_port_pad[r] = rec_port[r];
@@ -90,7 +94,8 @@ module lnc_probe_read #(
     end
     for (int c = 0; c < NSW; c++) begin
       switch_head_pad[NREC_IN+c] = switch_head[c];
-      switch_attempt_pad[NREC_IN+c] = switch_attempt[c];
+      switch_seq_pad[NREC_IN+c]  = switch_seq[c];
+      switch_hold_pad[NREC_IN+c] = switch_hold[c];
     end
   end
 
@@ -117,7 +122,8 @@ module lnc_probe_read #(
   assign tail_out_read = tail_out_pad[rec_index];
   assign arrival_read = arrival_pad[rec_index];
   assign context_head = switch_head_pad[rec_index];
-  assign context_attempt = switch_attempt_pad[rec_index];
+  assign context_seq = switch_seq_pad[rec_index];
+  assign context_hold = switch_hold_pad[rec_index];
   assign out_port_read = out_port_pad[out_index];
   assign out_vc_read = out_vc_pad[out_index];
   assign flit_sent_read = flit_sent_pad[out_index];

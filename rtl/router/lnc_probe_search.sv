@@ -17,7 +17,7 @@ module lnc_probe_search #(
     // Recovery VCs of the probe's class at every mesh output
     input logic [3:0][NUM_RVC-1:0] vc_ready,
     input logic [3:0][NUM_RVC-1:0] vc_held,
-    input logic [3:0][NUM_RVC-1:0] vc_same_attempt,
+    input logic [3:0][NUM_RVC-1:0] vc_same_launch,
     input logic [3:0][NUM_RVC-1:0] vc_same_packet,
     input logic [3:0] claim_valid,
     input logic [3:0] claim_ours,
@@ -69,7 +69,7 @@ module lnc_probe_search #(
     assign is_dead[m] = candidate[m] && dead[m];
     assign over_budget[m] = candidate[m] && !dead[m] && !productive[m] && budget == '0;
     assign eligible[m] = candidate[m] && !dead[m] && (productive[m] || budget != '0);
-    assign looped[m] = eligible[m] && (vc_same_attempt[m] != '0);
+    assign looped[m] = eligible[m] && (vc_same_launch[m] != '0);
 
     // A claim lets only its claimant or an older packet through
     assign grantable[m] = !claim_valid[m] || claim_ours[m] || !claim_older[m];

@@ -39,7 +39,8 @@ module lnc_probe_switch #(
     // Launch requests and outcomes of the probe pipeline, per context
     output logic [NCTX-1:0] launch_request,
     output lnc_pkg::head_t [NCTX-1:0] context_head,
-    output logic [NCTX-1:0][lnc_pkg::ATTEMPT_W-1:0] context_attempt,
+    output logic [NCTX-1:0][lnc_pkg::LAUNCH_SEQ_W-1:0] context_seq,
+    output logic [NCTX-1:0] context_hold,
     input logic [NCTX-1:0] action_valid,
     input lnc_probe_pkg::action_e action,
     input lnc_pkg::port_e action_port,
@@ -71,6 +72,7 @@ module lnc_probe_switch #(
   // Notice selection
   logic [NCTX-1:0] notice_pick;
   logic [NCTX-1:0] notice_owner;
+  logic notice_cancel;
   logic [VC_W-1:0] notice_context_vc;
   // A notice copies only the identity fields of the failed head.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -114,10 +116,12 @@ module lnc_probe_switch #(
         .sink_request   (sink_request[k]),
         .notice_request (notice_request[k]),
         .notice_port    (context_notice_port[k]),
+        .notice_owned   (notice_valid && notice_owner[k]),
         .notice_sent    (notice_sent && notice_owner[k]),
         .launch_request (launch_request[k]),
         .context_head   (context_head[k]),
-        .context_attempt(context_attempt[k]),
+        .context_seq    (context_seq[k]),
+        .context_hold   (context_hold[k]),
         .action_valid   (action_valid[k]),
         .action         (action),
         .action_port    (action_port),
@@ -207,9 +211,16 @@ module lnc_probe_switch #(
             fault_map.neighbor_dead[mesh_index(notice_xy)][mesh_index(notice_next.la_port)];
       end
     end
+
+    // A notice circuit's context already holds its notice
+    if (notice_source.ptype == PKT_NOTICE) notice_next = notice_source;
   end
 
-  // Offer the notice until the allocator sends it
+  // Offer the notice until the allocator sends it or its context gives it up
+  // A context gives up its offer only when the notice port has died, and
+  // then sends the notice by a circuit or drops it.
+  assign notice_cancel = notice_valid && (notice_owner & notice_request) == '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       notice_valid <= 1'b0;
@@ -217,7 +228,7 @@ module lnc_probe_switch #(
       notice_port <= PORT_LOCAL;
       notice_head <= '0;
       notice_owner <= '0;
-    end else if (notice_sent) begin
+    end else if (notice_sent || notice_cancel) begin
       notice_valid <= 1'b0;
       notice_owner <= '0;
     end else if (notice_pick != '0 && !notice_valid) begin

@@ -22,7 +22,10 @@ module lnc_probe_switch_chk #(
     input logic notice_valid,
     input logic [lnc_pkg::VC_W-1:0] notice_vc,
     input lnc_pkg::head_t notice_head,
-    input logic notice_sent
+    input logic notice_sent,
+    input logic notice_cancel,
+    input lnc_pkg::port_e notice_port,
+    input lnc_pkg::fault_map_t fault_map
     /* verilator lint_on UNUSEDSIGNAL */
 );
   import lnc_pkg::*;
@@ -37,7 +40,8 @@ module lnc_probe_switch_chk #(
           !(bind_load[v] || hold[v] || release_held[v] || rewind[v] || sink_packet[v]))
       else $error("switch control on recovery VC %0d", v);
     end else begin : g_normal
-      // A normal VC may wait on a recovery VC of its class, never the reverse
+      // A normal VC may wait on a recovery VC of its class, and class 0 on
+      // class 1 for a notice circuit, never the reverse
       a_bind_target :
       assert property (@(posedge clk) disable iff (!rst_n)
           bind_load[v] |-> switch_front[v]
@@ -45,7 +49,7 @@ module lnc_probe_switch_chk #(
           bind_vc[v], NUM_VC, NUM_RVC
       ) && vc_class(
           bind_vc[v], NUM_VC, NUM_RVC
-      ) == vc_class(
+      ) >= vc_class(
           VC, NUM_VC, NUM_RVC
       ))
       else $error("switch bind of VC %0d to VC %0d", v, bind_vc[v]);
@@ -69,12 +73,22 @@ module lnc_probe_switch_chk #(
 
   a_notice_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      notice_valid && !notice_sent |=> notice_valid && $stable(
+      notice_valid && !notice_sent && !notice_cancel |=> notice_valid && $stable(
       notice_vc
   ) && $stable(
       notice_head
   ))
   else $error("notice dropped before it was sent");
+
+  a_notice_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      notice_cancel |-> !notice_sent && notice_port != PORT_LOCAL
+        && (fault_map.own_dead[mesh_index(
+      notice_port
+  )] || fault_map.neighbor_router_dead[mesh_index(
+      notice_port
+  )]))
+  else $error("notice given up while its port %0d lives", notice_port);
 
   a_notice_form :
   assert property (@(posedge clk) disable iff (!rst_n)

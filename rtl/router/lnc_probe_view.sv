@@ -8,20 +8,23 @@ module lnc_probe_view #(
 ) (
     input logic [lnc_pkg::TTL_W-1:0] probe_ttl,
     input logic [lnc_pkg::DETOUR_W-1:0] detour_limit,
-    input logic [2:0] k_distance,
+    input lnc_pkg::coord_t tile,
+    input logic [lnc_pkg::K_W-1:0] k_distance,
     input logic [3:0] dead,
 
     // Event and the entries it names
     input lnc_probe_pkg::event_e kind,
+    input logic [lnc_probe_pkg::REC_W-1:0] rec_index,
     input lnc_probe_pkg::rec_t rec_read,
     input logic rec_class,
     // Only the identity and search fields of a head are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input lnc_pkg::head_t arrival,
+    input lnc_pkg::probe_head_t arrival,
     input lnc_pkg::head_t context_head,
     input lnc_pkg::circ_msg_t term,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [lnc_pkg::ATTEMPT_W-1:0] context_attempt,
+    input logic [lnc_pkg::LAUNCH_SEQ_W-1:0] context_seq,
+    input logic context_hold,
     input logic out_committed,
 
     // Output VC tables
@@ -36,7 +39,7 @@ module lnc_probe_view #(
     // Recovery VCs of the record's class at every mesh port
     output logic [3:0][NUM_RVC-1:0] vc_ready,
     output logic [3:0][NUM_RVC-1:0] vc_held,
-    output logic [3:0][NUM_RVC-1:0] vc_same_attempt,
+    output logic [3:0][NUM_RVC-1:0] vc_same_launch,
     output logic [3:0][NUM_RVC-1:0] vc_same_packet,
     output logic [3:0] claim_valid,
     output logic [3:0] claim_ours,
@@ -65,8 +68,9 @@ module lnc_probe_view #(
       EV_PROBE: begin
         view = '0;
         view.valid = 1'b1;
-        view.owner = '{arrival.mclass, arrival.msg, arrival.src, arrival.dst, arrival.ret};
-        view.attempt = arrival.attempt;
+        view.owner = '{arrival.mclass, arrival.switch_tile, arrival.switch_context, arrival.dst};
+        view.launch_seq = arrival.launch_seq;
+        view.k = arrival.k;
         view.age = arrival.age;
         view.budget = arrival.detour;
         view.ttl = arrival.ttl;
@@ -74,10 +78,10 @@ module lnc_probe_view #(
         view.hold = arrival.hold;
         view.u = entered;
 
-        // Commit hop m - K once u would pass K
-        if (!arrival.hold && (arrival.uncommitted >= UNCOMMITTED_W'(k_distance))) begin
+        // Commit hop m - K once u would pass the K of the probe
+        if (!arrival.hold && (arrival.uncommitted >= UNCOMMITTED_W'(arrival.k))) begin
           ack_first = 1'b1;
-          view.u = UNCOMMITTED_W'(k_distance);
+          view.u = UNCOMMITTED_W'(arrival.k);
         end
       end
       EV_LAUNCH: begin
@@ -85,16 +89,16 @@ module lnc_probe_view #(
         view.valid = 1'b1;
         view.owner = '{
             context_head.mclass,
-            context_head.msg,
-            context_head.src,
-            context_head.dst,
-            context_head.ret
+            tile,
+            SWITCH_CONTEXT_W'(rec_index - REC_W'(NREC_IN)),
+            context_head.dst
         };
-        view.attempt = context_attempt;
+        view.launch_seq = context_seq;
+        view.k = k_distance;
         view.age = context_head.age;
         view.budget = detour_limit;
         view.ttl = probe_ttl;
-        view.hold = context_attempt != '0;
+        view.hold = context_hold;
       end
       EV_TERM: begin
         if (term.op == CIRC_NACK) begin
@@ -120,7 +124,7 @@ module lnc_probe_view #(
   for (genvar m = 0; m < 4; m++) begin : g_port
     for (genvar i = 0; i < NUM_RVC; i++) begin : g_vc
       localparam int unsigned E = (m + 1) * NRV + i;
-      // Only the owner, attempt, source and flags of an entry are read.
+      // Only the owner, launch, source and flags of an entry are read.
       /* verilator lint_off UNUSEDSIGNAL */
       ovc_t entry;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -130,9 +134,8 @@ module lnc_probe_view #(
       assign vc_ready[m][i] = !entry.valid && credit;
       assign vc_held[m][i] = entry.valid;
       assign vc_same_packet[m][i] = entry.valid && entry.owner == view.owner;
-      // Count a completed hop of the same packet and attempt as busy. A loop never meets a
-      // completed hop, so it is left by an earlier packet with the same identity.
-      assign vc_same_attempt[m][i] = vc_same_packet[m][i] && entry.attempt == view.attempt
+      // Count only an uncompleted hop of the same launch as a loop
+      assign vc_same_launch[m][i] = vc_same_packet[m][i] && entry.launch_seq == view.launch_seq
           && !entry.cpl;
       assign vc_switch_held[m][i] = entry.valid && entry.src >= REC_W'(NREC_IN);
       assign vc_pending[m][i] = !entry.valid && !credit;
@@ -142,11 +145,9 @@ module lnc_probe_view #(
     assign claim_valid[m] = claim[m+1][rec_class].valid;
     assign claim_ours[m] = claim[m+1][rec_class].owner == view.owner;
     assign claim_older[m] = rank_of(
-        claim[m+1][rec_class].age,
-        claim[m+1][rec_class].owner.src,
-        claim[m+1][rec_class].owner.ret.tag
+        claim[m+1][rec_class].age, claim[m+1][rec_class].owner
     ) > rank_of(
-        view.age, view.owner.src, view.owner.ret.tag
+        view.age, view.owner
     );
   end
 
@@ -164,11 +165,9 @@ module lnc_probe_view #(
   end
 
   assign local_claim_older = rank_of(
-      claim[PORT_LOCAL][rec_class].age,
-      claim[PORT_LOCAL][rec_class].owner.src,
-      claim[PORT_LOCAL][rec_class].owner.ret.tag
+      claim[PORT_LOCAL][rec_class].age, claim[PORT_LOCAL][rec_class].owner
   ) > rank_of(
-      view.age, view.owner.src, view.owner.ret.tag
+      view.age, view.owner
   );
   assign local_grantable = !claim[PORT_LOCAL][rec_class].valid
       || claim[PORT_LOCAL][rec_class].owner == view.owner || !local_claim_older;
