@@ -32,6 +32,7 @@ out                   ``lnc_flit_if.tx``              stage 3 flit, ``sb.vc`` is
 credit                ``lnc_credit_if.tx``            credit and depth messages toward the sender
 bist                  ``lnc_bist_if.pool``            test engine access
 vc_room               output, one bit per VC          registered, the VC has at least one free entry
+vc_credit             output, one bit per VC          the VC has a free entry whose credit has left the message register
 event_corrected       output                          pulse, a read corrected one bit
 event_poisoned        output                          pulse, a read found an uncorrectable error
 port_failed           output                          held until reset, see `Port failure`_
@@ -247,7 +248,7 @@ Assertions
 
 ``lnc_bist_chk`` is bound to every ``lnc_bist`` by ``lnc_bist_bind.sv``. It checks that one request is raised at a time and known, that the engine takes no slot it retired and not the slot still out, that it reads and writes only its own two slots, and that every ``event_retired`` follows a retirement.
 
-The mesh testbench checks the credit invariant of every link with ``lnc_mesh_credit_chk`` (``dv/checkers``), bound to ``tb_mesh``. Per VC of every link direction it checks that the sender's credits, plus flits and credits in flight, plus occupied slots of the receiving pool equal the pool's advertised depth, until either end declares the link dead. A mesh test gets it by listing ``dv/checkers/credit_chk.f`` in its file list, as ``dv/mesh/tb_mesh.f`` does. ``+bist_period=N`` turns the slot test on in every router of the mesh, and ``+bist_faults`` sticks one sideband bit in each of slots 0 to 5 of router (0,0)'s east pool.
+The mesh testbench checks the credit invariant of every link with ``lnc_mesh_credit_chk`` (``dv/checkers``), bound to ``tb_mesh``. Per VC of every link direction it checks that the sender's credits, plus flits and credits in flight, plus occupied slots of the receiving pool equal the pool's advertised depth, until either end declares the link dead. A mesh test gets it by listing ``dv/checkers/credit_chk.f`` in its file list, as ``dv/mesh/tb_mesh.f`` does. The circuit testbench and the top-level testbenches of both builds place the same per-link checker, ``lnc_credit_link_chk``, on every link by including ``dv/checkers/lnc_credit_links.svh``. Before the include you define ``LNC_CREDIT_ROUTER(y, x)`` as the path of the router at (x, y), ``LNC_CREDIT_CLK``, ``LNC_CREDIT_RST_N`` and ``LNC_CREDIT_NVC`` (the VC count of a port), and you add ``+incdir+dv/checkers`` and ``dv/checkers/lnc_credit_link_chk.sv`` to the file list. ``+bist_period=N`` turns the slot test on in every router of the mesh, and ``+bist_faults`` sticks one sideband bit in each of slots 0 to 5 of router (0,0)'s east pool.
 
 Tests
 -----

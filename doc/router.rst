@@ -60,7 +60,7 @@ The head's ``fault_ahead`` bit is set when the next router's port leads into a l
 
 A PROBE flit (kind SINGLE, ``ptype`` PKT_PROBE, on a recovery VC) is taken out of stage 1. It appears on ``arrive_valid``, ``arrive_vc`` and ``arrive_head`` of the port's ``lnc_probe_in_if`` with its head as received, and it is never written to the pool.
 
-``lnc_route`` also tracks every VC whose head has been written and whose tail has not. Once its input link is dead, it writes a tail into each such VC, one per cycle and only while the pool's ``vc_room`` shows a free entry. The tail has kind TAIL, poison set and all data bits zero. It closes wormhole packets and circuits that had received a flit, and it uses the write port because a dead link delivers nothing. The local port's route never writes such tails.
+``lnc_route`` also tracks every VC whose head has been written and whose tail has not. Once its input link is dead, it writes a tail into each such VC, one per cycle, as a sender with a credit would. A tail goes in only while the pool shows a free entry on ``vc_room`` and a credit on ``vc_credit``, so it never takes the entry whose credit is still in the pool's message register. That credit leaves on the dead link, and the entry would otherwise be counted twice. The tail has kind TAIL, poison set and all data bits zero. It closes wormhole packets and circuits that had received a flit, and it uses the write port because a dead link delivers nothing. The local port's route never writes such tails.
 
 Allocation
 ----------
@@ -69,9 +69,11 @@ Both allocators are separable, with input arbitration and then output arbitratio
 
 The arbiter does not search its requests. For every pair of inputs it forms from the classes and the pointers alone whether one goes before the other, and an input wins when it requests and no request goes before it. The order is ready while the requests are still being formed, so the grant adds only one AND across the requests. The arbiter also gives the top class present among its requests (``grant_class``), which is the winner's class, and the allocator passes it on as the class of a VC request or switch request without a multiplexer behind the grant.
 
-``lnc_alloc`` keeps the route state of every input VC: idle, or active with its output port and output VC. The state is loaded from a head at the front of the VC when that head wins a VC, or by a bind from ``lnc_probe``, and it is cleared when the tail is granted the switch. A normal head whose ``front_switch`` is set, or whose output port is dead, is not allocated and stays in its VC until ``lnc_probe`` acts on it.
+``lnc_alloc`` keeps the route state of every input VC: idle, or active with its output port and output VC. The state is loaded from a head at the front of the VC when that head wins a VC, or by a bind from ``lnc_probe``, and it is cleared when the tail is granted the switch. A normal head whose ``front_switch`` is set, or whose output port is dead, is not allocated and stays in its VC until ``lnc_probe`` acts on it. A head that won its VC by allocation and is still at the front when its output port dies has sent nothing, so it returns to route computation. Its VC goes idle, its output VC is given back on ``release_hot`` of ``lnc_ovc_if`` with the credit counter unchanged, and in the next cycle the head shows on ``switch_front`` like any other head toward a dead port.
 
-The allocator registers the dead-port mask (``own_dead`` or ``neighbor_router_dead`` of each mesh port), so it acts on a death one cycle after the fault map shows it, and the fault map stays off the allocation path. A death that the link detects reaches the fault map one cycle after the link's dead flag, and a forced death one cycle before it. Flits granted toward a link after it died go nowhere, as they did before in the cycle between the dead flag and the map, and the extra cycle only widens that window by one. A head lost this way is answered by the initiator's timeout, and the rest of its packet is dropped once the registered mask shows the port dead, as for any worm cut by a death. The rules of link death in *Architecture* hold unchanged, because the probe unit and ``lnc_route`` still read the fault map directly.
+The dead-port mask of the allocator is ``own_dead`` or ``neighbor_router_dead`` of each mesh port, or the dead flag of its link, which rises one cycle before the fault map shows a death that the link detects. The allocator registers the mask for the requests and the route state, which keeps it off the arbitration path. The switch grant of every output is gated by the mask before the register, applied last like ``port_ready``, so no flit is read for a port from the cycle the mask shows it dead. A head granted its VC in that cycle waits with its VC and returns to route computation one cycle later.
+
+A flit reaches the link two cycles after its grant. The router forces a link dead one cycle after the map shows a forced death (FAULT_SET, a failed pool, a neighbor's report or the router's own death), so every flit granted before the map shows the death leaves on the link, and no later one is read. A packet is a cut worm only if one of its flits has left. A link that detects its own death (heartbeat or error threshold) stops sending when its dead flag rises, so flits granted in the two cycles before that reach a link that has stopped. A head lost this way is answered by the initiator's timeout, and the rest of its packet is dropped as for any worm cut by a death.
 
 Recovery VCs belong to circuits. A head on a recovery input VC is never VC-allocated and waits for its bind, and an output never offers a recovery VC to VC allocation, so normal heads get normal VCs only.
 
@@ -93,9 +95,10 @@ switch grant    minus one           unchanged
 CREDIT_RETURN   plus one            unchanged
 CREDIT_SHRINK   unchanged           minus one
 CREDIT_GROW     plus one            plus one
+release_hot     unchanged           unchanged
 ==============  ==================  ===================
 
-``credit_ok``, ``vc_free`` and ``credit_full`` are registered and updated at the grant edge, so back-to-back grants of one VC never exceed its credits. A normal VC is free again once its tail is granted, while the downstream buffer may still hold the end of that packet. ``credit_full`` of a VC is set while its counter equals its advertised depth, and ``lnc_probe`` reads it on ``lnc_probe_out_if`` to release a circuit's output VC. The local output unit serves all VCs of both classes, and its ``port_ready`` is always high. A mesh output unit passes the link's ``tx_ready`` as ``port_ready``.
+``credit_ok``, ``vc_free`` and ``credit_full`` are registered and updated at the grant edge, so back-to-back grants of one VC never exceed its credits. A normal VC is free again once its tail is granted, or once the head that won it gives it back on ``release_hot``, while the downstream buffer may still hold the end of an earlier packet. ``credit_full`` of a VC is set while its counter equals its advertised depth, and ``lnc_probe`` reads it on ``lnc_probe_out_if`` to release a circuit's output VC. The local output unit serves all VCs of both classes, and its ``port_ready`` is always high. A mesh output unit passes the link's ``tx_ready`` as ``port_ready``.
 
 A probe flit takes no credit. While ``send_valid`` is high at an output, the allocator grants nothing there, and in the first cycle in which the link is ready the output unit raises ``send_ready`` and registers the probe. The probe goes into the output register in the next cycle, which the missing grant has left free, with kind SINGLE, poison clear, ``send_head`` in bits 63:0 and zeros above. A waiting probe therefore waits only for the link, whatever the load.
 
@@ -115,7 +118,7 @@ release_held    every held slot is freed and its credit returned
 rewind          the read position returns to the held head, and the VC's route state is cleared at the same edge
 sink_packet     the VC's flits are read and dropped through the tail
 discard         every flit at the VC's front is read and dropped while the level is high
-notice          the head requests a class 1 normal VC at ``notice_port`` and is replaced in stage 3 by ``notice_head`` as a SINGLE flit, the output VC is freed as after a tail, and the rest of a multi-flit packet is sunk
+notice          the head requests a class 1 normal VC at ``notice_port`` and is replaced in stage 3 by ``notice_head`` as a SINGLE flit, the output VC is freed as after a tail, and the rest of a multi-flit packet is sunk. A bound head is replaced in the same way and leaves on its bound recovery VC. No VC is requested at a dead ``notice_port``
 ==============  ============================================================================================
 
 ``lnc_alloc`` registers the peek, notice and discard requests of the probe unit before they reach arbitration, so a request is served at the earliest in the cycle after it is raised. A waiting peek masks the port's switch requests for one cycle, so it cannot starve. The peek and notice substitution sit in the router's read tap between ``lnc_ibuf`` and ``lnc_xbar``. The tap registers ``notice_head`` in every cycle and uses it in the cycle after ``notice_sent``, so it holds the head of the grant cycle even when the probe unit changes it in the next cycle.
@@ -125,7 +128,7 @@ Waiting age
 
 A head gains one age step per hop, which ``lnc_route`` adds in stage 1, and one per 16 cycles that it waits at the front of its VC. The allocator counts the waiting time of every front head, and the count restarts when the VC is read or rewound. When a head leaves by a switch read, its step count goes to stage 3 with the read, and the read tap adds it to the head's ``age`` field, saturating at 15. The input unit counts the same steps for its own ``front_prio``, so the class that a head had here is the class it starts with downstream, and a packet that waited long keeps its priority at the next router. A peek shows the head as it was written.
 
-When an output port dies, every active input VC routed to it has the rest of its packet read and dropped through its tail, unless the VC is held. A held VC waits for ``lnc_probe`` to rewind it, or to release it and let it drop.
+When an output port dies, every active input VC routed to it has the rest of its packet read and dropped through its tail, unless the VC is held or its head is still at the front after a VC grant. A held VC waits for ``lnc_probe`` to rewind it, or to release it and let it drop. A head still at the front switches to a circuit as described in `Allocation`_.
 
 Verification
 ------------
@@ -153,6 +156,7 @@ router_circuit_sink      a sunk packet and a discarded recovery VC leave nothing
 router_circuit_notice    a three-flit class 0 packet replaced by one notice flit on a class 1 VC
 router_circuit_probe     a probe flit sent through a fully loaded output without a credit, and one taken out of stage 1
 router_circuit_cut       the rest of a worm dropped when its output link dies
+router_circuit_reroute   a head that won a VC without a credit switches when its output link dies, and its VC comes back free
 router_circuit_close     an open packet closed by a poisoned tail when its input link dies
 =======================  ===================================================================================
 

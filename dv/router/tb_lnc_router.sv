@@ -859,6 +859,51 @@ module tb_lnc_router;
     stop_env();
   endtask
 
+  // Reroute a head that won its VC and waits for a credit when the port dies
+  // Two packets take every credit of both class 0 VCs at E, which the
+  // downstream never frees, so the third head wins a VC without a credit.
+  task automatic run_circuit_reroute();
+    router_env env = circuit_env();
+    router_packet first;
+    router_packet second;
+    router_packet packet;
+    int vc = normal_vc(1'b0, 0, NUM_VC, NUM_RVC);
+    int other = normal_vc(1'b0, 1, NUM_VC, NUM_RVC);
+    int recovery = recovery_vc(1'b0, 0, NUM_VC, NUM_RVC);
+    bit won;
+    env.knobs.free_delay_min = 100000;
+    env.knobs.free_delay_max = 100000;
+    start_env(env);
+
+    first  = env.add_packet(PORT_WEST, vc, VC_DEPTH, '{x: 4'd3, y: 4'd1});
+    second = env.add_packet(PORT_WEST, other, VC_DEPTH, '{x: 4'd3, y: 4'd1});
+    repeat (40) @(posedge clk);
+    check(
+        flits_at(env, PORT_EAST) == 2 * VC_DEPTH, $sformatf(
+        "%0d flits left before the third head, expected %0d", flits_at(env, PORT_EAST), 2 * VC_DEPTH
+        ));
+    packet = env.add_packet(PORT_WEST, vc, 3, '{x: 4'd3, y: 4'd1});
+    repeat (20) @(posedge clk);
+    won = !vc_free_of(PORT_EAST, vc) || !vc_free_of(PORT_EAST, other);
+    check(won && !switch_front_of(PORT_WEST, vc), "third head holds no VC at E");
+
+    $display("circuit_reroute: E dies under a head that won its VC");
+    allowed_events.link_died = '1;
+    links_may_die = 1'b1;
+    soft_link_dead[mesh_index(PORT_EAST)] <= 1'b1;
+    wait_switch(PORT_WEST, vc, "reroute");
+    check(vc_free_of(PORT_EAST, vc) && vc_free_of(PORT_EAST, other), "output VC not given back");
+    check(!dut.ovc[2].credit_ok[vc] && !dut.ovc[2].credit_ok[other],
+          "credits of E changed by the reroute");
+    check(flits_at(env, PORT_EAST) == 2 * VC_DEPTH, "a flit left on the dead port");
+
+    $display("circuit_reroute: the head is bound to a recovery VC at N");
+    pulse_bind(PORT_WEST, vc, PORT_NORTH, recovery);
+    repeat (30) @(posedge clk);
+    check(flits_of(env, packet, PORT_NORTH, recovery) == 3, "rerouted packet did not leave whole");
+    stop_env();
+  endtask
+
   // Close an open packet with a poisoned tail once its input link dies
   task automatic run_circuit_close();
     router_env env = circuit_env();
@@ -933,6 +978,7 @@ module tb_lnc_router;
       "circuit_probe": run_circuit_probe();
       "circuit_cut": run_circuit_cut();
       "circuit_close": run_circuit_close();
+      "circuit_reroute": run_circuit_reroute();
       default: $fatal(1, "unknown test %s", test);
     endcase
     failures += circuit_errors;

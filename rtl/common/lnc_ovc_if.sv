@@ -20,6 +20,9 @@ interface lnc_ovc_if #(
   logic  [VC_W-1:0] st_vc;
   logic             st_tail;
 
+  // Output VCs given back unused by heads rerouted to a circuit
+  logic  [ NVC-1:0] release_hot;
+
   modport output_unit(
       output vc_free,
       output credit_ok,
@@ -29,7 +32,8 @@ interface lnc_ovc_if #(
       input st_valid,
       input st_in_port,
       input st_vc,
-      input st_tail
+      input st_tail,
+      input release_hot
   );
 
   modport allocator(
@@ -41,7 +45,8 @@ interface lnc_ovc_if #(
       output st_valid,
       output st_in_port,
       output st_vc,
-      output st_tail
+      output st_tail,
+      output release_hot
   );
 
   modport mon(
@@ -53,6 +58,7 @@ interface lnc_ovc_if #(
       input st_valid,
       input st_in_port,
       input st_vc,
-      input st_tail
+      input st_tail,
+      input release_hot
   );
 endinterface

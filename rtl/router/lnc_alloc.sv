@@ -42,6 +42,7 @@ module lnc_alloc #(
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GROUPS-1:0] same_winner;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] nonspec_any;
   logic [NUM_PORTS-1:0] sa_granted;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NVC-1:0] release_from;
 
   // Requests and grants by output port
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GROUPS-1:0] va_req_at;
@@ -53,9 +54,9 @@ module lnc_alloc #(
   logic [NUM_PORTS-1:0] nonspec_at;
 
   // Register the dead-port mask
-  // A port seen dead one cycle later only widens the window in which flits
-  // already go to a link that died before the fault map showed it, and it
-  // keeps the fault map off the allocation path.
+  // Requests and route state see a death one cycle late, which keeps the mask
+  // off the arbitration path. A head that wins a VC in that cycle is rerouted
+  // in the next, because the switch grant takes the mask unregistered.
   logic [NUM_PORTS-1:0] port_dead_q;
 
   always_ff @(posedge clk) begin
@@ -95,6 +96,7 @@ module lnc_alloc #(
         .same_winner(same_winner[i]),
         .nonspec_any(nonspec_any[i]),
         .sa_granted (sa_granted[i]),
+        .release_hot(release_from[i]),
         .read_age   (read_age[i])
     );
   end
@@ -115,8 +117,20 @@ module lnc_alloc #(
   end
 
   // Output stages
+  // Switch grants toward a port stop as soon as the mask shows it dead, so no
+  // flit is read for a link that will not take it. The mask is applied last,
+  // as link readiness is.
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+    logic [NVC-1:0] released;
+
     assign credit_ok[o] = ovc[o].credit_ok;
+
+    always_comb begin
+      released = '0;
+      for (int i = 0; i < NUM_PORTS; i++) released |= release_from[i][o];
+    end
+
+    assign ovc[o].release_hot = released;
 
     lnc_alloc_out #(
         .NUM_VC (NUM_VC),
@@ -126,6 +140,7 @@ module lnc_alloc #(
         .rst_n      (rst_n),
         .ovc        (ovc[o]),
         .probe_send (probe_send[o]),
+        .port_dead  (port_dead[o]),
         .cand_valid (cand_valid[o]),
         .cand_credit(cand_credit[o]),
         .cand_vc    (cand_vc[o]),

@@ -42,6 +42,9 @@ module lnc_alloc_in #(
     output logic [lnc_pkg::NUM_PORTS-1:0] nonspec_any,
     input logic sa_granted,
 
+    // Output VCs given back by heads that return to route computation
+    output logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] release_hot,
+
     // Age steps that the head read for stage 3 gained while waiting
     output logic [lnc_pkg::AGE_W-1:0] read_age
 );
@@ -79,6 +82,9 @@ module lnc_alloc_in #(
   logic [NVC-1:0] normal;
   logic [NVC-1:0] head_dead;
   logic [NVC-1:0] active_dead;
+  logic [NVC-1:0] won_q;
+  logic [NVC-1:0] head_waits;
+  logic [NVC-1:0] reroute;
   logic [NVC-1:0] switch_now;
   logic [NVC-1:0] switch_front_q;
   logic [NVC-1:0] sinking;
@@ -149,28 +155,46 @@ module lnc_alloc_in #(
     assign head_dead[v] = (head_onehot & port_dead) != '0;
     assign active_dead[v] = (out_port_hot[v] & port_dead) != '0;
 
+    // Reroute a head whose won VC leads to a dead port
+    // The head is still at the front, so no flit of its packet has left, and
+    // it returns to route computation and switches to a circuit here.
+    assign head_waits[v] = won_q[v] && ivc.front_valid[v] && ivc.front_kind[v][0];
+    assign reroute[v] = active[v] && active_dead[v] && head_waits[v] && !hold[v];
+
     // Switching heads wait for the probe unit
     assign switch_now[v] = ivc.front_valid[v] && ivc.front_kind[v][0] && normal[v] && !active[v]
         && !sinking[v] && !discard_q[v] && (ivc.front_switch[v] || head_dead[v]);
 
     // Drop reads: a sunk packet, a discarded VC, or a worm cut by a dead port
-    assign drop_mode[v] = sinking[v] || discard_q[v] || (active[v] && active_dead[v] && !hold[v]);
+    assign drop_mode[v] = sinking[v] || discard_q[v]
+        || (active[v] && active_dead[v] && !hold[v] && !head_waits[v]);
     assign drop_req[v] = ivc.front_valid[v] && drop_mode[v];
 
     assign waiting[v] = ivc.front_valid[v] && ivc.front_kind[v][0] && normal[v] && !active[v]
         && !sinking[v] && !discard_q[v]
-        && (notice_q[v] || (!ivc.front_switch[v] && !head_dead[v] && port_known[v]));
+        && (notice_q[v] ? (notice_hot_q & port_dead) == '0
+        : (!ivc.front_switch[v] && !head_dead[v] && port_known[v]));
     assign va_req[v] = waiting[v] && ((request_hot[v] & cand_valid_by_group[request_group[v]]) != '0);
     assign spec_req[v] = waiting[v]
         && ((request_hot[v] & cand_credit_by_group[request_group[v]]) != '0);
     assign nonspec_req[v] = ivc.front_valid[v] && active[v] && !drop_mode[v] && !active_dead[v]
         && ((out_port_hot[v] & credit_at) != '0);
     assign sa_req[v] = (spec_req[v] || nonspec_req[v] || drop_req[v]) && !peek_q;
-    assign tail_out[v] = ivc.front_kind[v][1] || notice_q[v];
+    assign tail_out[v] = ivc.front_kind[v][1] || (notice_q[v] && !drop_mode[v]);
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_nonspec
     assign nonspec_any[p] = nonspec_at[p] != '0;
+  end
+
+  // Give back the output VCs of rerouted heads
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      release_hot[p] = '0;
+      for (int v = 0; v < NVC; v++) begin
+        release_hot[p] |= (reroute[v] && out_port_hot[v][p]) ? out_vc_hot[v] : '0;
+      end
+    end
   end
 
   // Arbitrate among heads for a VC of every output and group
@@ -363,7 +387,7 @@ module lnc_alloc_in #(
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         active[v] <= 1'b0;
-      end else if (circuit.rewind[v] || discard_q[v]) begin
+      end else if (circuit.rewind[v] || discard_q[v] || reroute[v]) begin
         active[v] <= 1'b0;
       end else if (circuit.bind_load[v]) begin
         active[v] <= 1'b1;
@@ -387,6 +411,17 @@ module lnc_alloc_in #(
         out_vc[v] <= offer_vc[v];
         out_port_hot[v] <= request_hot[v];
         out_vc_hot[v] <= offer_hot[v];
+      end
+    end
+
+    // Mark routes won by VC allocation, which a reroute may give back
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        won_q[v] <= 1'b0;
+      end else if (circuit.bind_load[v]) begin
+        won_q[v] <= 1'b0;
+      end else if (va_won[v]) begin
+        won_q[v] <= 1'b1;
       end
     end
 

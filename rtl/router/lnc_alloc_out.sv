@@ -14,6 +14,7 @@ module lnc_alloc_out #(
     // Output unit and a waiting probe flit
     lnc_ovc_if.allocator ovc,
     input logic probe_send,
+    input logic port_dead,
 
     // Free VC of every group
     output logic [GROUPS-1:0] cand_valid,
@@ -153,7 +154,7 @@ module lnc_alloc_out #(
   // Leave the grant free for a waiting probe flit
   // The probe goes out in the output register's next cycle, so it waits at
   // most for the link to be ready and never for the inputs.
-  assign switch_ready = ovc.port_ready && !probe_send;
+  assign switch_ready = ovc.port_ready && !probe_send && !port_dead;
 
   lnc_prio_rr_arb #(
       .N      (NUM_PORTS),

@@ -25,6 +25,7 @@ module lnc_ibuf
     lnc_bist_if.pool           bist,
 
     output logic [NUM_CLASSES*(NUM_VC+NUM_RVC)-1:0] vc_room,
+    output logic [NUM_CLASSES*(NUM_VC+NUM_RVC)-1:0] vc_credit,
 
     output logic event_corrected,
     output logic event_poisoned,
@@ -299,6 +300,19 @@ module lnc_ibuf
   assign ring_op_slot = vc_ring_op_slot[ring_vc];
   assign ring_applied = vc_ring_applied[ring_vc];
   assign credit.msg = credit_msg;
+
+  // Mark VCs with a free entry whose credit has left
+  // A poisoned tail written after the link died stands in for a flit of the
+  // sender, so it takes an entry only once its credit has left the message
+  // register. The credit of an entry freed in this cycle is still in the
+  // register and would otherwise be given twice.
+  for (genvar v = 0; v < NVC; v++) begin : g_credit
+    logic freed;
+
+    assign freed = (credit_msg.vc == VC_W'(v))
+        && ((credit_msg.op == CREDIT_RETURN) || (credit_msg.op == CREDIT_SHRINK));
+    assign vc_credit[v] = ({1'b0, count[v]} + (DEPTH_W + 1)'(freed)) < {1'b0, depth[v]};
+  end
 
   // Encode the written flit
   lnc_secded_enc #(

@@ -29,6 +29,7 @@ bind lnc_ibuf lnc_ibuf_chk #(
     .pointer_empty    (pointer_empty),
     .count            (count),
     .vc_room          (vc_room),
+    .vc_credit        (vc_credit),
     .read_free_request(read_free_request),
     .free_pending     (free_pending),
     .free_grant       (free_grant),

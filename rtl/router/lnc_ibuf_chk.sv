@@ -37,6 +37,7 @@ module lnc_ibuf_chk
     input logic [ NVC-1:0]                             pointer_empty,
     input logic [ NVC-1:0][  DEPTH_W-1:0]              count,
     input logic [ NVC-1:0]                             vc_room,
+    input logic [ NVC-1:0]                             vc_credit,
     input logic [ NVC-1:0]                             read_free_request,
     input logic [ NVC-1:0]                             free_pending,
     input logic [ NVC-1:0]                             free_grant,
@@ -210,6 +211,13 @@ module lnc_ibuf_chk
     else begin
       failures++;
       $error("vc_room of VC %0d disagrees with its count", v);
+    end
+
+    a_credit_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) vc_credit[v] == (sender_q[v] != '0))
+    else begin
+      failures++;
+      $error("vc_credit of VC %0d disagrees with the sender's credits", v);
     end
 
     a_release_without_hold :

@@ -77,6 +77,8 @@ module lnc_router #(
   logic [NUM_PORTS-1:0] port_dead;
   logic [NUM_PORTS-1:0] input_dead;
   logic [NUM_PORTS-1:0][NVC-1:0] vc_room;
+  logic [NUM_PORTS-1:0][NVC-1:0] vc_credit;
+  logic [NUM_PORTS-1:0][NVC-1:0] tail_room;
   logic [NUM_PORTS-1:0][NVC-1:0] hold;
   logic [NUM_PORTS-1:0] probe_send;
   logic [NUM_PORTS-1:0][AGE_W-1:0] read_age;
@@ -86,6 +88,7 @@ module lnc_router #(
   logic [NUM_MESH_PORTS-1:0] crc_error;
   logic [NUM_MESH_PORTS-1:0] replay;
   logic [NUM_MESH_PORTS-1:0] force_dead;
+  logic [NUM_MESH_PORTS-1:0] force_late;
   logic [NUM_MESH_PORTS-1:0] link_died;
   probe_events_t probe_events;
 
@@ -111,12 +114,25 @@ module lnc_router #(
 
   assign fault_map = faults.map;
 
+  // Force a link dead one cycle after the fault map shows it
+  // A flit granted in the cycle before the map shows the death reaches the
+  // link two cycles later, so the link must still send it. Grants stop once
+  // the map shows the death, so every flit read for the port either leaves
+  // or was never read. The register follows force_dead in reset too, so a
+  // fused link is dead from the first cycle after reset.
+  always_ff @(posedge clk) begin
+    force_late <= force_dead;
+  end
+
   // Mark output ports that are dead now
+  // The allocator also takes the link's own dead flag, which comes one cycle
+  // ahead of the fault map, so it reads no flit for a link that has stopped.
   assign port_dead[PORT_LOCAL] = 1'b0;
   assign input_dead[PORT_LOCAL] = 1'b0;
 
   for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_port_dead
-    assign port_dead[m+1]  = faults.map.own_dead[m] || faults.map.neighbor_router_dead[m];
+    assign port_dead[m+1]  = faults.map.own_dead[m] || faults.map.neighbor_router_dead[m]
+        || link_dead[m];
     assign input_dead[m+1] = link_dead[m];
   end
 
@@ -145,7 +161,7 @@ module lnc_router #(
         .link  (tx_circ[m])
     );
 
-    assign link_ctl[m].force_dead = force_dead[m];
+    assign link_ctl[m].force_dead = force_late[m];
 
     lnc_link #(
         .FLIT_W(FLIT_W),
@@ -184,6 +200,9 @@ module lnc_router #(
         .SIDE_W (SIDE_W)
     ) bist ();
 
+    // Close cut packets only into entries whose credit has left
+    assign tail_room[p] = vc_room[p] & vc_credit[p];
+
     lnc_route #(
         .FLIT_W (FLIT_W),
         .NUM_VC (NUM_VC),
@@ -198,7 +217,7 @@ module lnc_router #(
         .route_port  (route_port[p]),
         .route_switch(route_switch[p]),
         .circuit     (pin[p]),
-        .vc_room     (vc_room[p]),
+        .vc_room     (tail_room[p]),
         .link_dead   (input_dead[p])
     );
 
@@ -221,6 +240,7 @@ module lnc_router #(
         .bist           (bist),
         .circuit        (pin[p]),
         .vc_room        (vc_room[p]),
+        .vc_credit      (vc_credit[p]),
         .event_corrected(corrected[p]),
         .event_poisoned (poisoned[p]),
         .port_failed    (port_failed[p])

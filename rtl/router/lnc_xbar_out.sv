@@ -118,8 +118,10 @@ module lnc_xbar_out #(
 
     // A single-flit packet takes and frees its VC in the same cycle. A normal
     // VC is free while nobody holds it, and a recovery VC, which only the
-    // probe unit hands out, while every credit is back.
-    assign allocated_next = (allocated[w] || va_vc_hot[w]) && !(granted && ovc.st_tail);
+    // probe unit hands out, while every credit is back. A rerouted head gives
+    // its VC back without a flit, so its credits stay as they are.
+    assign allocated_next = (allocated[w] || va_vc_hot[w]) && !(granted && ovc.st_tail)
+        && !ovc.release_hot[w];
 
     assign vc_free[w] = RECOVERY ? credit_full_q[w] : !allocated[w];
 
