@@ -120,7 +120,7 @@ module tb_circuit #(
           .fuse_link_dead         (bus.fuse_link_dead[TILE]),
           .fuse_neighbor_dead     (bus.fuse_neighbor_dead[TILE]),
           .fuse_neighbor_link_dead(bus.fuse_neighbor_link_dead[TILE]),
-          .soft_link_dead         (4'b0000),
+          .soft_link_dead         (bus.soft_link_dead[TILE]),
           .fault_map              (bus.fault_map[TILE]),
           .router_dead            (bus.router_dead[TILE]),
           .events                 (bus.events[TILE]),
@@ -139,6 +139,13 @@ module tb_circuit #(
           .eject_credit           (eject_credit)
       );
 
+      // Show the allocator's grants
+      for (genvar p = 0; p < NUM_PORTS; p++) begin : g_grant
+        assign bus.va_grant[TILE][p] = u_router.ovc[p].va_valid;
+        assign bus.st_grant[TILE][p] = u_router.ovc[p].st_valid ?
+            NUM_PORTS'(1) << u_router.ovc[p].st_in_port : '0;
+      end
+
       // Trace the switch contexts of every port
       for (genvar p = 0; p < NUM_PORTS; p++) begin : g_trace_port
         for (genvar k = 0; k < CONTEXTS; k++) begin : g_trace_context
@@ -148,7 +155,7 @@ module tb_circuit #(
           always @(posedge clk) begin
             if (bus.rst_n === 1'b1) begin
               tb_circuit_trace::context_step(
-                  (TILE * NUM_PORTS + p) * CONTEXTS + k,
+                  tb_circuit_trace::context_id(TILE, p * CONTEXTS + k),
                   int'(u_router.u_probe.g_switch[p].u_switch.g_context[k].u_context.state),
                   int'(head.src.y) * MESH_X + int'(head.src.x), head.ret,
                   u_router.u_probe.action_valid[p][k] === 1'b1, int'(u_router.u_probe.action_q));
@@ -171,6 +178,16 @@ module tb_circuit #(
       else $error("tile %0d: inject credit unknown", TILE);
     end
   end
+
+`define LNC_CREDIT_ROUTER(y, x) g_row[y].g_col[x].u_router
+`define LNC_CREDIT_CLK clk
+`define LNC_CREDIT_RST_N bus.rst_n
+`define LNC_CREDIT_NVC (NUM_CLASSES * (NUM_VC + NUM_RVC))
+`include "lnc_credit_links.svh"
+`undef LNC_CREDIT_ROUTER
+`undef LNC_CREDIT_CLK
+`undef LNC_CREDIT_RST_N
+`undef LNC_CREDIT_NVC
 
   tb_circuit_env env;
 

@@ -31,6 +31,7 @@ interface tb_circuit_if;
   // Link faults in operation, by sending tile and mesh index
   logic           [               3:0]                 link_cut               [MAX_TILES];
   logic           [               3:0]                 link_corrupt           [MAX_TILES];
+  logic           [               3:0]                 soft_link_dead         [MAX_TILES];
 
   // Router status and link words as sent
   logic           [               3:0]                 tx_valid               [MAX_TILES];
@@ -39,4 +40,8 @@ interface tb_circuit_if;
   logic                                                router_dead            [MAX_TILES];
   fault_map_t                                          fault_map              [MAX_TILES];
   router_events_t                                      events                 [MAX_TILES];
+
+  // Allocator grants by output port, and the switch grant's input port one-hot
+  logic           [     NUM_PORTS-1:0]                 va_grant               [MAX_TILES];
+  logic           [     NUM_PORTS-1:0][ NUM_PORTS-1:0] st_grant               [MAX_TILES];
 endinterface

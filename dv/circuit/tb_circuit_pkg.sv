@@ -101,6 +101,8 @@ package tb_circuit_pkg;
     static int context_state[int];
     static longint context_peek[int];
     static longint context_key[int];
+    static int unsigned context_src[int];
+    static ret_handle_t context_ret[int];
 
     static function void clear();
       times.delete();
@@ -109,6 +111,13 @@ package tb_circuit_pkg;
       context_state.delete();
       context_peek.delete();
       context_key.delete();
+      context_src.delete();
+      context_ret.delete();
+    endfunction
+
+    // Switch context of a probe's launch tag
+    static function int context_id(int tile, int switch_context);
+      return tile * (1 << SWITCH_CONTEXT_W) + switch_context;
     endfunction
 
     static function longint key_of(int unsigned src, ret_handle_t ret);
@@ -130,6 +139,8 @@ package tb_circuit_pkg;
         entry.head = cycle;
         times[key] = entry;
         context_key[id] = key;
+        context_src[id] = src;
+        context_ret[id] = ret;
       end
       if (!context_key.exists(id) || !times.exists(context_key[id])) return;
       key = context_key[id];
@@ -723,19 +734,6 @@ package tb_circuit_pkg;
       return null;
     endfunction
 
-    // Latest unfinished packet between two tiles, for probes that carry no usable handle
-    function tb_circuit_packet find_pair(int src, int dst, logic mclass);
-      for (int i = packets.size() - 1; i >= 0; i--) begin
-        tb_circuit_packet packet = packets[i];
-        if (packet.src == src && packet.dst == dst && packet.mclass == mclass && !done(
-                packet
-            )) begin
-          return packet;
-        end
-      end
-      return null;
-    endfunction
-
     // Handles stay taken until the end of the phase, so a late duplicate is still caught
     function bit done(tb_circuit_packet packet);
       case (packet.expect_outcome)
@@ -1227,6 +1225,7 @@ package tb_circuit_pkg;
     bit completed[MAX_TILES*4][MAX_VCS];
     bit killed[MAX_TILES*4][MAX_VCS];
     bit hold[MAX_TILES*4][MAX_VCS];
+    int hop_k[MAX_TILES*4][MAX_VCS];
     bit tail_sent[MAX_TILES*4][MAX_VCS];
     bit seen[longint][int];
     longint probes = 0;
@@ -1235,6 +1234,10 @@ package tb_circuit_pkg;
     longint completes = 0;
     longint aborts = 0;
     longint recovery_flits = 0;
+
+    // K carried by the probes, checked against the switch router's K when asked
+    bit check_probe_k = 0;
+    longint probe_k_count[1 << K_W];
 
     // Recovery VCs held per hop, summed over the measured cycles
     longint held_sum[MAX_TILES*4];
@@ -1280,6 +1283,8 @@ package tb_circuit_pkg;
       completes = 0;
       aborts = 0;
       recovery_flits = 0;
+      check_probe_k = 0;
+      foreach (probe_k_count[k]) probe_k_count[k] = 0;
       held_cycles = 0;
       foreach (held_sum[h]) begin
         held_sum[h]  = 0;
@@ -1343,6 +1348,10 @@ package tb_circuit_pkg;
       case (circ.op)
         CIRC_ACK: begin
           if (checking[h] && completed[h][v]) fail(h, v, "ACK after COMPLETE", "no message", "ACK");
+          if (checking[h] && int'(circ.info) > hop_k[h][v]) begin
+            fail(h, v, "ACK above the K of the circuit", $sformatf("ACK(%0d) at most", hop_k[h][v]),
+                 $sformatf("ACK(%0d)", circ.info));
+          end
           if (circ.info == 0) committed[h][v] = 1;
         end
         CIRC_COMPLETE: begin
@@ -1396,18 +1405,19 @@ package tb_circuit_pkg;
       // Name the packet of the flit
       if (ctl.sb.kind == FLIT_HEAD || ctl.sb.kind == FLIT_SINGLE) begin
         if (head.ptype == PKT_PROBE) begin
+          probe_head_t probe = probe_head_t'(head);
+          int switch_k;
+          int id = tb_circuit_trace::context_id(
+              cfg.tile_at(
+                  int'(probe.switch_tile.x), int'(probe.switch_tile.y)
+              ),
+              int'(probe.switch_context)
+          );
           probes++;
-          packet = board.find(cfg.tile_at(int'(head.src.x), int'(head.src.y)), head.ret);
-          if (packet == null || packet.dst_coord != head.dst) begin
-            packet = board.find_pair(
-                cfg.tile_at(
-                    int'(head.src.x), int'(head.src.y)
-                ),
-                cfg.tile_at(
-                    int'(head.dst.x), int'(head.dst.y)
-                ),
-                head.mclass
-            );
+          packet = null;
+          if (tb_circuit_trace::context_src.exists(id)) begin
+            packet =
+                board.find(tb_circuit_trace::context_src[id], tb_circuit_trace::context_ret[id]);
           end
           if (packet != null) begin
             seen[packet.key()][link_of(h)] = 1;
@@ -1429,11 +1439,24 @@ package tb_circuit_pkg;
           free_hop(h, v);
           reserved[h][v] = 1;
           hold[h][v] = head.hold;
-          committed[h][v] = cfg.route.k_distance == 0 && !head.hold;
+          hop_k[h][v] = int'(probe.k);
+          probe_k_count[probe.k]++;
+          switch_k = id >= 0 ? int'(bus.cfg[id/(1<<SWITCH_CONTEXT_W)].k_distance) : -1;
+          if (check_probe_k && int'(probe.k) != switch_k) begin
+            fail(h, v, "probe K differs from its switch router", $sformatf("K %0d", switch_k),
+                 $sformatf("K %0d", probe.k));
+          end
+          committed[h][v] = probe.k == '0 && !head.hold;
           return;
         end
         if (head.ptype == PKT_DATA) begin
-          packet = board.find(cfg.tile_at(int'(head.src.x), int'(head.src.y)), head.ret);
+          // Name the packet by the sequence number of a wide head, since handles repeat
+          if (cfg.flit_w >= 128) begin
+            packet = board.find_seq(cfg.tile_at(int'(head.src.x), int'(head.src.y)), head.ret,
+                                    payload[95:80]);
+          end else begin
+            packet = board.find(cfg.tile_at(int'(head.src.x), int'(head.src.y)), head.ret);
+          end
           if (packet != null) begin
             longint trace_key = board.ret_key(packet.src, packet.ret());
             key = packet.key();

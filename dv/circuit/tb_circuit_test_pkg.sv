@@ -103,8 +103,8 @@ package tb_circuit_test_pkg;
         end
         if (events.probe.nack === 1'b1) nacks++;
         if (events.probe.kill === 1'b1) kills++;
-        if (events.probe.decerr_notice === 1'b1) decerr_events++;
-        if (events.probe.class1_dropped === 1'b1) dropped_events++;
+        decerr_events += int'(events.probe.decerr_notice);
+        dropped_events += int'(events.probe.class1_dropped);
         if (events.probe !== '0) last_activity = cycle;
         for (int m = 0; m < 4; m++) if (events.link_died[m] === 1'b1) link_deaths++;
       end
@@ -164,6 +164,7 @@ package tb_circuit_test_pkg;
         bus.eject_credit[t] = '0;
         bus.link_cut[t] = '0;
         bus.link_corrupt[t] = '0;
+        bus.soft_link_dead[t] = '0;
         bus.cfg[t] = cfg.route;
         bus.fuse_tile_dead[t] = 1'b0;
         bus.fuse_link_dead[t] = '0;
@@ -519,6 +520,7 @@ package tb_circuit_test_pkg;
       case (test)
         "smoke": test_smoke();
         "boot_link": test_boot_link();
+        "mixed_k": test_mixed_k();
         "case": test_case();
         "cache_fault": test_cache_fault();
         "last_rvc": test_last_rvc();
@@ -529,7 +531,10 @@ package tb_circuit_test_pkg;
         "drain": test_drain();
         "death_worm": test_death_worm();
         "death_circuit": test_death_circuit();
+        "death_router": test_death_router();
         "use_case1": test_use_case1();
+        "reroute": test_reroute();
+        "notice_dead_port": test_notice_dead_port();
         default: $fatal(1, "unknown test '%s'", test);
       endcase
       finish();
@@ -639,6 +644,72 @@ package tb_circuit_test_pkg;
         while (budget != 0) @(posedge bus.clk);
         drain(cfg.b_drain(), $sformatf("boot link K %0d", ks[i]));
         if (launched == 0) fail($sformatf("K %0d: probe launches", ks[i]), "some", "none");
+      end
+    endtask
+
+    // Tiles with different K, circuits through all of them
+    task test_mixed_k();
+      tb_circuit_packet packets[$];
+      int lengths[$] = '{2};
+      int used = 0;
+      bit full = plusarg("full", 0) != 0;
+      if (full) lengths = '{1, 2, cfg.depth_normal + 4, 3 * cfg.depth_normal};
+      route_from_plusargs(2, 128, 6, 64);
+      faults.clear();
+      faults.fuse_link_xy(1, 1, 2, 1);
+      faults.fuse_link_xy(2, 2, 2, 3);
+      reset_mesh();
+
+      // Give every tile its own K before any traffic
+      for (int t = 0; t < int'(cfg.tiles()); t++) begin
+        bus.cfg[t].k_distance = 3'((t % int'(cfg.mesh_x) + 2 * (t / int'(cfg.mesh_x))) % 5);
+      end
+      monitor.check_probe_k = 1;
+      note("K per tile is (x + 2 y) mod 5");
+      limit = cycle + 80_000;
+
+      // Send one packet at a time each way through both faults
+      for (int c = 0; c < 2; c++) begin
+        foreach (lengths[l]) begin
+          tb_circuit_packet packet;
+          packet = send(tile(0, 1), tile(3, 1), 1'(c), lengths[l]);
+          wait_for('{packet}, 3000, "mixed K, one packet at a time");
+          packet = send(tile(3, 1), tile(0, 1), 1'(c), lengths[l]);
+          wait_for('{packet}, 3000, "mixed K, one packet at a time");
+          packet = send(tile(2, 0), tile(2, 3), 1'(c), lengths[l]);
+          wait_for('{packet}, 3000, "mixed K, one packet at a time");
+        end
+      end
+
+      // Send them together, with random traffic in the full run
+      for (int n = 0; n < (full ? 4 : 2); n++) begin
+        foreach (lengths[l]) begin
+          packets.push_back(send(tile(0, 1), tile(3, 1), 1'(n % 2), lengths[l]));
+          packets.push_back(send(tile(3, 1), tile(0, 1), 1'(n / 2 % 2), lengths[l]));
+          packets.push_back(send(tile(2, 3), tile(2, 0), 1'(n % 2), lengths[l]));
+        end
+      end
+      if (full) begin
+        use_live_endpoints();
+        rate_ppm = 10_000;
+        min_length = 1;
+        max_length = 8;
+        budget = 80;
+        generate_on = 1;
+      end
+      wait_for(packets, 20_000, "mixed K, packets together");
+      while (full && budget != 0) @(posedge bus.clk);
+      drain(cfg.b_drain(), "mixed K");
+
+      // Check that circuits of several K values ran
+      foreach (monitor.probe_k_count[k]) begin
+        if (monitor.probe_k_count[k] == 0) continue;
+        used++;
+        note($sformatf("probes carrying K %0d: %0d", k, monitor.probe_k_count[k]));
+      end
+      if (used < 3) begin
+        fail("circuits of several K values", "probes of at least 3 K values", $sformatf(
+             "%0d K values", used));
       end
     endtask
 
@@ -1269,6 +1340,56 @@ package tb_circuit_test_pkg;
       end
     endtask
 
+    // A router is cut off while worms cross it in both dimensions
+    // The destinations hold their credits, so every VC behind the router is
+    // full when its input link dies and gets its poisoned tail only once the
+    // destination lets a flit go.
+    task test_death_router();
+      int length = 4 * cfg.depth_normal;
+      int center = tile(1, 1);
+      int ends[4][2] = '{
+          '{tile(0, 1), tile(3, 1)},
+          '{tile(3, 1), tile(0, 1)},
+          '{tile(1, 0), tile(1, 3)},
+          '{tile(1, 3), tile(1, 0)}
+      };
+      tb_circuit_packet worms[$];
+      int hold = plusarg("hold", 300);
+      route_from_plusargs(2, 128, 6, 64);
+      faults.clear();
+      reset_mesh();
+      limit = cycle + 6 * cfg.b_drain();
+
+      // Hold the destinations and start one worm of each class on every path
+      foreach (ends[i]) sinks[ends[i][1]].hold_until = cycle + hold;
+      for (int c = 0; c < 2; c++) begin
+        foreach (ends[i]) worms.push_back(send(ends[i][0], ends[i][1], 1'(c), length));
+      end
+      wait_cycles(plusarg("cut_after", 80));
+
+      // Cut the four links of the router on their wires
+      for (int m = 0; m < 4; m++) cut_link(center, m, CUT_BOTH);
+      for (int m = 0; m < 4; m++) wait_link_dead(center, m, 1000);
+      wait_for(worms, cfg.b_drain(), "death_router: worms");
+      wait_cycles(hold);
+
+      // Check that every worm was closed behind the router
+      foreach (worms[i]) begin
+        note($sformatf(
+             "%s: %0d deliveries, poisoned %0d", worms[i].describe(), worms[i].deliveries,
+             worms[i].poisoned));
+        if (worms[i].deliveries != 1 || !worms[i].poisoned) begin
+          fail({worms[i].describe(), " cut at the router"}, "one poisoned delivery", $sformatf(
+               "%0d deliveries, poisoned %0d", worms[i].deliveries, worms[i].poisoned));
+        end
+      end
+
+      // Send around the dead router
+      follow_up(tile(0, 1), tile(3, 1), "death_router");
+      follow_up(tile(1, 0), tile(1, 3), "death_router");
+      drain(cfg.b_drain(), "death_router");
+    endtask
+
     // Split the latency of switched packets into the steps of their circuits
     function void report_switching();
       longint sum[string];
@@ -1431,6 +1552,185 @@ package tb_circuit_test_pkg;
         fail("use case 1 latency ratio", "at most 2", $sformatf(
              "%0.2f (%0.1f over %0.1f)", mean[0] == 0.0 ? 0.0 : mean[1] / mean[0], mean[1], mean[0]
              ));
+      end
+    endtask
+
+    // ------------------------------------------------------------ reroute
+
+    // One packet from (0, 1) to (3, 1) with the east link of (1, 1) forced dead at a set cycle
+    // The loop counts cycles from the send, and the grants it sees at (1, 1) are
+    // those of the cycle that ends. A blocker with QoS set, sent from the local
+    // port of (1, 1) just before, keeps the switch busy, so that the packet's
+    // head wins its VC and then waits.
+    task reroute_case(string label, bit contend, int unsigned length, int kill_at,
+                      int expect_switch, output int va_at, output int st_at, output int dead_at);
+      int here = tile(1, 1);
+      int index = cfg.index_toward(here, tile(2, 1));
+      int out_port = index + 1;
+      int va_seen = 0;
+      tb_circuit_packet packet;
+      tb_circuit_packet blocker;
+
+      route_from_plusargs(2, 128, 6, 64);
+      faults.clear();
+      reset_mesh();
+      limit = cycle + 4 * cfg.b_drain();
+      if (contend) begin
+        blocker = send(here, tile(3, 1), 1'b0, 4 * cfg.depth_normal, 1'b1);
+        blocker.at_risk = kill_at >= 0;
+        wait_cycles(6);
+      end
+      packet = send(tile(0, 1), tile(3, 1), 1'b0, length);
+      packet.switch_at = expect_switch;
+      va_at = -1;
+      st_at = -1;
+      dead_at = -1;
+
+      // Follow the grants and kill the link at the set cycle
+      for (int n = 0; n < 300; n++) begin
+        @(posedge bus.clk);
+        if (bus.va_grant[here][out_port] === 1'b1) begin
+          if (va_seen == 0) va_at = n;
+          va_seen++;
+        end
+        if (st_at < 0 && bus.st_grant[here][out_port][PORT_WEST] === 1'b1) st_at = n;
+        if (dead_at < 0 && bus.fault_map[here].own_dead[index] === 1'b1) dead_at = n;
+        if (n == kill_at) begin
+          @(negedge bus.clk) bus.soft_link_dead[here][index] = 1'b1;
+          faults.kill_link(here, index);
+          monitor.stop_checking(here, index);
+          if (contend) foreach (sinks[t]) sinks[t].deaths = 1;
+        end
+      end
+
+      wait_for('{packet}, cfg.b_drain(), label);
+      note($sformatf(
+           "%s: VC grant at %0d, west switch grant at %0d, map dead at %0d, %0d deliveries%s",
+           label,
+           va_at,
+           st_at,
+           dead_at,
+           packet.deliveries,
+           expect_switch >= 0 ? " by a circuit" : " on the XY path"
+           ));
+      drain(cfg.b_drain(), label);
+    endtask
+
+    // Heads that won a VC toward a port that dies before their first flit leaves
+    // A head with no flit sent switches to a circuit at (1, 1) and arrives once,
+    // intact and on a recovery VC. At zero load the head wins its VC and the
+    // switch together, so the map showing the death in that cycle or the one
+    // before must reroute it, and a later death lets the head leave on the
+    // link. Under contention the head waits after its VC grant, so every
+    // death before its switch grant must reroute it.
+    task test_reroute();
+      int here = tile(1, 1);
+      int va_zero;
+      int st_zero;
+      int va_busy;
+      int st_busy;
+      int va_at;
+      int st_at;
+      int dead_at;
+      int lag;
+
+      // Measure both schedules without a fault
+      reroute_case("zero load, no fault", 0, 3, -1, -1, va_zero, st_zero, dead_at);
+      reroute_case("contention, no fault", 1, 3, -1, -1, va_busy, st_busy, dead_at);
+      if (va_zero < 0 || st_zero != va_zero) begin
+        fail("zero-load schedule", "VC and switch granted together", $sformatf(
+             "VC at %0d, switch at %0d", va_zero, st_zero));
+      end
+      if (va_busy < 0 || st_busy < va_busy + 4) begin
+        fail("contention schedule", "switch granted at least 4 cycles after the VC", $sformatf(
+             "VC at %0d, switch at %0d", va_busy, st_busy));
+      end
+
+      // Find the lag from the kill to the map
+      reroute_case("zero load, late death", 0, 1, va_zero + 8, -1, va_at, st_at, dead_at);
+      lag = dead_at - (va_zero + 8);
+      note($sformatf("the map shows a forced death %0d loop cycles after the kill", lag));
+
+      // Kill so that the map shows the death at the VC grant plus an offset
+      for (int offset = -1; offset <= 1; offset++) begin
+        bit circuit = offset <= 0;
+        reroute_case($sformatf("zero load, death at VC grant %+0d", offset), 0, circuit ? 3 : 1,
+                     va_zero + offset - lag, circuit ? here : -1, va_at, st_at, dead_at);
+        if (dead_at != va_zero + offset)
+          fail("zero-load death cycle", $sformatf("%0d", va_zero + offset), $sformatf("%0d", dead_at
+               ));
+      end
+      for (int offset = -1; offset <= 2; offset++) begin
+        reroute_case($sformatf("contention, death at VC grant %+0d", offset), 1, 3,
+                     va_busy + offset - lag, here, va_at, st_at, dead_at);
+        if (dead_at != va_busy + offset)
+          fail("contention death cycle", $sformatf("%0d", va_busy + offset), $sformatf(
+               "%0d", dead_at));
+        if (st_at >= 0)
+          fail("contention reroute", "no switch grant toward the dead port", $sformatf(
+               "a grant at %0d", st_at));
+      end
+    endtask
+
+    // A notice whose XY port is dead at the switch router goes by a circuit
+    // Tile (2, 3) is fused off, so a request from (0, 0) switches at (2, 2),
+    // whose west link, the notice's XY port, is dead: fused in the first
+    // phase and killed by FAULT_SET in the second. The notice must arrive
+    // within the DECERR bound, and a response to the same tile is dropped.
+    task test_notice_dead_port();
+      int source = tile(0, 0);
+      int target = tile(2, 3);
+      int here = tile(2, 2);
+      int west = cfg.index_toward(here, tile(1, 2));
+      for (int phase = 0; phase < 2; phase++) begin
+        tb_circuit_packet request;
+        tb_circuit_packet response;
+        longint launched_before;
+        string label = phase == 0 ? "fused notice port" : "notice port killed";
+        route_from_plusargs(2, 128, 6, 64);
+        faults.clear();
+        faults.fuse_tile_xy(2, 3);
+        if (phase == 0) faults.fuse_link_xy(2, 2, 1, 2);
+        reset_mesh();
+        limit = cycle + 10 * cfg.b_decerr();
+        if (phase == 1) begin
+          bus.soft_link_dead[here][west] = 1'b1;
+          faults.kill_link(here, west);
+          monitor.stop_checking(here, west);
+          wait_link_dead(here, west, 1000);
+        end
+        for (int length = 1; length <= 3; length += 2) begin
+          launched_before = launched_at[here];
+          request = send(source, target, 1'b0, length);
+          if (request.expect_outcome != OUT_NOTICE) begin
+            fail({label, ": model outcome of ", request.describe()}, "a notice",
+                 request.expect_outcome.name());
+          end
+          wait_for('{request}, cfg.b_decerr(), {label, ": DECERR"});
+          note($sformatf(
+               "%s: %s answered by %0d notice, %0d launches at %s",
+               label,
+               request.describe(),
+               request.notices,
+               launched_at[here] - launched_before,
+               cfg.name(
+                   here
+               )
+               ));
+          if (launched_at[here] - launched_before < 2) begin
+            fail({label, ": launches at the switch router"},
+                 "one for the request, one for the notice", $sformatf(
+                 "%0d", launched_at[here] - launched_before));
+          end
+        end
+        response = send(source, target, 1'b1, 2);
+        note($sformatf(
+             "%s: worst DECERR %0d cycles, bound %0d", label, board.decerr_worst, cfg.b_decerr()));
+        if (board.decerr_worst > cfg.b_decerr()) begin
+          fail({label, ": DECERR latency"}, $sformatf("at most %0d", cfg.b_decerr()), $sformatf(
+               "%0d", board.decerr_worst));
+        end
+        drain(cfg.b_drain(), {"notice_dead_port ", label});
       end
     endtask
   endclass

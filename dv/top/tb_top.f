@@ -4,6 +4,8 @@
 -f rtl/common/common_chk.f
 -f rtl/ni/ni_chk.f
 -f rtl/router/router_chk.f
++incdir+dv/checkers
+dv/checkers/lnc_credit_link_chk.sv
 rtl/regs/lnc_regs_chk.sv
 rtl/regs/lnc_regs_bind.sv
 dv/top/tb_top_pkg.sv

@@ -88,6 +88,16 @@ module tb_top;
     end
   end
 
+`define LNC_CREDIT_ROUTER(y, x) dut.g_row[y].g_column[x].u_tile.u_core.u_router
+`define LNC_CREDIT_CLK clk_mesh
+`define LNC_CREDIT_RST_N rst_mesh_n
+`define LNC_CREDIT_NVC (lnc_pkg::NUM_CLASSES * (NORMAL_VCS + RECOVERY_VCS))
+`include "lnc_credit_links.svh"
+`undef LNC_CREDIT_ROUTER
+`undef LNC_CREDIT_CLK
+`undef LNC_CREDIT_RST_N
+`undef LNC_CREDIT_NVC
+
   // Run the selected test
   initial begin
     string name;

@@ -4,6 +4,8 @@
 -f rtl/common/common_chk.f
 -f rtl/ni_axis/ni_axis_chk.f
 -f rtl/router/router_chk.f
++incdir+dv/checkers
+dv/checkers/lnc_credit_link_chk.sv
 rtl/regs/lnc_regs_chk.sv
 rtl/regs/lnc_regs_bind.sv
 dv/top_axis/tb_top_axis_pkg.sv
