@@ -19,13 +19,13 @@ qos             AxQOS[3] of the request, copied into its response
 age             0
 la_port         XY output port at the source router, set by the mesh side at injection
 ptype           ``PKT_DATA``, or ``PKT_NOTICE`` for a timeout notice
-ret             write bit, initiator tag and the initiator's reset epoch
+ret             write bit, initiator tag and the tag's generation (``epoch`` field)
 msg             ``MSG_READ_REQ``, ``MSG_WRITE_REQ``, ``MSG_READ_RESP`` or ``MSG_WRITE_RESP``
 resp            OKAY in requests, the response in write responses, refusals and notices
 probe fields    0 (ttl, detour, uncommitted, hold, fault_ahead, reserved)
 ==============  ==============================================================================
 
-A response packet carries the request's ``ret`` handle unchanged, so the initiator finds its tag and epoch in it. The write bit of ``ret`` tells write and read responses apart, also in notices that a router builds.
+A response packet carries the request's ``ret`` handle unchanged, so the initiator finds its tag and generation in it. The write bit of ``ret`` tells write and read responses apart, also in notices that a router builds.
 
 Requests
 --------
@@ -35,6 +35,9 @@ A request starts with three header chunks: the head, the address and the attribu
 ===============  ======  ===========================================
 Attribute chunk  Bits    Content
 ===============  ======  ===========================================
+advance          50      set by the target's mesh side, see `Timeout counts`_
+stale            49      set by the target's mesh side, see `Timeout counts`_
+fence            48:33   timeout count of the source NI
 id               32:25   AxID at the initiator port
 len              24:17   AxLEN
 size             16:14   AxSIZE
@@ -43,17 +46,17 @@ lock             11      AxLOCK
 cache            10:7    AxCACHE
 prot             6:4     AxPROT
 qos              3:0     AxQOS
-reserved         63:33   0
+reserved         63:51   0
 ===============  ======  ===========================================
 
-The address chunk holds the whole AXI address, zero-extended to 64 bits, and the target passes it to ``m_axi`` unchanged. The target uses the id field only to pair exclusive accesses (see `Exclusive access`_). A read request is the header alone, and its last header flit is the tail.
+The address chunk holds the whole AXI address, zero-extended to 64 bits, and the target passes it to ``m_axi`` unchanged. The target uses the id field only to pair exclusive accesses (see `Exclusive access`_). The initiator leaves fence, stale and advance at 0, and its mesh side writes the fence field as the request enters the network. A read request is the header alone, and its last header flit is the tail.
 
 A write request continues with its data in units. A unit is one flit that holds a sideband chunk in chunk 0 and ``G = C - 1`` beats in chunks 1 to ``G``. Byte ``j`` of the sideband chunk is the write strobe of the beat in chunk ``j + 1``. At 64 bits, where a flit holds one chunk, a unit is two flits: a sideband flit with the strobe in byte 0, then the data flit. Units start in the flit after the header. The last unit is the tail and may be partly filled, and the target counts beats from AxLEN.
 
 Responses
 ---------
 
-A write response, a refusal and a notice are a single flit that holds only the head. A refusal has ``resp`` SLVERR and answers a request that the target could not perform. A timeout notice is built by the initiator's own mesh side and never enters the network.
+A write response, a refusal and a notice are a single flit that holds only the head. A refusal has ``resp`` SLVERR and answers a request that the target could not perform or found stale. A timeout notice is built by the initiator's own mesh side and never enters the network.
 
 A read response is a head flit followed by data units laid out as in a write request. The sideband byte of each beat holds the beat's response in bits 1:0 and a valid flag in bit 7, so a partly filled last unit marks its empty places. A read response whose head carries a response other than OKAY has no data, and the initiator returns that response on every beat.
 
@@ -79,29 +82,47 @@ A poisoned flit anywhere after the head makes the whole packet poisoned. The tar
 Internal rules
 --------------
 
-Tags and epochs
-~~~~~~~~~~~~~~~
+Tags and generations
+~~~~~~~~~~~~~~~~~~~~
 
-The initiator gives every transaction one of 64 tags, reads from the lowest free tag and writes from the highest. The mesh side stamps its current reset epoch into the ``ret`` handle of every request it injects and records the tag as open, with its start time and destination. A response is accepted only while its tag is open, with the same write bit and the current epoch, and accepting it closes the tag, so a tag completes once. Every tile reset advances the epoch by one and closes every open tag.
+The initiator gives every transaction one of 64 tags, reads from the lowest free tag and writes from the highest, and frees a tag as soon as its transaction has completed. The mesh side keeps a 4-bit generation for every tag and stamps it into the ``epoch`` field of the ``ret`` handle of every request it injects. It records the tag as open, with its start time and destination. A response or notice is accepted only while its tag is open, with the same write bit and the same generation, and accepting it closes the tag, so a tag completes once.
 
-A scanner reads one tag per mesh cycle, so a tag that has been open for NI_TIMEOUT cycles is closed within 64 more cycles, and a timeout notice with SLVERR is passed to the initiator. A response that arrives in the same cycle as the scan wins.
+A scanner reads one tag per mesh cycle, so a tag that has been open for NI_TIMEOUT cycles is closed within 64 more cycles, and a timeout notice with SLVERR is passed to the initiator. A response that arrives in the same cycle as the scan wins. A tile reset closes every open tag, and the scanner reaches each of them within the 64-cycle sweep that follows.
+
+A use of a tag that times out or is open at a tile reset is marked, and the scanner abandons it when it next reaches the tag, within 64 cycles. The mesh side then sets the use's generation in the tag's 16-bit abandoned set and moves the tag to the next generation that is not in the set. A response or notice whose generation is in its tag's set is the late answer of that use. It is discarded, counted as a late response, and clears its bit one cycle later. A late answer that arrives while its use is marked is discarded in the same way, and its use is then not abandoned. A tag is unusable while it is marked and while every generation of it is in its set. The mesh side passes a vector of unusable tags to the initiator through a synchronizer, and the initiator gives out no unusable tag. A head that took a tag in the few cycles before its bit arrived waits at the mesh side. When every generation is in the set, the first late answer for the tag gives the tag that answer's generation. A mesh reset clears every set.
+
+This rule relies on every request being answered by at most one packet (a response, a refusal or a notice), which the network and the target keep. The cost is 16 abandoned bits and 4 generation bits per tag, 1,280 flops, and 128 flops that synchronize the unusable vector.
 
 Holds
 ~~~~~
 
-The drain period is ``4 (MESH_X + MESH_Y - 2) + PROBE_TTL (BACKOFF_LIMIT + 12) + F_MAX`` mesh cycles, with F_MAX from the table above. Holds are kept in generations that move on at the end of every drain period.
+The drain period is ``4 (MESH_X + MESH_Y - 2) + PROBE_TTL (BACKOFF_LIMIT + 12) + F_MAX`` mesh cycles, with F_MAX from the table above. Holds are kept in two sets that move on at the end of every drain period.
 
-* A tag that completed with an error (a notice, a timeout, a poisoned response, a refusal, a slave error or a mesh reset) is not reused for two to three drain periods. Two are needed because a timed-out request can spend one drain period in the network and its response another.
 * After a tile reset, the mesh side reads every tag that was open and holds its destination for one to two drain periods. It injects no request head until this sweep of 64 cycles is over.
 * After a write times out, its destination is held for one to two drain periods.
 * A request head for a held destination waits at the mesh side. Reads and writes queue separately, so a held write does not stop reads.
 
-After a tile reset, tag numbers are reused at once, because the new epoch keeps old responses out.
+These holds make it unlikely that a newer request overtakes an old one in the network. Neither tag reuse nor the order after a timeout depends on them.
+
+Timeout counts
+~~~~~~~~~~~~~~
+
+The initiator's mesh side counts its timeouts, and tile resets that found a tag open, in a 16-bit fence count. It stamps the count it holds when a request head leaves into the fence field of that request. The target's mesh side keeps, for every source tile, the last count it has delivered to the target. As it delivers the attribute chunk of a request, it compares the request's count with that entry.
+
+==========================  =======================================  ===================
+Request's count             Marking                                  Entry
+==========================  =======================================  ===================
+no entry yet, or equal      none                                     set to the count
+higher                      advance                                  set to the count
+lower                       stale                                    unchanged
+==========================  =======================================  ===================
+
+A count is lower when the entry minus the count, modulo 65,536, lies between 1 and 32,767. The target refuses a stale request with SLVERR and does not issue it. It issues a request marked advance only when no slot is busy on ``m_axi``, so every request it issued earlier has been answered by the slave. A refusal of a request whose use was abandoned is discarded at the initiator as a late answer. The table costs 17 flops per tile of the mesh, 272 at 4 x 4.
 
 Target slots
 ~~~~~~~~~~~~
 
-The mesh side gives every request it passes to the target one of 64 slots and keeps the request's source, ``ret`` handle, QoS bit and arrival time there. The slot number travels to the target in the head's ``ttl`` field and is also the ID on ``m_axi``, except for a paired exclusive write (see `Exclusive access`_). The target answers with the slot number in the same field, and the mesh side rebuilds the response head from the slot, clears the field and frees the slot when the head is injected. A response older than NI_TIMEOUT is dropped there instead. While the tile is in reset, the mesh side answers new requests itself, and after a tile reset it sends a refusal for every slot still open. A slot is not reused while the target still uses its ID, which covers slave responses that are still due after a mesh reset.
+The mesh side gives every request it passes to the target one of 64 slots and keeps the request's source, ``ret`` handle and QoS bit there. The slot number travels to the target in the head's ``ttl`` field and is also the ID on ``m_axi``, except for a paired exclusive write (see `Exclusive access`_). The target answers with the slot number in the same field, and the mesh side rebuilds the response head from the slot, clears the field and frees the slot when the head is injected. A response is sent however late it is, because the initiator needs it to end an abandoned use of its tag. While the tile is in reset, the mesh side answers new requests itself, and after a tile reset it sends a refusal for every slot still open. A slot is not reused while the target still uses its ID, which covers slave responses that are still due after a mesh reset.
 
 Exclusive access
 ~~~~~~~~~~~~~~~~
@@ -135,6 +156,7 @@ Limits
 
 * A write costs its header flits on top of its data, so single-beat writes enter the network at one every two cycles at 256 bits.
 * At 64 bits every beat takes two flits, so W and R sustain about half a beat per tile cycle.
-* The 4-bit epoch wraps after 16 tile resets. Sixteen resets within one drain period could let a very late response complete a new transaction.
-* Slot arrival times are 17 bits, so a slave that answers after more than 131,071 mesh cycles may be taken as on time.
+* A tag whose late answers are lost (a dropped or poisoned packet) keeps its abandoned generations until the mesh reset. After 15 such losses on one tag, the initiator works with one tag fewer until the mesh reset.
+* A source whose fence count has moved on by 32,768 or more since the target last delivered one of its requests is taken as stale there, until its count moves on again.
+* A request that carries a new count waits at its target until nothing is outstanding on ``m_axi``, and the requests behind it wait too.
 * The target pairs exclusive accesses of four initiator threads at a time. More threads that interleave exclusive sequences at one target take each other's entries, so their exclusive writes fail and must be retried.

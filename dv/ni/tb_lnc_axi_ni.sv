@@ -23,6 +23,7 @@ module tb_lnc_axi_ni;
   string test_name;
   string report_name;
   int count;
+  int late_count[NT];
 
   ini_vif_t ini_vifs[NT];
   tgt_vif_t tgt_vifs[NT];
@@ -59,6 +60,19 @@ module tb_lnc_axi_ni;
     end
     if (mesh_cycle % 20000 == 0 && board != null) begin
       report("progress");
+    end
+  end
+
+  // Count late responses, and let targets refuse older requests after a timeout
+  for (genvar t = 0; t < NT; t++) begin : g_events
+    always @(posedge clk_mesh) begin
+      if (rst_mesh_n && events[t].late_response) begin
+        late_count[t]++;
+        $display("[%0d] tile %0d discarded a late response", mesh_cycle, t);
+      end
+      if (rst_mesh_n && events[t].timeout && board != null) begin
+        board.allow_slverr_master(t);
+      end
     end
   end
 
@@ -378,6 +392,78 @@ module tb_lnc_axi_ni;
       masters[t].ready_pct = 100;
       slaves[t].ready_pct  = 100;
       slaves[t].delay_max  = 2;
+    end
+  endtask
+
+  // Short drain bound (108 cycles here) and a chosen timeout for order tests
+  task automatic set_order_config(int timeout);
+    set_quick_config();
+    cfg.probe_ttl = 8'd1;
+    cfg.backoff_limit = 8'd1;
+    cfg.ni_timeout = 16'(timeout);
+    net.timeout = timeout;
+  endtask
+
+  // Check the late responses counted at one tile
+  function automatic void check_late(int t, int expected, string phase);
+    $display("[%0d] %s: tile %0d counted %0d late responses", mesh_cycle, phase, t, late_count[t]);
+    if (late_count[t] != expected) begin
+      board.fail(
+          $sformatf(
+          "%s: tile %0d counted %0d late responses, expected %0d", phase, t, late_count[t], expected
+          ));
+    end
+  endfunction
+
+  // Check that a transaction completed without an error
+  function automatic void check_okay(ni_txn txn, string phase);
+    if (txn.resp_seen != RESP_OKAY) begin
+      board.fail($sformatf(
+                 "%s: transaction %0d ended with response %0d", phase, txn.serial, txn.resp_seen));
+    end
+  endfunction
+
+  // Check that a transaction reused the tag of an abandoned one
+  function automatic void check_reuse(ni_txn old_txn, ni_txn new_txn);
+    $display("[%0d] old use: tag %0d generation %0d, new use: tag %0d generation %0d", mesh_cycle,
+             old_txn.tag, old_txn.generation, new_txn.tag, new_txn.generation);
+    if (new_txn.tag != old_txn.tag || new_txn.generation == old_txn.generation) begin
+      board.fail($sformatf(
+                 "new use took tag %0d generation %0d after tag %0d generation %0d",
+                 new_txn.tag,
+                 new_txn.generation,
+                 old_txn.tag,
+                 old_txn.generation
+                 ));
+    end
+  endfunction
+
+  // Count the requests of one master that reached a slave for one line
+  function automatic int line_requests(int t, int master, int line, bit write);
+    int found;
+    found = 0;
+    if (write) begin
+      foreach (slaves[t].aw_log[i]) begin
+        if (int'(slaves[t].aw_log[i][MASTER_LSB+:8]) == master &&
+            int'(slaves[t].aw_log[i][LINE_LSB+:8]) == line) begin
+          found++;
+        end
+      end
+    end else begin
+      foreach (slaves[t].ar_log[i]) begin
+        if (int'(slaves[t].ar_log[i][MASTER_LSB+:8]) == master &&
+            int'(slaves[t].ar_log[i][LINE_LSB+:8]) == line) begin
+          found++;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  // Wait until a mesh cycle
+  task automatic wait_until(longint cycle);
+    while (mesh_cycle < cycle) begin
+      @(posedge clk_mesh);
     end
   endtask
 
@@ -880,6 +966,149 @@ module tb_lnc_axi_ni;
         wait_txn(txn, 20000);
         wait_idle(20000);
         report("write after a timed-out write");
+      end
+      "stale_response": begin
+        ni_txn  old_txn;
+        ni_txn  new_txn;
+        longint begin_cycle;
+        set_order_config(1500);
+
+        // Hold a read at the slave for about 5,300 mesh cycles, past the timeout
+        $display("[%0d] read held at the slave of tile 1", mesh_cycle);
+        slaves[1].hold_line[10] = 4000;
+        begin_cycle = mesh_cycle;
+        old_txn = fixed_txn(0, 1'b0, 1, 10, 8'h41, 8'd3);
+        old_txn.allowed = ALLOW_SLVERR;
+        masters[0].issue(old_txn);
+        wait_txn(old_txn, 5000);
+        $display("[%0d] held read timed out", mesh_cycle);
+
+        // Reuse its tag before the slave answers
+        wait_until(begin_cycle + 4600);
+        new_txn = fixed_txn(0, 1'b0, 1, 11, 8'h41, 8'd3);
+        masters[0].issue(new_txn);
+        wait_txn(new_txn, 5000);
+        check_okay(new_txn, "new use");
+        check_reuse(old_txn, new_txn);
+        check_late(0, 1, "read");
+
+        // Do the same with a write and its B
+        $display("[%0d] write held at the slave of tile 1", mesh_cycle);
+        slaves[1].hold_line[12] = 4000;
+        begin_cycle = mesh_cycle;
+        old_txn = fixed_txn(0, 1'b1, 1, 12, 8'h42, 8'd3);
+        old_txn.allowed = ALLOW_SLVERR;
+        masters[0].issue(old_txn);
+        wait_txn(old_txn, 5000);
+        $display("[%0d] held write timed out", mesh_cycle);
+        wait_until(begin_cycle + 4600);
+        new_txn = fixed_txn(0, 1'b1, 1, 13, 8'h43, 8'd3);
+        masters[0].issue(new_txn);
+        wait_txn(new_txn, 5000);
+        check_okay(new_txn, "new use");
+        check_reuse(old_txn, new_txn);
+        check_late(0, 2, "write");
+        masters[0].issue(fixed_txn(0, 1'b0, 1, 13, 8'h44, 8'd3));
+        wait_idle(5000);
+        report("stale responses");
+      end
+      "stale_tile_resets": begin
+        ni_txn  old_txn;
+        ni_txn  new_txn;
+        longint begin_cycle;
+        set_order_config(3000);
+
+        // Hold a read at the slave while its tile resets 32 times
+        slaves[1].hold_line[10] = 4000;
+        begin_cycle = mesh_cycle;
+        old_txn = fixed_txn(0, 1'b0, 1, 10, 8'h41, 8'd3);
+        masters[0].issue(old_txn);
+        repeat (200) @(posedge clk_mesh);
+        for (int i = 0; i < 32; i++) begin
+          tile_reset(0, 3, 1'b0);
+          repeat (120) @(posedge clk_mesh);
+        end
+        if (mesh_cycle > begin_cycle + 4600) begin
+          board.fail($sformatf(
+                     "tile resets ended at cycle %0d, after the held read returns", mesh_cycle));
+        end
+
+        // Take the old tag again while the old response is still held
+        wait_until(begin_cycle + 4600);
+        new_txn = fixed_txn(0, 1'b0, 1, 11, 8'h41, 8'd3);
+        masters[0].issue(new_txn);
+        wait_txn(new_txn, 5000);
+        check_okay(new_txn, "new use");
+        check_reuse(old_txn, new_txn);
+        check_late(0, 1, "32 tile resets");
+        wait_idle(5000);
+        report("stale response after tile resets");
+      end
+      "timeout_write_order": begin
+        ni_txn txn;
+        set_order_config(2000);
+
+        // The slave holds the timed-out write, the newer write must wait for it
+        $display("[%0d] first write held at the slave of tile 1", mesh_cycle);
+        slaves[1].hold_line[5] = 2300;
+        txn = fixed_txn(0, 1'b1, 1, 5, 8'h01, 8'd3);
+        txn.allowed = ALLOW_SLVERR;
+        masters[0].issue(txn);
+        wait_txn(txn, 5000);
+        txn = fixed_txn(0, 1'b1, 1, 5, 8'h01, 8'd3);
+        masters[0].issue(txn);
+        wait_txn(txn, 5000);
+        check_okay(txn, "newer write");
+        repeat (3500) @(posedge clk_mesh);
+        txn = fixed_txn(0, 1'b0, 1, 5, 8'h03, 8'd3);
+        masters[0].issue(txn);
+        wait_txn(txn, 5000);
+        check_okay(txn, "read back");
+        report("write held at the slave");
+
+        // The timed-out write is overtaken in the network and must not be performed
+        $display("[%0d] first write delayed in the network", mesh_cycle);
+        add_rule(0, 1, 0, 1, FAULT_DELAY, 5000);
+        txn = fixed_txn(0, 1'b1, 1, 6, 8'h02, 8'd3);
+        txn.allowed = ALLOW_SLVERR;
+        masters[0].issue(txn);
+        wait_txn(txn, 5000);
+        txn = fixed_txn(0, 1'b1, 1, 6, 8'h02, 8'd3);
+        masters[0].issue(txn);
+        wait_txn(txn, 5000);
+        check_okay(txn, "newer write");
+        repeat (5500) @(posedge clk_mesh);
+        txn = fixed_txn(0, 1'b0, 1, 6, 8'h03, 8'd3);
+        masters[0].issue(txn);
+        wait_txn(txn, 5000);
+        check_okay(txn, "read back");
+        if (line_requests(1, 0, 6, 1'b1) != 1) begin
+          board.fail(
+              $sformatf(
+              "%0d writes to line 6 reached the slave, expected 1", line_requests(1, 0, 6, 1'b1)));
+        end
+        report("write overtaken in the network");
+
+        // A timed-out read overtaken in the network is not performed either
+        $display("[%0d] read delayed in the network", mesh_cycle);
+        add_rule(0, 1, 0, 0, FAULT_DELAY, 5000);
+        txn = fixed_txn(0, 1'b0, 1, 7, 8'h04, 8'd0);
+        txn.allowed = ALLOW_SLVERR;
+        masters[0].issue(txn);
+        wait_txn(txn, 5000);
+        txn = fixed_txn(0, 1'b0, 1, 8, 8'h04, 8'd0);
+        masters[0].issue(txn);
+        wait_txn(txn, 5000);
+        check_okay(txn, "newer read");
+        repeat (5500) @(posedge clk_mesh);
+        if (line_requests(1, 0, 7, 1'b0) != 0) begin
+          board.fail($sformatf(
+                     "%0d timed-out reads of line 7 reached the slave", line_requests(1, 0, 7, 1'b0)
+                     ));
+        end
+        check_late(0, 3, "order after timeouts");
+        wait_idle(5000);
+        report("read overtaken in the network");
       end
       default: begin
         $fatal(1, "unknown test %s", test_name);

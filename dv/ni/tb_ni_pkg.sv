@@ -81,6 +81,8 @@ package tb_ni_pkg;
     bit done;
     int beats_seen;
     bit [1:0] resp_seen;
+    int tag = -1;
+    int generation = -1;
   endclass
 
   // Expected memory and transaction bookkeeping
@@ -220,6 +222,7 @@ package tb_ni_pkg;
       if (resp != RESP_OKAY && resp != RESP_EXOKAY) begin
         error_responses++;
       end
+      txn.resp_seen = resp;
       // Apply a plain write, or an exclusive write that succeeded
       if (resp == RESP_EXOKAY || (resp == RESP_OKAY && !txn.lock)) begin
         commit_write(txn);
@@ -301,6 +304,17 @@ package tb_ni_pkg;
           release_line(open[i]);
           open[i].done = 1'b1;
           open.delete(i);
+        end
+      end
+    endfunction
+
+    // Allow SLVERR for the open transactions of one master
+    // A timeout at the master's NI lets targets refuse its older requests.
+    function void allow_slverr_master(int master);
+      foreach (open[i]) begin
+        if (!open[i].outside && open[i].master == master) begin
+          open[i].allowed |= ALLOW_SLVERR;
+          open[i].uncertain = 1'b1;
         end
       end
     endfunction
@@ -607,6 +621,10 @@ package tb_ni_pkg;
     bit in_reset;
     bit b_hold;
     bit r_hold;
+    int hold_line[int];
+    longint deferred_due[$];
+    addr_t deferred_addr[$];
+    bit [7:0] deferred_byte[$];
 
     function new(tgt_vif_t vif, int tile);
       this.vif = vif;
@@ -636,6 +654,29 @@ package tb_ni_pkg;
       return int'(addr[LINE_LSB+:8]) == ERROR_LINE;
     endfunction
 
+    // Cycles the next request to a held line is kept before it is performed
+    function int held_cycles(addr_t addr);
+      int line;
+      int cycles;
+      line = int'(addr[LINE_LSB+:8]);
+      if (!hold_line.exists(line)) begin
+        return 0;
+      end
+      cycles = hold_line[line];
+      hold_line.delete(line);
+      return cycles;
+    endfunction
+
+    // Perform held writes whose time has come
+    function void apply_deferred();
+      while (deferred_due.size() != 0 && deferred_due[0] <= cycle) begin
+        memory[deferred_addr[0]] = deferred_byte[0];
+        void'(deferred_due.pop_front());
+        void'(deferred_addr.pop_front());
+        void'(deferred_byte.pop_front());
+      end
+    endfunction
+
     // Take the handshakes that the next clock edge completes
     function void sample (bit tile_in_reset);
       burst_t burst;
@@ -650,13 +691,14 @@ package tb_ni_pkg;
       end
       b_hold = vif.bvalid && !vif.bready;
       r_hold = vif.rvalid && !vif.rready;
+      apply_deferred();
       if (vif.awvalid && vif.awready) begin
         burst = '{
             id: vif.awid,
             addr: vif.awaddr,
             len: vif.awlen,
             beat: 0,
-            due: 0,
+            due: cycle + held_cycles(vif.awaddr),
             error: error_addr(vif.awaddr),
             exclusive: vif.awlock,
             fail: 1'b0
@@ -689,7 +731,11 @@ package tb_ni_pkg;
         end else begin
           if (!writes[0].error && !writes[0].fail) begin
             for (int b = 0; b < 8; b++) begin
-              if (vif.wstrb[b]) begin
+              if (vif.wstrb[b] && writes[0].due > cycle) begin
+                deferred_due.push_back(writes[0].due);
+                deferred_addr.push_back(writes[0].addr + addr_t'(writes[0].beat * 8 + b));
+                deferred_byte.push_back(vif.wdata[b*8+:8]);
+              end else if (vif.wstrb[b]) begin
                 memory[writes[0].addr+addr_t'(writes[0].beat*8+b)] = vif.wdata[b*8+:8];
               end
             end
@@ -707,8 +753,10 @@ package tb_ni_pkg;
             end else begin
               b_resp = 2'b00;
             end
-            b_pending.push_back('{id: writes[0].id, resp: b_resp,
-                                due: cycle + $urandom_range(delay_max)});
+            b_pending.push_back(
+                '{id: writes[0].id, resp: b_resp,
+                due: ((writes[0].due > cycle) ? writes[0].due : cycle) + $urandom_range(delay_max)
+                });
             void'(writes.pop_front());
           end
         end
@@ -722,7 +770,7 @@ package tb_ni_pkg;
             addr: vif.araddr,
             len: vif.arlen,
             beat: 0,
-            due: cycle + $urandom_range(delay_max),
+            due: cycle + held_cycles(vif.araddr) + $urandom_range(delay_max),
             error: error_addr(vif.araddr),
             exclusive: vif.arlock,
             fail: 1'b0
@@ -931,6 +979,7 @@ package tb_ni_pkg;
     net_packet on_vc[NT][NVC];
     int eject_credits[NT][NVC];
     ni_txn request_txn[NT][2][64];
+    int request_generation[NT][2][64];
     fault_rule rules[$];
     longint cycle;
     int latency_min;
@@ -1196,7 +1245,9 @@ package tb_ni_pkg;
         return request_txn[packet.src][packet.head.ret.write][packet.head.ret.tag];
       end
       txn = request_txn[packet.dst][packet.head.ret.write][packet.head.ret.tag];
-      if (txn == null || txn.done) begin
+      if (txn == null || txn.done ||
+          request_generation[packet.dst][packet.head.ret.write][packet.head.ret.tag] !=
+          int'(packet.head.ret.epoch)) begin
         return null;
       end
       return txn;
@@ -1210,8 +1261,14 @@ package tb_ni_pkg;
       ni_txn txn;
       packets++;
       if (packet.mclass == 1'b0) begin
-        request_txn[packet.src][packet.head.ret.write][packet.head.ret.tag] =
-            board.find(packet.src, addr_t'(chunk(packet, 1)), packet.head.ret.write);
+        txn = board.find(packet.src, addr_t'(chunk(packet, 1)), packet.head.ret.write);
+        request_txn[packet.src][packet.head.ret.write][packet.head.ret.tag] = txn;
+        request_generation[packet.src][packet.head.ret.write][packet.head.ret.tag] =
+            int'(packet.head.ret.epoch);
+        if (txn != null) begin
+          txn.tag = int'(packet.head.ret.tag);
+          txn.generation = int'(packet.head.ret.epoch);
+        end
       end
       fault = FAULT_NONE;
       delay = 0;

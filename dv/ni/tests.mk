@@ -22,3 +22,8 @@ $(call ci_test,ni_exclusive,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=exclusiv
 $(call ci_test,ni_write_tag_reuse,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=write_tag_reuse,2)
 $(call ci_test,ni_read_beat_resp,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=read_beat_resp,2)
 $(call ci_test,ni_reset_read,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=reset_read,2)
+$(call ci_test,ni_stale_response,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=stale_response,2)
+$(call ci_test,ni_stale_tile_resets,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=stale_tile_resets,2)
+$(call ci_test,ni_timeout_write_order,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=timeout_write_order,2)
+$(call regression_test,ni_timeout_write_order_w64,dv/ni/tb_lnc_axi_ni_w64.f,tb_lnc_axi_ni,1,+test=timeout_write_order +name=ni_timeout_write_order_w64)
+$(call regression_test,ni_timeout_write_order_w128,dv/ni/tb_lnc_axi_ni_w128.f,tb_lnc_axi_ni,1,+test=timeout_write_order +name=ni_timeout_write_order_w128)

@@ -16,7 +16,8 @@ module lnc_axi_ni #(
     parameter int CDC_DEPTH = 8,
     localparam int ID_W = lnc_ni_pkg::ID_W,
     localparam int TARGET_ID_W = lnc_ni_pkg::TARGET_ID_W,
-    localparam int DATA_W = lnc_ni_pkg::DATA_W
+    localparam int DATA_W = lnc_ni_pkg::DATA_W,
+    localparam int NUM_TAGS = lnc_ni_pkg::NUM_TAGS
 ) (
     input  logic                clk_mesh,
     input  logic                rst_mesh_n,
@@ -95,12 +96,10 @@ module lnc_axi_ni #(
   logic mesh_up;
   logic tile_up;
   logic tile_dead_sync;
-  logic drain_toggle;
-  logic drain_toggle_sync;
-  logic drain_toggle_seen;
-  logic drain_tick;
   logic [NUM_SLOTS-1:0] tile_busy;
   logic [NUM_SLOTS-1:0] tile_busy_sync;
+  logic [NUM_TAGS-1:0] tag_unusable;
+  logic [NUM_TAGS-1:0] tag_unusable_sync;
   logic [1:0] decerr_events;
   logic [1:0] slverr_events;
   logic timeout_event;
@@ -130,25 +129,6 @@ module lnc_axi_ni #(
       .q    (tile_dead_sync)
   );
 
-  lnc_sync #(
-      .WIDTH(1)
-  ) u_sync_drain (
-      .clk  (clk_tile),
-      .rst_n(rst_tile_n),
-      .d    (drain_toggle),
-      .q    (drain_toggle_sync)
-  );
-
-  always_ff @(posedge clk_tile) begin
-    if (!rst_tile_n) begin
-      drain_toggle_seen <= 1'b0;
-    end else begin
-      drain_toggle_seen <= drain_toggle_sync;
-    end
-  end
-
-  assign drain_tick = (drain_toggle_sync != drain_toggle_seen);
-
   // Each busy bit is a level that only the tile side changes
   lnc_sync #(
       .WIDTH(NUM_SLOTS)
@@ -157,6 +137,18 @@ module lnc_axi_ni #(
       .rst_n(rst_mesh_n),
       .d    (tile_busy),
       .q    (tile_busy_sync)
+  );
+
+  // Each unusable bit is a level that only the mesh side changes
+  // A tag can still be taken in the cycles before its bit arrives, and the
+  // mesh side then holds its request until the tag is usable.
+  lnc_sync #(
+      .WIDTH(NUM_TAGS)
+  ) u_sync_unusable (
+      .clk  (clk_tile),
+      .rst_n(rst_tile_n),
+      .d    (tag_unusable),
+      .q    (tag_unusable_sync)
   );
 
   // Initiator
@@ -173,7 +165,7 @@ module lnc_axi_ni #(
       .tile            (tile),
       .tile_dead       (tile_dead_sync),
       .mesh_up         (mesh_up),
-      .drain_tick      (drain_tick),
+      .tag_unusable    (tag_unusable_sync),
       .s_axi           (s_axi),
       .rd_flit_valid   (tile_rdq_valid),
       .rd_flit_ready   (tile_rdq_ready),
@@ -395,7 +387,7 @@ module lnc_axi_ni #(
       .inject_credit(inject_credit),
       .eject        (eject),
       .eject_credit (eject_credit),
-      .drain_toggle (drain_toggle),
+      .tag_unusable (tag_unusable),
       .timeout_event(timeout_event),
       .late_event   (late_event)
   );

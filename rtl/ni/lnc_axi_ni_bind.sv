@@ -69,9 +69,6 @@ bind lnc_axi_ni_tags lnc_axi_ni_tags_chk u_tags_chk (
     .write        (write),
     .pending      (pending),
     .network      (network),
-    .held_new     (held_new),
-    .held_mid     (held_mid),
-    .held_old     (held_old),
     .id           (id),
     .dst          (dst),
     .same_write_id(same_write_id),
@@ -175,4 +172,18 @@ bind lnc_axi_ni_mesh lnc_axi_ni_mesh_chk #(
     .free_fire     (u_slots.free_fire),
     .free_slot     (u_slots.lookup_slot),
     .slot_valid    (u_slots.valid)
+);
+
+bind lnc_axi_ni_tracker lnc_axi_ni_tracker_chk u_tracker_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .register_valid(register_valid),
+    .register_tag  (register_tag),
+    .valid         (valid),
+    .orphan        (orphan),
+    .generation    (generation),
+    .abandoned     (abandoned),
+    .accept        (accept),
+    .check_match   (check_match),
+    .late_take     (late_take)
 );

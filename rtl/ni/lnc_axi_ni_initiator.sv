@@ -8,14 +8,15 @@ module lnc_axi_ni_initiator #(
     parameter int TILE_LSB = 32,
     parameter int ROB_BEATS = 512,
     localparam int ID_W = lnc_ni_pkg::ID_W,
-    localparam int DATA_W = lnc_ni_pkg::DATA_W
+    localparam int DATA_W = lnc_ni_pkg::DATA_W,
+    localparam int NUM_TAGS = lnc_ni_pkg::NUM_TAGS
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input lnc_pkg::coord_t tile,
-    input logic            tile_dead,
-    input logic            mesh_up,
-    input logic            drain_tick,
+    input logic                           clk,
+    input logic                           rst_n,
+    input lnc_pkg::coord_t                tile,
+    input logic                           tile_dead,
+    input logic                           mesh_up,
+    input logic            [NUM_TAGS-1:0] tag_unusable,
 
     // AXI4 slave
     lnc_axi_if.slave s_axi,
@@ -116,7 +117,6 @@ module lnc_axi_ni_initiator #(
   logic [TAG_W-1:0] cpl_tag;
   resp_e cpl_resp;
   logic cpl_error;
-  logic cpl_hold;
   logic wdone_valid;
   logic [TAG_W-1:0] wdone_tag;
   logic [TAG_W-1:0] lookup_tag;
@@ -166,6 +166,9 @@ module lnc_axi_ni_initiator #(
           addr: s_axi.araddr,
           attr: '{
               reserved: '0,
+              advance: 1'b0,
+              stale: 1'b0,
+              fence: '0,
               id: s_axi.arid,
               len: s_axi.arlen,
               size: s_axi.arsize,
@@ -181,6 +184,9 @@ module lnc_axi_ni_initiator #(
           addr: s_axi.awaddr,
           attr: '{
               reserved: '0,
+              advance: 1'b0,
+              stale: 1'b0,
+              fence: '0,
               id: s_axi.awid,
               len: s_axi.awlen,
               size: s_axi.awsize,
@@ -336,7 +342,7 @@ module lnc_axi_ni_initiator #(
       .clk              (clk),
       .rst_n            (rst_n),
       .mesh_up          (mesh_up),
-      .drain_tick       (drain_tick),
+      .unusable         (tag_unusable),
       .rd_load          (ar_load),
       .rd_load_id       (ar_head.id),
       .rd_load_dst      (ar_head.addr[TILE_LSB+:8]),
@@ -362,7 +368,6 @@ module lnc_axi_ni_initiator #(
       .cpl_tag          (cpl_tag),
       .cpl_resp         (cpl_resp),
       .cpl_error        (cpl_error),
-      .cpl_hold         (cpl_hold),
       .wdone_valid      (wdone_valid),
       .wdone_tag        (wdone_tag),
       .lookup_tag       (lookup_tag),
@@ -478,7 +483,6 @@ module lnc_axi_ni_initiator #(
       .cpl_tag        (cpl_tag),
       .cpl_resp       (cpl_resp),
       .cpl_error      (cpl_error),
-      .cpl_hold       (cpl_hold),
       .lookup_tag     (lookup_tag),
       .lookup_rob_base(lookup_rob_base),
       .rob_wr_en      (rob_wr_en),

@@ -8,7 +8,8 @@ module lnc_axi_ni_mesh #(
     parameter int NUM_RVC = 3,
     parameter int VC_DEPTH = 8,
     parameter int RVC_DEPTH = 4,
-    localparam int NUM_SLOTS = lnc_ni_pkg::NUM_SLOTS
+    localparam int NUM_SLOTS = lnc_ni_pkg::NUM_SLOTS,
+    localparam int NUM_TAGS = lnc_ni_pkg::NUM_TAGS
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -53,9 +54,9 @@ module lnc_axi_ni_mesh #(
     lnc_flit_if.rx   eject,
     lnc_credit_if.tx eject_credit,
 
-    output logic drain_toggle,
-    output logic timeout_event,
-    output logic late_event
+    output logic [NUM_TAGS-1:0] tag_unusable,
+    output logic                timeout_event,
+    output logic                late_event
 );
 
   import lnc_pkg::*;
@@ -69,6 +70,10 @@ module lnc_axi_ni_mesh #(
   localparam logic [SOURCES-1:0] SOURCE_CLASS = 4'b1100;
   localparam int NT = MESH_X * MESH_Y;
   localparam int SLOT_W = TARGET_ID_W;
+  localparam int CHUNKS = chunks_per_flit(FLIT_W);
+  localparam int ATTR_FLIT = 2 / CHUNKS;
+  localparam int ATTR_CHUNK = 2 % CHUNKS;
+  localparam int INDEX_W = 2;
 
   typedef enum logic [1:0] {
     DELIVER_IDLE,
@@ -99,20 +104,30 @@ module lnc_axi_ni_mesh #(
   head_t rsp_patched;
   logic [NT-1:0] held;
   logic sweeping;
-  logic [EPOCH_W-1:0] epoch;
+  logic [EPOCH_W-1:0] rd_generation;
+  logic rd_usable;
+  logic [EPOCH_W-1:0] wr_generation;
+  logic wr_usable;
+  logic [FENCE_W-1:0] fence;
+  logic [INDEX_W-1:0] rdq_count;
+  logic [INDEX_W-1:0] wrq_count;
+  logic [INDEX_W-1:0] rdq_index;
+  logic [INDEX_W-1:0] wrq_index;
+  logic [FENCE_W-1:0] rdq_fence;
+  logic [FENCE_W-1:0] wrq_fence;
+  logic [FENCE_W-1:0] rdq_fence_q;
+  logic [FENCE_W-1:0] wrq_fence_q;
   logic rdq_blocked;
   logic wrq_blocked;
   logic rsp_dropping;
   logic rsp_drop_head;
   logic [SLOT_W-1:0] rsp_slot;
   logic lookup_valid;
-  logic lookup_late;
   coord_t lookup_src;
   ret_handle_t lookup_ret;
   logic lookup_qos;
   logic looked_up;
   logic looked_valid;
-  logic looked_late;
   coord_t looked_src;
   ret_handle_t looked_ret;
   logic looked_qos;
@@ -147,6 +162,9 @@ module lnc_axi_ni_mesh #(
   logic refuse_now;
   logic check_match;
   logic accept;
+  logic discard;
+  logic [FLIT_W-1:0] request_flit;
+  logic [FLIT_W-1:0] request_judged;
   logic notice_valid;
   logic notice_ready;
   logic [TAG_W-1:0] notice_tag;
@@ -188,31 +206,90 @@ module lnc_axi_ni_mesh #(
     return result;
   endfunction
 
-  // Stamp request heads with the epoch and the first output port
+  // Replace the attribute chunk of a request flit
+  function automatic logic [FLIT_W-1:0] with_attr(logic [FLIT_W-1:0] data, attr_t attr);
+    logic [FLIT_W-1:0] result;
+    result = data;
+    result[ATTR_CHUNK*CHUNK_W+:CHUNK_W] = attr;
+    return result;
+  endfunction
+
+  // Stamp the timeout count into the attribute chunk
+  function automatic logic [FLIT_W-1:0] with_fence(
+      logic [FLIT_W-1:0] data, logic [INDEX_W-1:0] index, logic [FENCE_W-1:0] count);
+    attr_t attr;
+    attr = attr_t'(data[ATTR_CHUNK*CHUNK_W+:CHUNK_W]);
+    attr.fence = count;
+    return (index == INDEX_W'(ATTR_FLIT)) ? with_attr(data, attr) : data;
+  endfunction
+
+  // Stamp request heads with their tag's generation and the first output port
   assign rdq_head = head_t'(rdq_data[HEAD_W-1:0]);
   assign wrq_head = head_t'(wrq_data[HEAD_W-1:0]);
 
   always_comb begin
     rdq_patched = rdq_head;
-    rdq_patched.ret.epoch = epoch;
+    rdq_patched.ret.epoch = rd_generation;
     rdq_patched.la_port = xy_port(tile, rdq_head.dst);
     wrq_patched = wrq_head;
-    wrq_patched.ret.epoch = epoch;
+    wrq_patched.ret.epoch = wr_generation;
     wrq_patched.la_port = xy_port(tile, wrq_head.dst);
   end
 
+  // Number the flits of each request and keep the count taken at its head
+  assign rdq_index = is_head(rdq_kind) ? '0 : rdq_count;
+  assign wrq_index = is_head(wrq_kind) ? '0 : wrq_count;
+  assign rdq_fence = is_head(rdq_kind) ? fence : rdq_fence_q;
+  assign wrq_fence = is_head(wrq_kind) ? fence : wrq_fence_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdq_count <= '0;
+      wrq_count <= '0;
+    end else begin
+      if (src_take[SOURCE_READ] && (rdq_index != '1)) begin
+        rdq_count <= rdq_index + INDEX_W'(1);
+      end
+      if (src_take[SOURCE_WRITE] && (wrq_index != '1)) begin
+        wrq_count <= wrq_index + INDEX_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (src_take[SOURCE_READ] && is_head(rdq_kind)) begin
+      rdq_fence_q <= fence;
+    end
+    if (src_take[SOURCE_WRITE] && is_head(wrq_kind)) begin
+      wrq_fence_q <= fence;
+    end
+  end
+
   // Hold heads to destinations that may still see old packets
-  assign rdq_blocked = is_head(rdq_kind) && (sweeping || is_held(held, rdq_head.dst) || !tile_up);
-  assign wrq_blocked = is_head(wrq_kind) && (sweeping || is_held(held, wrq_head.dst) || !tile_up);
+  // A head also waits while every generation of its tag is out.
+  assign rdq_blocked = is_head(
+      rdq_kind
+  ) && (sweeping || is_held(
+      held, rdq_head.dst
+  ) || !tile_up || !rd_usable);
+  assign wrq_blocked = is_head(
+      wrq_kind
+  ) && (sweeping || is_held(
+      held, wrq_head.dst
+  ) || !tile_up || !wr_usable);
 
   assign src_valid[SOURCE_READ] = rdq_valid && !rdq_blocked;
   assign src_kind[SOURCE_READ] = rdq_kind;
-  assign src_data[SOURCE_READ] = is_head(rdq_kind) ? with_head(rdq_data, rdq_patched) : rdq_data;
+  assign src_data[SOURCE_READ] = with_fence(
+      is_head(rdq_kind) ? with_head(rdq_data, rdq_patched) : rdq_data, rdq_index, rdq_fence
+  );
   assign rdq_ready = src_take[SOURCE_READ];
 
   assign src_valid[SOURCE_WRITE] = wrq_valid && !wrq_blocked;
   assign src_kind[SOURCE_WRITE] = wrq_kind;
-  assign src_data[SOURCE_WRITE] = is_head(wrq_kind) ? with_head(wrq_data, wrq_patched) : wrq_data;
+  assign src_data[SOURCE_WRITE] = with_fence(
+      is_head(wrq_kind) ? with_head(wrq_data, wrq_patched) : wrq_data, wrq_index, wrq_fence
+  );
   assign wrq_ready = src_take[SOURCE_WRITE];
 
   // Track tags of requests entering the network
@@ -226,6 +303,13 @@ module lnc_axi_ni_mesh #(
       .tile_up(tile_up),
       .cfg(cfg),
       .now(now),
+      .rd_tag(rdq_head.ret.tag),
+      .rd_generation(rd_generation),
+      .rd_usable(rd_usable),
+      .wr_tag(wrq_head.ret.tag),
+      .wr_generation(wr_generation),
+      .wr_usable(wr_usable),
+      .unusable(tag_unusable),
       .register_valid(src_take[SOURCE_READ] && is_head(
           rdq_kind
       ) || src_take[SOURCE_WRITE] && is_head(
@@ -240,14 +324,14 @@ module lnc_axi_ni_mesh #(
       .check_epoch(response_head.ret.epoch),
       .check_match(check_match),
       .accept(accept),
+      .discard(discard),
       .held(held),
       .sweeping(sweeping),
-      .epoch(epoch),
+      .fence(fence),
       .notice_valid(notice_valid),
       .notice_ready(notice_ready),
       .notice_tag(notice_tag),
       .notice_write(notice_write),
-      .drain_toggle(drain_toggle),
       .timeout_event(timeout_event)
   );
 
@@ -270,7 +354,6 @@ module lnc_axi_ni_mesh #(
   always_ff @(posedge clk) begin
     if (!looked_up) begin
       looked_valid <= lookup_valid;
-      looked_late  <= lookup_late;
       looked_src   <= lookup_src;
       looked_ret   <= lookup_ret;
       looked_qos   <= lookup_qos;
@@ -290,11 +373,12 @@ module lnc_axi_ni_mesh #(
     rsp_patched.resp = rsp_head.resp;
   end
 
-  // Drop a response whose request is gone or older than the timeout
+  // Drop a response whose request is gone
+  // A response after the initiator's timeout is still sent, so that the
+  // initiator learns that the abandoned use of its tag has ended.
   assign rsp_drop_head = rsp_valid && is_head(
       rsp_kind
-  ) && looked_up && !rsp_dropping && tile_up && !src_active[SOURCE_TARGET] &&
-      (!looked_valid || looked_late);
+  ) && looked_up && !rsp_dropping && tile_up && !src_active[SOURCE_TARGET] && !looked_valid;
   assign src_valid[SOURCE_TARGET] = rsp_valid && !rsp_dropping && !rsp_drop_head && (!is_head(
       rsp_kind
   ) || looked_up);
@@ -317,8 +401,6 @@ module lnc_axi_ni_mesh #(
       .rst_n(rst_n),
       .tile_up(tile_up),
       .tile_busy(tile_busy),
-      .cfg(cfg),
-      .now(now),
       .alloc_ok(alloc_ok),
       .alloc_slot(alloc_slot),
       .alloc_fire(alloc_fire),
@@ -327,7 +409,6 @@ module lnc_axi_ni_mesh #(
       .alloc_qos(request_head.qos),
       .lookup_slot(rsp_slot),
       .lookup_valid(lookup_valid),
-      .lookup_late(lookup_late),
       .lookup_src(lookup_src),
       .lookup_ret(lookup_ret),
       .lookup_qos(lookup_qos),
@@ -431,17 +512,35 @@ module lnc_axi_ni_mesh #(
     request_patched.hold = 1'b0;
   end
 
+  // Judge the timeout count of every request against its source's last
+  assign request_flit = (request_state == DELIVER_IDLE) ? with_head(
+      class_data[0], request_patched
+  ) : class_data[0];
+
+  lnc_axi_ni_fence #(
+      .FLIT_W(FLIT_W),
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y)
+  ) u_fence (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .first    (request_state == DELIVER_IDLE),
+      .first_src(request_head.src),
+      .deliver  (tgt_valid),
+      .flit_in  (request_flit),
+      .flit_out (request_judged)
+  );
+
   always_comb begin
     tgt_valid = 1'b0;
     tgt_kind = class_kind[0];
     tgt_poison = class_poison[0];
-    tgt_data = class_data[0];
+    tgt_data = request_judged;
     class_ready[0] = 1'b0;
     alloc_fire = 1'b0;
     refuse_now = 1'b0;
     case (request_state)
       DELIVER_IDLE: begin
-        tgt_data = with_head(class_data[0], request_patched);
         if (class_valid[0]) begin
           if (class_poison[0] || (request_head.ptype != PKT_DATA)) begin
             class_ready[0] = 1'b1;
@@ -507,7 +606,6 @@ module lnc_axi_ni_mesh #(
     notice_head.ptype = PKT_NOTICE;
     notice_head.ret.write = notice_write;
     notice_head.ret.tag = notice_tag;
-    notice_head.ret.epoch = epoch;
     notice_head.msg = notice_write ? MSG_WRITE_RESP : MSG_READ_RESP;
     notice_head.resp = RESP_SLVERR;
   end
@@ -522,6 +620,7 @@ module lnc_axi_ni_mesh #(
     ini_data = class_data[1];
     class_ready[1] = 1'b0;
     accept = 1'b0;
+    discard = 1'b0;
     late_event = 1'b0;
     case (response_state)
       DELIVER_IDLE: begin
@@ -538,6 +637,7 @@ module lnc_axi_ni_mesh #(
             class_ready[1] = ini_ready;
           end else begin
             class_ready[1] = 1'b1;
+            discard = !class_poison[1] && (response_head.ptype != PKT_PROBE);
             late_event = tile_up;
           end
         end

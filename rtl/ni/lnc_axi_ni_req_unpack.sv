@@ -83,6 +83,7 @@ module lnc_axi_ni_req_unpack #(
   logic finish_ok;
   logic finish_write;
   logic unpaired;
+  logic accepted;
   logic [BEATS_W-1:0] beats_left_next;
 
   // Gather header chunks across flits
@@ -157,14 +158,17 @@ module lnc_axi_ni_req_unpack #(
   // and is never performed.
   assign unpaired = finish_write && attr.lock && !exclusive_paired;
 
-  assign cmd_valid = finish && finish_ok && !unpaired;
+  // Refuse a request that the mesh side marked stale
+  assign accepted = finish_ok && !attr.stale;
+
+  assign cmd_valid = finish && accepted && !unpaired;
   assign cmd_write = finish_write;
   assign cmd_slot = SLOT_W'(head.ttl);
   assign cmd_addr = ADDR_W'(header_next[CHUNK_W+:CHUNK_W]);
   assign cmd_attr = attr;
   assign cmd_src = head.src;
-  assign refuse_valid = finish && !(finish_ok && !unpaired);
-  assign refuse_resp = finish_ok ? RESP_OKAY : RESP_SLVERR;
+  assign refuse_valid = finish && !(accepted && !unpaired);
+  assign refuse_resp = accepted ? RESP_OKAY : RESP_SLVERR;
   assign refuse_slot = SLOT_W'(head.ttl);
   assign refuse_write = finish_write;
   assign wbuf_reserve_beats = BEATS_W'(attr.len) + BEATS_W'(1);

@@ -22,7 +22,6 @@ module lnc_axi_ni_resp_unpack #(
     output logic           [ TAG_W-1:0] cpl_tag,
     output lnc_pkg::resp_e              cpl_resp,
     output logic                        cpl_error,
-    output logic                        cpl_hold,
     output logic           [ TAG_W-1:0] lookup_tag,
     input  logic           [ROB_AW-1:0] lookup_rob_base,
 
@@ -56,7 +55,6 @@ module lnc_axi_ni_resp_unpack #(
   rbeat_sb_t next_sideband;
   logic [DATA_W-1:0] beat_data;
   logic poisoned;
-  logic beat_error;
   logic take;
   logic flit_end;
   logic head_done;
@@ -125,7 +123,6 @@ module lnc_axi_ni_resp_unpack #(
     cpl_tag = tag;
     cpl_resp = RESP_OKAY;
     cpl_error = 1'b0;
-    cpl_hold = 1'b0;
     rob_wr_en = 1'b0;
     // Drive the buffer from a register, because the address fans out to every macro
     rob_wr_addr = write_addr;
@@ -137,7 +134,6 @@ module lnc_axi_ni_resp_unpack #(
           cpl_tag   = head.ret.tag;
           cpl_resp  = head_resp;
           cpl_error = head_error;
-          cpl_hold  = head_error;
         end
       end
       UNPACK_DATA: begin
@@ -147,7 +143,6 @@ module lnc_axi_ni_resp_unpack #(
           cpl_valid = 1'b1;
           cpl_error = poisoned || in_poison || (CHUNKS == 1 && !sb_phase);
           cpl_resp  = cpl_error ? RESP_SLVERR : RESP_OKAY;
-          cpl_hold  = poisoned || in_poison || beat_error || (rob_wr_en && sideband.resp[1]);
         end
       end
       default: begin
@@ -164,7 +159,6 @@ module lnc_axi_ni_resp_unpack #(
       write_addr <= '0;
       sb_phase <= 1'b0;
       poisoned <= 1'b0;
-      beat_error <= 1'b0;
       sideband_held <= '0;
       tag <= '0;
     end else begin
@@ -173,7 +167,6 @@ module lnc_axi_ni_resp_unpack #(
           beat_index <= '0;
           sb_phase   <= 1'b0;
           poisoned   <= 1'b0;
-          beat_error <= 1'b0;
           if (take) begin
             tag        <= head.ret.tag;
             write_addr <= lookup_rob_base;
@@ -187,9 +180,6 @@ module lnc_axi_ni_resp_unpack #(
         UNPACK_DATA: begin
           if (rob_wr_en) begin
             write_addr <= write_addr + ROB_AW'(1);
-            if (sideband.resp[1]) begin
-              beat_error <= 1'b1;
-            end
           end
           if (take && in_poison) begin
             poisoned <= 1'b1;

@@ -2,15 +2,12 @@
 
 module lnc_axi_ni_slots #(
     localparam int SLOT_W = lnc_ni_pkg::TARGET_ID_W,
-    localparam int NUM_SLOTS = lnc_ni_pkg::NUM_SLOTS,
-    localparam int TIME_W = lnc_ni_pkg::TIME_W
+    localparam int NUM_SLOTS = lnc_ni_pkg::NUM_SLOTS
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               tile_up,
-    input logic               [NUM_SLOTS-1:0] tile_busy,
-    input lnc_pkg::mesh_cfg_t                 cfg,
-    input logic               [   TIME_W-1:0] now,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 tile_up,
+    input logic [NUM_SLOTS-1:0] tile_busy,
 
     // Allocate for a request sent to the target
     output logic                              alloc_ok,
@@ -23,7 +20,6 @@ module lnc_axi_ni_slots #(
     // Look up a response from the target
     input  logic                 [SLOT_W-1:0] lookup_slot,
     output logic                              lookup_valid,
-    output logic                              lookup_late,
     output lnc_pkg::coord_t                   lookup_src,
     output lnc_pkg::ret_handle_t              lookup_ret,
     output logic                              lookup_qos,
@@ -40,10 +36,9 @@ module lnc_axi_ni_slots #(
   import lnc_pkg::*;
 
   typedef struct packed {
-    coord_t            src;
-    ret_handle_t       ret;
-    logic              qos;
-    logic [TIME_W-1:0] arrival;
+    coord_t      src;
+    ret_handle_t ret;
+    logic        qos;
   } slot_t;
 
   logic [NUM_SLOTS-1:0] valid;
@@ -53,8 +48,6 @@ module lnc_axi_ni_slots #(
   logic [NUM_SLOTS-1:0] walk_onehot;
   logic [SLOT_W-1:0] walk_slot;
   slot_t entry[NUM_SLOTS];
-  logic [TIME_W-1:0] lookup_age;
-  logic [15:0] timeout;
   logic tile_up_q;
   logic tile_down;
 
@@ -98,10 +91,7 @@ module lnc_axi_ni_slots #(
   assign alloc_slot = encode(alloc_onehot);
 
   // Look up a response
-  assign timeout = (cfg.ni_timeout == '0) ? 16'd1 : cfg.ni_timeout;
   assign lookup_valid = valid[lookup_slot];
-  assign lookup_age = now - entry[lookup_slot].arrival;
-  assign lookup_late = (lookup_age > TIME_W'(timeout));
   assign lookup_src = entry[lookup_slot].src;
   assign lookup_ret = entry[lookup_slot].ret;
   assign lookup_qos = entry[lookup_slot].qos;
@@ -136,7 +126,7 @@ module lnc_axi_ni_slots #(
 
   always_ff @(posedge clk) begin
     if (alloc_fire) begin
-      entry[alloc_slot] <= '{src: alloc_src, ret: alloc_ret, qos: alloc_qos, arrival: now};
+      entry[alloc_slot] <= '{src: alloc_src, ret: alloc_ret, qos: alloc_qos};
     end
   end
 

@@ -11,7 +11,7 @@ module lnc_axi_ni_tags #(
     input logic clk,
     input logic rst_n,
     input logic mesh_up,
-    input logic drain_tick,
+    input logic [NUM_TAGS-1:0] unusable,
 
     // Read allocation
     input  logic                rd_load,
@@ -43,7 +43,6 @@ module lnc_axi_ni_tags #(
     input logic           [TAG_W-1:0] cpl_tag,
     input lnc_pkg::resp_e             cpl_resp,
     input logic                       cpl_error,
-    input logic                       cpl_hold,
     input logic                       wdone_valid,
     input logic           [TAG_W-1:0] wdone_tag,
 
@@ -78,14 +77,10 @@ module lnc_axi_ni_tags #(
   logic [NUM_TAGS-1:0] pending;
   logic [NUM_TAGS-1:0] network;
   logic [NUM_TAGS-1:0] error;
-  logic [NUM_TAGS-1:0] hold;
   logic [NUM_TAGS-1:0] data_done;
   logic [NUM_TAGS-1:0] chain_head;
   logic [NUM_TAGS-1:0] chain_last;
   logic [NUM_TAGS-1:0] has_next;
-  logic [NUM_TAGS-1:0] held_new;
-  logic [NUM_TAGS-1:0] held_mid;
-  logic [NUM_TAGS-1:0] held_old;
   logic [ID_W-1:0] id[NUM_TAGS];
   logic [7:0] dst[NUM_TAGS];
   logic [LEN_W-1:0] len[NUM_TAGS];
@@ -157,7 +152,10 @@ module lnc_axi_ni_tags #(
   assign mesh_back = mesh_up && !mesh_up_q;
 
   // Pick free tags, reads from the bottom and writes from the top
-  assign available = ~valid & ~held_new & ~held_mid & ~held_old;
+  // A tag is free again as soon as its transaction completes, because the
+  // mesh side gives every use of a tag its own generation. A tag whose every
+  // generation still has an answer out is skipped.
+  assign available = ~valid & ~unusable;
   assign rd_onehot = lowest_one(available);
   assign wr_onehot = reverse(lowest_one(reverse(available)));
   assign rd_tag = encode(rd_onehot);
@@ -240,7 +238,6 @@ module lnc_axi_ni_tags #(
         pending[t] <= 1'b0;
         network[t] <= 1'b0;
         error[t] <= 1'b0;
-        hold[t] <= 1'b0;
         data_done[t] <= 1'b0;
         chain_head[t] <= 1'b0;
         chain_last[t] <= 1'b0;
@@ -253,7 +250,6 @@ module lnc_axi_ni_tags #(
         pending[t] <= alloc_write || !rd_local;
         error[t] <= alloc_read && rd_local;
         resp[t] <= (alloc_read && rd_local) ? RESP_DECERR : RESP_OKAY;
-        hold[t] <= 1'b0;
         data_done[t] <= alloc_read;
         chain_head[t] <= alloc_read && !has_predecessor;
         chain_last[t] <= alloc_read;
@@ -266,12 +262,10 @@ module lnc_axi_ni_tags #(
           pending[t] <= 1'b0;
           error[t] <= cpl_error;
           resp[t] <= cpl_resp;
-          hold[t] <= cpl_hold;
         end else if (reset_complete) begin
           pending[t] <= 1'b0;
           error[t] <= 1'b1;
           resp[t] <= RESP_SLVERR;
-          hold[t] <= 1'b1;
         end else if (write_done && !network[t]) begin
           pending[t] <= 1'b0;
           error[t] <= 1'b1;
@@ -301,24 +295,6 @@ module lnc_axi_ni_tags #(
       if (link) begin
         next_tag[t] <= rd_tag;
       end
-    end
-  end
-
-  // Hold tags that ended in an error for two to three drain periods
-  // A timed-out request can reach its target late and be answered by a
-  // response that spends another drain period in the network, so one period
-  // after the timeout is not enough.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_new <= '0;
-      held_mid <= '0;
-      held_old <= '0;
-    end else if (drain_tick) begin
-      held_old <= held_mid;
-      held_mid <= held_new;
-      held_new <= freeing & hold;
-    end else begin
-      held_new <= held_new | (freeing & hold);
     end
   end
 

@@ -11,9 +11,6 @@ module lnc_axi_ni_tags_chk #(
     input logic [NUM_TAGS-1:0] write,
     input logic [NUM_TAGS-1:0] pending,
     input logic [NUM_TAGS-1:0] network,
-    input logic [NUM_TAGS-1:0] held_new,
-    input logic [NUM_TAGS-1:0] held_mid,
-    input logic [NUM_TAGS-1:0] held_old,
     input logic [    ID_W-1:0] id           [NUM_TAGS],
     input logic [         7:0] dst          [NUM_TAGS],
     input logic [NUM_TAGS-1:0] same_write_id,
@@ -49,15 +46,12 @@ module lnc_axi_ni_tags_chk #(
 
   // Allocate only free tags
   a_read_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rd_alloc_fire |-> !valid[rd_tag] && !held_new[rd_tag] && !held_mid[rd_tag] &&
-                   !held_old[rd_tag])
+  assert property (@(posedge clk) disable iff (!rst_n) rd_alloc_fire |-> !valid[rd_tag])
   else $error("read took tag %0d, which is not free", rd_tag);
 
   a_write_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wr_alloc_fire && wr_tag_ok |-> !valid[wr_tag] && !held_new[wr_tag] &&
-                   !held_mid[wr_tag] && !held_old[wr_tag])
+                   wr_alloc_fire && wr_tag_ok |-> !valid[wr_tag])
   else $error("write took tag %0d, which is not free", wr_tag);
 
   a_alloc_distinct :
@@ -144,9 +138,7 @@ module lnc_axi_ni_tags_chk #(
   else $error("staged read matches tags %h, expected %h", same_read_id, read_match);
 
   a_state_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {valid, pending, held_new, held_old}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({valid, pending}))
   else $error("unknown tag state");
 
 endmodule

@@ -99,6 +99,7 @@ module lnc_axi_ni_target #(
   logic [DATA_W+STRB_W-1:0] wbuf_rd_data;
 
   logic [BEATS_W-1:0] cmd_beats;
+  logic cmd_clear;
   logic aw_free;
   logic ar_free;
   logic aw_load;
@@ -266,11 +267,14 @@ module lnc_axi_ni_target #(
   );
 
   // Issue the oldest request
+  // A request with a higher timeout count than its source's last waits until
+  // every earlier request has finished on m_axi.
   assign cmd_beats = BEATS_W'(cmd.attr.len) + BEATS_W'(1);
   assign aw_free   = !m_axi.awvalid || m_axi.awready;
   assign ar_free   = !m_axi.arvalid || m_axi.arready;
-  assign aw_load   = mesh_up && cmd_valid && cmd.write && aw_free && w_job_ready;
-  assign ar_load   = mesh_up && cmd_valid && !cmd.write && ar_free && rbuf_reserve_ok;
+  assign cmd_clear = !cmd.attr.advance || (slot_busy == '0);
+  assign aw_load   = mesh_up && cmd_valid && cmd_clear && cmd.write && aw_free && w_job_ready;
+  assign ar_load   = mesh_up && cmd_valid && cmd_clear && !cmd.write && ar_free && rbuf_reserve_ok;
   assign cmd_pop   = aw_load || ar_load;
 
   always_ff @(posedge clk) begin

@@ -8,6 +8,7 @@ module lnc_axi_ni_tracker #(
     localparam int EPOCH_W = lnc_pkg::EPOCH_W,
     localparam int NUM_TAGS = lnc_ni_pkg::NUM_TAGS,
     localparam int TIME_W = lnc_ni_pkg::TIME_W,
+    localparam int FENCE_W = lnc_ni_pkg::FENCE_W,
     localparam int NT = MESH_X * MESH_Y
 ) (
     input logic                            clk,
@@ -15,6 +16,15 @@ module lnc_axi_ni_tracker #(
     input logic                            tile_up,
     input lnc_pkg::mesh_cfg_t              cfg,
     input logic               [TIME_W-1:0] now,
+
+    // Generations of the tags at the heads of the request queues
+    input  logic [   TAG_W-1:0] rd_tag,
+    output logic [ EPOCH_W-1:0] rd_generation,
+    output logic                rd_usable,
+    input  logic [   TAG_W-1:0] wr_tag,
+    output logic [ EPOCH_W-1:0] wr_generation,
+    output logic                wr_usable,
+    output logic [NUM_TAGS-1:0] unusable,
 
     // Request heads entering the network
     input logic                        register_valid,
@@ -29,11 +39,14 @@ module lnc_axi_ni_tracker #(
     input  logic [EPOCH_W-1:0] check_epoch,
     output logic               check_match,
     input  logic               accept,
+    input  logic               discard,
 
     // Destination holds
-    output logic [     NT-1:0] held,
-    output logic               sweeping,
-    output logic [EPOCH_W-1:0] epoch,
+    output logic [NT-1:0] held,
+    output logic          sweeping,
+
+    // Timeouts and tile resets so far
+    output logic [FENCE_W-1:0] fence,
 
     // Timeout notices
     output logic             notice_valid,
@@ -41,7 +54,6 @@ module lnc_axi_ni_tracker #(
     output logic [TAG_W-1:0] notice_tag,
     output logic             notice_write,
 
-    output logic drain_toggle,
     output logic timeout_event
 );
 
@@ -52,6 +64,7 @@ module lnc_axi_ni_tracker #(
   localparam int NT_W = (NT > 1) ? $clog2(NT) : 1;
   localparam int SWEEP_W = TAG_W + 1;
   localparam int NOTICE_DEPTH = 4;
+  localparam int GENERATIONS = 1 << EPOCH_W;
   localparam int FIXED_DRAIN = 4 * (MESH_X + MESH_Y - 2) + packet_flits_max(FLIT_W);
 
   typedef struct packed {
@@ -67,6 +80,26 @@ module lnc_axi_ni_tracker #(
   logic [NUM_TAGS-1:0] valid;
   logic [NUM_TAGS-1:0] write;
   logic [NUM_TAGS-1:0] orphan;
+  logic [EPOCH_W-1:0] generation[NUM_TAGS];
+  logic [GENERATIONS-1:0] abandoned[NUM_TAGS];
+  logic late_orphan;
+  logic check_late;
+  logic late_take;
+  logic late_q;
+  logic [TAG_W-1:0] late_tag_q;
+  logic [EPOCH_W-1:0] late_epoch_q;
+  logic late_orphan_q;
+  logic late_same;
+  logic [NUM_TAGS-1:0] orphan_clear;
+  logic abandon;
+  logic [GENERATIONS-1:0] scan_cleared;
+  logic snap_hit;
+  logic [GENERATIONS-1:0] snap_clear;
+  logic [EPOCH_W-1:0] snap_generation;
+  logic [GENERATIONS-1:0] snap_abandoned;
+  logic [EPOCH_W-1:0] scan_generation;
+  logic [GENERATIONS-1:0] scan_abandoned;
+  logic [EPOCH_W-1:0] scan_next;
   logic [NT-1:0] hold_new;
   logic [NT-1:0] hold_old;
   logic [NT-1:0] hold_add;
@@ -96,6 +129,33 @@ module lnc_axi_ni_tracker #(
     return NT_W'(int'(where.y) * MESH_X + int'(where.x));
   endfunction
 
+  // First generation after the current one that is not abandoned
+  // The free set is rotated to start after the current generation, and its
+  // lowest bit is found with a prefix OR of logarithmic depth. When every
+  // generation is abandoned, the current one is kept and the tag stays
+  // unusable until a late answer clears one.
+  function automatic logic [EPOCH_W-1:0] next_generation(logic [GENERATIONS-1:0] used,
+                                                         logic [EPOCH_W-1:0] current);
+    logic [GENERATIONS-1:0] free;
+    logic [GENERATIONS-1:0] below;
+    logic [GENERATIONS-1:0] first;
+    logic [EPOCH_W-1:0] offset;
+    free  = ~used;
+    free  = (free >> (current + EPOCH_W'(1))) | (free << (EPOCH_W'(GENERATIONS - 1) - current));
+    below = free << 1;
+    for (int span = 1; span < GENERATIONS; span *= 2) begin
+      below |= below << span;
+    end
+    first  = free & ~below;
+    offset = '0;
+    for (int i = 0; i < GENERATIONS; i++) begin
+      if (first[i]) begin
+        offset = offset | EPOCH_W'(i);
+      end
+    end
+    return (free == '0) ? current : current + EPOCH_W'(1) + offset;
+  endfunction
+
   // Notice the start of a tile reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,9 +167,49 @@ module lnc_axi_ni_tracker #(
 
   assign tile_down = tile_up_q && !tile_up;
 
-  // Check a response against its tag
+  // Check a response against the open use of its tag
   assign check_match = check_tag_valid && valid[check_tag] &&
-                       (write[check_tag] == check_write) && (check_epoch == epoch);
+                       (write[check_tag] == check_write) && (check_epoch == generation[check_tag]);
+
+  // Recognize the late answer of an abandoned use
+  // A tag that timed out or was left open by a tile reset is abandoned when
+  // the scan next reaches it, so its answer can still arrive before that.
+  assign late_orphan = orphan[check_tag] && (write[check_tag] == check_write) &&
+                       (check_epoch == generation[check_tag]);
+  assign check_late = check_tag_valid && !check_match &&
+                      (abandoned[check_tag][check_epoch] || late_orphan);
+  assign late_take = discard && check_late;
+
+  // Apply a late answer in the next cycle
+  // The lookup by the arriving head is too slow to steer the tag state in the
+  // same cycle. The tag's bit stays set for that cycle, which only keeps its
+  // generation out of use a cycle longer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_q <= 1'b0;
+    end else begin
+      late_q <= late_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_take) begin
+      late_tag_q   <= check_tag;
+      late_epoch_q <= check_epoch;
+    end
+  end
+
+  assign late_orphan_q = orphan[late_tag_q] && (late_epoch_q == generation[late_tag_q]);
+
+  // Give request heads the generation of their tag
+  assign rd_generation = generation[rd_tag];
+  assign rd_usable = !abandoned[rd_tag][generation[rd_tag]] && !orphan[rd_tag];
+  assign wr_generation = generation[wr_tag];
+  assign wr_usable = !abandoned[wr_tag][generation[wr_tag]] && !orphan[wr_tag];
+
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : g_unusable
+    assign unusable[t] = abandoned[t][generation[t]] || orphan[t];
+  end
 
   // Scan one entry a cycle for timeouts and orphans
   lnc_ram_1r1w #(
@@ -148,10 +248,48 @@ module lnc_axi_ni_tracker #(
   assign sweep_hit = orphan[scan_tag];
   assign timeout_event = expire;
 
+  // Abandon the use of a tag that timed out or was open at a tile reset
+  // The timeout only marks the tag, because its age check is too slow to
+  // steer the generation state in the same cycle.
+  assign late_same = late_q && (late_tag_q == scan_tag);
+  assign abandon = sweep_hit && !(late_same && late_orphan_q);
+  assign scan_generation = snap_generation;
+  assign scan_cleared = late_same ? (GENERATIONS'(1) << late_epoch_q) : '0;
+  assign scan_abandoned = (snap_abandoned & ~scan_cleared) | (GENERATIONS'(1) << scan_generation);
+  assign scan_next = next_generation(scan_abandoned, scan_generation);
+
+  // Copy the generations of the next tag to scan a cycle ahead
+  // The new generation is then chosen from registers. A late answer applied in
+  // the copy cycle is folded into the copy, so it matches the tag's state.
+  assign snap_hit = late_q && (late_tag_q == scan_index);
+  assign snap_clear = snap_hit ? (GENERATIONS'(1) << late_epoch_q) : '0;
+
+  always_ff @(posedge clk) begin
+    snap_abandoned <= abandoned[scan_index] & ~snap_clear;
+    if (snap_hit && abandoned[scan_index][generation[scan_index]]) begin
+      snap_generation <= late_epoch_q;
+    end else begin
+      snap_generation <= generation[scan_index];
+    end
+  end
+
+  // Clear the marks of swept tags and of tags whose answer came
+  // A tile reset in the same cycle must drop them too, or a generation would
+  // be abandoned with no answer left to come.
+  always_comb begin
+    orphan_clear = '0;
+    if (sweep_hit) begin
+      orphan_clear[scan_tag] = 1'b1;
+    end
+    if (late_q && late_orphan_q) begin
+      orphan_clear[late_tag_q] = 1'b1;
+    end
+  end
+
   // Collect destinations to hold
   always_comb begin
     hold_add = '0;
-    if ((expire && write[scan_tag]) || sweep_hit) begin
+    if ((expire && write[scan_tag]) || (sweep_hit && sweeping)) begin
       hold_add[tile_number(scan_entry.dst)] = 1'b1;
     end
   end
@@ -162,22 +300,19 @@ module lnc_axi_ni_tracker #(
       valid <= '0;
       write <= '0;
       orphan <= '0;
-      epoch <= '0;
       sweep_count <= '0;
     end else if (tile_down) begin
-      orphan <= orphan | valid;
+      orphan <= (orphan & ~orphan_clear) | valid;
       valid <= '0;
-      epoch <= epoch + EPOCH_W'(1);
       sweep_count <= SWEEP_W'(NUM_TAGS + 1);
     end else begin
       if (sweep_count != '0) begin
         sweep_count <= sweep_count - SWEEP_W'(1);
       end
-      if (sweep_hit) begin
-        orphan[scan_tag] <= 1'b0;
-      end
+      orphan <= orphan & ~orphan_clear;
       if (expire) begin
-        valid[scan_tag] <= 1'b0;
+        valid[scan_tag]  <= 1'b0;
+        orphan[scan_tag] <= 1'b1;
       end
       if (accept) begin
         valid[check_tag] <= 1'b0;
@@ -186,6 +321,34 @@ module lnc_axi_ni_tracker #(
         valid[register_tag] <= 1'b1;
         write[register_tag] <= register_write;
       end
+    end
+  end
+
+  // Keep the generation of every tag and the generations still out
+  // A mesh reset loses every packet, so it clears the abandoned sets.
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : g_generation
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        generation[t] <= '0;
+        abandoned[t]  <= '0;
+      end else if (abandon && (scan_tag == TAG_W'(t))) begin
+        generation[t] <= scan_next;
+        abandoned[t]  <= scan_abandoned;
+      end else if (late_q && (late_tag_q == TAG_W'(t))) begin
+        abandoned[t][late_epoch_q] <= 1'b0;
+        if (abandoned[t][generation[t]]) begin
+          generation[t] <= late_epoch_q;
+        end
+      end
+    end
+  end
+
+  // Count timeouts and tile resets for the order at the targets
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fence <= '0;
+    end else if (expire || (tile_down && (valid != '0))) begin
+      fence <= fence + FENCE_W'(1);
     end
   end
 
@@ -208,15 +371,13 @@ module lnc_axi_ni_tracker #(
   // Time the drain bound
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      drain_bound  <= DRAIN_W'(FIXED_DRAIN);
-      drain_count  <= '0;
-      drain_toggle <= 1'b0;
+      drain_bound <= DRAIN_W'(FIXED_DRAIN);
+      drain_count <= '0;
     end else begin
       drain_bound <= DRAIN_W'(FIXED_DRAIN) +
           DRAIN_W'(cfg.probe_ttl) * (DRAIN_W'(cfg.backoff_limit) + DRAIN_W'(12));
       if (drain_tick) begin
-        drain_count  <= '0;
-        drain_toggle <= !drain_toggle;
+        drain_count <= '0;
       end else begin
         drain_count <= drain_count + DRAIN_W'(1);
       end

@@ -23,17 +23,23 @@ package lnc_ni_pkg;
   localparam int unsigned HEADER_CHUNKS = 3;
   localparam int unsigned SB_W = 8;
 
+  // Timeout count carried by requests
+  localparam int unsigned FENCE_W = 16;
+
   // Request attributes, chunk 2 of a request
   typedef struct packed {
-    logic [30:0]      reserved;
-    logic [ID_W-1:0]  id;
-    logic [LEN_W-1:0] len;
-    logic [2:0]       size;
-    logic [1:0]       burst;
-    logic             lock;
-    logic [3:0]       cache;
-    logic [2:0]       prot;
-    logic [3:0]       qos;
+    logic [12:0]        reserved;
+    logic               advance;
+    logic               stale;
+    logic [FENCE_W-1:0] fence;
+    logic [ID_W-1:0]    id;
+    logic [LEN_W-1:0]   len;
+    logic [2:0]         size;
+    logic [1:0]         burst;
+    logic               lock;
+    logic [3:0]         cache;
+    logic [2:0]         prot;
+    logic [3:0]         qos;
   } attr_t;
 
   // Read beat sideband byte

@@ -16,6 +16,7 @@ rtl/ni/lnc_axi_ni_exclusive.sv
 rtl/ni/lnc_axi_ni_resp_pack.sv
 rtl/ni/lnc_axi_ni_target.sv
 rtl/ni/lnc_axi_ni_tracker.sv
+rtl/ni/lnc_axi_ni_fence.sv
 rtl/ni/lnc_axi_ni_slots.sv
 rtl/ni/lnc_axi_ni_inject.sv
 rtl/ni/lnc_axi_ni_eject.sv
