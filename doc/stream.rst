@@ -93,7 +93,7 @@ Bits   Field      Meaning
 =====  =========  ==========================================================================
 63:16  reserved   0
 15:14  reserved   0
-13     last       data: the segment ends a message (holds the beat with TLAST)
+13     last       data: the segment ends a message (holds the beat with TLAST), sync: see below
 12     first      data: the segment starts a message
 11:8   gen        generation of the sending channel, see `Sender`_
 7:0    seq        data: sequence number; sync: segments sent; credit: running total freed
@@ -125,7 +125,7 @@ FLIT_W     C     Beats per unit   Longest segment, flits
 Stream sync
 ~~~~~~~~~~~
 
-``MSG_STREAM_SYNC`` travels in class 0 and is the header alone (one flit, two at 64 bits). Its ``seq`` is the number of segments the channel has sent in its generation, modulo 256, so every segment below it exists. It needs no credit.
+``MSG_STREAM_SYNC`` travels in class 0 and is the header alone (one flit, two at 64 bits). Its ``seq`` is the number of segments the channel has sent in its generation, modulo 256, so every segment below it exists. Its ``last`` bit is set when the last of those segments ended a message (or none was sent). It needs no credit.
 
 Stream credit
 ~~~~~~~~~~~~~
@@ -143,7 +143,7 @@ Sender
 The sender takes beats from the tile crossing in order, one per mesh cycle, and keeps a table of STREAM_CHANNELS channels in flops: destination, generation, next sequence number, running credit total, sync timer and the unreachable flag.
 
 * A segment holds beats of one channel. It ends after its last beat with TLAST, when it holds SEGMENT_LEN full units, when the next beat is of another channel, or when no beat has arrived for 16 mesh cycles.
-* A beat that opens a segment needs a credit of its channel. The channel holds CHANNEL_SEGMENTS minus (next sequence number minus running credit total) credits. While it holds none, the beat waits at the front of the crossing, so every channel waits.
+* A segment is sent only with a credit of its channel. The channel holds STREAM_CREDITS minus the segments it has sent that the running credit total does not yet cover. A segment is opened and filled before its credit has returned, so the time to fill it is not part of the credit loop, but the beat that would close it waits at the front of the crossing until the credit is there, and so does every other channel. A segment of a channel marked unreachable, or one still open when the sender restarts after a tile reset, is closed without a credit, because its credits may never return.
 * A beat that starts a message with a new TDEST waits until every credit of the channel has returned. The channel then moves on to the next generation and starts again at sequence number 0.
 * While a channel has credits outstanding, it sends a sync once NI_TIMEOUT cycles have passed without a segment or sync of the channel.
 * A credit packet is taken when its source, generation and epoch match the channel and its total lies between the running total and the next sequence number. Any other credit packet is dropped.
@@ -155,14 +155,15 @@ The sender takes beats from the tile crossing in order, one per mesh cycle, and 
 Receiver
 --------
 
-The receiver keeps, for every channel number, the key of the sending channel (source tile, epoch and generation), the next sequence number to deliver, a bit per buffer place, and the running total of freed segments. Segments are written into one buffer (``lnc_ram_1r1w``) with a region per channel, a place per segment and a word per unit. The place and unit counts are CHANNEL_SEGMENTS and SEGMENT_FLITS rounded up to powers of two, and a segment goes to place ``seq`` modulo the place count. The receiver (``lnc_axis_ni_recv``) parses packets, writes the buffer and keeps the channel state. It picks the next segment and hands it to the delivery unit (``lnc_axis_ni_deliver``), which reads the segment's units from the buffer and serializes them into beats toward the tile crossing.
+The receiver keeps, for every channel number, the key of the sending channel (source tile, epoch and generation), the next sequence number to deliver, a bit per buffer place, and the running total of freed segments. Segments are written into one buffer (``lnc_ram_1r1w``) with a region per channel, a place per segment and a word per unit. The place and unit counts are CHANNEL_SEGMENTS and SEGMENT_FLITS rounded up to powers of two, and a segment goes to place ``seq`` modulo the place count. The receiver (``lnc_axis_ni_recv``) parses packets, writes the buffer and keeps the channel state. It picks the next segment and hands it to the delivery unit (``lnc_axis_ni_deliver``). The delivery unit reads the segment's units from the buffer into a queue of four units, which also carries each unit's channel, source and marks, and serializes the queue into beats toward the tile crossing. The buffer place is freed when its last unit has been read, so the next segment is picked and read while the queue still holds beats of the one before, and beats of consecutive segments follow each other without a gap.
 
 * A segment or sync whose key differs from the stored one resets the channel to the new key, with sequence number 0 and total 0. A message that was partly delivered is ended with the added beat below.
 * A segment whose sequence number lies outside the window of CHANNEL_SEGMENTS from the next number to deliver, or whose place is taken, is dropped and counted nowhere, because only a stale packet can be there.
-* Segments are delivered in sequence order, one whole segment at a time, with round-robin between channels that have their next segment. A freed segment adds one to the running total and asks for a credit packet. Requests of one channel are merged until the packet is sent.
+* Segments are delivered in sequence order, one whole segment at a time, with round-robin between channels that have their next segment. A freed segment (one whose units have all been read) adds one to the running total and asks for a credit packet. Requests of one channel are merged until the packet is sent.
 * A sync asks for a credit packet and raises the known end of the channel to its ``seq`` when that lies within the window.
-* While the next segment is missing and a later one has arrived or is known from a sync, a timer counts mesh cycles. When it reaches the drain bound, the segment is skipped, its credit is returned, and CNT_TIMEOUT and the NI_TIMEOUT interrupt count it. The timer then starts again for the next missing segment.
+* While the next segment is missing and a later one has arrived or is known from a sync, a timer counts mesh cycles. When it reaches the receive timeout (STREAM_TIMEOUT, or the drain bound while STREAM_TIMEOUT is 0), the segment is skipped, its credit is returned, and CNT_TIMEOUT and the NI_TIMEOUT interrupt count it. The timer then starts again for the next missing segment.
 * The last beat of a message that lost a segment carries TUSER. If a segment that starts a message is delivered while the previous message has not ended, the receiver first delivers an added beat with TKEEP zero, TDATA zero, and TLAST and TUSER set.
+* When the skipped segment is the last one known and the segment or sync that made it known said that it ended a message, the receiver delivers the added beat at once, with no later message needed. A channel that goes quiet after losing the segment with TLAST therefore has its message ended within NI_TIMEOUT + B_DRAIN + the receive timeout mesh cycles after the segment was sent: the sender's sync leaves after NI_TIMEOUT, reaches the receiver within B_DRAIN, and the receiver skips the segment one receive timeout later. A lost sync is repeated after another NI_TIMEOUT.
 * While the tile side is in reset, delivered beats are dropped, and afterwards the beats of every channel are dropped until a segment that starts a message.
 
 Mesh reset
@@ -193,6 +194,28 @@ Bits   Field        Access  Reset          Description
 
 A write of 0 or of a value above SEGMENT_FLITS completes with PSLVERR and changes nothing. A new value applies to segments opened after the write.
 
+**STREAM_CREDITS** (0x034, reset CHANNEL_SEGMENTS)
+
+=====  ========  ======  ================  =====================================================
+Bits   Field     Access  Reset             Description
+=====  ========  ======  ================  =====================================================
+31:5   reserved  RO      0
+4:0    CREDITS   RW      CHANNEL_SEGMENTS  segments each sending channel may have unanswered
+=====  ========  ======  ================  =====================================================
+
+A write of 0 or of a value above CHANNEL_SEGMENTS completes with PSLVERR and changes nothing. The value applies to every sending channel of the tile from the next segment it sends. A channel that has more segments out than a lowered value sends nothing until enough credits have returned. Change it between messages if you need each message to see one value.
+
+**STREAM_TIMEOUT** (0x038, reset 0x0000_0000)
+
+=====  ========  ======  =====  ==============================================================
+Bits   Field     Access  Reset  Description
+=====  ========  ======  =====  ==============================================================
+31:16  reserved  RO      0
+15:0   TIMEOUT   RW      0      mesh cycles a receiving channel waits for a missing segment
+=====  ========  ======  =====  ==============================================================
+
+A TIMEOUT of 0 selects the drain bound, which follows ROUTE_CFG. A new value applies within two mesh cycles of the write, also to a timer that is already running. A value below the drain bound makes the receiver skip segments that are late but not lost, and such a segment is then dropped when it arrives.
+
 **STREAM_STATUS0 to STREAM_STATUS15** (0x200 + 4c for channel c, reads 0 for c at or above STREAM_CHANNELS)
 
 =====  ===========  ======  ================  ==========================================================
@@ -201,7 +224,7 @@ Bits   Field        Access  Reset             Description
 31:24  RECV_SEQ     RO      0                 receiver: next sequence number to deliver
 23:16  SEND_SEQ     RO      0                 sender: next sequence number to send
 15:13  reserved     RO      0
-12:8   CREDITS      RO      CHANNEL_SEGMENTS  sender: credits held
+12:8   CREDITS      RO      CHANNEL_SEGMENTS  sender: credits held, STREAM_CREDITS less the segments out
 7:2    reserved     RO      0
 1      GAP          RO      0                 receiver: the next segment is missing and its timer runs
 0      UNREACHABLE  RO      0                 sender: the channel's destination is marked unreachable
@@ -237,6 +260,6 @@ Limits
 * Sequence numbers, totals and generations wrap (8, 8 and 4 bits). A channel that changes its TDEST sixteen times and comes back to a receiver within one drain bound can meet a stale sync there. A segment that stays in the network longer than the drain bound, after 256 later segments of its channel, can be taken as new.
 * A whole message inside a skipped segment leaves no mark on ``m_axis``. It is seen only in CNT_TIMEOUT.
 * Trailing segments lost together are skipped one drain bound apart.
-* The receiver spends about four mesh cycles between two segments. One channel between neighbors carries one beat per tile cycle with messages of a few hundred beats, and about 0.8 beats per tile cycle with messages of 1 to 23 beats at 256 bits.
+* One channel between neighbors carries 1.00 beats per tile cycle with messages of 200 to 222 beats at 256 bits (``axis_throughput_long``), 0.999 with 64-beat messages (``top_axis_perf``) and 0.96 to 0.98 with messages of 1 to 23 beats (``axis_throughput`` on two message shapes). Short messages are limited by the credit loop, because their segments are short.
 * A segment is sent only when it is closed, so a source that stops in the middle of a message delays its last beats by 16 mesh cycles.
 * Because segments are whole before their head is injected, a tile reset never leaves a partly injected stream packet, and the poisoned tail of *Interface* is not needed in the stream build.

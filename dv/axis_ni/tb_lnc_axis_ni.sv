@@ -22,6 +22,8 @@ module tb_lnc_axis_ni;
   localparam logic [11:0] ADDR_ROUTE_CFG = 12'h010;
   localparam logic [11:0] ADDR_NI_TIMEOUT = 12'h020;
   localparam logic [11:0] ADDR_STREAM_CFG = 12'h030;
+  localparam logic [11:0] ADDR_STREAM_CREDITS = 12'h034;
+  localparam logic [11:0] ADDR_STREAM_TIMEOUT = 12'h038;
   localparam logic [11:0] ADDR_DECERR_COUNT = 12'h114;
   localparam logic [11:0] ADDR_TIMEOUT_COUNT = 12'h11C;
   localparam logic [11:0] ADDR_STREAM_STATUS = 12'h200;
@@ -50,6 +52,14 @@ module tb_lnc_axis_ni;
   int valid_percent = 100;
   bit loss_allowed = 0;
   bit lose_last = 0;
+  bit lose_final = 0;
+  int recv_timeout = 0;
+  longint lost_at = -1;
+  longint closed_at = -1;
+  longint gap_start = -1;
+  longint gap_length = -1;
+  int credit_limit = 0;
+  int credit_peak = 0;
   logic [NT-1:0] fuse_tile_dead = '0;
   bit failed = 0;
 
@@ -94,6 +104,7 @@ module tb_lnc_axis_ni;
   longint tile_cycle[NT];
   int beats_at[NT];
   int user_marks = 0;
+  int ends_seen = 0;
   int added_beats = 0;
   bit sending_done[NT];
 
@@ -312,6 +323,7 @@ module tb_lnc_axis_ni;
     // Added end of a message
     if (m_axis_tkeep[r] == '0 && m_axis_tlast[r]) begin
       added_beats++;
+      closed_at = mesh_cycle;
       if (!m_axis_tuser[r] || expect_beat[r][src][ch] == 0 || !loss_allowed) begin
         $display(
             "FAIL %s: cycle %0d tile %0d src %0d ch %0d unexpected end beat at msg %0d beat %0d",
@@ -413,8 +425,9 @@ module tb_lnc_axis_ni;
             u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.sync_ready) begin
           syncs_sent[y*MESH_X+x]++;
         end
-        if (u_mesh.g_row[y].g_column[x].u_tile.u_core.router_events.probe.decerr_notice) begin
-          $display("[%0d] router %0d: sent a DECERR notice", mesh_cycle, y * MESH_X + x);
+        if (u_mesh.g_row[y].g_column[x].u_tile.u_core.router_events.probe.decerr_notice != '0) begin
+          $display("[%0d] router %0d: sent %0d DECERR notices", mesh_cycle, y * MESH_X + x,
+                   u_mesh.g_row[y].g_column[x].u_tile.u_core.router_events.probe.decerr_notice);
         end
         if (u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_recv.skip != '0) begin
           $display("[%0d] tile %0d: skipped a segment, channels %b", mesh_cycle, y * MESH_X + x,
@@ -514,8 +527,11 @@ module tb_lnc_axis_ni;
     end
   endtask
 
+  // Credits return after the last beat has left the receiver, so give the
+  // last credit packets time to arrive before the check.
   task automatic check_credits_home();
     logic [31:0] value;
+    repeat (100) @(posedge clk_mesh);
     for (int t = 0; t < NT; t++) begin
       for (int c = 0; c < CHANNELS; c++) begin
         apb_read(t, ADDR_STREAM_STATUS + 12'(4 * c), value);
@@ -534,7 +550,10 @@ module tb_lnc_axis_ni;
     forever begin
       @(posedge clk_mesh);
       if (r == 3 && u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_data_ok &&
-          (lose_last ? (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.last &&
+          (lose_final ? (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.last &&
+                         !u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.first &&
+                         ends_seen == plan_msgs[0][2] - 1) :
+           lose_last ? (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.last &&
                         !u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.first &&
                         u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.seq >=
                         8'(seq)) :
@@ -542,6 +561,7 @@ module tb_lnc_axis_ni;
           u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_ch == 2'd2) begin
         @(negedge clk_mesh);
         force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_poison = 1'b1;
+        lost_at = mesh_cycle;
         $display("[%0d] poisoning segment %0d of channel 2 at tile 3", mesh_cycle,
                  u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_seq);
         wait (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.parse == 3'd0);
@@ -549,8 +569,46 @@ module tb_lnc_axis_ni;
         release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_poison;
         break;
       end
+      if (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_data_ok &&
+          u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.last &&
+          u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_ch == 2'd2) begin
+        ends_seen++;
+      end
     end
   endtask
+
+  // Time the gap of channel 2 at tile 3, from its start to the skip
+  always @(posedge clk_mesh) begin
+    if (!u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.gap[2]) begin
+      gap_start = -1;
+    end else if (gap_start < 0) begin
+      gap_start = mesh_cycle;
+    end
+    if (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.skip[2] && gap_length < 0) begin
+      gap_length = mesh_cycle - gap_start;
+    end
+  end
+
+  // Track the segments tile 0 has out against its credit register
+  always @(posedge clk_mesh) begin
+    if (credit_limit > 0) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        int out;
+        out = int'(8'(u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.seq[c] -
+                      u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.acked[c]));
+        if (u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.open &&
+            u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.open_ch == 2'(c)) begin
+          out--;
+        end
+        if (out > credit_peak) credit_peak = out;
+        if (out > credit_limit) begin
+          $display("FAIL %s: cycle %0d tile 0 channel %0d has %0d segments out with %0d credits",
+                   name, mesh_cycle, c, out, credit_limit);
+          failed = 1;
+        end
+      end
+    end
+  end
 
   initial begin
     longint start_cycle;
@@ -560,7 +618,9 @@ module tb_lnc_axis_ni;
     if (!$value$plusargs("shape=%d", seed)) seed = int'($urandom_range(1 << 20));
     void'($value$plusargs("messages=%d", messages));
     void'($value$plusargs("min_length=%d", min_length));
-    lose_last = $test$plusargs("lose_last");
+    lose_last  = $test$plusargs("lose_last");
+    lose_final = $test$plusargs("lose_final");
+    void'($value$plusargs("recv_timeout=%d", recv_timeout));
     s_axis_tvalid = '0;
     m_axis_tready = '0;
     for (int t = 0; t < NT; t++) begin
@@ -629,6 +689,9 @@ module tb_lnc_axis_ni;
       "lost_segment": begin
         loss_allowed = 1;
         setup_registers(256);
+        for (int t = 0; t < NT; t++) begin
+          apb_write(t, ADDR_STREAM_TIMEOUT, 32'(recv_timeout));
+        end
         fork
           lose_segment(3, 5);
         join_none
@@ -649,6 +712,31 @@ module tb_lnc_axis_ni;
         end
         check_channel_counters(3, 2, 1);
         check_credits_home();
+
+        // A message whose last segment was lost ends with no later message
+        if (lose_final) begin
+          int bound;
+          int timeout;
+          timeout = (recv_timeout != 0) ? recv_timeout :
+              int'(u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.drain_bound);
+          bound = 256 + int'(u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.drain_bound) + timeout;
+          $display(
+              "%s: segment lost at cycle %0d, message ended at %0d, gap of %0d cycles, bound %0d",
+              name, lost_at, closed_at, gap_length, bound);
+          if (lost_at < 0 || closed_at < lost_at || added_beats != 1) begin
+            $display("FAIL %s: the final message was not ended by an added beat", name);
+            failed = 1;
+          end else if (closed_at - lost_at > longint'(bound)) begin
+            $display("FAIL %s: the final message ended %0d cycles after the loss, bound %0d", name,
+                     closed_at - lost_at, bound);
+            failed = 1;
+          end
+          if (gap_length < timeout || gap_length > timeout + 2) begin
+            $display("FAIL %s: the gap lasted %0d cycles, receive timeout %0d", name, gap_length,
+                     timeout);
+            failed = 1;
+          end
+        end
       end
       "lost_credit": begin
         setup_registers(128);
@@ -744,6 +832,38 @@ module tb_lnc_axis_ni;
           $display("FAIL %s: STREAM_CFG reads %0d after writing 1", name, value);
           failed = 1;
         end
+
+        // Check the credit and receive timeout registers
+        apb_read(0, ADDR_STREAM_CREDITS, value);
+        if (value != 32'd4) begin
+          $display("FAIL %s: STREAM_CREDITS reset %0d, expected 4", name, value);
+          failed = 1;
+        end
+        apb_read(0, ADDR_STREAM_TIMEOUT, value);
+        if (value != 32'd0) begin
+          $display("FAIL %s: STREAM_TIMEOUT reset %0d, expected 0", name, value);
+          failed = 1;
+        end
+        for (int v = 0; v < 3; v++) begin
+          logic [31:0] wdata;
+          bit error;
+          wdata = (v == 0) ? 32'd0 : (v == 1) ? 32'd5 : 32'h0000_0020;
+          apb_access(0, 1'b1, ADDR_STREAM_CREDITS, wdata, value, error);
+          apb_read(0, ADDR_STREAM_CREDITS, value);
+          $display("%s: STREAM_CREDITS write %h: PSLVERR %0d, reads %0d", name, wdata, error,
+                   value);
+          if (!error || value != 32'd4) begin
+            $display("FAIL %s: STREAM_CREDITS write %h not refused", name, wdata);
+            failed = 1;
+          end
+        end
+        apb_write(0, ADDR_STREAM_TIMEOUT, 32'hFFFF_1234);
+        apb_read(0, ADDR_STREAM_TIMEOUT, value);
+        if (value != 32'h0000_1234) begin
+          $display("FAIL %s: STREAM_TIMEOUT reads %h after writing FFFF1234", name, value);
+          failed = 1;
+        end
+        apb_write(0, ADDR_STREAM_TIMEOUT, 32'd0);
         for (int c = 0; c < 16; c++) begin
           apb_read(1, ADDR_STREAM_STATUS + 12'(4 * c), value);
           if (value != ((c < CHANNELS) ? 32'h0000_0400 : 32'h0)) begin
@@ -752,10 +872,12 @@ module tb_lnc_axis_ni;
           end
         end
 
-        // Run traffic with one-unit segments from tile 0
+        // Run traffic with one-unit segments and one credit from tile 0
         setup_registers(4096);
         apb_write(0, ADDR_STREAM_CFG, 32'd1);
+        apb_write(0, ADDR_STREAM_CREDITS, 32'd1);
         apb_write(0, ADDR_CNT_THRESHOLD, 32'd5);
+        credit_limit = 1;
         for (int t = 0; t < NT; t++) begin
           automatic int tt = t;
           fork
@@ -764,6 +886,33 @@ module tb_lnc_axis_ni;
         end
         wait_delivered(watchdog - 1000);
         repeat (500) @(posedge clk_mesh);
+        apb_read(0, ADDR_STREAM_STATUS, value);
+        $display("%s: tile 0 had at most %0d segments out with 1 credit, STREAM_STATUS0 %h", name,
+                 credit_peak, value);
+        if (credit_peak != 1 || value[12:8] != 5'd1) begin
+          $display("FAIL %s: tile 0 peak %0d segments out, %0d credits held, expected 1 and 1",
+                   name, credit_peak, value[12:8]);
+          failed = 1;
+        end
+
+        // Raise the credits between messages and send again from tile 0
+        apb_write(0, ADDR_STREAM_CREDITS, 32'd3);
+        credit_limit = 3;
+        credit_peak  = 0;
+        for (int c = 0; c < CHANNELS; c++) begin
+          plan_msgs[0][c] += messages;
+        end
+        send_tile(0);
+        wait_delivered(watchdog - 1000);
+        repeat (500) @(posedge clk_mesh);
+        $display("%s: tile 0 had at most %0d segments out with 3 credits", name, credit_peak);
+        if (credit_peak < 2 || credit_peak > 3) begin
+          $display("FAIL %s: tile 0 peak %0d segments out with 3 credits", name, credit_peak);
+          failed = 1;
+        end
+        apb_write(0, ADDR_STREAM_CREDITS, 32'd4);
+        credit_limit = 4;
+        repeat (100) @(posedge clk_mesh);
         apb_read(1, ADDR_STREAM_STATUS, value);
         $display("%s: STREAM_STATUS0 of tile 1 after traffic %h", name, value);
         if (value[12:8] != 5'd4 || value[31:24] == 8'd0 || value[23:16] == 8'd0) begin

@@ -14,3 +14,5 @@ $(call regression_test,axis_decerr_detour,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axi
 $(call ci_test,axis_registers,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=registers +messages=8)
 $(call regression_test,axis_throughput,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=throughput +messages=100)
 $(call regression_test,axis_throughput_long,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=throughput +messages=20 +min_length=200 +name=axis_throughput_long)
+$(call ci_test,axis_lost_final,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_segment +lose_final +min_length=13 +messages=6 +name=axis_lost_final,2)
+$(call ci_test,axis_lost_final_timeout,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_segment +lose_final +min_length=13 +messages=6 +recv_timeout=150 +name=axis_lost_final_timeout)

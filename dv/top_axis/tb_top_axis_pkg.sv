@@ -22,6 +22,8 @@ package tb_top_axis_pkg;
   localparam bit [11:0] REG_TILE_INFO = 12'h004;
   localparam bit [11:0] REG_ROUTE_CFG = 12'h010;
   localparam bit [11:0] REG_NI_TIMEOUT = 12'h020;
+  localparam bit [11:0] REG_STREAM_CREDITS = 12'h034;
+  localparam bit [11:0] REG_STREAM_TIMEOUT = 12'h038;
   localparam bit [11:0] REG_FAULT_MAP = 12'h040;
   localparam bit [11:0] REG_FAULT_SET = 12'h044;
   localparam bit [11:0] REG_CNT_LINK_DEATH = 12'h110;

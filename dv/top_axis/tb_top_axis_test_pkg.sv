@@ -22,6 +22,8 @@ package tb_top_axis_test_pkg;
         "credit_stall": credit_stall();
         "credit_loss": credit_loss();
         "segment_loss": segment_loss();
+        "quiet_loss": quiet_loss();
+        "credit_limit": credit_limit();
         "dest_cut": dest_cut();
         "mesh_reset": mesh_reset();
         "tile_reset": tile_reset();
@@ -263,6 +265,161 @@ package tb_top_axis_test_pkg;
                  env.scoreboard.delivered_marked,
                  env.scoreboard.end_beats_added
                  ));
+    endtask
+
+    // The segment with the last beat of a channel's final message is lost
+    // The receiver ends the message with an added beat once it skips the
+    // segment, with no later message on the channel.
+    task automatic quiet_loss();
+      stream_msg burst[$];
+      stream_msg last_message;
+      bit timed_out;
+      bit [31:0] value;
+      bit [31:0] status;
+      longint cut_at;
+      longint gap_at = -1;
+      longint skip_at = -1;
+      longint closed_at = -1;
+      int unsigned timeout = 300;
+      int unsigned bound;
+      env.shape(0, 100, 0);
+      if (top_config::short_bounds) env.short_bounds(SYNC_TIMEOUT);
+      else for (int t = 0; t < NT; t++) env.write_reg(t, REG_NI_TIMEOUT, SYNC_TIMEOUT);
+      env.write_reg(FAULT_TARGET, REG_STREAM_TIMEOUT, timeout);
+      env.read_reg(FAULT_TARGET, REG_STREAM_TIMEOUT, value);
+      if (value != timeout)
+        env.fail($sformatf("STREAM_TIMEOUT reads %0d after writing %0d", value, timeout));
+      bound = SYNC_TIMEOUT + timeout +
+          drain_bound(top_config::short_bounds ? SHORT_ROUTE_CFG : ROUTE_CFG_RESET);
+
+      // Arm at the target's west port for the last segment of the last message
+      for (int i = 0; i < 4; i++)
+        burst.push_back(env.send(FAULT_SOURCE, FAULT_TARGET, 2, $urandom_range(1, 30), 10));
+      last_message = env.send(FAULT_SOURCE, FAULT_TARGET, 2, 20, 10);
+      link_force::arm(FAULT_TARGET, WEST, lnc_pkg::MSG_STREAM_DATA, FAULT_SOURCE, 1, -1, 5);
+      env.wait_delivered(burst, 5000, timed_out);
+      if (timed_out) env.fail("burst not delivered");
+      env.wait_mesh(300);
+      if (!link_force::cut[FAULT_TARGET][WEST]) begin
+        env.fail("the last segment never crossed the link");
+        return;
+      end
+      cut_at = link_force::cut_cycle[FAULT_TARGET][WEST];
+      env.scoreboard.allow_loss(FAULT_SOURCE, FAULT_TARGET);
+      env.note($sformatf("message before the loss delivered %0d of 20 beats", last_message.position
+               ));
+
+      // Watch the gap and the end of the message
+      while (!last_message.done && tb_clock::mesh_cycle < cut_at + bound + 2000) begin
+        env.stream_status(FAULT_TARGET, 2, status);
+        if (status[1] && gap_at < 0) gap_at = tb_clock::mesh_cycle;
+        if (!status[1] && gap_at >= 0 && skip_at < 0) skip_at = tb_clock::mesh_cycle;
+      end
+      closed_at = tb_clock::mesh_cycle;
+      env.note($sformatf(
+               "gap seen at %0d, skip at %0d, message ended %0d cycles after the loss, bound %0d",
+               gap_at - cut_at,
+               skip_at - cut_at,
+               closed_at - cut_at,
+               bound
+               ));
+      if (!last_message.done || !last_message.marked)
+        env.fail("the message that lost its last segment was not ended with TUSER");
+      else if (closed_at - cut_at > bound)
+        env.fail($sformatf(
+                 "the message ended %0d cycles after the loss, bound %0d", closed_at - cut_at, bound
+                 ));
+      if (gap_at < 0 || skip_at < 0 || skip_at - gap_at < timeout - 64 ||
+          skip_at - gap_at > timeout + 64)
+        env.fail($sformatf(
+                 "the gap lasted %0d cycles, STREAM_TIMEOUT %0d", skip_at - gap_at, timeout));
+      env.read_reg(FAULT_TARGET, REG_CNT_TIMEOUT, value);
+      if (value != 1) env.fail($sformatf("receiver CNT_TIMEOUT %0d, expected 1", value));
+      env.wait_mesh(500);
+      env.stream_status(FAULT_SOURCE, 2, status);
+      if (status[12:8] != CHANNEL_SEGMENTS)
+        env.fail(
+            $sformatf(
+            "source holds %0d credits after the skip, expected %0d", status[12:8], CHANNEL_SEGMENTS
+            ));
+      env.drain(20000);
+      if (env.scoreboard.delivered_marked != 1 || env.scoreboard.end_beats_added != 1)
+        env.fail($sformatf(
+                 "%0d messages marked with %0d end beats added, expected 1 and 1",
+                 env.scoreboard.delivered_marked,
+                 env.scoreboard.end_beats_added
+                 ));
+    endtask
+
+    // Fill a stalled receiver at a credit count and return the segments held
+    task automatic fill_stalled(int credits, output int held, output bit [31:0] status);
+      stream_msg burst[$];
+      bit [31:0] target_status;
+      longint unsigned taken_before;
+      bit timed_out;
+      env.write_reg(FAULT_SOURCE, REG_STREAM_CREDITS, credits);
+      env.sinks[FAULT_TARGET].stall = 1;
+      for (int i = 0; i < 12; i++) burst.push_back(env.send(FAULT_SOURCE, FAULT_TARGET, 1, 20, 0));
+      do begin
+        taken_before = env.sources[FAULT_SOURCE].beats_taken;
+        env.wait_mesh(1000);
+      end while (env.sources[FAULT_SOURCE].beats_taken != taken_before);
+      env.stream_status(FAULT_SOURCE, 1, status);
+      env.stream_status(FAULT_TARGET, 1, target_status);
+      held = int'(8'(status[23:16] - target_status[31:24]));
+      env.note($sformatf(
+               "%0d credits: source STREAM_STATUS1 %h, target %h, %0d segments past the reader",
+               credits,
+               status,
+               target_status,
+               held
+               ));
+      env.sinks[FAULT_TARGET].stall = 0;
+      env.wait_delivered(burst, 20000, timed_out);
+      if (timed_out) env.fail($sformatf("burst at %0d credits not delivered", credits));
+      env.wait_mesh(300);
+    endtask
+
+    // The credit register limits the segments a channel has out
+    // The count changes between messages. With the receiver stalled, the
+    // segments past its reader are those sent and one open at the source.
+    task automatic credit_limit();
+      int held;
+      bit [31:0] status;
+      bit [31:0] value;
+      bit error;
+      bit aborted;
+      env.shape(0, 100, 0);
+      env.read_reg(FAULT_SOURCE, REG_STREAM_CREDITS, value);
+      if (value != CHANNEL_SEGMENTS)
+        env.fail($sformatf("STREAM_CREDITS reset %0d, expected %0d", value, CHANNEL_SEGMENTS));
+      env.apbs[FAULT_SOURCE].access(1, REG_STREAM_CREDITS, CHANNEL_SEGMENTS + 1, value, error,
+                                    aborted);
+      if (!error) env.fail("STREAM_CREDITS took a value above CHANNEL_SEGMENTS");
+      env.excluded_source[FAULT_SOURCE] = 1;
+      env.excluded_target[FAULT_TARGET] = 1;
+
+      fill_stalled(1, held, status);
+      if (status[12:8] != 0) env.fail($sformatf("%0d credits held while stalled", status[12:8]));
+      if (held < 1 || held > 2)
+        env.fail($sformatf("%0d segments past the reader with 1 credit, expected 1 or 2", held));
+      env.stream_status(FAULT_SOURCE, 1, status);
+      if (status[12:8] != 1)
+        env.fail($sformatf("%0d credits held after the burst, expected 1", status[12:8]));
+
+      fill_stalled(3, held, status);
+      if (held < 3 || held > 4)
+        env.fail($sformatf("%0d segments past the reader with 3 credits, expected 3 or 4", held));
+      env.stream_status(FAULT_SOURCE, 1, status);
+      if (status[12:8] != 3)
+        env.fail($sformatf("%0d credits held after the burst, expected 3", status[12:8]));
+
+      fill_stalled(CHANNEL_SEGMENTS, held, status);
+      if (held < CHANNEL_SEGMENTS || held > CHANNEL_SEGMENTS + 1)
+        env.fail($sformatf("%0d segments past the reader with %0d credits", held, CHANNEL_SEGMENTS
+                 ));
+      env.drain(20000);
+      env.check_counter_all(REG_CNT_TIMEOUT, "CNT_TIMEOUT", 0);
     endtask
 
     // A receiving tile loses its four links while traffic flows

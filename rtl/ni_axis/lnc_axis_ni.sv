@@ -25,6 +25,8 @@ module lnc_axis_ni #(
     input logic                           tile_dead,
     input lnc_pkg::mesh_cfg_t             cfg,
     input logic               [LEN_W-1:0] segment_len,
+    input logic               [LEN_W-1:0] credit_limit,
+    input logic               [     15:0] recv_timeout,
 
     // AXI4-Stream slave, data the tile sends
     input  logic [DATA_W-1:0] s_axis_tdata,
@@ -181,6 +183,8 @@ module lnc_axis_ni #(
       .tile_dead         (tile_dead),
       .tile_up           (tile_up),
       .segment_len       (segment_len),
+      .credit_limit      (credit_limit),
+      .recv_timeout      (recv_timeout),
       .send_valid        (mesh_in_valid),
       .send_ready        (mesh_in_ready),
       .send_beat         (mesh_in_beat),

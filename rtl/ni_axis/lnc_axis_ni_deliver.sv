@@ -28,7 +28,7 @@ module lnc_axis_ni_deliver #(
     output logic            [  CH_W-1:0] channel,
     input  logic                         channel_discard,
 
-    // Segment finished
+    // Segment read out of the buffer
     output logic              delivered,
     output logic [SLOT_W-1:0] delivered_slot,
     output logic              delivered_last,
@@ -58,46 +58,99 @@ module lnc_axis_ni_deliver #(
     DELIVER_END
   } deliver_e;
 
+  // Unit on its way to the tile crossing
+  typedef struct packed {
+    logic              added;
+    logic              unit_last;
+    logic              msg_last;
+    logic              lost;
+    logic              drop;
+    logic [CH_W-1:0]   channel;
+    lnc_pkg::coord_t   src;
+    logic [UNIT_W-1:0] data;
+  } entry_t;
+
+  localparam int ENTRY_W = $bits(entry_t);
+
   deliver_e deliver;
   logic [LEN_W-1:0] d_units;
   logic [LEN_W-1:0] d_issued;
   logic d_lost;
   lnc_pkg::coord_t d_src;
+  logic room;
   logic rd_pending;
-  logic rd_last_pending;
+  entry_t rd_entry;
+  entry_t end_entry;
+  logic end_push;
   logic q_in_valid;
   logic q_in_ready;
+  entry_t q_in;
   logic q_valid;
   logic q_ready;
-  logic [UNIT_W:0] q_data;
+  logic [ENTRY_W-1:0] q_data;
+  entry_t head;
   logic [QUEUE_COUNT_W-1:0] q_count;
+  logic [QUEUE_COUNT_W-1:0] stale;
+  logic q_push;
+  logic q_pop;
   logic [BEAT_W-1:0] beat_index;
   logic [BEAT_W-1:0] unit_beats;
   logic beat_fire;
   logic unit_done;
-  logic end_fire;
 
   assign busy = (deliver != DELIVER_IDLE);
 
   // Read the segment's units
-  assign rd_en = (deliver == DELIVER_RUN) && (d_issued < d_units) &&
-      (int'(q_count) + int'(rd_pending) < QUEUE_DEPTH - 1);
+  // The reader runs ahead of the beats, so the next segment is picked and read
+  // while the queue still holds beats of this one.
+  assign room = (int'(q_count) + int'(rd_pending) < QUEUE_DEPTH);
+  assign rd_en = (deliver == DELIVER_RUN) && (d_issued < d_units) && room;
   assign rd_unit = d_issued;
+  assign delivered = rd_en && (d_issued + LEN_W'(1) == d_units);
+  assign end_push = (deliver == DELIVER_END) && room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_pending <= 1'b0;
-      rd_last_pending <= 1'b0;
+      rd_entry   <= '0;
     end else begin
       rd_pending <= rd_en;
-      rd_last_pending <= rd_en && (d_issued + LEN_W'(1) == d_units);
+      if (rd_en) begin
+        rd_entry.added <= 1'b0;
+        rd_entry.unit_last <= (d_issued + LEN_W'(1) == d_units);
+        rd_entry.msg_last <= delivered_last;
+        rd_entry.lost <= d_lost;
+        rd_entry.drop <= delivered_drop || !tile_up;
+        rd_entry.channel <= channel;
+        rd_entry.src <= d_src;
+      end
     end
   end
 
-  assign q_in_valid = rd_pending;
+  // Added end beat
+  always_comb begin
+    end_entry = '0;
+    end_entry.added = 1'b1;
+    end_entry.unit_last = 1'b1;
+    end_entry.msg_last = 1'b1;
+    end_entry.lost = 1'b1;
+    end_entry.drop = !tile_up || channel_discard;
+    end_entry.channel = channel;
+    end_entry.src = d_src;
+  end
+
+  always_comb begin
+    q_in = end_entry;
+    if (rd_pending) begin
+      q_in = rd_entry;
+      q_in.data = rd_data;
+    end
+  end
+
+  assign q_in_valid = rd_pending || end_push;
 
   lnc_axi_ni_fifo #(
-      .WIDTH   (UNIT_W + 1),
+      .WIDTH   (ENTRY_W),
       .DEPTH   (QUEUE_DEPTH),
       .RESERVED(1'b1)
   ) u_queue (
@@ -106,18 +159,33 @@ module lnc_axis_ni_deliver #(
       .flush    (1'b0),
       .in_valid (q_in_valid),
       .in_ready (q_in_ready),
-      .in_data  ({rd_last_pending, rd_data}),
+      .in_data  (q_in),
       .out_valid(q_valid),
       .out_ready(q_ready),
       .out_data (q_data),
       .count    (q_count)
   );
 
+  assign head   = entry_t'(q_data);
+  assign q_push = q_in_valid && q_in_ready;
+  assign q_pop  = q_valid && q_ready;
+
+  // Drop what the queue held when the tile side went down
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale <= '0;
+    end else if (!tile_up) begin
+      stale <= q_count + QUEUE_COUNT_W'(q_push) - QUEUE_COUNT_W'(q_pop);
+    end else if (q_pop && stale != '0) begin
+      stale <= stale - QUEUE_COUNT_W'(1);
+    end
+  end
+
   // Serialize beats
   always_comb begin
     logic [7:0] count;
-    count = q_data[BEATS_LSB+:8];
-    if (count == '0) begin
+    count = head.data[BEATS_LSB+:8];
+    if (head.added || count == '0) begin
       unit_beats = BEAT_W'(1);
     end else if (count > 8'(G)) begin
       unit_beats = BEAT_W'(G);
@@ -130,29 +198,35 @@ module lnc_axis_ni_deliver #(
     out_beat  = '0;
     out_valid = 1'b0;
     beat_fire = 1'b0;
-    end_fire  = 1'b0;
-    if (deliver == DELIVER_END) begin
-      out_beat.last = 1'b1;
-      out_beat.user = 1'b1;
-      out_beat.dest = d_src;
-      out_beat.id = TID_W'(channel);
-      out_valid = tile_up && !channel_discard;
-      end_fire = !out_valid || out_ready;
-    end else if (deliver == DELIVER_RUN && q_valid) begin
-      out_beat.data = q_data[CHUNK_W*(int'(beat_index)+1)+:DATA_W];
-      out_beat.keep = q_data[KEEP_W*int'(beat_index)+:KEEP_W];
-      out_beat.last = q_data[UNIT_W] && (beat_index + BEAT_W'(1) == unit_beats) && delivered_last;
-      out_beat.user = out_beat.last && d_lost;
-      out_beat.dest = d_src;
-      out_beat.id = TID_W'(channel);
-      out_valid = tile_up && !delivered_drop;
+    if (q_valid) begin
+      out_beat.dest = head.src;
+      out_beat.id   = TID_W'(head.channel);
+      if (head.added) begin
+        out_beat.last = 1'b1;
+        out_beat.user = 1'b1;
+      end else begin
+        out_beat.data = head.data[CHUNK_W*(int'(beat_index)+1)+:DATA_W];
+        out_beat.keep = head.data[KEEP_W*int'(beat_index)+:KEEP_W];
+        out_beat.last = head.unit_last && head.msg_last && (beat_index + BEAT_W'(1) == unit_beats);
+        out_beat.user = out_beat.last && head.lost;
+      end
+      out_valid = tile_up && !head.drop && (stale == '0);
       beat_fire = !out_valid || out_ready;
     end
   end
 
   assign unit_done = beat_fire && (beat_index + BEAT_W'(1) == unit_beats);
   assign q_ready   = unit_done;
-  assign delivered = unit_done && q_data[UNIT_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_index <= '0;
+    end else if (unit_done) begin
+      beat_index <= '0;
+    end else if (beat_fire) begin
+      beat_index <= beat_index + BEAT_W'(1);
+    end
+  end
 
   // Step through the segment
   always_ff @(posedge clk) begin
@@ -166,7 +240,6 @@ module lnc_axis_ni_deliver #(
       d_lost <= 1'b0;
       delivered_drop <= 1'b0;
       d_src <= '0;
-      beat_index <= '0;
     end else begin
       case (deliver)
         DELIVER_IDLE: begin
@@ -183,12 +256,11 @@ module lnc_axis_ni_deliver #(
               delivered_last <= start_last;
               d_lost <= start_lost;
               delivered_drop <= start_drop;
-              beat_index <= '0;
             end
           end
         end
         DELIVER_END: begin
-          if (end_fire) begin
+          if (end_push) begin
             deliver <= DELIVER_IDLE;
           end
         end
@@ -198,11 +270,6 @@ module lnc_axis_ni_deliver #(
           end
           if (rd_en) begin
             d_issued <= d_issued + LEN_W'(1);
-          end
-          if (unit_done) begin
-            beat_index <= '0;
-          end else if (beat_fire) begin
-            beat_index <= beat_index + BEAT_W'(1);
           end
           if (delivered) begin
             deliver <= DELIVER_IDLE;

@@ -8,6 +8,8 @@ bind lnc_axis_ni_deliver lnc_axis_ni_deliver_chk u_deliver_chk (
     .busy      (busy),
     .q_in_valid(q_in_valid),
     .q_in_ready(q_in_ready),
+    .rd_pending(rd_pending),
+    .end_push  (end_push),
     .out_valid (out_valid),
     .out_ready (out_ready),
     .delivered (delivered)

@@ -8,6 +8,8 @@ module lnc_axis_ni_deliver_chk (
     input logic busy,
     input logic q_in_valid,
     input logic q_in_ready,
+    input logic rd_pending,
+    input logic end_push,
     input logic out_valid,
     input logic out_ready,
     input logic delivered
@@ -17,6 +19,11 @@ module lnc_axis_ni_deliver_chk (
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) q_in_valid |-> q_in_ready)
   else $error("unit read into a full queue");
+
+  // Push one entry per cycle
+  a_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_pending && end_push))
+  else $error("unit and added end beat pushed together");
 
   // Hold beats until taken
   a_out_held :

@@ -21,6 +21,8 @@ module lnc_axis_ni_mesh #(
     input logic                           tile_dead,
     input logic                           tile_up,
     input logic               [LEN_W-1:0] segment_len,
+    input logic               [LEN_W-1:0] credit_limit,
+    input logic               [     15:0] recv_timeout,
 
     // Beats from and to the tile crossings
     input  logic                       send_valid,
@@ -62,6 +64,8 @@ module lnc_axis_ni_mesh #(
   localparam int FIXED_DRAIN = 4 * (MESH_X + MESH_Y - 2) + packet_flits_max(FLIT_W);
 
   logic [DRAIN_W-1:0] drain_bound;
+  logic [DRAIN_W-1:0] recv_bound;
+  logic [LEN_W-1:0] credits;
 
   logic unit_valid;
   logic unit_ready;
@@ -108,6 +112,18 @@ module lnc_axis_ni_mesh #(
     end
   end
 
+  // Take the stream settings
+  // A receive timeout of 0 selects the drain bound.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recv_bound <= DRAIN_W'(FIXED_DRAIN);
+      credits <= LEN_W'(CHANNEL_SEGMENTS);
+    end else begin
+      recv_bound <= (recv_timeout == '0) ? drain_bound : DRAIN_W'(recv_timeout);
+      credits <= credit_limit;
+    end
+  end
+
   // Sender
   lnc_axis_ni_send #(
       .FLIT_W          (FLIT_W),
@@ -122,6 +138,7 @@ module lnc_axis_ni_mesh #(
       .ni_timeout        (cfg.ni_timeout),
       .drain_bound       (drain_bound),
       .segment_len       (segment_len),
+      .credit_limit      (credits),
       .beat_valid        (send_valid),
       .beat_ready        (send_ready),
       .beat              (send_beat),
@@ -166,7 +183,7 @@ module lnc_axis_ni_mesh #(
       .clk          (clk),
       .rst_n        (rst_n),
       .tile_up      (tile_up),
-      .drain_bound  (drain_bound),
+      .timeout      (recv_bound),
       .in_valid     (class_valid[0]),
       .in_ready     (class_ready[0]),
       .in_kind      (class_kind[0]),

@@ -11,7 +11,7 @@ module lnc_axis_ni_recv #(
     input logic               clk,
     input logic               rst_n,
     input logic               tile_up,
-    input logic [DRAIN_W-1:0] drain_bound,
+    input logic [DRAIN_W-1:0] timeout,
 
     // Class 0 packets from ejection
     input  logic                             in_valid,
@@ -67,6 +67,7 @@ module lnc_axis_ni_recv #(
   logic [GEN_W-1:0] key_gen[CHANNELS];
   logic [SEQ_W-1:0] head_seq[CHANNELS];
   logic [SEQ_W-1:0] known[CHANNELS];
+  logic [CHANNELS-1:0] known_last;
   logic [SEQ_W-1:0] total[CHANNELS];
   logic [PLACES-1:0] slot_valid[CHANNELS];
   logic [PLACES-1:0] slot_first[CHANNELS];
@@ -81,6 +82,7 @@ module lnc_axis_ni_recv #(
   logic [DRAIN_W-1:0] timer[CHANNELS];
   logic [CHANNELS-1:0] gap;
   logic [CHANNELS-1:0] skip;
+  logic [CHANNELS-1:0] close;
   logic [CHANNELS-1:0] head_ready;
   logic [CHANNELS-1:0] candidate;
   logic [CHANNELS-1:0] grant;
@@ -261,9 +263,10 @@ module lnc_axis_ni_recv #(
     for (int i = 0; i < CHANNELS; i++) begin
       head_ready[i] = key_valid[i] && slot_valid[i][SLOT_W'(head_seq[i])];
       gap[i] = key_valid[i] && !slot_valid[i][SLOT_W'(head_seq[i])] && (known[i] != head_seq[i]);
-      skip[i] = gap[i] && (timer[i] >= drain_bound) &&
+      skip[i] = gap[i] && (timer[i] >= timeout) &&
           !(deliver_busy && (dch == CH_W'(i))) &&
           !(hdr_reset && hdr_ch == CH_W'(i));
+      close[i] = skip[i] && known_last[i] && (head_seq[i] + SEQ_W'(1) == known[i]);
     end
   end
 
@@ -341,6 +344,7 @@ module lnc_axis_ni_recv #(
       lost <= '0;
       discard <= '0;
       need_end <= '0;
+      known_last <= '0;
       credit_req <= '0;
       for (int i = 0; i < CHANNELS; i++) begin
         key_src[i] <= '0;
@@ -372,7 +376,7 @@ module lnc_axis_ni_recv #(
       for (int i = 0; i < CHANNELS; i++) begin
         if (!gap[i] || skip[i]) begin
           timer[i] <= '0;
-        end else if (timer[i] < drain_bound) begin
+        end else if (timer[i] < timeout) begin
           timer[i] <= timer[i] + DRAIN_W'(1);
         end
         if (skip[i]) begin
@@ -380,6 +384,18 @@ module lnc_axis_ni_recv #(
           total[i] <= total[i] + SEQ_W'(1);
           credit_req[i] <= 1'b1;
           lost[i] <= 1'b1;
+        end
+
+        // End a message whose last segment was skipped
+        // The sync that made the segment known tells whether it held TLAST,
+        // so the message is ended without waiting for a later one.
+        if (close[i]) begin
+          lost[i] <= 1'b0;
+          if (in_msg[i] && !need_end[i]) begin
+            need_end[i] <= 1'b1;
+            end_src[i]  <= key_src[i];
+            in_msg[i]   <= 1'b0;
+          end
         end
       end
 
@@ -420,13 +436,15 @@ module lnc_axis_ni_recv #(
         slot_units[wr_ch][SLOT_W'(wr_seq)] <= wr_units + LEN_W'(1);
         if (done_rel + SEQ_W'(1) > known[wr_ch] - head_seq[wr_ch]) begin
           known[wr_ch] <= wr_seq + SEQ_W'(1);
+          known_last[wr_ch] <= wr_last;
         end
       end
 
       // Sync
       if (hdr_sync && hdr_match && sync_rel <= SEQ_W'(CHANNEL_SEGMENTS) &&
-          sync_rel > known[hdr_ch] - head_seq[hdr_ch]) begin
+          sync_rel >= known[hdr_ch] - head_seq[hdr_ch]) begin
         known[hdr_ch] <= hdr_chunk.seq;
+        known_last[hdr_ch] <= hdr_chunk.last;
       end
       if (hdr_sync) begin
         credit_req[hdr_ch] <= 1'b1;
@@ -448,6 +466,7 @@ module lnc_axis_ni_recv #(
         credit_req[hdr_ch] <= hdr_sync;
         known[hdr_ch] <= ((hdr_head.msg == MSG_STREAM_SYNC) &&
                           hdr_chunk.seq <= SEQ_W'(CHANNEL_SEGMENTS)) ? hdr_chunk.seq : '0;
+        known_last[hdr_ch] <= (hdr_head.msg == MSG_STREAM_SYNC) && hdr_chunk.last;
       end
     end
   end

@@ -9,6 +9,8 @@ bind lnc_axis_ni_recv lnc_axis_ni_recv_chk #(
     .credit_valid(credit_valid),
     .credit_ready(credit_ready),
     .seg_keep    (seg_keep),
+    .skip        (skip),
+    .close       (close),
     .head_seq    (head_seq),
     .known       (known)
 );

@@ -4,13 +4,15 @@ module lnc_axis_ni_recv_chk #(
     parameter int CHANNELS = 4,
     parameter int CHANNEL_SEGMENTS = 4
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       credit_valid,
-    input logic       credit_ready,
-    input logic       seg_keep,
-    input logic [7:0] head_seq    [CHANNELS],
-    input logic [7:0] known       [CHANNELS]
+    input logic                clk,
+    input logic                rst_n,
+    input logic                credit_valid,
+    input logic                credit_ready,
+    input logic                seg_keep,
+    input logic [CHANNELS-1:0] skip,
+    input logic [CHANNELS-1:0] close,
+    input logic [         7:0] head_seq    [CHANNELS],
+    input logic [         7:0] known       [CHANNELS]
 );
 
   // Hold credit requests until taken
@@ -26,6 +28,14 @@ module lnc_axis_ni_recv_chk #(
                      int'(8'(known[c] - head_seq[c])) <= CHANNEL_SEGMENTS)
     else $error("channel %0d knows of segments beyond its window", c);
   end
+
+  // End a message only at a skip
+  a_close_skip :
+  assert property (@(posedge clk) disable iff (!rst_n) (close & ~skip) == '0)
+  else $error("message ended without a skipped segment");
+
+  c_close :
+  cover property (@(posedge clk) disable iff (!rst_n) close != '0);
 
   c_segment_kept :
   cover property (@(posedge clk) disable iff (!rst_n) seg_keep);

@@ -20,6 +20,7 @@ module lnc_axis_ni_send #(
     input logic [       15:0] ni_timeout,
     input logic [DRAIN_W-1:0] drain_bound,
     input logic [  LEN_W-1:0] segment_len,
+    input logic [  LEN_W-1:0] credit_limit,
 
     // Beats from the tile crossing
     input  logic                      beat_valid,
@@ -89,6 +90,7 @@ module lnc_axis_ni_send #(
   logic [15:0] sync_timer[CHANNELS];
   logic [CHANNELS-1:0] sync_pending;
   logic [CHANNELS-1:0] sync_grant;
+  logic [CHANNELS-1:0] closed_last;
 
   // Open segment
   logic open;
@@ -113,7 +115,11 @@ module lnc_axis_ni_send #(
   logic [CH_W-1:0] c;
   logic msg_start;
   logic [SEQ_W-1:0] outstanding;
+  logic [LEN_W-1:0] limit;
   logic has_credit;
+  logic open_credit;
+  logic close_ok;
+  logic would_end;
   logic retry_ok;
   logic take_drop;
   logic take_seg;
@@ -148,7 +154,20 @@ module lnc_axis_ni_send #(
   assign c = CH_W'(beat.id);
   assign msg_start = !in_msg[c];
   assign outstanding = seq[c] - acked[c];
-  assign has_credit = (outstanding < SEQ_W'(CHANNEL_SEGMENTS));
+  // Keep the credit count within the receive buffer
+  assign limit = (credit_limit == '0 || int'(credit_limit) > CHANNEL_SEGMENTS) ?
+      LEN_W'(CHANNEL_SEGMENTS) : credit_limit;
+  assign has_credit = (outstanding < SEQ_W'(limit));
+  assign would_end = beat.last || (new_beats == BEAT_W'(G) &&
+      (open ? open_units : '0) + LEN_W'(1) >= (open ? open_len : segment_len));
+
+  // Check the credit of the open segment at its close
+  // A segment is opened and filled before its credit returns, so the credit
+  // loop does not include the fill time. A segment of an unreachable channel,
+  // or one left open by a tile reset, is closed without a credit, because its
+  // credits may never return.
+  assign open_credit = (SEQ_W'(seq[open_ch] - acked[open_ch]) <= SEQ_W'(limit));
+  assign close_ok = open_credit || unreachable[open_ch] || restarting;
   assign retry_ok = notice_old[c] || (beat.dest != dest[c]);
 
   // Choose one action per cycle
@@ -160,7 +179,7 @@ module lnc_axis_ni_send #(
     act_switch = 1'b0;
     act_retry = 1'b0;
     count_drop = 1'b0;
-    flush = open && (idle >= IDLE_W'(FLUSH_IDLE));
+    flush = open && (idle >= IDLE_W'(FLUSH_IDLE)) && close_ok;
     if (beat_valid && !restarting) begin
       if (tile_dead || !id_ok) begin
         take_drop  = 1'b1;
@@ -168,7 +187,7 @@ module lnc_axis_ni_send #(
       end else if (drop_msg[c]) begin
         take_drop = 1'b1;
       end else if (open && (open_ch != c || msg_start)) begin
-        act_close = 1'b1;
+        act_close = close_ok;
       end else if (unreachable[c] && msg_start) begin
         if (retry_ok) begin
           act_retry = 1'b1;
@@ -177,16 +196,17 @@ module lnc_axis_ni_send #(
           count_drop = 1'b1;
         end
       end else if (open) begin
-        take_seg = 1'b1;
+        take_seg = close_ok || !would_end;
       end else if (msg_start && (!dest_valid[c] || beat.dest != dest[c])) begin
         act_switch = (outstanding == '0);
-      end else if (has_credit && (int'(unit_count) + int'(segment_len) <= UNIT_DEPTH) &&
+      end else if ((has_credit || !would_end) &&
+                   (int'(unit_count) + int'(segment_len) <= UNIT_DEPTH) &&
                    (int'(desc_count) < DESC_DEPTH)) begin
         act_open = 1'b1;
         take_seg = 1'b1;
       end
     end
-    if (flush && !take_seg) begin
+    if (flush && !take_seg && !act_close) begin
       act_close = 1'b1;
     end
   end
@@ -196,8 +216,7 @@ module lnc_axis_ni_send #(
   // Fill the unit
   assign new_beats = acc_beats + BEAT_W'(1);
   assign unit_full = (new_beats == BEAT_W'(G));
-  assign seg_end = take_seg && (beat.last || (unit_full &&
-      (open ? open_units : '0) + LEN_W'(1) >= (open ? open_len : segment_len)));
+  assign seg_end = take_seg && would_end;
   assign unit_push = (take_seg && (unit_full || beat.last || seg_end)) ||
       (act_close && (acc_beats != '0));
 
@@ -377,6 +396,7 @@ module lnc_axis_ni_send #(
     sync_desc.epoch = epoch;
     sync_desc.gen = gen[sync_ch];
     sync_desc.seq = seq[sync_ch] - SEQ_W'(open && (open_ch == sync_ch));
+    sync_desc.last = closed_last[sync_ch];
   end
 
   assign sync_period = (ni_timeout == '0) ? 16'd1 : ni_timeout;
@@ -385,6 +405,7 @@ module lnc_axis_ni_send #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dest_valid <= '0;
+      closed_last <= '1;
       in_msg <= '0;
       drop_msg <= '0;
       unreachable <= '0;
@@ -399,6 +420,7 @@ module lnc_axis_ni_send #(
         sync_timer[i] <= '0;
       end
     end else if (restarting && restart_count == '0) begin
+      closed_last <= '1;
       in_msg <= '0;
       drop_msg <= '0;
       unreachable <= '0;
@@ -419,7 +441,11 @@ module lnc_axis_ni_send #(
       if (act_open) begin
         seq[c] <= seq[c] + SEQ_W'(1);
       end
+      if (desc_push) begin
+        closed_last[CH_W'(desc_in.channel)] <= desc_in.last;
+      end
       if (act_switch || act_retry) begin
+        closed_last[c] <= 1'b1;
         dest[c] <= beat.dest;
         dest_valid[c] <= 1'b1;
         gen[c] <= gen[c] + GEN_W'(1);
@@ -505,7 +531,8 @@ module lnc_axis_ni_send #(
   // Report channel state
   always_comb begin
     for (int i = 0; i < CHANNELS; i++) begin
-      status_credits[i] = LEN_W'(CHANNEL_SEGMENTS) - LEN_W'(seq[i] - acked[i]);
+      status_credits[i] = (SEQ_W'(seq[i] - acked[i]) >= SEQ_W'(limit)) ? '0 :
+          limit - LEN_W'(seq[i] - acked[i]);
       status_seq[i] = seq[i];
       status_unreachable[i] = unreachable[i];
     end

@@ -5,24 +5,27 @@ module lnc_axis_ni_send_chk #(
     parameter int CHANNEL_SEGMENTS = 4,
     parameter int SEGMENT_FLITS = 4
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       beat_valid,
-    input logic       beat_ready,
-    input logic       unit_push,
-    input logic       unit_in_ready,
-    input logic       desc_push,
-    input logic       desc_in_ready,
-    input logic       desc_valid,
-    input logic       desc_ready,
-    input logic [7:0] seq          [CHANNELS],
-    input logic [7:0] acked        [CHANNELS],
-    input logic       take_seg,
-    input logic       open,
-    input logic       act_open,
-    input logic [4:0] open_units,
-    input logic       sync_valid,
-    input logic       sync_ready
+    input logic                clk,
+    input logic                rst_n,
+    input logic                beat_valid,
+    input logic                beat_ready,
+    input logic                unit_push,
+    input logic                unit_in_ready,
+    input logic                desc_push,
+    input logic                desc_in_ready,
+    input logic                desc_valid,
+    input logic                desc_ready,
+    input logic [         7:0] seq          [CHANNELS],
+    input logic [         7:0] acked        [CHANNELS],
+    input logic                take_seg,
+    input logic                open,
+    input logic [         3:0] open_channel,
+    input logic [CHANNELS-1:0] unreachable,
+    input logic                restarting,
+    input logic                act_open,
+    input logic [         4:0] open_units,
+    input logic                sync_valid,
+    input logic                sync_ready
 );
 
   // Push only into queues with room
@@ -49,10 +52,14 @@ module lnc_axis_ni_send_chk #(
   else $error("segment holds more units than SEGMENT_FLITS");
 
   // Keep within the end-to-end credits
+  // The open segment is counted in seq before it has a credit. A channel
+  // marked unreachable, or a sender restarting after a tile reset, may close
+  // it without one.
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
     a_credits :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     int'(8'(seq[c] - acked[c])) <= CHANNEL_SEGMENTS)
+    assert property (@(posedge clk) disable iff (!rst_n || unreachable[c] || restarting)
+                     int'(8'(seq[c] - acked[c])) - int'(open && open_channel == 4'(c)) <=
+                     CHANNEL_SEGMENTS)
     else $error("channel %0d has more segments out than credits", c);
   end
 
