@@ -37,7 +37,7 @@ package tb_lnc_regs_pkg;
   localparam int RETIRED_W = 8;
   localparam int PORTS = 5;
   localparam int MESH_PORTS = 4;
-  localparam int COUNTERS = 13;
+  localparam int COUNTERS = 14;
   localparam int LINK_COUNTERS = 8;
   localparam int ACCESS_TIMEOUT = 400;
 
@@ -62,7 +62,7 @@ package tb_lnc_regs_pkg;
   localparam bit [11:0] INT_STATUS = 12'h140;
   localparam bit [11:0] INT_ENABLE = 12'h144;
   localparam bit [11:0] PROBE_CNT_BASE = 12'h160;
-  localparam bit [31:0] CLEAR_ALL = 32'h0000_1FFF;
+  localparam bit [31:0] CLEAR_ALL = 32'h0001_1FFF;
 
   localparam bit [31:0] ROUTE_MASK = 32'h00FF_7FFF;
   localparam bit [31:0] BIST_MASK = 32'h80FF_FFFF;
@@ -83,6 +83,11 @@ package tb_lnc_regs_pkg;
       INT_ENABLE,
       FAULT_ENABLE
   };
+
+  // CNT_CLEAR bit of counter i, past the stream fields from counter 13 on
+  function automatic int clear_bit(int i);
+    return (i < 13) ? i : i + 3;
+  endfunction
 
   // Address of counter i
   function automatic bit [11:0] counter_addr(int i);
@@ -114,7 +119,9 @@ package tb_lnc_regs_pkg;
     bit slverr;
     bit timeout;
     bit late_response;
-    bit [4:0] probe;
+    bit [2:0] probe_pulse;
+    bit [2:0] notices;
+    bit [2:0] dropped;
   } events_t;
 
   function automatic int ones(bit [7:0] value);
@@ -260,7 +267,7 @@ package tb_lnc_regs_pkg;
         FAULT_SET: fault_set = wdata & FAULT_SET_MASK;
         CNT_THRESHOLD: threshold = wdata;
         CNT_CLEAR: begin
-          for (int i = 0; i < COUNTERS; i++) if (wdata[i]) count[i] = 0;
+          for (int i = 0; i < COUNTERS; i++) if (wdata[clear_bit(i)]) count[i] = 0;
         end
         INT_STATUS: status = status & ~wdata[4:0];
         INT_ENABLE: enable = wdata[4:0];
@@ -282,7 +289,10 @@ package tb_lnc_regs_pkg;
       increment[5] = ev.decerr;
       increment[6] = ev.slverr;
       increment[7] = ev.timeout;
-      for (int i = 0; i < 5; i++) increment[8+i] = ev.probe[4-i];
+      for (int i = 0; i < 3; i++) increment[8+i] = ev.probe_pulse[2-i];
+      increment[11] = ev.notices;
+      increment[12] = ev.dropped;
+      increment[13] = ev.late_response;
       for (int i = 0; i < COUNTERS; i++) begin
         longint next = longint'(count[i]) + increment[i];
         if (next > 64'hFFFF_FFFF) next = 64'hFFFF_FFFF;
@@ -498,7 +508,9 @@ package tb_lnc_regs_pkg;
           ev.slverr = ($urandom_range(99) < event_percent);
           ev.timeout = ($urandom_range(99) < event_percent / 2);
           ev.late_response = 1'($urandom);
-          for (int i = 0; i < 5; i++) ev.probe[i] = ($urandom_range(99) < event_percent);
+          for (int i = 0; i < 3; i++) ev.probe_pulse[i] = ($urandom_range(99) < event_percent);
+          if ($urandom_range(99) < event_percent) ev.notices = 3'($urandom_range(1, 5));
+          if ($urandom_range(99) < event_percent) ev.dropped = 3'($urandom_range(1, 7));
         end
         vif.router_events.crc_error <= ev.crc_error;
         vif.router_events.replay <= ev.replay;
@@ -511,7 +523,7 @@ package tb_lnc_regs_pkg;
         vif.ni_events.slverr <= ev.slverr;
         vif.ni_events.timeout <= ev.timeout;
         vif.ni_events.late_response <= ev.late_response;
-        vif.router_events.probe <= lnc_pkg::probe_events_t'(ev.probe);
+        vif.router_events.probe <= lnc_pkg::probe_events_t'({ev.probe_pulse, ev.notices, ev.dropped});
         @(posedge vif.clk_mesh);
         if (vif.rst_mesh_n) model.step(ev);
       end

@@ -2,3 +2,4 @@ $(call ci_test,regs_access,dv/regs/tb_lnc_regs.f,tb_lnc_regs,1 2,+test=access,,l
 $(call ci_test,regs_counters,dv/regs/tb_lnc_regs.f,tb_lnc_regs,1 2,+test=counters,,lnc_regs)
 $(call ci_test,regs_reset,dv/regs/tb_lnc_regs.f,tb_lnc_regs,1 2 3,+test=reset,,lnc_regs)
 $(call ci_test,regs_fault,dv/regs/tb_lnc_regs.f,tb_lnc_regs,1 2,+test=fault,,lnc_regs)
+$(call ci_test,regs_stream,dv/regs/tb_lnc_regs_stream.f,tb_lnc_regs_stream,1,+test=stream)

@@ -12,6 +12,7 @@ module lnc_regs
     parameter int unsigned RVC_DEPTH = RVC_DEPTH_DEFAULT,
     parameter bit STREAM = 1'b0,
     parameter int unsigned SEGMENT_FLITS = 4,
+    parameter int unsigned CHANNEL_SEGMENTS = 4,
     parameter int unsigned SPARES_W = 3,
     parameter int unsigned RETIRED_W = 8,
     parameter int unsigned PORT_VCS = NUM_CLASSES * (NUM_VC + NUM_RVC)
@@ -40,6 +41,8 @@ module lnc_regs
     input  logic           [     NUM_PORTS-1:0]                             slot_port_failed,
     input  logic           [     NUM_PORTS-1:0][ PORT_VCS-1:0][DEPTH_W-1:0] vc_depths,
     output logic           [               4:0]                             segment_len,
+    output logic           [               4:0]                             stream_credits,
+    output logic           [              15:0]                             stream_timeout,
     input  logic           [              15:0][         31:0]              stream_status = '0,
     input  logic           [              15:0]                             stream_sent = '0,
     input  logic           [              15:0]                             stream_notice = '0,
@@ -134,6 +137,7 @@ module lnc_regs
       .RVC_DEPTH(RVC_DEPTH),
       .STREAM   (STREAM),
       .SEGMENT_FLITS(SEGMENT_FLITS),
+      .CHANNEL_SEGMENTS(CHANNEL_SEGMENTS),
       .SPARES_W (SPARES_W),
       .RETIRED_W(RETIRED_W),
       .PORT_VCS (PORT_VCS)
@@ -153,6 +157,8 @@ module lnc_regs
       .vc_depths       (vc_depths),
       .irq             (mesh_irq),
       .segment_len     (segment_len),
+      .stream_credits  (stream_credits),
+      .stream_timeout  (stream_timeout),
       .stream_status   (stream_status),
       .stream_sent     (stream_sent),
       .stream_notice   (stream_notice),

@@ -12,6 +12,7 @@ module lnc_regs_file
     parameter int unsigned RVC_DEPTH = RVC_DEPTH_DEFAULT,
     parameter bit STREAM = 1'b0,
     parameter int unsigned SEGMENT_FLITS = 4,
+    parameter int unsigned CHANNEL_SEGMENTS = 4,
     parameter int unsigned SPARES_W = 3,
     parameter int unsigned RETIRED_W = 8,
     parameter int unsigned PORT_VCS = NUM_CLASSES * (NUM_VC + NUM_RVC)
@@ -31,6 +32,8 @@ module lnc_regs_file
     input  logic            [     NUM_PORTS-1:0][ PORT_VCS-1:0][DEPTH_W-1:0] vc_depths,
     output logic                                                             irq,
     output logic            [               4:0]                             segment_len,
+    output logic            [               4:0]                             stream_credits,
+    output logic            [              15:0]                             stream_timeout,
     input  logic            [              15:0][         31:0]              stream_status = '0,
     input  logic            [              15:0]                             stream_sent = '0,
     input  logic            [              15:0]                             stream_notice = '0,
@@ -39,7 +42,7 @@ module lnc_regs_file
 
   localparam int unsigned ADDR_W = 12;
   localparam int unsigned DATA_W = 32;
-  localparam int unsigned NUM_COUNTERS = 13;
+  localparam int unsigned NUM_COUNTERS = 14;
   localparam int unsigned LINK_COUNTERS = 8;
   localparam int unsigned COUNTER_AW = $clog2(NUM_COUNTERS);
   localparam int unsigned COUNTER_W = 32;
@@ -52,7 +55,9 @@ module lnc_regs_file
 
   typedef logic [ADDR_W-1:0] addr_t;
 
-  logic [4:0] segment_len_q;
+  logic [ 4:0] segment_len_q;
+  logic [ 4:0] stream_credits_q;
+  logic [15:0] stream_timeout_q;
   typedef logic [DATA_W-1:0] data_t;
   typedef logic [COUNTER_W-1:0] counter_t;
 
@@ -66,6 +71,8 @@ module lnc_regs_file
   localparam addr_t ADDR_ERROR_WINDOW = 12'h01C;
   localparam addr_t ADDR_NI_TIMEOUT = 12'h020;
   localparam addr_t ADDR_STREAM_CFG = 12'h030;
+  localparam addr_t ADDR_STREAM_CREDITS = 12'h034;
+  localparam addr_t ADDR_STREAM_TIMEOUT = 12'h038;
   localparam int unsigned STREAM_CHANNELS_MAX = 16;
   localparam addr_t ADDR_STREAM_REGION = 12'h200;
   localparam int unsigned CHANNEL_COUNTERS = 3;
@@ -103,8 +110,13 @@ module lnc_regs_file
     CNT_NACK       = 9,
     CNT_KILL       = 10,
     CNT_NOTICE     = 11,
-    CNT_DROPPED    = 12
+    CNT_DROPPED    = 12,
+    CNT_LATE       = 13
   } counter_e;
+
+  // CNT_CLEAR bits past the stream fields
+  localparam int unsigned CLEAR_LOW_W = 13;
+  localparam int unsigned CLEAR_LATE_BIT = 16;
 
   // Channel registers, one block of sixteen each
   typedef enum int unsigned {
@@ -349,6 +361,14 @@ module lnc_regs_file
           mapped = STREAM;
           read_data[4:0] = STREAM ? segment_len_q : '0;
         end
+        ADDR_STREAM_CREDITS: begin
+          mapped = STREAM;
+          read_data[4:0] = STREAM ? stream_credits_q : '0;
+        end
+        ADDR_STREAM_TIMEOUT: begin
+          mapped = STREAM;
+          read_data[15:0] = STREAM ? stream_timeout_q : '0;
+        end
         default: begin
           if (STREAM && addr[ADDR_W-1:8] == ADDR_STREAM_REGION[ADDR_W-1:8]) begin
             mapped = 1'b1;
@@ -381,15 +401,16 @@ module lnc_regs_file
     route_write.reserved_high,
     route_write.reserved_k,
     bist_write.reserved,
-    link_write.reserved,
-    ni_events.late_response
+    link_write.reserved
   };
 
   // Refuse K above its range
   assign refused = bus.write && (((addr == ADDR_ROUTE_CFG) &&
                                    (route_write.k_distance > 3'(K_MAX))) ||
                                   ((addr == ADDR_STREAM_CFG) &&
-                                   ((wdata[4:0] == '0) || (wdata[4:0] > 5'(SEGMENT_FLITS)))));
+                                   ((wdata[4:0] == '0) || (wdata[4:0] > 5'(SEGMENT_FLITS)))) ||
+                                  ((addr == ADDR_STREAM_CREDITS) &&
+                                   ((wdata[4:0] == '0) || (wdata[4:0] > 5'(CHANNEL_SEGMENTS)))));
 
   assign write_enable = bus.valid && bus.write && mapped && !refused;
 
@@ -437,9 +458,17 @@ module lnc_regs_file
       fault_set_q <= '0;
       threshold_q <= '1;
       segment_len_q <= 5'(SEGMENT_FLITS);
+      stream_credits_q <= 5'(CHANNEL_SEGMENTS);
+      stream_timeout_q <= '0;
     end else begin
       if (write_enable && addr == ADDR_STREAM_CFG) begin
         segment_len_q <= wdata[4:0];
+      end
+      if (write_enable && addr == ADDR_STREAM_CREDITS) begin
+        stream_credits_q <= wdata[4:0];
+      end
+      if (write_enable && addr == ADDR_STREAM_TIMEOUT) begin
+        stream_timeout_q <= wdata[15:0];
       end
       cfg_q <= cfg_next;
       if (write_enable && addr == ADDR_FAULT_SET) begin
@@ -453,6 +482,8 @@ module lnc_regs_file
 
   assign cfg_bus.cfg = cfg_q;
   assign segment_len = segment_len_q;
+  assign stream_credits = stream_credits_q;
+  assign stream_timeout = stream_timeout_q;
   assign soft_link_dead = fault_set_q;
 
   // Gather event increments
@@ -469,10 +500,12 @@ module lnc_regs_file
   assign increment[CNT_KILL] = INCREMENT_W'(cfg_bus.events.probe.kill);
   assign increment[CNT_NOTICE] = INCREMENT_W'(cfg_bus.events.probe.decerr_notice);
   assign increment[CNT_DROPPED] = INCREMENT_W'(cfg_bus.events.probe.class1_dropped);
+  assign increment[CNT_LATE] = INCREMENT_W'(ni_events.late_response);
 
-  assign count_clear = (write_enable && addr == ADDR_CNT_CLEAR) ? wdata[NUM_COUNTERS-1:0] : '0;
+  assign count_clear = (write_enable && addr == ADDR_CNT_CLEAR) ?
+      {wdata[CLEAR_LATE_BIT], wdata[CLEAR_LOW_W-1:0]} : '0;
   assign channel_clear = (write_enable && addr == ADDR_CNT_CLEAR) ?
-      wdata[NUM_COUNTERS+:CHANNEL_COUNTERS] : '0;
+      wdata[CLEAR_LOW_W+:CHANNEL_COUNTERS] : '0;
 
   // Step the saturating counters
   // The limit compares the old and new value of each counter, so a threshold

@@ -13,6 +13,8 @@
 #define LNC_ERROR_WINDOW      0x01Cu
 #define LNC_NI_TIMEOUT        0x020u
 #define LNC_STREAM_CFG        0x030u
+#define LNC_STREAM_CREDITS    0x034u
+#define LNC_STREAM_TIMEOUT    0x038u
 #define LNC_FAULT_MAP         0x040u
 #define LNC_FAULT_SET         0x044u
 #define LNC_FAULT_STATUS      0x04Cu
@@ -36,6 +38,7 @@
 #define LNC_CNT_KILL          0x168u
 #define LNC_CNT_NOTICE        0x16Cu
 #define LNC_CNT_DROPPED       0x170u
+#define LNC_CNT_LATE          0x174u
 #define LNC_CNT(i)            ((i) < 8u ? 0x100u + 4u * (i) : 0x160u + 4u * ((i) - 8u))
 #define LNC_CNT_CLEAR         0x120u
 #define LNC_CNT_THRESHOLD     0x124u
@@ -153,8 +156,8 @@
 #define LNC_VC_DEPTH_MASK(i)          (0x1Fu << (8u * (i)))
 
 /* Counters */
-#define LNC_CNT_CLEAR_MASK            0x0000FFFFu
-#define LNC_CNT_CLEAR_BIT(i)          (1u << (i))
+#define LNC_CNT_CLEAR_MASK            0x0001FFFFu
+#define LNC_CNT_CLEAR_BIT(i)          ((i) < 13u ? 1u << (i) : 1u << ((i) + 3u))
 #define LNC_CNT_CLEAR_STREAM_SENT     (1u << 13)
 #define LNC_CNT_CLEAR_STREAM_NOTICES  (1u << 14)
 #define LNC_CNT_CLEAR_STREAM_SKIPPED  (1u << 15)
@@ -170,9 +173,14 @@
 #define LNC_INT_COUNTER_LIMIT         (1u << 3)
 #define LNC_INT_NI_TIMEOUT            (1u << 4)
 
-/* STREAM_CFG and STREAM_STATUS (stream build) */
+/* STREAM_CFG, STREAM_CREDITS, STREAM_TIMEOUT and STREAM_STATUS (stream build) */
 #define LNC_STREAM_CFG_SEGMENT_LEN_SHIFT    0u
 #define LNC_STREAM_CFG_SEGMENT_LEN_MASK     0x0000001Fu
+#define LNC_STREAM_CREDITS_SHIFT            0u
+#define LNC_STREAM_CREDITS_MASK             0x0000001Fu
+#define LNC_STREAM_TIMEOUT_RESET            0x00000000u
+#define LNC_STREAM_TIMEOUT_SHIFT            0u
+#define LNC_STREAM_TIMEOUT_MASK             0x0000FFFFu
 #define LNC_STREAM_STATUS_RECV_SEQ_SHIFT    24u
 #define LNC_STREAM_STATUS_RECV_SEQ_MASK     0xFF000000u
 #define LNC_STREAM_STATUS_SEND_SEQ_SHIFT    16u
