@@ -15,17 +15,53 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TAP_SOURCES = [ROOT / "scripts/verilator_tap.sv", ROOT / "scripts/verilator_tap.cpp"]
 
-# Testbench reads of the tile's local ports, and the tap call that replaces each
-# A hierarchical block hides its inside, so these reads go through the tap
-# bound into the router instead (scripts/verilator_tap.sv).
+# Testbench accesses into the tile, and what replaces each
+# A hierarchical block hides its inside, so reads of the local ports and the
+# router, and forced link deaths, go through the taps bound into the router
+# (scripts/verilator_tap.sv), and the link ports are taken from the mesh.
 TILE_PATH = r"dut\.g_row\[(?P<y>\w+)\]\.g_column\[(?P<x>\w+)\]\.u_tile\.(?P<port>inject|eject)"
+ROUTER_PATH = r"dut\.g_row\[(?P<y>\w+)\]\.g_column\[(?P<x>\w+)\]\.u_tile\.u_core\.u_router\."
+MESH_PORT = r"\[(?P<index>[^\[\]]+)\]"
 HEAD_KINDS = r"\s+inside\s*\{\s*lnc_pkg::FLIT_HEAD\s*,\s*lnc_pkg::FLIT_SINGLE\s*\}"
+
+
+def port_tap(function):
+    side = lambda match: "0" if match.group("port") == "inject" else "1"
+    return lambda match: f"lnc_vl_tap_pkg::{function}({match.group('x')}, {match.group('y')}, {side(match)})"
+
+
+def watch_tap(kind, index="{}"):
+    return lambda match: (f"lnc_vl_tap_pkg::lnc_vl_tap_watch({match.group('x')}, {match.group('y')}, "
+                          f"lnc_vl_tap_pkg::{kind}, {index.format(match.group('index'))})")
+
+
+def force_tap(value):
+    return lambda match: (f"lnc_vl_tap_pkg::lnc_vl_tap_force_dead({match.group('x')}, {match.group('y')}, "
+                          f"{match.group('index')}, {value});")
+
+
 TAP_READS = [
-    (re.compile(TILE_PATH + r"\.valid\b"), "lnc_vl_tap_valid"),
-    (re.compile(TILE_PATH + r"\.sb\.kind" + HEAD_KINDS), "lnc_vl_tap_head"),
-    (re.compile(TILE_PATH + r"\.data\[63:0\]"), "lnc_vl_tap_data"),
+    (re.compile(TILE_PATH + r"\.valid\b"), port_tap("lnc_vl_tap_valid")),
+    (re.compile(TILE_PATH + r"\.sb\.kind" + HEAD_KINDS), port_tap("lnc_vl_tap_head")),
+    (re.compile(TILE_PATH + r"\.data\[63:0\]"), port_tap("lnc_vl_tap_data")),
+    (re.compile(r"\bforce\s+" + ROUTER_PATH + r"link_ctl" + MESH_PORT + r"\.force_dead\s*=\s*1'b1\s*;"),
+     force_tap("1'b1")),
+    (re.compile(r"\brelease\s+" + ROUTER_PATH + r"link_ctl" + MESH_PORT + r"\.force_dead\s*;"), force_tap("1'b0")),
+    # The mesh holds the nets of the tile's link ports, by tile index
+    (re.compile(r"dut\.g_row\[(?P<y>\w+)\]\.g_column\[(?P<x>\w+)\]\.u_tile\.(?P<net>link_(?:rx|tx)_(?:valid|word))\b"),
+     lambda match: f"dut.{match.group('net')}[({match.group('y')}) * MESH_X + ({match.group('x')})]"),
+    # The output VC interfaces count the local port as 0
+    (re.compile(ROUTER_PATH + r"ovc" + MESH_PORT + r"\.va_valid\b"), watch_tap("WATCH_GRANT", "({}) - 1")),
+    (re.compile(ROUTER_PATH + r"faults\.map\.own_dead" + MESH_PORT), watch_tap("WATCH_MAP_DEAD")),
+    (re.compile(ROUTER_PATH + r"link_ctl" + MESH_PORT + r"\.dead\b"), watch_tap("WATCH_LINK_DEAD")),
 ]
 TILE_READ = re.compile(r"\bu_tile\.\w")
+
+# Checkers that span two tiles, and the macro through which each reaches them
+# No tap can stand in for them, so the hierarchical build leaves them out and
+# says so; a flat build (VERILATOR_HIER_<top> empty) keeps them.
+CROSS_TILE_CHECKERS = {"lnc_credit_links.svh": "LNC_CREDIT_ROUTER"}
+INCLUDE = re.compile(r'^\s*`include\s+"([^"]+)"', re.M)
 
 
 def log(text):
@@ -64,42 +100,72 @@ def expand_list(path, seen=()):
 def rewrite_source(source, target):
     text = source.read_text()
     count = 0
-    for pattern, function in TAP_READS:
-        side = lambda match: "0" if match.group("port") == "inject" else "1"
-        text, replaced = pattern.subn(
-            lambda match, function=function: (f"lnc_vl_tap_pkg::{function}"
-                                              f"({match.group('x')}, {match.group('y')}, {side(match)})"),
-            text)
+    for checker, macro in CROSS_TILE_CHECKERS.items():
+        text, dropped = re.subn(rf'^\s*`include\s+"{re.escape(checker)}"[^\n]*$', "", text, flags=re.M)
+        text = re.sub(rf"^\s*`define\s+{macro}\b[^\n]*$", "", text, flags=re.M)
+        if dropped:
+            log(f"{source.relative_to(ROOT)}: {checker} checks across two tiles and is left out "
+                f"of the hierarchical build")
+    for pattern, replacement in TAP_READS:
+        text, replaced = pattern.subn(replacement, text)
         count += replaced
     for number, line in enumerate(text.splitlines(), 1):
         if TILE_READ.search(line):
             fail(f"{source.relative_to(ROOT)}:{number} reads inside the tile, which the hierarchical "
                  f"build hides: {line.strip()}")
+    target.parent.mkdir(parents=True, exist_ok=True)
     target.write_text(text)
     return count
+
+
+# Rewrite the files a testbench file includes, and theirs in turn
+# Returns the number of tap calls, or None when no included file reads the tile.
+def rewrite_includes(source, include_dirs, source_dir, seen):
+    total = None
+    for name in INCLUDE.findall(source.read_text()):
+        found = next((folder / name for folder in [source.parent] + include_dirs if (folder / name).exists()), None)
+        if found is None or found in seen:
+            continue
+        seen.add(found)
+        if TILE_READ.search(found.read_text()):
+            count = rewrite_source(found, source_dir / name)
+            log(f"{found.relative_to(ROOT)}: {count} accesses into the tile rewritten")
+            total = (total or 0) + count
+        nested = rewrite_includes(found, include_dirs, source_dir, seen)
+        if nested is not None:
+            total = (total or 0) + nested
+    return total
 
 
 def prepare_sources(arguments, out):
     entries = expand_list(ROOT / arguments.flist)
     for block in arguments.hier:
         check_block_ports(entries, block)
+    include_dirs = [ROOT / entry[len("+incdir+"):] for entry in entries if entry.startswith("+incdir+")]
     lines = []
     testbench = []
     rewritten = 0
     source_dir = out / "src"
     source_dir.mkdir(parents=True, exist_ok=True)
+    seen = set()
     for entry in entries:
         path = ROOT / entry
         if arguments.hier and not entry.startswith(("+", "-")) and not entry.startswith("rtl/") \
-                and path.suffix in (".sv", ".v", ".svh") and path.exists() and TILE_READ.search(path.read_text()):
-            target = source_dir / path.name
-            count = rewrite_source(path, target)
-            log(f"{entry}: {count} reads of the tile's local ports go through the tap")
-            rewritten += count
-            entry = str(target)
+                and path.suffix in (".sv", ".v", ".svh") and path.exists():
+            included = rewrite_includes(path, include_dirs, source_dir, seen)
+            if included is not None or TILE_READ.search(path.read_text()):
+                target = source_dir / path.name
+                count = rewrite_source(path, target)
+                log(f"{entry}: {count} accesses into the tile rewritten")
+                rewritten += count + (included or 0)
+                entry = str(target)
         if not entry.startswith(("+", "-", "rtl/")):
             testbench.append(entry)
         lines.append(entry)
+
+    # Find the rewritten included files ahead of the originals
+    if arguments.hier:
+        lines.insert(0, f"+incdir+{source_dir}")
     file_list = out / "files.f"
     file_list.write_text("\n".join(lines) + "\n")
     return file_list, testbench

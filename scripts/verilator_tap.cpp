@@ -19,6 +19,12 @@ struct PortCopy {
 
 PortCopy ports[kMeshMax][kMeshMax][kSides];
 
+constexpr int kKinds = 3;
+constexpr int kMeshPorts = 4;
+
+bool watched[kMeshMax][kMeshMax][kKinds][kMeshPorts];
+bool forced_dead[kMeshMax][kMeshMax][kMeshPorts];
+
 // Stop on a coordinate outside the mesh, which would read another tile's copy
 PortCopy &port_at(int x, int y, int side) {
   if (x < 0 || x >= kMeshMax || y < 0 || y >= kMeshMax || side < 0 || side >= kSides) {
@@ -26,6 +32,15 @@ PortCopy &port_at(int x, int y, int side) {
     std::exit(1);
   }
   return ports[y][x][side];
+}
+
+// Stop on a router signal outside the table
+void check_router(int x, int y, int kind, int port) {
+  if (x < 0 || x >= kMeshMax || y < 0 || y >= kMeshMax || kind < 0 || kind >= kKinds || port < 0 ||
+      port >= kMeshPorts) {
+    std::fprintf(stderr, "FAIL router tap: no signal at x %d, y %d, kind %d, port %d\n", x, y, kind, port);
+    std::exit(1);
+  }
 }
 
 }  // namespace
@@ -42,3 +57,23 @@ extern "C" svBit lnc_vl_tap_valid(int x, int y, int side) { return port_at(x, y,
 extern "C" svBit lnc_vl_tap_head(int x, int y, int side) { return port_at(x, y, side).head; }
 
 extern "C" uint64_t lnc_vl_tap_data(int x, int y, int side) { return port_at(x, y, side).data; }
+
+extern "C" void lnc_vl_tap_watch_set(int x, int y, int kind, int port, svBit value) {
+  check_router(x, y, kind, port);
+  watched[y][x][kind][port] = value != 0;
+}
+
+extern "C" svBit lnc_vl_tap_watch(int x, int y, int kind, int port) {
+  check_router(x, y, kind, port);
+  return watched[y][x][kind][port];
+}
+
+extern "C" void lnc_vl_tap_force_dead(int x, int y, int port, svBit value) {
+  check_router(x, y, 0, port);
+  forced_dead[y][x][port] = value != 0;
+}
+
+extern "C" svBit lnc_vl_tap_forced_dead(int x, int y, int port) {
+  check_router(x, y, 0, port);
+  return forced_dead[y][x][port];
+}

@@ -24,6 +24,38 @@ package lnc_vl_tap_pkg;
     input int y,
     input int side
   );
+
+  // Router signals the testbench watches, by kind and mesh port
+  localparam int WATCH_GRANT = 0;
+  localparam int WATCH_MAP_DEAD = 1;
+  localparam int WATCH_LINK_DEAD = 2;
+
+  import "DPI-C" function void lnc_vl_tap_watch_set(
+    input int x,
+    input int y,
+    input int kind,
+    input int port,
+    input bit value
+  );
+  import "DPI-C" function bit lnc_vl_tap_watch(
+    input int x,
+    input int y,
+    input int kind,
+    input int port
+  );
+
+  // Link deaths the testbench forces
+  import "DPI-C" function void lnc_vl_tap_force_dead(
+    input int x,
+    input int y,
+    input int port,
+    input bit value
+  );
+  import "DPI-C" function bit lnc_vl_tap_forced_dead(
+    input int x,
+    input int y,
+    input int port
+  );
 endpackage
 
 module lnc_vl_head_tap (
@@ -59,4 +91,54 @@ bind lnc_router lnc_vl_head_tap u_vl_head_tap (
     .eject_valid (eject.valid),
     .eject_head  (eject.sb.kind inside {lnc_pkg::FLIT_HEAD, lnc_pkg::FLIT_SINGLE}),
     .eject_data  (eject.data[63:0])
+);
+
+module lnc_vl_router_tap (
+    input logic                  clk,
+    input lnc_pkg::coord_t       tile,
+    input logic            [3:0] grant,
+    input logic            [3:0] map_dead,
+    input logic            [3:0] link_dead
+);
+  import lnc_vl_tap_pkg::*;
+
+  for (genvar m = 0; m < 4; m++) begin : g_port
+    bit forced;
+
+    // Copy the watched signals out whenever they change
+    always_comb begin
+      lnc_vl_tap_watch_set(int'(tile.x), int'(tile.y), WATCH_GRANT, m, grant[m]);
+    end
+
+    always_comb begin
+      lnc_vl_tap_watch_set(int'(tile.x), int'(tile.y), WATCH_MAP_DEAD, m, map_dead[m]);
+    end
+
+    always_comb begin
+      lnc_vl_tap_watch_set(int'(tile.x), int'(tile.y), WATCH_LINK_DEAD, m, link_dead[m]);
+    end
+
+    // Force or release the link death the testbench asks for
+    // The testbench asks at the falling edge, and the force must be in place
+    // before the next rising edge, as a force from the testbench would be.
+    initial forced = 1'b0;
+
+    always @(negedge clk) begin
+      if (lnc_vl_tap_forced_dead(int'(tile.x), int'(tile.y), m) && !forced) begin
+        force lnc_router.link_ctl[m].force_dead = 1'b1;
+        forced = 1'b1;
+      end else if (!lnc_vl_tap_forced_dead(int'(tile.x), int'(tile.y), m) && forced) begin
+        release lnc_router.link_ctl[m].force_dead;
+        forced = 1'b0;
+      end
+    end
+  end
+endmodule
+
+bind lnc_router lnc_vl_router_tap u_vl_router_tap (
+    .clk      (clk),
+    .tile     (tile),
+    .grant    ({ovc[4].va_valid, ovc[3].va_valid, ovc[2].va_valid, ovc[1].va_valid}),
+    .map_dead (faults.map.own_dead),
+    .link_dead({link_ctl[3].dead, link_ctl[2].dead, link_ctl[1].dead, link_ctl[0].dead})
 );

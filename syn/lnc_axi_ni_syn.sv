@@ -140,81 +140,95 @@ module lnc_axi_ni_syn #(
   assign eject_credit = eject_credit_channel.msg;
 
   // Bind the AXI ports
-  assign initiator_port.awid = s_axi_awid;
-  assign initiator_port.awaddr = s_axi_awaddr;
-  assign initiator_port.awlen = s_axi_awlen;
-  assign initiator_port.awsize = s_axi_awsize;
-  assign initiator_port.awburst = s_axi_awburst;
-  assign initiator_port.awlock = s_axi_awlock;
-  assign initiator_port.awcache = s_axi_awcache;
-  assign initiator_port.awprot = s_axi_awprot;
-  assign initiator_port.awqos = s_axi_awqos;
-  assign initiator_port.awvalid = s_axi_awvalid;
-  assign initiator_port.wdata = s_axi_wdata;
-  assign initiator_port.wstrb = s_axi_wstrb;
-  assign initiator_port.wlast = s_axi_wlast;
-  assign initiator_port.wvalid = s_axi_wvalid;
-  assign initiator_port.bready = s_axi_bready;
-  assign initiator_port.arid = s_axi_arid;
-  assign initiator_port.araddr = s_axi_araddr;
-  assign initiator_port.arlen = s_axi_arlen;
-  assign initiator_port.arsize = s_axi_arsize;
-  assign initiator_port.arburst = s_axi_arburst;
-  assign initiator_port.arlock = s_axi_arlock;
-  assign initiator_port.arcache = s_axi_arcache;
-  assign initiator_port.arprot = s_axi_arprot;
-  assign initiator_port.arqos = s_axi_arqos;
-  assign initiator_port.arvalid = s_axi_arvalid;
-  assign initiator_port.rready = s_axi_rready;
-  assign s_axi_awready = initiator_port.awready;
-  assign s_axi_wready = initiator_port.wready;
-  assign s_axi_bid = initiator_port.bid;
-  assign s_axi_bresp = initiator_port.bresp;
-  assign s_axi_bvalid = initiator_port.bvalid;
-  assign s_axi_arready = initiator_port.arready;
-  assign s_axi_rid = initiator_port.rid;
-  assign s_axi_rdata = initiator_port.rdata;
-  assign s_axi_rresp = initiator_port.rresp;
-  assign s_axi_rlast = initiator_port.rlast;
-  assign s_axi_rvalid = initiator_port.rvalid;
+  lnc_axi_flat_to_if #(
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) u_initiator_port (
+      .awid   (s_axi_awid),
+      .awaddr (s_axi_awaddr),
+      .awlen  (s_axi_awlen),
+      .awsize (s_axi_awsize),
+      .awburst(s_axi_awburst),
+      .awlock (s_axi_awlock),
+      .awcache(s_axi_awcache),
+      .awprot (s_axi_awprot),
+      .awqos  (s_axi_awqos),
+      .awvalid(s_axi_awvalid),
+      .awready(s_axi_awready),
+      .wdata  (s_axi_wdata),
+      .wstrb  (s_axi_wstrb),
+      .wlast  (s_axi_wlast),
+      .wvalid (s_axi_wvalid),
+      .wready (s_axi_wready),
+      .bid    (s_axi_bid),
+      .bresp  (s_axi_bresp),
+      .bvalid (s_axi_bvalid),
+      .bready (s_axi_bready),
+      .arid   (s_axi_arid),
+      .araddr (s_axi_araddr),
+      .arlen  (s_axi_arlen),
+      .arsize (s_axi_arsize),
+      .arburst(s_axi_arburst),
+      .arlock (s_axi_arlock),
+      .arcache(s_axi_arcache),
+      .arprot (s_axi_arprot),
+      .arqos  (s_axi_arqos),
+      .arvalid(s_axi_arvalid),
+      .arready(s_axi_arready),
+      .rid    (s_axi_rid),
+      .rdata  (s_axi_rdata),
+      .rresp  (s_axi_rresp),
+      .rlast  (s_axi_rlast),
+      .rvalid (s_axi_rvalid),
+      .rready (s_axi_rready),
+      .axi    (initiator_port)
+  );
 
-  assign target_port.awready = m_axi_awready;
-  assign target_port.wready = m_axi_wready;
-  assign target_port.bid = m_axi_bid;
-  assign target_port.bresp = m_axi_bresp;
-  assign target_port.bvalid = m_axi_bvalid;
-  assign target_port.arready = m_axi_arready;
-  assign target_port.rid = m_axi_rid;
-  assign target_port.rdata = m_axi_rdata;
-  assign target_port.rresp = m_axi_rresp;
-  assign target_port.rlast = m_axi_rlast;
-  assign target_port.rvalid = m_axi_rvalid;
-  assign m_axi_awid = target_port.awid;
-  assign m_axi_awaddr = target_port.awaddr;
-  assign m_axi_awlen = target_port.awlen;
-  assign m_axi_awsize = target_port.awsize;
-  assign m_axi_awburst = target_port.awburst;
-  assign m_axi_awlock = target_port.awlock;
-  assign m_axi_awcache = target_port.awcache;
-  assign m_axi_awprot = target_port.awprot;
-  assign m_axi_awqos = target_port.awqos;
-  assign m_axi_awvalid = target_port.awvalid;
-  assign m_axi_wdata = target_port.wdata;
-  assign m_axi_wstrb = target_port.wstrb;
-  assign m_axi_wlast = target_port.wlast;
-  assign m_axi_wvalid = target_port.wvalid;
-  assign m_axi_bready = target_port.bready;
-  assign m_axi_arid = target_port.arid;
-  assign m_axi_araddr = target_port.araddr;
-  assign m_axi_arlen = target_port.arlen;
-  assign m_axi_arsize = target_port.arsize;
-  assign m_axi_arburst = target_port.arburst;
-  assign m_axi_arlock = target_port.arlock;
-  assign m_axi_arcache = target_port.arcache;
-  assign m_axi_arprot = target_port.arprot;
-  assign m_axi_arqos = target_port.arqos;
-  assign m_axi_arvalid = target_port.arvalid;
-  assign m_axi_rready = target_port.rready;
+  lnc_axi_if_to_flat #(
+      .ID_W  (TARGET_ID_W),
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) u_target_port (
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awlock (m_axi_awlock),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .awqos  (m_axi_awqos),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arlock (m_axi_arlock),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arqos  (m_axi_arqos),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .axi    (target_port)
+  );
 
   lnc_axi_ni #(
       .FLIT_W(FLIT_W),

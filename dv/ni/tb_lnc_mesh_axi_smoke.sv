@@ -252,80 +252,95 @@ module tb_lnc_mesh_axi_smoke;
     assign apb.prdata = s_apb_prdata[t];
     assign apb.pready = s_apb_pready[t];
     assign apb.pslverr = s_apb_pslverr[t];
-    assign s_axi_awid[t] = ini.awid;
-    assign s_axi_awaddr[t] = ini.awaddr;
-    assign s_axi_awlen[t] = ini.awlen;
-    assign s_axi_awsize[t] = ini.awsize;
-    assign s_axi_awburst[t] = ini.awburst;
-    assign s_axi_awlock[t] = ini.awlock;
-    assign s_axi_awcache[t] = ini.awcache;
-    assign s_axi_awprot[t] = ini.awprot;
-    assign s_axi_awqos[t] = ini.awqos;
-    assign s_axi_awvalid[t] = ini.awvalid;
-    assign s_axi_wdata[t] = ini.wdata;
-    assign s_axi_wstrb[t] = ini.wstrb;
-    assign s_axi_wlast[t] = ini.wlast;
-    assign s_axi_wvalid[t] = ini.wvalid;
-    assign s_axi_bready[t] = ini.bready;
-    assign s_axi_arid[t] = ini.arid;
-    assign s_axi_araddr[t] = ini.araddr;
-    assign s_axi_arlen[t] = ini.arlen;
-    assign s_axi_arsize[t] = ini.arsize;
-    assign s_axi_arburst[t] = ini.arburst;
-    assign s_axi_arlock[t] = ini.arlock;
-    assign s_axi_arcache[t] = ini.arcache;
-    assign s_axi_arprot[t] = ini.arprot;
-    assign s_axi_arqos[t] = ini.arqos;
-    assign s_axi_arvalid[t] = ini.arvalid;
-    assign s_axi_rready[t] = ini.rready;
-    assign ini.awready = s_axi_awready[t];
-    assign ini.wready = s_axi_wready[t];
-    assign ini.bid = s_axi_bid[t];
-    assign ini.bresp = s_axi_bresp[t];
-    assign ini.bvalid = s_axi_bvalid[t];
-    assign ini.arready = s_axi_arready[t];
-    assign ini.rid = s_axi_rid[t];
-    assign ini.rdata = s_axi_rdata[t];
-    assign ini.rresp = s_axi_rresp[t];
-    assign ini.rlast = s_axi_rlast[t];
-    assign ini.rvalid = s_axi_rvalid[t];
-    assign tgt.awid = m_axi_awid[t];
-    assign tgt.awaddr = m_axi_awaddr[t];
-    assign tgt.awlen = m_axi_awlen[t];
-    assign tgt.awsize = m_axi_awsize[t];
-    assign tgt.awburst = m_axi_awburst[t];
-    assign tgt.awlock = m_axi_awlock[t];
-    assign tgt.awcache = m_axi_awcache[t];
-    assign tgt.awprot = m_axi_awprot[t];
-    assign tgt.awqos = m_axi_awqos[t];
-    assign tgt.awvalid = m_axi_awvalid[t];
-    assign tgt.wdata = m_axi_wdata[t];
-    assign tgt.wstrb = m_axi_wstrb[t];
-    assign tgt.wlast = m_axi_wlast[t];
-    assign tgt.wvalid = m_axi_wvalid[t];
-    assign tgt.bready = m_axi_bready[t];
-    assign tgt.arid = m_axi_arid[t];
-    assign tgt.araddr = m_axi_araddr[t];
-    assign tgt.arlen = m_axi_arlen[t];
-    assign tgt.arsize = m_axi_arsize[t];
-    assign tgt.arburst = m_axi_arburst[t];
-    assign tgt.arlock = m_axi_arlock[t];
-    assign tgt.arcache = m_axi_arcache[t];
-    assign tgt.arprot = m_axi_arprot[t];
-    assign tgt.arqos = m_axi_arqos[t];
-    assign tgt.arvalid = m_axi_arvalid[t];
-    assign tgt.rready = m_axi_rready[t];
-    assign m_axi_awready[t] = tgt.awready;
-    assign m_axi_wready[t] = tgt.wready;
-    assign m_axi_bid[t] = tgt.bid;
-    assign m_axi_bresp[t] = tgt.bresp;
-    assign m_axi_bvalid[t] = tgt.bvalid;
-    assign m_axi_arready[t] = tgt.arready;
-    assign m_axi_rid[t] = tgt.rid;
-    assign m_axi_rdata[t] = tgt.rdata;
-    assign m_axi_rresp[t] = tgt.rresp;
-    assign m_axi_rlast[t] = tgt.rlast;
-    assign m_axi_rvalid[t] = tgt.rvalid;
+    // Drive the tile's slave port from the master agent
+    lnc_axi_if_to_flat #(
+        .ID_W  (8),
+        .ADDR_W(ADDR_W)
+    ) u_initiator_port (
+        .awid   (s_axi_awid[t]),
+        .awaddr (s_axi_awaddr[t]),
+        .awlen  (s_axi_awlen[t]),
+        .awsize (s_axi_awsize[t]),
+        .awburst(s_axi_awburst[t]),
+        .awlock (s_axi_awlock[t]),
+        .awcache(s_axi_awcache[t]),
+        .awprot (s_axi_awprot[t]),
+        .awqos  (s_axi_awqos[t]),
+        .awvalid(s_axi_awvalid[t]),
+        .awready(s_axi_awready[t]),
+        .wdata  (s_axi_wdata[t]),
+        .wstrb  (s_axi_wstrb[t]),
+        .wlast  (s_axi_wlast[t]),
+        .wvalid (s_axi_wvalid[t]),
+        .wready (s_axi_wready[t]),
+        .bid    (s_axi_bid[t]),
+        .bresp  (s_axi_bresp[t]),
+        .bvalid (s_axi_bvalid[t]),
+        .bready (s_axi_bready[t]),
+        .arid   (s_axi_arid[t]),
+        .araddr (s_axi_araddr[t]),
+        .arlen  (s_axi_arlen[t]),
+        .arsize (s_axi_arsize[t]),
+        .arburst(s_axi_arburst[t]),
+        .arlock (s_axi_arlock[t]),
+        .arcache(s_axi_arcache[t]),
+        .arprot (s_axi_arprot[t]),
+        .arqos  (s_axi_arqos[t]),
+        .arvalid(s_axi_arvalid[t]),
+        .arready(s_axi_arready[t]),
+        .rid    (s_axi_rid[t]),
+        .rdata  (s_axi_rdata[t]),
+        .rresp  (s_axi_rresp[t]),
+        .rlast  (s_axi_rlast[t]),
+        .rvalid (s_axi_rvalid[t]),
+        .rready (s_axi_rready[t]),
+        .axi    (ini)
+    );
+
+    // Drive the slave agent from the tile's master port
+    lnc_axi_flat_to_if #(
+        .ID_W  (6),
+        .ADDR_W(ADDR_W)
+    ) u_target_port (
+        .awid   (m_axi_awid[t]),
+        .awaddr (m_axi_awaddr[t]),
+        .awlen  (m_axi_awlen[t]),
+        .awsize (m_axi_awsize[t]),
+        .awburst(m_axi_awburst[t]),
+        .awlock (m_axi_awlock[t]),
+        .awcache(m_axi_awcache[t]),
+        .awprot (m_axi_awprot[t]),
+        .awqos  (m_axi_awqos[t]),
+        .awvalid(m_axi_awvalid[t]),
+        .awready(m_axi_awready[t]),
+        .wdata  (m_axi_wdata[t]),
+        .wstrb  (m_axi_wstrb[t]),
+        .wlast  (m_axi_wlast[t]),
+        .wvalid (m_axi_wvalid[t]),
+        .wready (m_axi_wready[t]),
+        .bid    (m_axi_bid[t]),
+        .bresp  (m_axi_bresp[t]),
+        .bvalid (m_axi_bvalid[t]),
+        .bready (m_axi_bready[t]),
+        .arid   (m_axi_arid[t]),
+        .araddr (m_axi_araddr[t]),
+        .arlen  (m_axi_arlen[t]),
+        .arsize (m_axi_arsize[t]),
+        .arburst(m_axi_arburst[t]),
+        .arlock (m_axi_arlock[t]),
+        .arcache(m_axi_arcache[t]),
+        .arprot (m_axi_arprot[t]),
+        .arqos  (m_axi_arqos[t]),
+        .arvalid(m_axi_arvalid[t]),
+        .arready(m_axi_arready[t]),
+        .rid    (m_axi_rid[t]),
+        .rdata  (m_axi_rdata[t]),
+        .rresp  (m_axi_rresp[t]),
+        .rlast  (m_axi_rlast[t]),
+        .rvalid (m_axi_rvalid[t]),
+        .rready (m_axi_rready[t]),
+        .axi    (tgt)
+    );
 
     initial begin
       ini_vifs[t] = ini;

@@ -50,11 +50,12 @@ LINT_TOPS += lnc_mesh_axi
 lnc_mesh_axi_FLIST := rtl/lnc_mesh_axi.f
 lnc_mesh_axi_PARAMS := MESH_X=2 MESH_Y=2
 
-# AXI NI and memory build tile, through their flat synthesis wrappers
+# AXI NI, through its flat synthesis wrapper
 LINT_TOPS += lnc_axi_ni
 lnc_axi_ni_FLIST := syn/lnc_axi_ni_syn.f
 lnc_axi_ni_TOP := lnc_axi_ni_syn
 
+# Memory build tile, with the synthesis wrapper around it
 LINT_TOPS += lnc_tile_axi
 lnc_tile_axi_FLIST := syn/lnc_tile_axi_syn.f
 lnc_tile_axi_TOP := lnc_tile_axi_syn

@@ -131,155 +131,27 @@ module lnc_mesh_axi #(
   logic [NT-1:0][3:0] fuse_neighbor_dead;
   logic [NT-1:0][3:0][3:0] fuse_neighbor_link_dead;
 
+  // Join links and fuses to the neighbors
+  lnc_mesh_wiring #(
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y),
+      .FLIT_W(FLIT_W)
+  ) u_wiring (
+      .link_tx_valid          (link_tx_valid),
+      .link_tx_word           (link_tx_word),
+      .link_rx_valid          (link_rx_valid),
+      .link_rx_word           (link_rx_word),
+      .fuse_tile_dead         (fuse_tile_dead),
+      .fuse_link_dead_h       (fuse_link_dead_h),
+      .fuse_link_dead_v       (fuse_link_dead_v),
+      .fuse_link_dead         (fuse_link_dead),
+      .fuse_neighbor_dead     (fuse_neighbor_dead),
+      .fuse_neighbor_link_dead(fuse_neighbor_link_dead)
+  );
+
   for (genvar y = 0; y < MESH_Y; y++) begin : g_row
     for (genvar x = 0; x < MESH_X; x++) begin : g_column
       localparam int T = y * MESH_X + x;
-
-      // Join links to the neighbors, north 0, east 1, south 2, west 3
-      // An edge port sees no neighbor, so its receiver stays idle.
-      if (y > 0) begin : g_north
-        assign link_rx_valid[T][0] = link_tx_valid[T-MESH_X][2];
-        assign link_rx_word[T][0] = link_tx_word[T-MESH_X][2];
-        assign fuse_link_dead[T][0] = fuse_link_dead_v[(y-1)*MESH_X+x] || fuse_tile_dead[T-MESH_X];
-        assign fuse_neighbor_dead[T][0] = fuse_tile_dead[T-MESH_X];
-        assign fuse_neighbor_link_dead[T][0] = fuse_link_dead[T-MESH_X] | {4{fuse_tile_dead[T-MESH_X]}};
-      end else begin : g_north_edge
-        assign link_rx_valid[T][0] = 1'b0;
-        assign link_rx_word[T][0] = '0;
-        assign fuse_link_dead[T][0] = 1'b1;
-        assign fuse_neighbor_dead[T][0] = 1'b1;
-        assign fuse_neighbor_link_dead[T][0] = '1;
-      end
-
-      if (x < MESH_X - 1) begin : g_east
-        assign link_rx_valid[T][1] = link_tx_valid[T+1][3];
-        assign link_rx_word[T][1] = link_tx_word[T+1][3];
-        assign fuse_link_dead[T][1] = fuse_link_dead_h[y*(MESH_X-1)+x] || fuse_tile_dead[T+1];
-        assign fuse_neighbor_dead[T][1] = fuse_tile_dead[T+1];
-        assign fuse_neighbor_link_dead[T][1] = fuse_link_dead[T+1] | {4{fuse_tile_dead[T+1]}};
-      end else begin : g_east_edge
-        assign link_rx_valid[T][1] = 1'b0;
-        assign link_rx_word[T][1] = '0;
-        assign fuse_link_dead[T][1] = 1'b1;
-        assign fuse_neighbor_dead[T][1] = 1'b1;
-        assign fuse_neighbor_link_dead[T][1] = '1;
-      end
-
-      if (y < MESH_Y - 1) begin : g_south
-        assign link_rx_valid[T][2] = link_tx_valid[T+MESH_X][0];
-        assign link_rx_word[T][2] = link_tx_word[T+MESH_X][0];
-        assign fuse_link_dead[T][2] = fuse_link_dead_v[y*MESH_X+x] || fuse_tile_dead[T+MESH_X];
-        assign fuse_neighbor_dead[T][2] = fuse_tile_dead[T+MESH_X];
-        assign fuse_neighbor_link_dead[T][2] = fuse_link_dead[T+MESH_X] | {4{fuse_tile_dead[T+MESH_X]}};
-      end else begin : g_south_edge
-        assign link_rx_valid[T][2] = 1'b0;
-        assign link_rx_word[T][2] = '0;
-        assign fuse_link_dead[T][2] = 1'b1;
-        assign fuse_neighbor_dead[T][2] = 1'b1;
-        assign fuse_neighbor_link_dead[T][2] = '1;
-      end
-
-      if (x > 0) begin : g_west
-        assign link_rx_valid[T][3] = link_tx_valid[T-1][1];
-        assign link_rx_word[T][3] = link_tx_word[T-1][1];
-        assign fuse_link_dead[T][3] = fuse_link_dead_h[y*(MESH_X-1)+x-1] || fuse_tile_dead[T-1];
-        assign fuse_neighbor_dead[T][3] = fuse_tile_dead[T-1];
-        assign fuse_neighbor_link_dead[T][3] = fuse_link_dead[T-1] | {4{fuse_tile_dead[T-1]}};
-      end else begin : g_west_edge
-        assign link_rx_valid[T][3] = 1'b0;
-        assign link_rx_word[T][3] = '0;
-        assign fuse_link_dead[T][3] = 1'b1;
-        assign fuse_neighbor_dead[T][3] = 1'b1;
-        assign fuse_neighbor_link_dead[T][3] = '1;
-      end
-
-      // Bind the tile's AXI ports
-      lnc_axi_if #(
-          .ID_W  (ID_W),
-          .ADDR_W(ADDR_W),
-          .DATA_W(DATA_W)
-      ) initiator_port ();
-      lnc_axi_if #(
-          .ID_W  (TARGET_ID_W),
-          .ADDR_W(ADDR_W),
-          .DATA_W(DATA_W)
-      ) target_port ();
-
-      assign initiator_port.awid = s_axi_awid[T];
-      assign initiator_port.awaddr = s_axi_awaddr[T];
-      assign initiator_port.awlen = s_axi_awlen[T];
-      assign initiator_port.awsize = s_axi_awsize[T];
-      assign initiator_port.awburst = s_axi_awburst[T];
-      assign initiator_port.awlock = s_axi_awlock[T];
-      assign initiator_port.awcache = s_axi_awcache[T];
-      assign initiator_port.awprot = s_axi_awprot[T];
-      assign initiator_port.awqos = s_axi_awqos[T];
-      assign initiator_port.awvalid = s_axi_awvalid[T];
-      assign initiator_port.wdata = s_axi_wdata[T];
-      assign initiator_port.wstrb = s_axi_wstrb[T];
-      assign initiator_port.wlast = s_axi_wlast[T];
-      assign initiator_port.wvalid = s_axi_wvalid[T];
-      assign initiator_port.bready = s_axi_bready[T];
-      assign initiator_port.arid = s_axi_arid[T];
-      assign initiator_port.araddr = s_axi_araddr[T];
-      assign initiator_port.arlen = s_axi_arlen[T];
-      assign initiator_port.arsize = s_axi_arsize[T];
-      assign initiator_port.arburst = s_axi_arburst[T];
-      assign initiator_port.arlock = s_axi_arlock[T];
-      assign initiator_port.arcache = s_axi_arcache[T];
-      assign initiator_port.arprot = s_axi_arprot[T];
-      assign initiator_port.arqos = s_axi_arqos[T];
-      assign initiator_port.arvalid = s_axi_arvalid[T];
-      assign initiator_port.rready = s_axi_rready[T];
-      assign s_axi_awready[T] = initiator_port.awready;
-      assign s_axi_wready[T] = initiator_port.wready;
-      assign s_axi_bid[T] = initiator_port.bid;
-      assign s_axi_bresp[T] = initiator_port.bresp;
-      assign s_axi_bvalid[T] = initiator_port.bvalid;
-      assign s_axi_arready[T] = initiator_port.arready;
-      assign s_axi_rid[T] = initiator_port.rid;
-      assign s_axi_rdata[T] = initiator_port.rdata;
-      assign s_axi_rresp[T] = initiator_port.rresp;
-      assign s_axi_rlast[T] = initiator_port.rlast;
-      assign s_axi_rvalid[T] = initiator_port.rvalid;
-
-      assign target_port.awready = m_axi_awready[T];
-      assign target_port.wready = m_axi_wready[T];
-      assign target_port.bid = m_axi_bid[T];
-      assign target_port.bresp = m_axi_bresp[T];
-      assign target_port.bvalid = m_axi_bvalid[T];
-      assign target_port.arready = m_axi_arready[T];
-      assign target_port.rid = m_axi_rid[T];
-      assign target_port.rdata = m_axi_rdata[T];
-      assign target_port.rresp = m_axi_rresp[T];
-      assign target_port.rlast = m_axi_rlast[T];
-      assign target_port.rvalid = m_axi_rvalid[T];
-      assign m_axi_awid[T] = target_port.awid;
-      assign m_axi_awaddr[T] = target_port.awaddr;
-      assign m_axi_awlen[T] = target_port.awlen;
-      assign m_axi_awsize[T] = target_port.awsize;
-      assign m_axi_awburst[T] = target_port.awburst;
-      assign m_axi_awlock[T] = target_port.awlock;
-      assign m_axi_awcache[T] = target_port.awcache;
-      assign m_axi_awprot[T] = target_port.awprot;
-      assign m_axi_awqos[T] = target_port.awqos;
-      assign m_axi_awvalid[T] = target_port.awvalid;
-      assign m_axi_wdata[T] = target_port.wdata;
-      assign m_axi_wstrb[T] = target_port.wstrb;
-      assign m_axi_wlast[T] = target_port.wlast;
-      assign m_axi_wvalid[T] = target_port.wvalid;
-      assign m_axi_bready[T] = target_port.bready;
-      assign m_axi_arid[T] = target_port.arid;
-      assign m_axi_araddr[T] = target_port.araddr;
-      assign m_axi_arlen[T] = target_port.arlen;
-      assign m_axi_arsize[T] = target_port.arsize;
-      assign m_axi_arburst[T] = target_port.arburst;
-      assign m_axi_arlock[T] = target_port.arlock;
-      assign m_axi_arcache[T] = target_port.arcache;
-      assign m_axi_arprot[T] = target_port.arprot;
-      assign m_axi_arqos[T] = target_port.arqos;
-      assign m_axi_arvalid[T] = target_port.arvalid;
-      assign m_axi_rready[T] = target_port.rready;
 
       lnc_tile_axi #(
           .FLIT_W   (FLIT_W),
@@ -305,8 +177,80 @@ module lnc_mesh_axi #(
           .link_rx_word(link_rx_word[T]),
           .link_tx_valid(link_tx_valid[T]),
           .link_tx_word(link_tx_word[T]),
-          .s_axi(initiator_port),
-          .m_axi(target_port),
+          .s_axi_awid(s_axi_awid[T]),
+          .s_axi_awaddr(s_axi_awaddr[T]),
+          .s_axi_awlen(s_axi_awlen[T]),
+          .s_axi_awsize(s_axi_awsize[T]),
+          .s_axi_awburst(s_axi_awburst[T]),
+          .s_axi_awlock(s_axi_awlock[T]),
+          .s_axi_awcache(s_axi_awcache[T]),
+          .s_axi_awprot(s_axi_awprot[T]),
+          .s_axi_awqos(s_axi_awqos[T]),
+          .s_axi_awvalid(s_axi_awvalid[T]),
+          .s_axi_awready(s_axi_awready[T]),
+          .s_axi_wdata(s_axi_wdata[T]),
+          .s_axi_wstrb(s_axi_wstrb[T]),
+          .s_axi_wlast(s_axi_wlast[T]),
+          .s_axi_wvalid(s_axi_wvalid[T]),
+          .s_axi_wready(s_axi_wready[T]),
+          .s_axi_bid(s_axi_bid[T]),
+          .s_axi_bresp(s_axi_bresp[T]),
+          .s_axi_bvalid(s_axi_bvalid[T]),
+          .s_axi_bready(s_axi_bready[T]),
+          .s_axi_arid(s_axi_arid[T]),
+          .s_axi_araddr(s_axi_araddr[T]),
+          .s_axi_arlen(s_axi_arlen[T]),
+          .s_axi_arsize(s_axi_arsize[T]),
+          .s_axi_arburst(s_axi_arburst[T]),
+          .s_axi_arlock(s_axi_arlock[T]),
+          .s_axi_arcache(s_axi_arcache[T]),
+          .s_axi_arprot(s_axi_arprot[T]),
+          .s_axi_arqos(s_axi_arqos[T]),
+          .s_axi_arvalid(s_axi_arvalid[T]),
+          .s_axi_arready(s_axi_arready[T]),
+          .s_axi_rid(s_axi_rid[T]),
+          .s_axi_rdata(s_axi_rdata[T]),
+          .s_axi_rresp(s_axi_rresp[T]),
+          .s_axi_rlast(s_axi_rlast[T]),
+          .s_axi_rvalid(s_axi_rvalid[T]),
+          .s_axi_rready(s_axi_rready[T]),
+          .m_axi_awid(m_axi_awid[T]),
+          .m_axi_awaddr(m_axi_awaddr[T]),
+          .m_axi_awlen(m_axi_awlen[T]),
+          .m_axi_awsize(m_axi_awsize[T]),
+          .m_axi_awburst(m_axi_awburst[T]),
+          .m_axi_awlock(m_axi_awlock[T]),
+          .m_axi_awcache(m_axi_awcache[T]),
+          .m_axi_awprot(m_axi_awprot[T]),
+          .m_axi_awqos(m_axi_awqos[T]),
+          .m_axi_awvalid(m_axi_awvalid[T]),
+          .m_axi_awready(m_axi_awready[T]),
+          .m_axi_wdata(m_axi_wdata[T]),
+          .m_axi_wstrb(m_axi_wstrb[T]),
+          .m_axi_wlast(m_axi_wlast[T]),
+          .m_axi_wvalid(m_axi_wvalid[T]),
+          .m_axi_wready(m_axi_wready[T]),
+          .m_axi_bid(m_axi_bid[T]),
+          .m_axi_bresp(m_axi_bresp[T]),
+          .m_axi_bvalid(m_axi_bvalid[T]),
+          .m_axi_bready(m_axi_bready[T]),
+          .m_axi_arid(m_axi_arid[T]),
+          .m_axi_araddr(m_axi_araddr[T]),
+          .m_axi_arlen(m_axi_arlen[T]),
+          .m_axi_arsize(m_axi_arsize[T]),
+          .m_axi_arburst(m_axi_arburst[T]),
+          .m_axi_arlock(m_axi_arlock[T]),
+          .m_axi_arcache(m_axi_arcache[T]),
+          .m_axi_arprot(m_axi_arprot[T]),
+          .m_axi_arqos(m_axi_arqos[T]),
+          .m_axi_arvalid(m_axi_arvalid[T]),
+          .m_axi_arready(m_axi_arready[T]),
+          .m_axi_rid(m_axi_rid[T]),
+          .m_axi_rdata(m_axi_rdata[T]),
+          .m_axi_rresp(m_axi_rresp[T]),
+          .m_axi_rlast(m_axi_rlast[T]),
+          .m_axi_rvalid(m_axi_rvalid[T]),
+          .m_axi_rready(m_axi_rready[T]),
           .s_apb_psel(s_apb_psel[T]),
           .s_apb_penable(s_apb_penable[T]),
           .s_apb_pwrite(s_apb_pwrite[T]),

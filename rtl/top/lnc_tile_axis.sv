@@ -78,6 +78,8 @@ module lnc_tile_axis #(
   logic router_dead;
   ni_events_t ni_events;
   logic [4:0] segment_len;
+  logic [4:0] stream_credits;
+  logic [15:0] stream_timeout;
   logic [STATUS_REGS-1:0][31:0] stream_status;
   logic [STREAM_CHANNELS-1:0][LEN_W-1:0] status_credits;
   logic [STREAM_CHANNELS-1:0][SEQUENCE_W-1:0] status_send_seq;
@@ -103,7 +105,8 @@ module lnc_tile_axis #(
       .VC_DEPTH     (VC_DEPTH),
       .RVC_DEPTH    (RVC_DEPTH),
       .STREAM       (1'b1),
-      .SEGMENT_FLITS(SEGMENT_FLITS)
+      .SEGMENT_FLITS(SEGMENT_FLITS),
+      .CHANNEL_SEGMENTS(CHANNEL_SEGMENTS)
   ) u_core (
       .clk_mesh               (clk_mesh),
       .rst_mesh_n             (rst_mesh_n),
@@ -137,6 +140,8 @@ module lnc_tile_axis #(
       .router_dead            (router_dead),
       .ni_events              (ni_events),
       .segment_len            (segment_len),
+      .stream_credits         (stream_credits),
+      .stream_timeout         (stream_timeout),
       .stream_status          (stream_status)
   );
 
@@ -178,6 +183,8 @@ module lnc_tile_axis #(
       .tile_dead         (router_dead),
       .cfg               (cfg),
       .segment_len       (segment_len),
+      .credit_limit      (stream_credits),
+      .recv_timeout      (stream_timeout),
       .s_axis_tdata      (s_axis_tdata),
       .s_axis_tkeep      (s_axis_tkeep),
       .s_axis_tlast      (s_axis_tlast),

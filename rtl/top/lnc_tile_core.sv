@@ -10,6 +10,7 @@ module lnc_tile_core #(
     parameter int RVC_DEPTH = lnc_pkg::RVC_DEPTH_DEFAULT,
     parameter bit STREAM = 1'b0,
     parameter int SEGMENT_FLITS = 4,
+    parameter int CHANNEL_SEGMENTS = 4,
     localparam int LINK_W = lnc_pkg::link_word_w(FLIT_W)
 ) (
     input logic            clk_mesh,
@@ -55,6 +56,8 @@ module lnc_tile_core #(
     output logic                             router_dead,
     input  lnc_pkg::ni_events_t              ni_events,
     output logic                [ 4:0]       segment_len,
+    output logic                [ 4:0]       stream_credits,
+    output logic                [15:0]       stream_timeout,
     input  logic                [15:0][31:0] stream_status
 );
 
@@ -157,6 +160,7 @@ module lnc_tile_core #(
       .RVC_DEPTH(RVC_DEPTH),
       .STREAM   (STREAM),
       .SEGMENT_FLITS(SEGMENT_FLITS),
+      .CHANNEL_SEGMENTS(CHANNEL_SEGMENTS),
       .SPARES_W (SPARES_W),
       .RETIRED_W(RETIRED_W)
   ) u_regs (
@@ -184,6 +188,8 @@ module lnc_tile_core #(
       .slot_port_failed(port_failed),
       .vc_depths       (vc_depths),
       .segment_len     (segment_len),
+      .stream_credits  (stream_credits),
+      .stream_timeout  (stream_timeout),
       .stream_status   (channel_status),
       .stream_sent     (channel_sent),
       .stream_notice   (channel_notice),
