@@ -75,6 +75,11 @@ module lnc_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= SEQ_W'(REPLAY_DEPTH))
   else $error("%0d unacknowledged words exceed the replay buffer", outstanding);
 
+  a_new_word_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_word |-> outstanding < SEQ_W'(REPLAY_DEPTH))
+  else $error("new word %0d overwrites an unacknowledged replay entry", next_seq);
+
   a_send_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) send_offset <= outstanding)
   else $error("send pointer %0d outside window %0d..%0d", send_seq, base_seq, next_seq);

@@ -1,0 +1,26 @@
+# Link replay reachability
+
+[tasks]
+prove
+
+[options]
+mode cover
+depth 12
+vcd off
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top lnc_link_replay_formal lnc_pkg.sv lnc_flit_if.sv lnc_credit_if.sv lnc_circ_if.sv lnc_crc16.sv lnc_link_tx.sv lnc_link_rx.sv lnc_link_replay_formal.sv
+prep -top lnc_link_replay_formal
+
+[files]
+../rtl/common/lnc_pkg.sv
+../rtl/common/lnc_flit_if.sv
+../rtl/common/lnc_credit_if.sv
+../rtl/common/lnc_circ_if.sv
+../rtl/common/lnc_crc16.sv
+../rtl/router/lnc_link_tx.sv
+../rtl/router/lnc_link_rx.sv
+lnc_link_replay_formal.sv
