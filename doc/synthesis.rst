@@ -93,7 +93,7 @@ Stage 1 misses by 261 ps, where the late flit valid reaches the VC ring pointers
 Network interface
 -----------------
 
-The NI is synthesized on its own through ``lnc_axi_ni_syn`` (``syn/lnc_axi_ni_syn.sv``) with ``make synth TOP=lnc_axi_ni_syn``, which takes ``syn/lnc_axi_ni_syn.f`` and ``syn/lnc_ni.sdc``. ``lnc_axi_ni`` takes its AXI ports as ``lnc_axi_if`` interfaces, so the wrapper binds its flat ports to two interface instances and adds no logic. The mesh clock is 1,876 ps and the tile clock 2,500 ps, asynchronous. ``syn/lnc_ni.sdc`` does not cut the two clocks as asynchronous groups. Every path between the domains gets the capturing clock's period as a maximum delay instead, so the Gray pointers and the FIFO entries are timed, and the file gives the reason.
+The NI is synthesized on its own through ``lnc_axi_ni_syn`` (``syn/lnc_axi_ni_syn.sv``) with ``make synth TOP=lnc_axi_ni_syn``, which takes ``syn/lnc_axi_ni_syn.f`` and ``syn/lnc_ni.sdc``. ``lnc_axi_ni`` takes its AXI ports as ``lnc_axi_if`` interfaces, so the wrapper binds its flat ports to two interface instances through ``lnc_axi_flat_to_if`` and ``lnc_axi_if_to_flat``, the adapters the tile uses, and adds no logic. The mesh clock is 1,876 ps and the tile clock 2,500 ps, asynchronous. ``syn/lnc_ni.sdc`` does not cut the two clocks as asynchronous groups. Every path between the domains gets the capturing clock's period as a maximum delay instead, so the Gray pointers and the FIFO entries are timed, and the file gives the reason.
 
 ==============  ==========================================================  ============  ======  ==========
 Stage           Worst path                                                  Arrival (ps)  Levels  Slack (ps)
@@ -125,7 +125,7 @@ The tile (router, NI, registers and reset synchronizers) is synthesized through 
 
    make synth TOP=lnc_tile_axi_syn
 
-It takes ``syn/lnc_tile_axi_syn.f`` and ``syn/lnc_tile_axi.sdc``. The wrapper binds the flat AXI ports to ``lnc_axi_if`` instances and adds no logic. The coordinate is a port, so one netlist serves every position in the mesh. The tile is built with the router's default parameters.
+It takes ``syn/lnc_tile_axi_syn.f`` and ``syn/lnc_tile_axi.sdc``. The tile has flat AXI ports, so the wrapper only places it as ``u_tile``, where the stage file expects it, and adds no logic. The coordinate is a port, so one netlist serves every position in the mesh. The tile is built with the router's default parameters.
 
 ``syn/lnc_tile_axi.sdc`` stands alone and does not read ``syn/lnc.sdc``, because that file cuts the two clocks as asynchronous groups. The crossings are bounded as in the NI, and this bound also covers the register block's crossings.
 
@@ -184,6 +184,88 @@ Macro area (um\ :sup:`2`)              17,887
 By the layout estimate in the synthesis log the mesh clock is missed by 738 ps, on a path from a link's input register to the probe unit's stage 1. The estimate names the mesh clock only. The misses of the mesh clock are those of the router's own run, grown by the heavier netlist, together with the register block's event counters (-869 ps from a 32-bit count through the interrupt condition to the interrupt flop).
 
 Because the mesh clock is out of reach, synthesis optimizes the tile netlist for what it can reach and trades spare time for area elsewhere, so the NI's stages come out worse here than in the NI's own run (``tile_initiator`` -384 ps against +152 ps, ``mesh_deliver`` -218 ps against -14 ps). The NI's own run is the measure of the NI until the router meets the clock. The worst tile-domain path is the release of a completed read: a round-robin choice among 64 tags and the read of the chosen tag's entry within one tile cycle.
+
+Stream build tile
+-----------------
+
+The stream tile is synthesized through ``lnc_tile_axis_syn`` (``syn/lnc_tile_axis_syn.sv``) with ``make synth TOP=lnc_tile_axis_syn``, which takes ``syn/lnc_tile_axis_syn.f`` and ``syn/lnc_tile_axis.sdc``. The wrapper places ``lnc_tile_axis`` as ``u_tile`` and adds no logic. The constraints are those of the memory build tile, with the ``s_axis_*`` and ``m_axis_*`` ports in the tile clock's place of the AXI ports. ``syn/lnc_tile_axis_syn.stages`` holds the router's stages of the memory build tile, the stream NI's stages and ``regs``.
+
+The figures below come from one run with the default parameters (four channels) on the tree as it stood for this run. The run took 2 minutes and 1.3 GB.
+
+============== ====== ============================================================ ============ ====== ==========
+Stage          Clock  Worst path                                                   Arrival (ps) Levels Slack (ps)
+============== ====== ============================================================ ============ ====== ==========
+1_bw_rc        mesh   south link input register to a VC ring (``read_q``)          2,250        40     -385
+2_va_sa        mesh   allocator notice (``notice_q``) to a VC ring (``room_q``)     2,892        72     -1,046
+3_st           mesh   slot RAM to the output register                              1,919        25     -73
+4_lt           mesh   link sequence (``base_seq``) to ``link_tx_word``             1,217        22     +96
+4_lt_capture   mesh   ``link_rx_valid`` to the link input register                 1,713        2      +134
+5_link         mesh   error bucket timer to the error count                        1,612        29     +253
+5_pool         mesh   pool credit (``credit_q``) to a VC ring (``read_q``)         2,229        28     -364
+5_probe        mesh   allocator notice to a notice head of the probe switch        2,750        68     -903
+5_bist         mesh   allocator notice to the raw read request                     2,579        63     -731
+5_fmgr         mesh   fault map (``map_q``) to a notice head of the probe switch   2,089        28     -243
+regs           mesh   event count (``count_q``) to the interrupt flop              2,659        52     -813
+mesh_inject    mesh   injection credit to ``inject.data``                          1,332        17     +514
+mesh_eject     mesh   ejection arbitration (``active``) to itself                  1,469        27     +377
+mesh_deliver   mesh   ejection queue read index to the receiver's segment record   2,285        37     -419
+mesh_channels  mesh   the same path as ``mesh_deliver``                            2,285        37     -419
+tile_stream    tile   ``s_axis_tid`` to the send crossing's write pointer          1,797        15     +673
+cross_gray     both   write Gray pointer to the first flop                         97           2      +1,749
+cross_data     both   send crossing entry to the sender's data register            1,858        24     +6
+============== ====== ============================================================ ============ ====== ==========
+
+=====================================  ========
+Area                                   Value
+=====================================  ========
+Cells                                  388,737
+Registers                              64,437
+Cell area (um\ :sup:`2`)               53,240
+``fakeregfile_64x64`` macros           34
+Macro area (um\ :sup:`2`)              7,797
+=====================================  ========
+
+By the layout estimate in the synthesis log the mesh clock is missed by 957 ps. The router's misses are those of the memory build tile, and the stream NI's receiver (-419 ps) and the register block's event counters (-813 ps) miss it too. Every tile-clock path meets 2,500 ps.
+
+Layout
+------
+
+The memory build tile is placed and routed on ASAP7 by the OpenROAD flow. Run this from the repository root::
+
+   make pnr
+
+The target synthesizes ``lnc_tile_axi_syn`` into ``build/pnr/tile/synth``, runs the flow from the floorplan to the GDS in ``build/pnr/tile`` on four cores (``PNR_CORES``), and checks the reports with ``pnr/check_reports.py``. The flow's settings are in ``pnr/config.mk`` and its constraints in ``pnr/lnc_tile_axi.sdc``. ``tools/README.rst`` names the tool of each step. The slot RAMs are ``fakeregfile_64x64`` macros with a halo of 2 um.
+
+The tile is laid out with 64-bit flits (``pnr_tile_PARAMS`` in the Makefile) and the other parameters at their defaults, to keep a run within about a quarter of an hour on four cores. The netlist of the run below has 417,725 cells, against 468,264 in the 256-bit tile synthesis above.
+
+Setup is checked at the WC corner (SS libraries) and hold at the BC corner (FF libraries), and the summary gives both at each corner. The constraints are those of synthesis with two changes. Every port has a minimum and a maximum delay, the resets included, because the flow buffers the reset nets. The coordinate and fuse ports keep their delays but stay false paths, because they are fixed while the tile runs.
+
+The check fails when a report, a section of the final report or a corner is missing, when a line of the corner summary (``6_corners.rpt``) is not understood, when a net is left unrouted, when the router reports a violation, when setup slack at WC is negative, or when hold slack at BC is negative. The figures below are those of ``make pnr``. Slacks are in picoseconds.
+
+=================================  ==========================
+Result                             Tile, 64-bit flits
+=================================  ==========================
+Cell area (um\ :sup:`2`)           61,434
+``fakeregfile_64x64`` macros       56, 13,108 um\ :sup:`2`
+Die                                396 x 396 um
+Setup slack at WC, worst / total   -825 / -4,638,214
+Hold slack at WC, worst / total    +25 / 0
+Setup slack at BC, worst / total   +127 / 0
+Hold slack at BC, worst / total    -28 / -125
+Nets routed                        482,483 of 482,483
+Router violations                  0
+Flow run time, peak memory         9 minutes, 7.0 GB
+Check                              fails on setup at WC and hold at BC
+=================================  ==========================
+
+The setup miss at WC is the mesh clock miss of synthesis (*Known issues*), now with real wires and clock skew. The worst hold path at BC runs from ``link_rx_word`` straight into the link's input register, with a minimum input delay of 0, while the receiver gets only 10% of the mesh period for setup at WC. Hold repair before routing left 58 endpoints unrepaired, because their delay buffers cost setup slack that could not be recovered.
+
+What was not run in the layout:
+
+* The 2 x 2 mesh with 64-bit flits, which holds four tiles of this size.
+* The tile at 256-bit flits.
+* Equivalence of the routed netlist with the RTL, and simulation of the routed netlist.
+* DRC and LVS in KLayout. The platform has no DRC deck beyond the router's own checks.
 
 What was not run
 ----------------
