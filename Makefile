@@ -70,7 +70,8 @@ help:
 	@echo "  mutants             mutants of the enabled units against their tests"
 	@echo "  mutants-draw N=     add N rows to the mutant table (UNITS= to choose units, MUTANT_SEED= to repeat a draw)"
 	@echo "  model               protocol models"
-	@echo "  pnr formal          not yet provided"
+	@echo "  formal              proofs of the slot table, credits, link replay and grants at small sizes"
+	@echo "  pnr                 layout of the memory build tile at WC and BC, reports in $(BUILD)/pnr/tile"
 
 # ---------------------------------------------------------------- tests
 
@@ -135,10 +136,11 @@ VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_FLAGS ?=
 VERILATOR_JOBS ?= $(shell echo $$(( $(JOBS) < 3 ? $(JOBS) : 3 )))
 
-# Blocks of the memory build
-# A block needs plain ports. The tile takes its AXI ports as interfaces, so the
-# mesh is built flat until it has plain ports again (lnc_tile_axi).
-VERILATOR_HIER_tb_top ?=
+# Blocks of the memory and stream builds
+# A block needs plain ports, and the tiles have them, so every tile instance
+# shares one compiled model.
+VERILATOR_HIER_tb_top ?= lnc_tile_axi
+VERILATOR_HIER_tb_top_axis ?= lnc_tile_axis
 VERILATOR_TESTS = $(T)
 VERILATOR_RUNS = $(foreach test,$(VERILATOR_TESTS),$(addprefix $(test).,$(call seeds_of,$(test))))
 verilator_model = $(VERILATOR_DIR)/model/$(basename $(notdir $($(1)_FLIST)))$(if $(strip $($(1)_RANDOM_INIT)),_unique)$(if $(COVERAGE),_coverage)
@@ -240,6 +242,8 @@ lnc_axi_ni_syn_FLIST := syn/lnc_axi_ni_syn.f
 lnc_axi_ni_syn_SDC := syn/lnc_ni.sdc
 lnc_tile_axi_syn_FLIST := syn/lnc_tile_axi_syn.f
 lnc_tile_axi_syn_SDC := syn/lnc_tile_axi.sdc
+lnc_tile_axis_syn_FLIST := syn/lnc_tile_axis_syn.f
+lnc_tile_axis_syn_SDC := syn/lnc_tile_axis.sdc
 TOP ?= lnc_router
 SYNTH_FLIST := $(or $(FLIST),$($(TOP)_FLIST),rtl/$(TOP).f)
 SYNTH_SDC ?= $(or $($(TOP)_SDC),syn/lnc.sdc)
@@ -313,13 +317,50 @@ model:
 	@$(call require_file,model/run.sh,model runner)
 	@bash model/run.sh
 
-pnr formal:
-	@echo "ERROR: make $@ is not yet provided" >&2
-	@exit 1
+# Layout in the OpenROAD flow
+include tools/pnr.mk
+PNR_DIR := $(BUILD)/pnr
+PNR_BLOCK ?= tile
+PNR_CORES ?= 4
+PNR_TARGET ?= finish
+pnr_tile_TOP := lnc_tile_axi_syn
+pnr_tile_SDC := pnr/lnc_tile_axi.sdc
+pnr_tile_PARAMS ?= FLIT_W=64
+PNR_TOP = $(pnr_$(PNR_BLOCK)_TOP)
+PNR_WORK = $(PNR_DIR)/$(PNR_BLOCK)
+PNR_NETLIST = $(PNR_WORK)/synth/$(PNR_TOP)/$(PNR_TOP).v
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set, so the OpenROAD flow cannot be found" >&2; exit 1; }
+	@test -n "$(PNR_TOP)" || { echo "ERROR: layout block '$(PNR_BLOCK)' is not defined" >&2; exit 1; }
+	@$(call require,$(PNR),router)
+	@$(call require_file,$(pnr_$(PNR_BLOCK)_SDC),layout constraints)
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr $(PNR_BLOCK): synthesis of $(PNR_TOP) with $(or $(pnr_$(PNR_BLOCK)_PARAMS),default parameters)"
+	@$(MAKE) synth TOP=$(PNR_TOP) PARAMS="$(pnr_$(PNR_BLOCK)_PARAMS)" BUILD=$(PNR_WORK) JOBS=$(PNR_CORES) \
+	  >$(PNR_WORK)/synth.log 2>&1 || { tail -20 $(PNR_WORK)/synth.log; echo "ERROR: synthesis of $(PNR_TOP) failed" >&2; exit 1; }
+	@echo "pnr $(PNR_BLOCK): flow on $(PNR_CORES) cores into $(PNR_WORK), log $(PNR_WORK)/flow.log"
+	@start=$$SECONDS; \
+	($(call pnr_run,pnr/config.mk,$(PNR_WORK),$(PNR_TOP),$(PNR_NETLIST),$(pnr_$(PNR_BLOCK)_SDC),$(PNR_CORES),$(PNR_TARGET))) \
+	  >$(PNR_WORK)/flow.log 2>&1 || { tail -30 $(PNR_WORK)/flow.log; echo "ERROR: the flow stopped, log $(PNR_WORK)/flow.log" >&2; exit 1; }; \
+	echo "pnr $(PNR_BLOCK): flow took $$((SECONDS - start)) s"
+	@$(PYTHON) pnr/check_reports.py $(PNR_WORK) $(PNR_TOP)
+
+# Formal proofs at small sizes
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_PROOFS ?= arb alloc_out alloc pool pool_local pool_cover credit credit_cover link_replay \
+  link_replay_cover
+
+formal:
+	@$(call require_file,formal/run.sh,formal runner)
+	@start=$$SECONDS; status=0; \
+	bash formal/run.sh $(abspath $(FORMAL_DIR)) $(FORMAL_PROOFS) || status=$$?; \
+	echo "formal: $$((SECONDS - start)) s"; \
+	exit $$status
 
 # ---------------------------------------------------------------- CI
 
-CI_STEPS := lint test elab mutants
+CI_STEPS := lint test elab formal mutants
 CI_DIR := $(BUILD)/ci
 
 # Check every tool that CI needs
@@ -333,6 +374,8 @@ tools-check:
 	@$(call require,$(PYTHON),Python)
 	@$(call require,shuf,shuf)
 	@$(call require,timeout,timeout)
+	@$(call require,sby,formal proof runner)
+	@$(call require,yosys,formal front end)
 	@echo "tools-check: all tools found"
 
 # Run every step, then repeat the test count as the last line
