@@ -242,6 +242,8 @@ package tb_top_agent_pkg;
     bit            w_last[$];
     slave_response pending[$];
     slave_response held[$];
+    int unsigned   hold_writes;
+    landed_write   held_writes[$];
     slave_response b_current;
     slave_response r_current;
     bit            id_busy[64];
@@ -301,6 +303,7 @@ package tb_top_agent_pkg;
       w_last.delete();
       pending.delete();
       held.delete();
+      held_writes.delete();
       b_current = null;
       r_current = null;
       foreach (id_busy[i]) id_busy[i] = 0;
@@ -337,9 +340,6 @@ package tb_top_agent_pkg;
         landed_write seen = aw_waiting[0];
         int beats = int'(seen.len) + 1;
         int last_at = -1;
-        slave_response response;
-        area_e area;
-        axi_txn probe;
         foreach (w_last[i]) begin
           if (w_last[i]) begin
             last_at = i;
@@ -362,38 +362,64 @@ package tb_top_agent_pkg;
           seen.strb.push_back('0);
         end
 
-        // Perform it
-        probe = new();
-        probe.addr = seen.addr;
-        probe.len = seen.len;
-        probe.size = seen.size;
-        probe.burst = seen.burst;
-        for (int k = 0; k < beats; k++) begin
-          addr_t base = probe.beat_addr(k) & ~addr_t'(BUS_MASK);
-          if ((seen.strb[k] & ~probe.lanes(k)) != 0) begin
-            fail($sformatf("WSTRB %b outside the lanes %b of beat %0d at %h", seen.strb[k], probe.lanes(k), k,
-                           seen.addr));
-          end
-          for (int lane = 0; lane < BUS_BYTES; lane++) begin
-            if (seen.strb[k][lane]) memory[base+addr_t'(lane)] = seen.data[k][lane*8+:8];
-          end
+        // Keep a held write unperformed and unanswered until its release
+        if (hold_writes != 0) begin
+          hold_writes--;
+          held_writes.push_back(seen);
+          continue;
         end
-
-        // Answer it
-        area = area_of(seen.addr);
-        response = new();
-        response.id = seen.id;
-        response.write = 1;
-        response.resp = new[1];
-        response.resp[0] = OKAY;
-        if (area == AREA_SLVERR || area == AREA_DECERR) begin
-          for (int k = 0; k < beats; k++) begin
-            if (probe.beat_addr(k)[ERROR_BIT]) response.resp[0] = area == AREA_SLVERR ? SLVERR : DECERR;
-          end
-        end
-        response.txn = scoreboard.write_landed(seen);
-        schedule(response, area);
+        perform_write(seen);
       end
+    endfunction
+
+    // Perform a write whose data has all arrived, and answer it
+    function void perform_write(landed_write seen);
+      int beats = int'(seen.len) + 1;
+      slave_response response;
+      area_e area;
+      axi_txn probe;
+
+      // Perform it
+      probe = new();
+      probe.addr = seen.addr;
+      probe.len = seen.len;
+      probe.size = seen.size;
+      probe.burst = seen.burst;
+      for (int k = 0; k < beats; k++) begin
+        addr_t base = probe.beat_addr(k) & ~addr_t'(BUS_MASK);
+        if ((seen.strb[k] & ~probe.lanes(k)) != 0) begin
+          fail($sformatf("WSTRB %b outside the lanes %b of beat %0d at %h", seen.strb[k], probe.lanes(k), k,
+                         seen.addr));
+        end
+        for (int lane = 0; lane < BUS_BYTES; lane++) begin
+          if (seen.strb[k][lane]) memory[base+addr_t'(lane)] = seen.data[k][lane*8+:8];
+        end
+      end
+
+      // Answer it
+      area = area_of(seen.addr);
+      response = new();
+      response.id = seen.id;
+      response.write = 1;
+      response.resp = new[1];
+      response.resp[0] = OKAY;
+      if (area == AREA_SLVERR || area == AREA_DECERR) begin
+        for (int k = 0; k < beats; k++) begin
+          if (probe.beat_addr(k)[ERROR_BIT]) response.resp[0] = area == AREA_SLVERR ? SLVERR : DECERR;
+        end
+      end
+      response.txn = scoreboard.write_landed(seen);
+      schedule(response, area);
+    endfunction
+
+    // Perform the held writes now, in the order they arrived, and answer them
+    function void release_held_writes();
+      foreach (held_writes[i]) begin
+        held_writes[i].aw_cycle = tb_clock::mesh_cycle;
+        perform_write(held_writes[i]);
+        late_released++;
+      end
+      held_writes.delete();
     endfunction
 
     // Observe handshakes at the rising edge

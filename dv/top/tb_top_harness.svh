@@ -325,3 +325,40 @@
       .s_apb_pready(s_apb_pready),
       .s_apb_pslverr(s_apb_pslverr)
   );
+
+  // Watch VC grants and fault maps, and force link deaths
+  // A death is forced on link_ctl[m].force_dead, which the link takes as the
+  // fault manager's own request, so both the link and the map follow it. The
+  // force stays on until the test disarms it ahead of a mesh reset.
+  for (genvar y = 0; y < MESH_Y; y++) begin : g_watch_row
+    for (genvar x = 0; x < MESH_X; x++) begin : g_watch_column
+      for (genvar m = 0; m < 4; m++) begin : g_watch_port
+        localparam int T = y * MESH_X + x;
+
+        always @(negedge clk_mesh) begin
+          // Apply or take off the forced death
+          if (router_watch::armed[T][m] && !router_watch::applied[T][m] &&
+              tb_clock::mesh_cycle >= router_watch::force_at[T][m]) begin
+            force dut.g_row[y].g_column[x].u_tile.u_core.u_router.link_ctl[m].force_dead = 1'b1;
+            router_watch::applied[T][m] = 1;
+            router_watch::applied_cycle[T][m] = tb_clock::mesh_cycle;
+          end else if (!router_watch::armed[T][m] && router_watch::applied[T][m]) begin
+            release dut.g_row[y].g_column[x].u_tile.u_core.u_router.link_ctl[m].force_dead;
+            router_watch::applied[T][m] = 0;
+          end
+
+          // Record grants toward the port and the first cycle it shows dead
+          if (router_watch::enabled) begin
+            if (dut.g_row[y].g_column[x].u_tile.u_core.u_router.ovc[m+1].va_valid === 1'b1)
+              router_watch::granted[T][m].push_back(tb_clock::mesh_cycle);
+            if (router_watch::map_dead[T][m] < 0 &&
+                dut.g_row[y].g_column[x].u_tile.u_core.u_router.faults.map.own_dead[m] === 1'b1)
+              router_watch::map_dead[T][m] = tb_clock::mesh_cycle;
+            if (router_watch::link_dead[T][m] < 0 &&
+                dut.g_row[y].g_column[x].u_tile.u_core.u_router.link_ctl[m].dead === 1'b1)
+              router_watch::link_dead[T][m] = tb_clock::mesh_cycle;
+          end
+        end
+      end
+    end
+  end

@@ -248,6 +248,7 @@ package tb_top_pkg;
     static longint    completes;
     static longint    aborts;
     static longint    last_flit = -1;
+    static longint    port_flits[NT][4];
 
     // Links crossed by one packet, by receiving tile and port
     static bit        watching;
@@ -317,6 +318,7 @@ package tb_top_pkg;
       endcase
       if (!ctl.has_flit) return;
       flits++;
+      port_flits[tile][port]++;
       last_flit = tb_clock::mesh_cycle;
       if (ctl.sb.kind inside {lnc_pkg::FLIT_HEAD, lnc_pkg::FLIT_SINGLE} && fields.ptype == lnc_pkg::PKT_PROBE) begin
         probes++;
@@ -342,6 +344,56 @@ package tb_top_pkg;
           open[tile][port] = 0;
         end
       end
+    endfunction
+  endclass
+
+  // VC grants and fault map changes inside every router, and forced link deaths
+  // A grant is ovc[p].va_valid of lnc_ovc_if, the allocator's VC grant at output p,
+  // so a head wins its VC toward p in a cycle in which it is high. A death is the
+  // first cycle in which the router's fault map (faults.map.own_dead) shows it.
+  class router_watch;
+    static bit     enabled;
+    static longint granted[NT][4][$];
+    static longint map_dead[NT][4];
+    static longint link_dead[NT][4];
+    static bit     armed[NT][4];
+    static longint force_at[NT][4];
+    static bit     applied[NT][4];
+    static longint applied_cycle[NT][4];
+
+    static function void clear();
+      foreach (map_dead[t, m]) begin
+        granted[t][m].delete();
+        map_dead[t][m] = -1;
+        link_dead[t][m] = -1;
+      end
+    endfunction
+
+    // Kill one router's side of a link from a given cycle on
+    static function void arm(int tile, int direction, longint cycle);
+      force_at[tile][direction] = cycle;
+      armed[tile][direction] = 1;
+    endfunction
+
+    static function void disarm_all();
+      foreach (armed[t, m]) armed[t][m] = 0;
+    endfunction
+
+    // First VC grant toward a mesh port at or after a cycle, or -1
+    static function longint first_grant(int tile, int direction, longint from);
+      for (int i = 0; i < granted[tile][direction].size(); i++) begin
+        if (granted[tile][direction][i] >= from) return granted[tile][direction][i];
+      end
+      return -1;
+    endfunction
+
+    static function string grants_near(int tile, int direction, longint around);
+      string text = "";
+      for (int i = 0; i < granted[tile][direction].size(); i++) begin
+        longint delta = granted[tile][direction][i] - around;
+        if (delta >= -4 && delta <= 4) text = {text, $sformatf(" %0d", delta)};
+      end
+      return text == "" ? " none" : text;
     endfunction
   endclass
 
@@ -421,6 +473,7 @@ package tb_top_pkg;
     bit            done;
     bit            abandoned;
     bit [1:0]      got_resp[];
+    bit [63:0]     got_data[];
 
     function void post_randomize();
       lock = 1'b0;
@@ -1114,6 +1167,8 @@ package tb_top_pkg;
         return;
       end
       txn.got_resp[k] = resp;
+      if (txn.got_data.size() != txn.beats()) txn.got_data = new[txn.beats()];
+      txn.got_data[k] = data;
       if (k == 0) txn.first_beat_cycle = tb_clock::mesh_cycle;
       if (last != (k == txn.beats() - 1)) begin
         fail($sformatf("tile %0d: RLAST %0d on beat %0d of %s", tile, last, k, txn.describe()));

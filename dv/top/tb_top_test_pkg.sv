@@ -29,6 +29,12 @@ package tb_top_test_pkg;
   localparam bit [11:0] REG_CNT_THRESHOLD = 12'h124;
   localparam bit [11:0] REG_INT_STATUS = 12'h140;
   localparam bit [11:0] REG_INT_ENABLE = 12'h144;
+  localparam bit [11:0] REG_CNT_NOTICE = 12'h16C;
+  localparam bit [11:0] REG_CNT_DROPPED = 12'h170;
+  localparam bit [11:0] REG_CNT_LATE = 12'h174;
+
+  localparam bit [31:0] ROUTE_CFG_RESET = 32'h0040_2680;
+  localparam int unsigned K_LSB = 12;
 
   localparam bit [31:0] SHORT_ROUTE_CFG = 32'h0010_2620;
 
@@ -316,6 +322,23 @@ package tb_top_test_pkg;
           if (!tile_reset_request[t]) scoreboard.target_reset_window[t] = 0;
         end
       join_none
+    endtask
+
+    // Take off forced deaths and start the mesh again with every link of the fuses alive
+    // The mesh reset returns the registers to their reset values, so the given
+    // ROUTE_CFG and NI_TIMEOUT are written again in every tile.
+    task automatic fresh_mesh(bit [31:0] route_cfg = ROUTE_CFG_RESET, int unsigned timeout = 32'h1000);
+      router_watch::disarm_all();
+      foreach (link_force::cut[t, p]) link_force::cut[t][p] = 0;
+      wait_mesh(4);
+      mesh_reset(20);
+      model.clear_kills();
+      scoreboard.cut_until = -1;
+      wait_mesh(50);
+      if (route_cfg != ROUTE_CFG_RESET) write_all(REG_ROUTE_CFG, route_cfg, "ROUTE_CFG");
+      if (timeout != 32'h1000) set_ni_timeout(timeout);
+      router_watch::clear();
+      head_probe::clear();
     endtask
 
     // Wait until nothing is queued, outstanding or owed by a target
@@ -754,6 +777,16 @@ package tb_top_test_pkg;
         "uc1_kill": uc1_kill();
         "uc3_crc", "uc3_crc_long": uc3_crc();
         "uc3_cut": uc3_cut();
+        "reroute_at": reroute(0);
+        "reroute_after": reroute(1);
+        "reroute_before": reroute(-1);
+        "notice_dead_port": notice_dead_port();
+        "k_change", "k_change_long": k_change(0, 0);
+        "k_change_one": k_change(1, 0);
+        "k_change_detours": k_change(0, 1);
+        "k_change_one_detours": k_change(1, 1);
+        "stale_response": stale_response();
+        "timeout_write_order": timeout_write_order();
         default: $fatal(1, "unknown test %s on the %0d x %0d build", name, MESH_X, MESH_Y);
       endcase
       env.finish();
@@ -2007,6 +2040,604 @@ package tb_top_test_pkg;
       cut_tile = tile;
       cut_port = port;
     endtask
+
+    // Cycles from a forced death to the fault map, measured on a spare link
+    task automatic force_latency(output longint latency);
+      int tile = tile_of(MESH_X - 1, MESH_Y - 1);
+      longint planned;
+      env.fresh_mesh();
+      router_watch::enabled = 1;
+      planned = tb_clock::mesh_cycle + 8;
+      router_watch::arm(tile, 0, planned);
+      env.wait_mesh(40);
+      router_watch::enabled = 0;
+      latency = router_watch::map_dead[tile][0] - router_watch::applied_cycle[tile][0];
+      env.note($sformatf("forced death of tile %0d north: forced at %0d, link dead at %0d, fault map at %0d",
+                         tile, router_watch::applied_cycle[tile][0], router_watch::link_dead[tile][0],
+                         router_watch::map_dead[tile][0]));
+      if (!router_watch::applied[tile][0] || router_watch::map_dead[tile][0] < 0) begin
+        env.fail("a forced link death never reached the fault map");
+        latency = -1;
+      end
+    endtask
+
+    // Request or response of one round of the reroute tests
+    function axi_txn reroute_txn(int source, int target, bit write, int page);
+      axi_txn txn = env.make_quick(source, target, AREA_DATA, write, 1);
+      void'(env.fixed_shape(txn, write ? 8'd3 : 8'd7, 3, BURST_INCR));
+      txn.addr = page_addr(source, target, page);
+      txn.id = 8'(page);
+      if (write) txn.fill_data();
+      return txn;
+    endfunction
+
+    function addr_t page_addr(int source, int target, int page);
+      return make_addr(tile_field(target), AREA_DATA, source, page, 12'h200);
+    endfunction
+
+    // Kill the XY port of a head offset cycles after the cycle in which it wins its VC there
+    // The head's timing at zero load comes from a first transaction of the same
+    // shape, from its head on the source's inject to its VC grant at the router
+    // (ovc[port].va_valid). The second transaction's port dies offset cycles
+    // after that grant, where the death is the first cycle of the router's
+    // fault map that shows it. No flit has then left on the link, so the packet
+    // must switch to a circuit and complete with OKAY, exactly once.
+    task automatic reroute(int offset);
+      int source = tile_of(0, 0);
+      int target = tile_of(MESH_X - 1, MESH_Y - 2);
+      string kinds[4] = '{"read request", "write request", "read response", "write response"};
+      longint latency;
+      if (MESH_X < 4 || MESH_Y < 3) $fatal(1, "the reroute tests need at least 4 x 3 tiles");
+      env.reset_all();
+      env.full_speed_ports();
+      force_latency(latency);
+      if (latency < 0) return;
+      env.note($sformatf("forced death reaches the fault map %0d cycles after the force", latency));
+      head_probe::enabled = 1;
+      for (int kind = 0; kind < 4; kind++) begin
+        bit write = kind[0];
+        bit response = kind >= 2;
+        int router = response ? tile_of(MESH_X - 2, tile_y(target)) : tile_of(1, 0);
+        int direction = response ? 3 : 1;
+        int neighbor = env.model.neighbor_of(router, direction);
+        int from = response ? target : source;
+        int head_source = response ? target : source;
+        int head_target = response ? source : target;
+        lnc_pkg::msg_e msg = response ? (write ? lnc_pkg::MSG_WRITE_RESP : lnc_pkg::MSG_READ_RESP) :
+            (write ? lnc_pkg::MSG_WRITE_REQ : lnc_pkg::MSG_READ_REQ);
+        string what = $sformatf("%s, %s port of tile %0d toward tile %0d, death %0d cycles after the VC grant",
+                                kinds[kind], direction == 1 ? "east" : "west", router, neighbor, offset);
+        axi_txn first;
+        axi_txn second;
+        longint injected;
+        longint granted;
+        longint lead;
+        longint death;
+        bit [1:0] seen;
+
+        // Time the head on a clean mesh
+        env.fresh_mesh(SHORT_ROUTE_CFG, 2000);
+        router_watch::enabled = 1;
+        first = reroute_txn(source, target, write, 2 * kind);
+        env.send(first);
+        env.wait_done(first, 20000, "timing run");
+        env.wait_quiet($sformatf("timing run of the %s", kinds[kind]));
+        injected = head_probe::find(0, from, head_source, head_target, msg);
+        granted = injected < 0 ? -1 : router_watch::first_grant(router, direction, injected);
+        if (injected < 0 || granted < 0) begin
+          env.fail($sformatf("%s: head injected at %0d, VC grant at tile %0d at %0d; the timing is unknown", what,
+                             injected, router, granted));
+          continue;
+        end
+        lead = granted - injected;
+        env.note($sformatf("%s: head injected at %0d wins its VC at tile %0d %0d cycles later", kinds[kind], injected,
+                           router, lead));
+
+        // Send the same shape again and kill the port at the planned cycle
+        env.fresh_mesh(SHORT_ROUTE_CFG, 2000);
+        router_watch::enabled = 1;
+        link_watch::port_flits[neighbor][(direction+2)%4] = 0;
+        second = reroute_txn(source, target, write, 2 * kind + 1);
+        env.send(second);
+        injected = -1;
+        while (injected < 0 && !second.done) begin
+          env.wait_mesh(1);
+          injected = head_probe::find(0, from, head_source, head_target, msg);
+        end
+        if (injected < 0) begin
+          env.fail($sformatf("%s: %s completed before its head was seen", what, second.describe()));
+          continue;
+        end
+        death = injected + lead + offset;
+        if (death - latency < tb_clock::mesh_cycle + 1) begin
+          env.fail($sformatf("%s: the death at cycle %0d needs a force at %0d, which has passed", what, death,
+                             death - latency));
+          continue;
+        end
+        router_watch::arm(router, direction, death - latency);
+        while (!router_watch::applied[router][direction]) env.wait_mesh(1);
+        env.model.set_link(router, direction, 1, 1);
+        env.wait_done(second, 20000, what);
+        env.wait_quiet(what);
+        router_watch::enabled = 0;
+
+        // Check that the death came as planned and nothing crossed the dead link
+        env.note($sformatf("%s: VC grants at%s cycles from the planned one, map dead at %0d (planned %0d), link at %0d",
+                           kinds[kind], router_watch::grants_near(router, direction, injected + lead),
+                           router_watch::map_dead[router][direction], death,
+                           router_watch::link_dead[router][direction]));
+        if (router_watch::map_dead[router][direction] != death) begin
+          env.fail($sformatf("%s: the fault map showed the death at cycle %0d, planned %0d; the offset was not reached",
+                             what, router_watch::map_dead[router][direction], death));
+        end
+        if (link_watch::port_flits[neighbor][(direction+2)%4] != 0) begin
+          env.fail($sformatf("%s: %0d flits reached tile %0d over the killed link, so the packet was not kept whole",
+                             what, link_watch::port_flits[neighbor][(direction+2)%4], neighbor));
+        end
+
+        // Check the outcome at the ports
+        seen = second.got_resp.size() == 0 ? OKAY : second.got_resp[0];
+        foreach (second.got_resp[k]) if (second.got_resp[k] != OKAY) seen = second.got_resp[k];
+        if (!second.done || seen != OKAY || second.land_count != 1) begin
+          env.fail($sformatf("%s: %s expected OKAY with its data once, seen %s at cycle %0d, performed %0d times",
+                             what, second.describe(), second.done ? resp_name(seen) : "no response",
+                             second.response_cycle, second.land_count));
+        end else begin
+          env.note($sformatf("%s: OKAY after %0d mesh cycles, performed once", kinds[kind],
+                             second.response_cycle - second.accept_cycle));
+        end
+      end
+      head_probe::enabled = 0;
+    endtask
+
+    // DECERR notices whose XY port at the switch router is dead
+    // A fused-off tile, then a tile cut off by its four links, each with the link
+    // that the notice would take toward the sources fused dead as well.
+    task automatic notice_dead_port();
+      longint worst = 0;
+      longint bound;
+      for (int phase = 0; phase < 2; phase++) begin
+        int target;
+        int sources[$];
+        int switch_tile = -1;
+        int notices = 0;
+        string what;
+        if (MESH_X < 4 || MESH_Y < 3) $fatal(1, "the notice test needs at least 4 x 3 tiles");
+
+        // Fuse the unreachable tile and the notice's port
+        env.model.clear_faults();
+        if (phase == 0) begin
+          target = tile_of(MESH_X - 1, 2);
+          env.model.tile_dead[target] = 1;
+          env.model.set_link(tile_of(MESH_X - 2, 1), 1, 1, 0);
+          for (int x = 0; x < MESH_X - 1; x++) sources.push_back(tile_of(x, 0));
+          what = $sformatf("fused-off tile %0d", target);
+        end else begin
+          target = tile_of(1, 2);
+          for (int d = 0; d < 4; d++) env.model.set_link(target, d, 1, 0);
+          env.model.set_link(tile_of(1, 1), 1, 1, 0);
+          for (int x = 2; x < MESH_X; x++) sources.push_back(tile_of(x, 0));
+          what = $sformatf("cut-off tile %0d", target);
+        end
+        env.apply_fuses();
+        if (phase == 0) env.reset_all();
+        else env.mesh_reset(20);
+        env.wait_mesh(50);
+        short_route_all();
+        env.set_ni_timeout(2000);
+        env.full_speed_ports();
+        bound = env.decerr_bound();
+        env.note($sformatf("%s, fuses:%s, DECERR bound %0d mesh cycles", what, env.model.describe_faults(), bound));
+
+        // Check that every notice meets a dead XY port at the switch router
+        if (!env.others_connected(target)) env.fail($sformatf("%s: the other tiles are not connected", what));
+        foreach (sources[i]) begin
+          int here = env.model.switch_router(sources[i], target);
+          int back = env.model.xy_direction(here, sources[i]);
+          if (switch_tile < 0) switch_tile = here;
+          if (here != switch_tile || back < 0 || env.model.link_live(here, back)) begin
+            env.fail($sformatf("%s: request from tile %0d switches at tile %0d, whose port %0d toward it is live",
+                               what, sources[i], here, back));
+            return;
+          end
+        end
+        begin
+          string names = "";
+          foreach (sources[i]) names = {names, $sformatf(" %0d", sources[i])};
+          env.note($sformatf("%s: requests from tiles%s switch at tile %0d, whose XY ports toward them are dead", what,
+                             names, switch_tile));
+        end
+
+        // Send reads and writes one at a time
+        foreach (sources[i]) begin
+          for (int write = 0; write < 2; write++) begin
+            longint cycles;
+            notice_check(sources[i], target, write[0], bound, cycles);
+            if (cycles > worst) worst = cycles;
+            notices++;
+          end
+        end
+        env.reg_check(switch_tile, REG_CNT_NOTICE, notices, $sformatf("CNT_NOTICE of switch router %0d", switch_tile));
+        env.reg_check(switch_tile, REG_CNT_DROPPED, 0, $sformatf("CNT_DROPPED of switch router %0d", switch_tile));
+      end
+      if (worst > 0) begin
+        env.note($sformatf("DECERR through a dead notice port at most %0d mesh cycles NI to NI, bound %0d", worst,
+                           bound));
+      end else begin
+        env.note($sformatf("no DECERR notice came through a dead notice port, bound %0d", bound));
+      end
+    endtask
+
+    // One request to an unreachable tile: DECERR, the notice within the bound
+    // Returns the cycles from the request head on inject to the notice head on eject, plus 2.
+    function longint notice_cycles(int source, int target, lnc_pkg::msg_e msg);
+      longint sent = head_probe::find(0, source, source, target, msg);
+      if (sent < 0) return -1;
+      for (int i = 0; i < head_probe::head[1][source].size(); i++) begin
+        lnc_pkg::head_t fields = lnc_pkg::head_t'(head_probe::head[1][source][i]);
+        if (fields.ptype == lnc_pkg::PKT_NOTICE && head_probe::cycle[1][source][i] >= sent)
+          return head_probe::cycle[1][source][i] - sent + 2;
+      end
+      return -1;
+    endfunction
+
+    task automatic notice_check(int source, int target, bit write, longint bound, output longint cycles);
+      axi_txn txn = env.make_quick(source, target, AREA_DATA, write, 4);
+      lnc_pkg::msg_e msg = write ? lnc_pkg::MSG_WRITE_REQ : lnc_pkg::MSG_READ_REQ;
+      longint answered;
+      bit [1:0] seen;
+      head_probe::clear();
+      head_probe::enabled = 1;
+      env.send(txn);
+      if (!txn.unreachable) env.fail($sformatf("tile %0d is reachable from tile %0d in the model", target, source));
+      env.wait_done(txn, 30000, "unreachable target");
+      env.wait_quiet($sformatf("%s from tile %0d to unreachable tile %0d", write ? "write" : "read", source, target));
+      head_probe::enabled = 0;
+      cycles = notice_cycles(source, target, msg);
+      answered = (write ? txn.response_cycle : txn.first_beat_cycle) - txn.accept_cycle;
+      seen = txn.got_resp.size() == 0 ? OKAY : txn.got_resp[0];
+      if (seen != DECERR) begin
+        env.fail($sformatf("%s: expected DECERR within %0d mesh cycles, seen %s at cycle %0d after %0d cycles",
+                           txn.describe(), bound, resp_name(seen), txn.response_cycle, answered));
+      end
+      if (cycles < 0) begin
+        env.fail($sformatf("%s: no error notice reached tile %0d", txn.describe(), source));
+        return;
+      end
+      env.note($sformatf("tile %0d to tile %0d %s: DECERR notice %0d mesh cycles NI to NI, %0d at the ports, bound %0d",
+                         source, target, write ? "write" : "read", cycles, answered, bound));
+      if (cycles > bound) begin
+        env.fail($sformatf("%s: error notice %0d mesh cycles after the request head, DECERR bound %0d", txn.describe(),
+                           cycles, bound));
+      end
+      if (answered > bound + 150) begin
+        env.fail($sformatf("%s: DECERR %0d mesh cycles after the request was accepted, bound %0d plus 150",
+                           txn.describe(), answered, bound));
+      end
+    endtask
+
+    // K changed through the registers while circuits are set up around fused links
+    // Every tile, or one tile next to a dead link, is written in turn, so tiles
+    // disagree on K for the length of each round of writes. A probe carries the K
+    // of its switch router, so nothing may be lost, doubled or reordered.
+    task automatic k_change(bit one_tile, bit detours);
+      int per_tile = count(45);
+      real rate = uc1_rate();
+      int values[$] = '{0, 4, 1, 3, 2, 0, 4, 2, 1, 3};
+      int tiles[$];
+      int changes = 0;
+      longint mixed_probes = 0;
+      real mean;
+      real load;
+      bit done = 0;
+
+      // Fuse dead links as in use case 1, or twice as many so that circuits run longer than K hops
+      if (!env.draw_dead_links(NT <= 4 ? 1 : detours ? 4 : 2, detours ? 3 : 2)) return;
+      env.apply_fuses();
+      env.full_speed_ports();
+      env.reset_all();
+      env.stall_limit = 3 * env.drain_bound() + 32'h1000 + 64;
+      if (one_tile) begin
+        for (int t = 0; t < NT && tiles.size() == 0; t++) begin
+          for (int d = 0; d < 4; d++) begin
+            if (env.model.neighbor_of(t, d) >= 0 && !env.model.link_live(t, d)) begin
+              tiles.push_back(t);
+              break;
+            end
+          end
+        end
+      end else begin
+        for (int t = 0; t < NT; t++) tiles.push_back(t);
+      end
+      env.note($sformatf("fuses:%s; K changes in %s while %0d transactions per tile run", env.model.describe_faults(),
+                         one_tile ? $sformatf("tile %0d", tiles[0]) : "every tile", per_tile));
+
+      // Change K in turn while the traffic runs
+      fork
+        begin
+          env.wait_mesh(150);
+          for (int v = 0; !done; v++) begin
+            int value = values[v%values.size()];
+            longint probes_before = link_watch::probes;
+            longint started = tb_clock::mesh_cycle;
+            int k_of[NT];
+            string written = "";
+            tiles.shuffle();
+            foreach (tiles[i]) begin
+              // Every other round gives each tile a K of its own
+              int k = one_tile || v % 2 == 0 ? value : $urandom_range(0, 4);
+              env.reg_write(tiles[i], REG_ROUTE_CFG, ROUTE_CFG_RESET & ~(32'h7 << K_LSB) | (32'(k) << K_LSB));
+              k_of[tiles[i]] = k;
+            end
+            if (!one_tile) for (int t = 0; t < NT; t++) written = {written, $sformatf(" %0d", k_of[t])};
+            changes++;
+            if (!one_tile) begin
+              longint during = link_watch::probes - probes_before;
+              env.note($sformatf("K by tile%s written in %0d mesh cycles, %0d probe hops meanwhile", written,
+                                 tb_clock::mesh_cycle - started, during));
+              env.wait_mesh(60);
+              mixed_probes += v % 2 == 1 ? link_watch::probes - probes_before : during;
+            end else begin
+              // The other tiles keep the reset K of 2
+              env.wait_mesh(200);
+              if (value != 2) mixed_probes += link_watch::probes - probes_before;
+              env.note($sformatf("K %0d in tile %0d for %0d mesh cycles, %0d probe hops meanwhile", value, tiles[0],
+                                 tb_clock::mesh_cycle - started, link_watch::probes - probes_before));
+            end
+          end
+        end
+      join_none
+      traffic_phase("traffic through the K changes", per_tile, rate, $urandom(), -1, 0, mean, load);
+      done = 1;
+      env.print_probe_traffic("K changes");
+
+      // Check that the changes fell inside the traffic and met circuits
+      env.note($sformatf("%0d K changes during the traffic, %0d probe hops while the tiles disagreed", changes,
+                         mixed_probes));
+      if (changes < 4) env.fail($sformatf("only %0d K changes fell inside the traffic", changes));
+      if (mixed_probes == 0) env.fail("no probe crossed a link while K was being changed");
+      foreach (env.scoreboard.by_key[key]) begin
+        axi_txn txn = env.scoreboard.by_key[key];
+        foreach (txn.got_resp[k]) begin
+          if (txn.got_resp[k] != OKAY) begin
+            env.fail($sformatf("%s between connected tiles answered %s", txn.describe(), resp_name(txn.got_resp[k])));
+            break;
+          end
+        end
+      end
+    endtask
+    // Transactions of one initiator that are accepted and not yet answered
+    function int open_at(int source);
+      int open = 0;
+      foreach (env.scoreboard.by_key[key]) begin
+        axi_txn txn = env.scoreboard.by_key[key];
+        if (txn.source == source && !txn.done && !txn.abandoned) open++;
+      end
+      return open;
+    endfunction
+
+    // A late answer never completes a later use of its tag
+    // The target slave keeps one answer past NI_TIMEOUT. The initiator then
+    // fills all 64 tags with requests to other tiles, so the timed-out tag is in
+    // use again when the late answer is released. Requests to other tiles are
+    // used because the target holds later requests from the same tile until its
+    // slave has answered the old one.
+    task automatic stale_response();
+      int source = tile_of(1, 0);
+      int target = tile_of(2, 1);
+      int late = 0;
+      env.reset_all();
+      env.short_drain();
+      env.set_ni_timeout(600);
+      env.full_speed_ports();
+      for (int phase = 0; phase < 2; phase++) begin
+        bit write = phase[0];
+        axi_txn silent = env.make(source, target, AREA_SILENT, write);
+        axi_txn later[$];
+        int most = 0;
+        longint start;
+        string what = write ? "write" : "read";
+
+        // Let one request time out
+        void'(env.fixed_shape(silent, 3, 3, BURST_INCR));
+        if (write) silent.fill_data();
+        env.send(silent);
+        env.wait_done(silent, 3000, $sformatf("silent %s", what));
+        env.note($sformatf("silent %s answered %s after %0d mesh cycles", what,
+                           silent.got_resp.size() == 0 ? "nothing" : resp_name(silent.got_resp[0]),
+                           silent.response_cycle - silent.accept_cycle));
+
+        // Fill every tag with slow requests to the other tiles
+        foreach (env.slaves[t]) begin
+          env.slaves[t].latency_min = t == target ? 0 : 150;
+          env.slaves[t].latency_max = t == target ? 0 : 250;
+        end
+        for (int i = 0; i < 96; i++) begin
+          int other = $urandom_range(0, NT - 1);
+          axi_txn txn;
+          while (other == target) other = $urandom_range(0, NT - 1);
+          txn = env.make_quick(source, other, chance(60) ? AREA_DATA : AREA_PATTERN, chance(40), 4);
+          txn.id = 8'(i);
+          later.push_back(txn);
+          env.send(txn);
+        end
+        start = tb_clock::mesh_cycle;
+        while (most < 64 && tb_clock::mesh_cycle - start < 4000) begin
+          int open = open_at(source);
+          if (open > most) most = open;
+          env.wait_mesh(1);
+        end
+        env.note($sformatf("%0d transactions of tile %0d open at once after the timeout", most, source));
+        if (most < 64) begin
+          env.fail($sformatf("tile %0d never had all 64 tags in use after the timed-out %s, so no tag was reused",
+                             source, what));
+        end
+
+        // Release the late answer into the reused tag
+        env.slaves[target].release_held();
+        late++;
+        env.note($sformatf("late %s answer released with %0d transactions open", what, open_at(source)));
+        env.wait_quiet($sformatf("requests around the late %s answer", what));
+        foreach (env.slaves[t]) begin
+          env.slaves[t].latency_min = 0;
+          env.slaves[t].latency_max = 0;
+        end
+
+        // Check that the target serves the initiator again
+        for (int i = 0; i < 4; i++) env.send(env.make_quick(source, target, AREA_DATA, i[0], 4));
+        env.wait_quiet($sformatf("requests to tile %0d after the late %s answer", target, what));
+        env.reg_check(source, REG_CNT_LATE, late, "CNT_LATE");
+        env.reg_check(source, REG_CNT_TIMEOUT, late, "CNT_TIMEOUT");
+      end
+    endtask
+
+    // A write that times out is performed, if at all, before later requests to its tile
+    // The target slave takes the old write and keeps it unperformed past
+    // NI_TIMEOUT. It performs it once the later request has reached the target
+    // NI, so the target must issue the later request only after it.
+    task automatic timeout_write_order();
+      int source = tile_of(1, 0);
+      int target = tile_of(2, 2 % MESH_Y);
+      axi_txn old_write;
+      axi_txn new_write;
+      axi_txn first_read;
+      axi_txn second_read;
+      axi_txn final_read;
+      env.reset_all();
+      env.short_drain();
+      env.set_ni_timeout(600);
+      env.full_speed_ports();
+      head_probe::enabled = 1;
+
+      // Hold an old write past the timeout, then write the same address again
+      old_write = order_write(source, target, 12'h100);
+      held_write(old_write);
+      new_write = order_write(source, target, 12'h100);
+      new_write.addr = old_write.addr;
+      send_and_release(new_write, lnc_pkg::MSG_WRITE_REQ);
+      env.wait_quiet("old write held past its timeout, then a new write to its address");
+      order_note(old_write, new_write);
+      final_read = order_read(source, target, old_write.addr);
+      env.wait_quiet("read-back of the new write");
+      compare_beats(final_read, new_write.wdata, "the new write's data",
+                    $sformatf("%s after the new %s", final_read.describe(), new_write.describe()));
+
+      // Hold another old write, then read its address twice
+      old_write = order_write(source, target, 12'h400);
+      held_write(old_write);
+      first_read = order_read_only(source, target, old_write.addr);
+      send_and_release(first_read, lnc_pkg::MSG_READ_REQ);
+      env.wait_quiet("old write held past its timeout, then a read of its address");
+      second_read = order_read_only(source, target, old_write.addr);
+      env.send(second_read);
+      unmask(second_read);
+      env.wait_quiet("second read of the timed-out write's address");
+      if (old_write.land_count != 0 && first_read.land_count != 0 && old_write.land_cycle > first_read.land_cycle) begin
+        env.fail($sformatf("timed-out %s was performed at cycle %0d, after the later %s issued at cycle %0d",
+                           old_write.describe(), old_write.land_cycle, first_read.describe(), first_read.land_cycle));
+      end
+      if (!first_read.done || first_read.got_resp.size() == 0 || first_read.got_resp[0] != OKAY) begin
+        env.fail($sformatf("%s after the timed-out %s: expected OKAY, seen %s", first_read.describe(),
+                           old_write.describe(),
+                           first_read.got_resp.size() == 0 ? "no response" : resp_name(first_read.got_resp[0])));
+      end else if (!same_beats(first_read, first_read.expected_data) && !same_beats(first_read, old_write.wdata)) begin
+        env.fail($sformatf("%s after the timed-out %s returned neither the old value nor the write's data",
+                           first_read.describe(), old_write.describe()));
+      end
+      compare_beats(second_read, first_read.got_data, "what the first read returned", second_read.describe());
+      env.note($sformatf("first read after the timed-out write returned %s",
+                         same_beats(first_read, old_write.wdata) ? "its data" : "the value before it"));
+      head_probe::enabled = 0;
+      env.reg_check(source, REG_CNT_LATE, 2, "CNT_LATE after two late write responses");
+    endtask
+
+    // Four full beats at a fixed offset of one page
+    function axi_txn order_write(int source, int target, bit [11:0] offset);
+      axi_txn write = env.make_quick(source, target, AREA_DATA, 1, 1);
+      void'(env.fixed_shape(write, 3, 3, BURST_INCR));
+      write.addr[11:0] = offset;
+      write.fill_data();
+      foreach (write.wstrb[k]) write.wstrb[k] = 8'hFF;
+      return write;
+    endfunction
+
+    function axi_txn order_read_only(int source, int target, addr_t addr);
+      axi_txn read = env.make_quick(source, target, AREA_DATA, 0, 1);
+      void'(env.fixed_shape(read, 3, 3, BURST_INCR));
+      read.addr = addr;
+      return read;
+    endfunction
+
+    // A read of four full beats, checked here rather than by the model
+    function axi_txn order_read(int source, int target, addr_t addr);
+      axi_txn read = order_read_only(source, target, addr);
+      env.send(read);
+      unmask(read);
+      return read;
+    endfunction
+
+    function void unmask(axi_txn read);
+      foreach (read.expected_mask[k]) read.expected_mask[k] = '0;
+    endfunction
+
+    function bit same_beats(axi_txn read, bit [63:0] values[]);
+      if (read.got_data.size() != read.beats() || values.size() != read.beats()) return 0;
+      foreach (values[k]) if (read.got_data[k] != values[k]) return 0;
+      return 1;
+    endfunction
+
+    function void compare_beats(axi_txn read, bit [63:0] values[], string what, string where);
+      if (!read.done || read.got_resp.size() == 0 || read.got_resp[0] != OKAY) begin
+        env.fail($sformatf("%s: expected OKAY with %s, seen %s", where, what,
+                           read.got_resp.size() == 0 ? "no response" : resp_name(read.got_resp[0])));
+      end else if (!same_beats(read, values)) begin
+        env.fail($sformatf("%s: expected %s, seen %p instead of %p", where, what, read.got_data, values));
+      end
+    endfunction
+
+    // Send a write that the target slave takes and keeps past the timeout
+    task automatic held_write(axi_txn write);
+      env.slaves[decode_tile(write.addr)].hold_writes = 1;
+      env.send(write);
+      write.expected_resp[0] = SLVERR;
+      write.timeout_expected = 1;
+      env.wait_done(write, 3000, "held write");
+      env.note($sformatf("held %s answered %s after %0d mesh cycles", write.describe(),
+                         write.got_resp.size() == 0 ? "nothing" : resp_name(write.got_resp[0]),
+                         write.response_cycle - write.accept_cycle));
+      head_probe::clear();
+    endtask
+
+    // Send a later request and let the slave perform the held write once the request has reached the target NI
+    task automatic send_and_release(axi_txn later, lnc_pkg::msg_e msg);
+      longint start;
+      longint arrived = -1;
+      env.send(later);
+      if (!later.write) unmask(later);
+      start = tb_clock::mesh_cycle;
+      while (arrived < 0 && tb_clock::mesh_cycle - start < 6000) begin
+        env.wait_mesh(1);
+        arrived = head_probe::find(1, later.target, later.source, later.target, msg);
+      end
+      if (arrived < 0) env.fail($sformatf("%s never reached the target NI", later.describe()));
+      else env.note($sformatf("%s reached the target NI %0d mesh cycles after its handshake", later.describe(),
+                              arrived - later.accept_cycle));
+      env.wait_mesh(100);
+      env.slaves[later.target].release_held_writes();
+      env.note("held write performed and answered");
+    endtask
+
+    // The held write must be performed before the later write, or never
+    function void order_note(axi_txn old_write, axi_txn new_write);
+      env.note($sformatf("old write performed %0d times (cycle %0d), new write %s, performed %0d times (cycle %0d)",
+                         old_write.land_count, old_write.land_cycle,
+                         new_write.got_resp.size() == 0 ? "unanswered" : resp_name(new_write.got_resp[0]),
+                         new_write.land_count, new_write.land_cycle));
+      if (old_write.land_count != 0 && new_write.land_count != 0 && old_write.land_cycle > new_write.land_cycle) begin
+        env.fail($sformatf("timed-out %s was performed at cycle %0d, after the later %s at cycle %0d",
+                           old_write.describe(), old_write.land_cycle, new_write.describe(), new_write.land_cycle));
+      end
+    endfunction
 
     // A fused-off tile answers DECERR itself and its target stays silent
     // Destinations keep a live XY path here, so the test needs no detour.

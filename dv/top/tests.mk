@@ -30,6 +30,20 @@ $(call regression_test,top_uc3_crc,dv/top/tb_top.f,tb_top,1,+test=uc3_crc)
 $(call ci_test,top_uc3_cut,dv/top/tb_top.f,tb_top,1,+test=uc3_cut)
 $(call regression_test,top_uc3_crc_long,dv/top/tb_top.f,tb_top,1,+test=uc3_crc_long +transactions=150 +crc_interval=25,2 3,,1800)
 
+# Fault paths: a port that dies at a head's VC grant, notices at a dead port, K changed in operation,
+# late answers to reused tags and the order after a timed-out write
+$(call ci_test,top_reroute_at,dv/top/tb_top.f,tb_top,1,+test=reroute_at)
+$(call ci_test,top_reroute_after,dv/top/tb_top.f,tb_top,1,+test=reroute_after)
+$(call ci_test,top_reroute_before,dv/top/tb_top.f,tb_top,1,+test=reroute_before)
+$(call ci_test,top_notice_dead_port,dv/top/tb_top.f,tb_top,1,+test=notice_dead_port)
+$(call ci_test,top_k_change,dv/top/tb_top.f,tb_top,1,+test=k_change,2)
+$(call ci_test,top_k_change_one,dv/top/tb_top.f,tb_top,1,+test=k_change_one,2)
+$(call regression_test,top_k_change_long,dv/top/tb_top.f,tb_top,1,+test=k_change_long +transactions=200,2 3,,1800)
+$(call regression_test,top_k_change_detours,dv/top/tb_top.f,tb_top,1,+test=k_change_detours,2)
+$(call regression_test,top_k_change_one_detours,dv/top/tb_top.f,tb_top,1,+test=k_change_one_detours,2)
+$(call ci_test,top_stale_response,dv/top/tb_top.f,tb_top,1,+test=stale_response)
+$(call ci_test,top_timeout_write_order,dv/top/tb_top.f,tb_top,1,+test=timeout_write_order)
+
 # The suite at the sizes and parameter extremes of the specification
 # The 2 x 2 build has FLIT_W 64, NUM_VC 1 and VC_DEPTH 4, the 3 x 5 build FLIT_W 512, NUM_VC 3 and VC_DEPTH 16,
 # and the 16 x 2 and 16 x 16 builds the defaults
