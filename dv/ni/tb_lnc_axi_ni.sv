@@ -24,6 +24,7 @@ module tb_lnc_axi_ni;
   string report_name;
   int count;
   int late_count[NT];
+  bit timeouts_expected;
 
   ini_vif_t ini_vifs[NT];
   tgt_vif_t tgt_vifs[NT];
@@ -71,6 +72,10 @@ module tb_lnc_axi_ni;
         $display("[%0d] tile %0d discarded a late response", mesh_cycle, t);
       end
       if (rst_mesh_n && events[t].timeout && board != null) begin
+        if (!timeouts_expected) begin
+          $error("[%0d] tile %0d timed out a transaction in a test without delays past NI_TIMEOUT",
+                 mesh_cycle, t);
+        end
         board.allow_slverr_master(t);
       end
     end
@@ -372,6 +377,7 @@ module tb_lnc_axi_ni;
 
   // Short timeout and drain bound for fault tests
   task automatic set_fault_config();
+    timeouts_expected = 1'b1;
     // Keep every fault delay below the drain bound (1,311 cycles here) and
     // above the timeout, as the network guarantees the first
     cfg.probe_ttl = 8'd16;
@@ -968,6 +974,7 @@ module tb_lnc_axi_ni;
         report("write after a timed-out write");
       end
       "stale_response": begin
+        timeouts_expected = 1'b1;
         ni_txn  old_txn;
         ni_txn  new_txn;
         longint begin_cycle;
@@ -1045,6 +1052,7 @@ module tb_lnc_axi_ni;
         report("stale response after tile resets");
       end
       "timeout_write_order": begin
+        timeouts_expected = 1'b1;
         ni_txn txn;
         set_order_config(2000);
 

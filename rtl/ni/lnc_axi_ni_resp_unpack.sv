@@ -104,8 +104,7 @@ module lnc_axi_ni_resp_unpack #(
     if (head.ptype == PKT_NOTICE) begin
       head_resp = head.resp;
     end else if (head.ret.write) begin
-      head_resp  = in_poison ? RESP_SLVERR : head.resp;
-      head_error = in_poison || head.resp[1];
+      head_resp = in_poison ? RESP_SLVERR : head.resp;
     end else if ((head.resp != RESP_OKAY) || in_poison || is_tail(in_kind)) begin
       head_resp = (head.resp != RESP_OKAY) ? head.resp : RESP_SLVERR;
     end else begin
