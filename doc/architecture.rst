@@ -13,6 +13,7 @@ Unit               Contents
 =================  ==========================================================================================
 lnc_mesh_axi       memory build top, a grid of ``lnc_tile_axi`` with flat ports
 lnc_mesh_axis      stream build top, a grid of ``lnc_tile_axis``
+lnc_mesh_wiring    links and fuse lines between neighboring tiles, shared by both tops
 lnc_tile_axi/axis  one router, one NI and ``lnc_regs``
 lnc_router         five input units, allocator, crossbar, four links, route and probe logic, fault manager
 lnc_ibuf           slot pool of one input port, per-VC logical FIFOs, redirection table, SECDED, credit return
@@ -54,6 +55,8 @@ lnc_probe_out_if    probe flits and returned credits of    ``probe``: probe     
 
 Every interface also has a ``mon`` modport where a checker needs one.
 
+The AXI4 NI takes its two AXI4 ports as ``lnc_axi_if``. ``lnc_tile_axi`` has flat AXI4 ports like the top, and two adapters bind them to the NI: ``lnc_axi_flat_to_if`` for the slave port and ``lnc_axi_if_to_flat`` for the master port. A tile with plain ports can be built once and placed as a block, in the simulator as in the layout.
+
 Flits and headers
 -----------------
 
@@ -82,7 +85,7 @@ Bits      Field          Meaning
 40:38     msg            ``msg_e`` message type
 37        ret.write      return handle: write transaction
 36:31     ret.tag        return handle: transaction tag
-30:27     ret.epoch      return handle: reset epoch of the source tile
+30:27     ret.epoch      return handle: tag generation (AXI) or reset epoch (stream) of the source
 26:25     ptype          ``PKT_DATA`` 0, ``PKT_PROBE`` 1, ``PKT_NOTICE`` 2
 24:22     la_port        output port at the router this flit is entering
 21:18     age            saturating age, one per hop and per 16 cycles waited
@@ -94,7 +97,7 @@ Bits      Field          Meaning
 3:0       dst.x
 ========  =============  ==============================================================================
 
-Probe fields are zero in data packets. The ``la_port`` of a head entering router R names R's output port. R computes the port for the next router (XY from that neighbor) in stage 1 and writes it back, together with the incremented age.
+Probe fields are zero in data packets. A probe flit carries its switch router, switch context, launch sequence number and K in the bits of the data head's identity fields, as ``probe_head_t`` in *Probe unit* shows. The ``la_port`` of a head entering router R names R's output port. R computes the port for the next router (XY from that neighbor) in stage 1 and writes it back, together with the incremented age.
 
 VCs are numbered per port. Class c owns numbers c * (NUM_VC + NUM_RVC) onward, normal VCs first and recovery VCs after them (``lnc_pkg::normal_vc`` and ``recovery_vc``). With the defaults, VCs 0 and 1 are normal and 2 to 4 recovery in class 0, and 5 and 6 normal and 7 to 9 recovery in class 1. The local input port has the recovery numbers but no slots for them, because NIs never inject into the recovery class. The NI has ejection buffers for every VC of both classes.
 
@@ -214,11 +217,11 @@ The rules of this section were settled by the probe model. *Protocol models* num
 Probe protocol
 ~~~~~~~~~~~~~~
 
-The switch router keeps the packet in its normal input VC and sets up a circuit for it with a probe. A probe is a single flit on a recovery VC of the packet's class. At every router its candidates are the live productive ports first, then, while its detour budget lasts, the live non-productive ports other than the one it came in on. At the switch router the port the packet arrived on is a candidate too, so a packet can turn back the way it came. A port named by the reroute cache for the destination is tried first within its group. A probe never waits, so a candidate without a free recovery VC is refused at once. A refusal is dead (link or neighbor dead), budget, loop (a hop held by the same attempt of the same packet and not yet completed, counted like dead) or busy (a hop held by another circuit, by an earlier attempt of the same packet or by a completed hop of the same identity, or claimed by an older packet). Packet identity is the class, msg, source, destination and return handle, so an NI must keep the handles of its packets in flight unique. A busy refusal sets a busy flag, which PROBE, NACK and KILL carry back to the switch router. At the destination router the local recovery VC is the only candidate and costs no TTL, so no flit reaches an NI before its circuit is complete.
+The switch router keeps the packet in its normal input VC and sets up a circuit for it with a probe. A probe is a single flit on a recovery VC of the packet's class. At every router its candidates are the live productive ports first, then, while its detour budget lasts, the live non-productive ports other than the one it came in on. At the switch router the port the packet arrived on is a candidate too, so a packet can turn back the way it came. A port named by the reroute cache for the destination is tried first within its group. A probe never waits, so a candidate without a free recovery VC is refused at once. A refusal is dead (link or neighbor dead), budget, loop (a hop held by the same launch and not yet completed, counted like dead) or busy (any other hop held, or a port claimed by an older packet). A probe carries a launch tag of its switch router, switch context and launch sequence number, which the context advances with every launch, so the tag is unique among the packets in flight. A busy refusal sets a busy flag, which PROBE, NACK and KILL carry back to the switch router. At the destination router the local recovery VC is the only candidate and costs no TTL, so no flit reaches an NI before its circuit is complete.
 
 A probe flit takes no credit. The output unit sends it in a cycle that the switch leaves free, and the next router's ``lnc_route`` takes it out of stage 1 before the pool, so it lands in the circuit record of its input recovery VC. The sender holds that VC for the circuit, so at most one probe is ever in flight on it. Recovery output VCs are given only by ``lnc_probe``, never by VC allocation. Once a hop is committed, ``lnc_probe`` binds the input VC to its output port and recovery VC, and the allocator then moves the circuit's flits with the credits of that VC like any active VC. At the switch router the packet's own normal VC is bound to the first hop, and its reads keep their slots (held copies) until COMPLETE frees them or a KILL rewinds the VC to the packet's head. The signals between ``lnc_probe`` and the datapath are described in *Router* and *Probe unit*.
 
-Each router on the path keeps a circuit record for the circuit's input VC. It holds the owner (source tile, tag and attempt number), the output port, the ports tried, its own detour budget, u, the TTL, the busy flag, the mode, and whether COMPLETE has passed, the record was killed or its input link died. The output VC state holds the owner, the attempt number and whether the hop is committed, COMPLETE was received and a flit and the tail were sent.
+Each router on the path keeps a circuit record for the circuit's input VC. It holds the owner (switch router, switch context and launch sequence number) and the K of the circuit, the output port, the ports tried, its own detour budget, u, the TTL, the busy flag, the mode, and whether COMPLETE has passed, the record was killed or its input link died. The output VC state holds the owner, the launch sequence number and whether the hop is committed, COMPLETE was received and a flit and the tail were sent.
 
 ============  ========  ========================  ==============================================================
 Message       Way       Carried in                Effect
@@ -252,7 +255,7 @@ An attempt ends in one of the following ways.
 * A KILL marked cut arrives (see `Link death`_). The switch router drops the rest of the packet without a notice.
 * Any other attempt that ends before COMPLETE (a front stuck with u = 0, a TTL spent outside hold mode, or any failure after a busy refusal) is retried in hold mode after a backoff. A connected packet is never dropped for lack of a free recovery VC.
 
-The first backoff is at most BACKOFF_LIMIT cycles, and the backoff doubles after each busy failure. From the second retry on it must exceed the longest hop hold time (see `Recovery VC hold`_) plus the claim timeout, so that the retry finds every circuit and claim of its competitor gone or meets the older packet first. An attempt refused at the switch router's own ports ends at once and spends no TTL. A launch refused only because the switch router's own circuits hold every live port's recovery VCs is not counted as an attempt. It waits and launches again with the same attempt number when one of its output VCs is freed, or after 64 cycles, with no backoff. This wait is an edge from the normal class to the recovery class, which the deadlock argument allows.
+The first backoff is at most BACKOFF_LIMIT cycles, and the backoff doubles after each busy failure. From the second retry on it must exceed the longest hop hold time (see `Recovery VC hold`_) plus the claim timeout, so that the retry finds every circuit and claim of its competitor gone or meets the older packet first. An attempt refused at the switch router's own ports ends at once and spends no TTL. A launch refused only because the switch router's own circuits hold every live port's recovery VCs is not counted as an attempt. It waits and launches again with the same launch sequence number when one of its output VCs is freed, or after 64 cycles, with no backoff. This wait is an edge from the normal class to the recovery class, which the deadlock argument allows.
 
 Older packets get the recovery VCs first through claims. A probe refused busy at a port claims that recovery VC for its packet, unless an older packet holds the claim. A free VC with a claim is granted only to the claimant or an older packet, and the grant clears the claim. A probe refused by its own packet's circuit sets no claim. A claim times out after the claim timeout, which must exceed the claimant's longest retry interval, so a claim left by a cut-off fragment cannot block others for good.
 
@@ -266,7 +269,7 @@ No message goes backward on a hop after COMPLETE has passed it. If the hop's lin
 Notices
 ~~~~~~~
 
-A class 0 packet that ends with DECERR at its switch router is dropped from its input VC, and the router sends an error notice to the source NI. The notice is a single class 1 flit built from the head's return handle, with DECERR. A class 1 packet that ends this way, notices included, is dropped and counted, and the initiator's timeout answers.
+A class 0 packet that ends with DECERR at its switch router is dropped from its input VC, and the router sends an error notice to the source NI. The notice is a single class 1 flit built from the head's return handle, with DECERR. It is routed like any class 1 packet. When its XY port is dead at the switch router, it switches to a circuit there. The router launches a class 1 probe toward the source, and once COMPLETE arrives the notice is the circuit's only flit. A class 1 packet that ends with DECERR, notices included, is dropped and counted, and the initiator's timeout answers.
 
 The reroute cache has 16 entries per router (destination and output port). COMPLETE fills it, and it is flushed whenever the router's fault map changes. Cached routes only order a probe's candidates, and wormhole data never follows them. A probe that finds its cached port dead tries the next candidate.
 
@@ -275,7 +278,7 @@ Link death
 
 When a link dies, every packet and circuit using it ends exactly once.
 
-* Upstream of the link, the router discards the rest of every wormhole packet that used it. For a circuit, an uncommitted hop counts as NACK(dead), and the probe goes on searching. For a committed hop that COMPLETE has not passed, the router sends KILL(dead), marked cut if it had sent any flit of the packet onto the link. After COMPLETE it sends nothing back.
+* Upstream of the link, the router discards the rest of every wormhole packet of which a flit has left on the link. A head that has won its VC toward the link and has not left loses nothing, so it returns to route computation and switches to a circuit at this router, as a head that had not won a VC does. For a circuit, an uncommitted hop counts as NACK(dead), and the probe goes on searching. For a committed hop that COMPLETE has not passed, the router sends KILL(dead), marked cut if it had sent any flit of the packet onto the link. After COMPLETE it sends nothing back.
 * At the switch router, a KILL marked cut drops the rest of the packet without a notice, because the destination or the initiator's timeout answers. A KILL not marked cut arrives before COMPLETE and starts a retry from the held copies.
 * Downstream of the link, the router frees every killed record and closes every open wormhole packet with a synthesized poisoned tail. On a circuit on which it had received a flit, it also closes the packet with a poisoned tail, absorbs the COMPLETE that can no longer go back and frees the record once both have passed. On a circuit on which it had received no flit, it sends ABORT forward and frees the record if COMPLETE had passed. Otherwise it waits for the hop's last message from downstream, frees the record on NACK, sends ABORT forward on COMPLETE or KILL and absorbs ACKs.
 * The first flit into any hop is the head, so both sides agree on whether a packet can reach its destination. A poisoned packet reaches its destination NI. A target answers a poisoned request with SLVERR and does not perform it. An initiator returns SLVERR for a poisoned response.
@@ -285,7 +288,7 @@ ABORT frees a killed record. Any other record that receives ABORT must have seen
 
 ``lnc_fmgr`` takes fault state from the fuses at reset and from the links, pools and FAULT_SET in operation. It sends the router's link state to its neighbors in fault-state messages, flushes the reroute cache and raises the register events. A router whose local pool fails sends its neighbors a fault-state message with its router-dead bit and kills its four links 32 cycles later, so the neighbors mark it dead. The time a change takes to reach every router that routes by it is given in *Interface*.
 
-Upstream of a dead link, the allocator drops the rest of every active wormhole packet toward it. Downstream, ``lnc_route`` writes a synthesized poisoned tail into every VC of the dead input that holds an open packet, each as soon as the VC has a free entry.
+Upstream of a dead link, the allocator grants no flit toward it from the cycle the fault map, or the link's own dead flag, shows the death. It drops the rest of every active wormhole packet whose head has left, and it returns every other active head to route computation and gives its output VC back. A death that the router forces (FAULT_SET, a failed pool, a neighbor's report, its own death) reaches the link one cycle after the map, so every flit granted before the map shows it still leaves on the link. Downstream, ``lnc_route`` writes a synthesized poisoned tail into every VC of the dead input that holds an open packet, each as soon as the VC has a free entry whose credit the pool has already sent.
 
 Deadlock freedom
 ----------------
@@ -305,7 +308,7 @@ The channel dependency graph has four groups of channels and the NI sinks. An ed
 The graph stays acyclic for the following reasons. Assertions in the bound checkers enforce every edge rule.
 
 #. Within N0 and within N1, packets follow XY routes, whose channel order is acyclic.
-#. A normal VC may wait on a recovery VC of its own class (at a switch router), never the reverse, because recovery data never re-enters a normal VC.
+#. A normal VC may wait on a recovery VC of its own class (at a switch router), and a class 0 normal VC on a class 1 recovery VC for a notice circuit, never the reverse, because recovery data never re-enters a normal VC.
 #. Within R0 and R1, a reserved VC waits only on the next hop of its own circuit, which is reserved for it, and the circuit ends in the destination NI. Every reserved VC has exactly one successor and no two circuits share one, so the reserved VCs form chains that end in NIs.
 #. Probes never wait, and backward circuit messages travel as link control, which the receiver always accepts. Keeping a circuit record until both the tail and COMPLETE have passed adds no wait, and a claimed VC is refused, not waited for.
 #. Class 0 may wait on class 1 (at a target NI, and when a switch router turns a request into a notice), never the reverse. Class 1 packets never become notices.
@@ -355,7 +358,7 @@ At zero load no probe meets a busy VC. From the request head leaving the source 
 
   B_DECERR = 8 (MESH_X + MESH_Y - 2) + 28 PROBE_TTL + 2 BACKOFF_LIMIT + 16
 
-The first term covers the request's and the notice's XY paths at four cycles a hop. An attempt spends at most PROBE_TTL units of TTL, each a forward hop of four cycles or a backtrack of two, and its KILL returns at two cycles a hop, so an attempt that fails takes at most 6 PROBE_TTL cycles. The request needs at most two attempts and one backoff, because a first attempt that ends without DECERR is followed by one in hold mode that ends with it. If the notice's own XY path is cut, the notice needs at most a failed attempt, one backoff and an attempt in hold mode whose probe, COMPLETE and flit take at most 10 PROBE_TTL cycles. The constant covers the switch decisions and building the notice.
+The first term covers the request's and the notice's XY paths at four cycles a hop. An attempt spends at most PROBE_TTL units of TTL, each a forward hop of four cycles or a backtrack of two, and its KILL returns at two cycles a hop, so an attempt that fails takes at most 6 PROBE_TTL cycles. The request needs at most two attempts and one backoff, because a first attempt that ends without DECERR is followed by one in hold mode that ends with it. If the notice's own XY path is cut, at the switch router or further on, the notice needs at most a failed attempt, one backoff and an attempt in hold mode whose probe, COMPLETE and flit take at most 10 PROBE_TTL cycles. The constant covers the switch decisions and building the notice.
 
 At PROBE_TTL = 128 and BACKOFF_LIMIT = 64, B_DECERR is 3,776 cycles on 4 x 4, 3,840 on 8 x 8 and 3,968 on 16 x 16. NI_TIMEOUT must be larger than B_DECERR, which the default of 4,096 is. Under load, queueing and the retries after busy refusals come on top, and if the DECERR would come after NI_TIMEOUT, the initiator's timeout answers SLVERR first (see *Known issues*).
 
@@ -366,4 +369,4 @@ The drain bound is the longest time a packet can stay in the network, from injec
 
   B_DRAIN = 4 (MESH_X + MESH_Y - 2) + PROBE_TTL (BACKOFF_LIMIT + 12) + F_MAX
 
-The second term covers two attempts of at most 6 PROBE_TTL cycles each and backoffs of up to PROBE_TTL times BACKOFF_LIMIT cycles in all. A packet that needs more attempts, because busy refusals keep sending it back, can stay longer (see *Known issues*). F_MAX is the longest packet in flits, a 256-beat write with its strobes: 87 at 256 bits, and 515, 258 and 38 at 64, 128 and 512 bits (*NI packet formats*). At the default registers and 256 bits, B_DRAIN is 9,839 cycles on 4 x 4 and 9,935 on 16 x 16. The NIs use B_DRAIN for the tag and destination holds of *Interface*, and the stream receiver uses it to time out a missing segment.
+The second term covers two attempts of at most 6 PROBE_TTL cycles each and backoffs of up to PROBE_TTL times BACKOFF_LIMIT cycles in all. A packet that needs more attempts, because busy refusals keep sending it back, can stay longer (see *Known issues*). F_MAX is the longest packet in flits, a 256-beat write with its strobes: 87 at 256 bits, and 515, 258 and 38 at 64, 128 and 512 bits (*NI packet formats*). At the default registers and 256 bits, B_DRAIN is 9,839 cycles on 4 x 4 and 9,935 on 16 x 16. The AXI NI uses B_DRAIN for the destination holds of *Interface*, which make overtaking rare but on which no ordering rule depends, and the stream receiver uses it, while STREAM_TIMEOUT is 0, to time out a missing segment.

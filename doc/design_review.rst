@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, listed with their fixes in the same way.
 
 Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<name>``. Most ``lnc_ibuf`` tests are also registered for the local, minimum and maximum configurations (for example ``ibuf_local_retire``, ``ibuf_min_retire`` and ``ibuf_max_retire`` beside ``ibuf_retire``). Model runs are named as ``make model`` prints them, where ``probe_s<n>_k*`` stands for scenario n of the probe model at K = 0 to 4. The counterexample cases of ``dv/tests/cases`` run as the ``circuit_case_*`` tests. A test marked pending is not written yet. This table does not record results, and a failing test is listed in *Known issues*.
 
@@ -97,8 +97,8 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
    * - 17
      - A write times out or its tile is reset, the master writes the same address again, and the old write, delayed in the network, lands after the newer one.
      - high
-     - New requests from that NI to the affected tiles are held for one to two drain bounds, and errored tags for two to three. The target discards slave responses older than NI_TIMEOUT so that late responses also drain in time. Ordering at the slave between writes with different IDs stays free, see *Known issues*.
-     - ``ni_old_write`` (an old write delayed in the network past a tile reset and past its timeout, then a newer write to the same line) and ``top_reset_order``
+     - Every request carries its NI's count of timeouts and tile resets that found a tag open. A target refuses a request with a lower count than one it has taken from that tile, and issues a request with a higher count only when ``m_axi`` is idle. A timed-out request is therefore performed, if at all, before every later request from the same ``s_axi`` port to the same tile.
+     - ``ni_timeout_write_order`` (a slave holding the first write, an old write and an old read overtaken in the network), ``ni_old_write``, ``top_timeout_write_order`` and ``top_reset_order``
    * - 18
      - Two reads with one ARID to one tile take different VCs or a circuit, and the second reaches the target first. A write from another master between them lets the later read return older data than the earlier one.
      - medium
@@ -117,8 +117,8 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
    * - 21
      - Two tiles hold different K. An acknowledgment started with one K commits a hop that the probe, counting with the other K, still treats as uncommitted, as in row 4.
      - medium
-     - K must be equal in every tile and changed only while no probe is in flight. There is no hardware check, see *Known issues*.
-     - ``top_regs`` (a K above 4 is refused). A K that differs between tiles has no check
+     - Every probe carries the K of its switch router, and every hop of the circuit uses it. A write of K applies from the next launch.
+     - ``probe_k_carried``, ``circuit_mixed_k`` and ``circuit_mixed_k_full`` (K = (x + 2y) mod 5 per tile), the ``probe_s*_k0_k4`` and ``probe_s*_k4_k1`` model runs, ``top_k_change`` and ``top_k_change_one``
    * - 22
      - A mesh reset drops a VALID already asserted on ``m_axi`` or abandons a write burst after its AW, which AXI forbids and which can hang the slave.
      - high
@@ -127,8 +127,8 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
    * - 23
      - A slave answers after the initiator's timeout and after the tag's drain hold has ended, so the late response completes a reused tag.
      - high
-     - The target discards a response that its slave returns more than NI_TIMEOUT cycles after the request arrived. Every tile must hold the same NI_TIMEOUT.
-     - ``top_timeout`` (a silent slave with NI_TIMEOUT at 600, late responses released and discarded, traffic afterwards) and ``ni_timeout``
+     - The return handle's epoch field carries a generation per tag. A use of a tag that times out or is open at a tile reset is abandoned, its generation goes into the tag's abandoned set, and the next use takes a generation outside the set. A late answer (response or notice) of an abandoned generation is discarded, clears its bit and is counted in CNT_LATE, whatever its delay. The target forwards late slave responses.
+     - ``ni_stale_response``, ``ni_stale_tile_resets`` (32 tile resets with a response held), ``top_stale_response``, ``top_timeout`` and ``ni_timeout``
    * - 24
      - The local input pool fails. The NI can no longer inject and its requests wait forever.
      - medium
@@ -149,3 +149,43 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - medium
      - A write is issued on ``m_axi`` only after its whole request packet has arrived.
      - ``ni_poison`` and ``ni_faults``, as for 26
+   * - 28
+     - A head wins its output VC toward a port that dies before its first flit leaves. The packet has lost nothing but is dropped, and the initiator's timeout answers with SLVERR. A head granted in the cycle after the death reaches the registered dead-port mask is lost the same way.
+     - medium
+     - The head returns to route computation and switches to a circuit, and its output VC is given back with its credits unchanged. Switch grants take the dead-port mask unregistered, and a death forced through the fault manager reaches the link one cycle after the map shows it, so every flit granted before the death still leaves.
+     - ``circuit_reroute`` (the death one cycle before, in and after the VC grant, at zero load and behind a blocker), ``router_circuit_reroute``, ``top_reroute_at``, ``top_reroute_after`` and ``top_reroute_before``
+   * - 29
+     - An unreachable destination's error notice has a dead XY port at the switch router. The request is dropped without a notice, and the initiator answers SLVERR by timeout where DECERR is due.
+     - medium
+     - The notice switches to a circuit: the context launches a class 1 probe toward the source and sends the notice on the circuit's recovery VC. A notice whose own circuit fails is dropped and counted.
+     - ``probe_decerr``, ``probe_notice_circuit``, ``circuit_notice_dead_port`` and ``top_notice_dead_port``
+   * - 30
+     - Two packets with equal class, msg, source, destination and return handle detour through one router at the same time. An uncompleted hop of one counts as a loop for the other, which ends with DECERR although its destination is reachable. Every segment of a stream channel has the same handle.
+     - high
+     - A probe carries a launch tag of its switch router, switch context and a 12-bit launch sequence number that advances with every launch. Only an uncompleted hop of the same launch is a loop, and every other hop is busy.
+     - ``probe_identity``, ``circuit_fused_detour_parallel``, ``axis_decerr_detour`` and the probe model runs
+   * - 31
+     - A router is cut while a worm fills a VC behind it. The first entry freed after the input link died takes the synthesized poisoned tail in the same cycle that its RETURN leaves, so the entry is counted both as a returned credit and as occupied, and a VC shrunk by the slot test can exceed its advertised depth.
+     - medium
+     - The tail is written only into a VC with a free entry whose credit has already left the pool's message register (``vc_credit``), as a sender holding a credit would write it.
+     - ``circuit_death_router`` (4 x 4, a router cut under eight worms in both dimensions), ``top_uc1_kill_16x2``, with ``a_write_with_credit`` and ``a_credit_flag`` in ``lnc_ibuf_chk`` and the per-link credit checker bound in every top-level, circuit and mesh testbench
+   * - 32
+     - A stream channel goes quiet after losing the segment that holds TLAST, and its message stays open on ``m_axis``.
+     - medium
+     - The sync carries whether the channel's last closed segment ended a message, and the receiver ends the message with the added beat when it skips that segment.
+     - ``axis_lost_final``, ``axis_lost_final_timeout`` and ``top_axis_quiet_loss``
+   * - 33
+     - Stream credits are fixed at CHANNEL_SEGMENTS and the receive timeout at the drain bound, so software cannot tune either.
+     - low
+     - STREAM_CREDITS and STREAM_TIMEOUT registers.
+     - ``regs_stream``, ``axis_registers``, ``axis_lost_final_timeout``, ``top_axis_credit_limit`` and ``top_axis_quiet_loss``
+   * - 34
+     - Short stream messages reach 0.79 beats per tile cycle, because the delivery unit idles between segments.
+     - low
+     - The delivery unit reads ahead through a queue with per-unit marks, places are freed as they are read, and the sender waits for a credit only when it closes a segment.
+     - ``axis_throughput``, ``axis_throughput_long`` and ``top_axis_perf``
+   * - 35
+     - Several ports send an error notice in one cycle, and CNT_NOTICE counts one.
+     - low
+     - The probe unit's notice and drop events are counts per cycle.
+     - ``circuit_fused_detour_parallel`` (notice events against notices delivered) and ``regs_counters``

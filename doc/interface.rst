@@ -126,7 +126,7 @@ tready  out         in          1
 Ports of one tile
 -----------------
 
-``lnc_tile_axi`` is the tile of the memory build and is placed NT times by ``lnc_mesh_axi``. It has one copy of every per-tile group above (``clk_tile``, ``rst_tile_n``, ``s_apb_*``, ``irq``), the mesh clock and reset, and the following. Its AXI4 groups are two ``lnc_axi_if`` ports, ``s_axi`` (slave modport) and ``m_axi`` (master modport), in place of the flat ``s_axi_*`` and ``m_axi_*`` signals. ``lnc_tile_axis`` has the flat stream ports of one tile instead.
+``lnc_tile_axi`` is the tile of the memory build and is placed NT times by ``lnc_mesh_axi``. It has one copy of every per-tile group above (``clk_tile``, ``rst_tile_n``, ``s_apb_*``, ``irq``), the mesh clock and reset, and the following. It has the flat ``s_axi_*`` and ``m_axi_*`` groups of one tile, and inside it ``lnc_axi_flat_to_if`` and ``lnc_axi_if_to_flat`` bind them to the NI's ``lnc_axi_if`` ports. ``lnc_tile_axis`` has the flat stream ports of one tile instead.
 
 =======================  ===  ====================  ======  ==========================================================================
 Signal                   Dir  Width                 Clock   Description
@@ -175,7 +175,7 @@ Target port
 
 The NI's target side issues requests on ``m_axi`` in the order their packets arrive, each with its own 6-bit ID, so at most 64 transactions are outstanding on one ``m_axi`` port and the slave can complete them in any order. A write is issued only after its whole request packet has arrived, so a poisoned write is never partly performed. The target side answers a poisoned request with SLVERR without issuing it. A request whose head flit is poisoned cannot be trusted to name its source, so the target side drops it and the initiator's timeout answers SLVERR. It passes OKAY, EXOKAY, SLVERR and DECERR from the slave back unchanged, per beat for reads.
 
-The slave must answer every request. A response that the slave returns more than NI_TIMEOUT cycles after its request reached the NI is discarded, because its initiator has completed the transaction with SLVERR by then. This rule relies on every tile having the same NI_TIMEOUT.
+The slave must answer every request. A response that the slave returns after its initiator has completed the transaction with SLVERR from the timeout is still sent, and the initiator discards it.
 
 Error responses
 ~~~~~~~~~~~~~~~
@@ -196,14 +196,27 @@ SLVERR    passed through from the target slave                                ta
 DECERR    passed through from the target slave                                target slave
 ========  ==================================================================  =====================================================================
 
-A transaction completed with an error has no other effect at ``s_axi``. A write completed with DECERR by the source NI is answered after its last W beat. A read completed with an error returns ARLEN + 1 beats, every one with that response. A DECERR for an unreachable destination arrives within the DECERR bound of *Architecture* at zero load. A link that dies under a packet after its head has crossed it shows as a poisoned request or response, or as a timeout if the head was lost.
+A transaction completed with an error has no other effect at ``s_axi``. A write completed with DECERR by the source NI is answered after its last W beat. A read completed with an error returns ARLEN + 1 beats, every one with that response. A DECERR for an unreachable destination arrives within the DECERR bound of *Architecture* at zero load, also when the notice's first port at the switch router is dead, because the notice then goes by a circuit of its own. A link that dies under a packet after its head has crossed it shows as a poisoned request or response, or as a timeout if the head was lost. A packet none of whose flits had left on the link when it died is sent around the fault by a circuit and completes normally.
 
 Timeouts and tag reuse
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every tag has a timer in the mesh clock, and the NI checks one tag per mesh cycle. A transaction whose tag has been outstanding for NI_TIMEOUT cycles therefore completes with SLVERR within 64 more cycles, and a response that arrives later is discarded. NI_TIMEOUT must be larger than the DECERR bound, or an unreachable destination will return SLVERR.
+Every tag has a timer in the mesh clock, and the NI checks one tag per mesh cycle. A transaction whose tag has been outstanding for NI_TIMEOUT cycles therefore completes with SLVERR within 64 more cycles, and a response that arrives later is discarded. Tiles can have different values of NI_TIMEOUT. NI_TIMEOUT must be larger than the DECERR bound, or an unreachable destination will return SLVERR.
 
-A tag that completed with any error, a mesh reset included, is held out of use for two to three drain bounds, because a timed-out request and its late response can each spend one drain bound in the network. After a tile reset, tag numbers are reused at once, because the new reset epoch keeps old responses out. New requests from the NI to every tile that had a transaction outstanding at the tile reset are held for one to two drain bounds. After a write times out, new requests to that write's tile are held the same way. These holds ensure that an old write from this NI has reached the target port or been discarded before a newer request from this NI reaches the same target.
+Every use of a tag carries a 4-bit generation in its return handle, and a response or error notice completes a transaction only when its tag, write bit and generation match the open use. A use that ends without its answer, by a timeout or by a tile reset while it is open, marks its generation abandoned, and the next use of the tag takes a generation that is not abandoned. When the late answer of an abandoned use arrives, the NI discards it, clears the mark and counts it in CNT_LATE. A late answer therefore never completes a later transaction, whatever its delay. A tag is reused as soon as its transaction has completed. When every generation of a tag is abandoned, the NI does not use the tag until a late answer for it arrives or the mesh is reset, so the NI has one tag fewer. A mesh reset clears every mark, because it loses every packet.
+
+New requests from the NI to every tile that had a transaction outstanding at the tile reset are held for one to two drain bounds, and after a write times out, new requests to that write's tile are held the same way. These holds make it rare for a later request to overtake an old one in the network. The ordering below does not rely on them.
+
+Order after a timeout
+~~~~~~~~~~~~~~~~~~~~~
+
+A request that completed with SLVERR from the NI timeout may already have been performed at its target, may still be performed, or may never be. You can rely on the following rule.
+
+* A timed-out request is performed, if at all, before every later request from the same ``s_axi`` port to the same tile. A later request is one whose AW or AR handshake follows the timed-out transaction's B handshake, or the handshake of its last R beat.
+
+For a timed-out write to an address, a later write to that address from the same port is never overwritten by the timed-out one. When no other write reaches the address, the first later read of it from the same port returns either the value before the timed-out write or that write's data, and every read after it returns the same value. A timed-out read returns no data, and its slave may have performed it. You must read again, and for a slave whose reads have side effects (a FIFO that is popped), you cannot tell whether the side effect took place. Requests to different tiles are not ordered by this rule, and neither are requests from different ``s_axi`` ports.
+
+The NI keeps this rule with a 16-bit count of its own timeouts and tile resets, which every request carries from the moment it enters the network. A target refuses with SLVERR, and does not issue, a request that carries a lower count than a request it has already taken from the same tile. A request that carries a higher count is issued only once nothing is outstanding on ``m_axi``, so the slave finishes every earlier request first. Note that a request sent before the timeout that is overtaken in the network by a later request from its port therefore also completes with SLVERR, without being performed. A refusal for a transaction that has already completed is discarded and counted in CNT_LATE. The count compares correctly while a tile's count has moved on by less than 32,768 since the target last took a request from that tile.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -219,6 +232,7 @@ one initiator, two reads with one ARID to one tile             reach the target 
 one initiator, two reads with one ARID to different tiles      overlap in the network, responses in issue order
 reads with different ARIDs                                     responses in any order, each burst contiguous
 error notice and late response for one tag                     the first to arrive completes the tag, the other is discarded
+timed-out request and a later request to the same tile         the timed-out one is performed first or never, see `Order after a timeout`_
 timeout and response for one tag in the same cycle             the response completes the tag
 mesh reset and response for one tag                            the tag completes once, with the response or with SLVERR
 exclusive access (AxLOCK = 1)                                  passed to the slave, see *Known issues*
@@ -232,11 +246,11 @@ Stream build operation
 
 A channel is the pair of a sending tile and a TID. A message is the beats up to and including TLAST, and every beat of a message must carry the TDEST and TID of its first beat. A channel's TDEST can change only between messages and only once every credit of the channel has returned. At any time, at most one sending channel may use a given TID toward a given receiving tile.
 
-The sending NI cuts each message into segments of at most SEGMENT_FLITS flits, numbers them per channel, and sends a segment only while it holds an end-to-end credit for that channel. A channel has CHANNEL_SEGMENTS credits. A beat of a channel without credit holds ``s_axis`` for every channel. The receiving NI places segments by sequence number, so the network's reordering is undone, and delivers each message on ``m_axis`` in order within its channel, with TDATA, TKEEP and TLAST as sent, TID as sent and TDEST set to the sending tile. Beats of different channels interleave only at segment boundaries. TDATA bytes whose TKEEP bit is low are undefined at the receiver.
+The sending NI cuts each message into segments of at most SEGMENT_FLITS flits, numbers them per channel, and sends a segment only while it holds an end-to-end credit for that channel. A channel has the number of credits set in STREAM_CREDITS, CHANNEL_SEGMENTS at reset. A beat of a channel without credit holds ``s_axis`` for every channel. The receiving NI places segments by sequence number, so the network's reordering is undone, and delivers each message on ``m_axis`` in order within its channel, with TDATA, TKEEP and TLAST as sent, TID as sent and TDEST set to the sending tile. Beats of different channels interleave only at segment boundaries. TDATA bytes whose TKEEP bit is low are undefined at the receiver.
 
-The receiver returns credits as running totals in class 1 packets, so a lost return is repaired by the next one. While a channel has credits outstanding, the sender sends a sync packet every NI_TIMEOUT cycles in which it has sent no segment. A sync needs no credit and carries the channel's last sequence number. The receiver answers a sync with its running total. It also learns from the sync whether trailing segments are missing. A segment still missing one drain bound after the receiver knew of the gap is skipped, and its credit is returned. With these two rules neither a lost credit return nor a lost last segment can stop a channel.
+The receiver returns credits as running totals in class 1 packets, so a lost return is repaired by the next one. While a channel has credits outstanding, the sender sends a sync packet every NI_TIMEOUT cycles in which it has sent no segment. A sync needs no credit and carries the channel's last sequence number. The receiver answers a sync with its running total. It also learns from the sync whether trailing segments are missing and whether the last segment sent ended a message. A segment still missing one receive timeout after the receiver knew of the gap is skipped, and its credit is returned. The receive timeout is STREAM_TIMEOUT, or the drain bound while STREAM_TIMEOUT is 0. With these two rules neither a lost credit return nor a lost last segment can stop a channel.
 
-When a segment is skipped, the message that contained it is delivered with its surviving beats, and its last beat carries TUSER. If the skipped segment held the message's TLAST, the receiver ends the message before the next message's first segment with an added beat whose TKEEP is zero and TLAST and TUSER are set.
+When a segment is skipped, the message that contained it is delivered with its surviving beats, and its last beat carries TUSER. If the skipped segment held the message's TLAST, the receiver ends the message with an added beat whose TKEEP is zero and TLAST and TUSER are set. It adds the beat before the next message's first segment, or, when the channel sends nothing more, as soon as it skips the segment. In that case the added beat is handed toward ``m_axis`` within NI_TIMEOUT + B_DRAIN + the receive timeout mesh cycles after the lost segment was sent, unless the sync is lost too.
 
 An error notice for a segment (DECERR or SLVERR) is counted at the sender. While its channel's destination is unreachable, the sender accepts and drops that channel's beats up to each TLAST instead of holding ``s_axis``, and counts one DECERR per message.
 
@@ -261,8 +275,8 @@ Tile reset alone
 * The tile's AXI or stream side, its APB side and ``irq`` restart. The registers keep their values.
 * The NI's mesh side ends every partly injected packet with a poisoned tail before it accepts new flits, and sinks the rest of every partly ejected packet. The stream NI injects only whole segments, so it never has a partly injected packet to end.
 * While the tile is in reset, the target side answers requests with SLVERR, and it answers the requests that were outstanding on ``m_axi`` at the reset with SLVERR.
-* Responses for transactions issued before the reset are dropped. The NI recognizes them by the 4-bit reset epoch that every tag carries, which advances at each tile reset.
-* Destinations with transactions outstanding at the reset are held, and tag numbers are reused at once, as in `Timeouts and tag reuse`_.
+* Responses for transactions issued before the reset are dropped and counted in CNT_LATE. The NI recognizes them by the generation of their tag, as in `Timeouts and tag reuse`_, however many tile resets come in between.
+* Destinations with transactions outstanding at the reset are held, and tag numbers are reused at once, as in `Timeouts and tag reuse`_. A request outstanding at the reset is performed, if at all, before every request that the NI sends after the reset to the same tile, as in `Order after a timeout`_.
 * In the stream build, the tile's sending channels restart at sequence number zero with full credits once the drain bound has passed, and its receiving channels discard partly received messages. A receiver resets its state for a sending channel when a segment or sync arrives with a new epoch of the sending tile.
 
 Registers
@@ -297,6 +311,8 @@ Offset  Name                Access  Contents
 0x01C   ERROR_WINDOW        RW      link error window
 0x020   NI_TIMEOUT          RW      NI transaction timeout, stream sync period
 0x030   STREAM_CFG          RW      segment length (stream build)
+0x034   STREAM_CREDITS      RW      end-to-end credits per channel (stream build)
+0x038   STREAM_TIMEOUT      RW      receive timeout for a missing segment (stream build)
 0x040   FAULT_MAP           RO      link and router fault state
 0x044   FAULT_SET           RW      links marked dead by software
 0x04C   FAULT_STATUS        W1C     the fault state changed
@@ -320,13 +336,14 @@ Offset  Name                Access  Contents
 0x168   CNT_KILL            RO      KILLs sent
 0x16C   CNT_NOTICE          RO      DECERR notices sent
 0x170   CNT_DROPPED         RO      class 1 packets dropped
+0x174   CNT_LATE            RO      late responses discarded by the NI
 0x200   STREAM_STATUS0-15   RO      stream channel c state (0x200 + 4c, stream build)
 0x240   STREAM_SENT0-15     RO      segments sent by stream channel c (0x240 + 4c, stream build)
 0x280   STREAM_NOTICES0-15  RO      error notices taken for stream channel c (0x280 + 4c, stream build)
 0x2C0   STREAM_SKIPPED0-15  RO      segments skipped by stream channel c (0x2C0 + 4c, stream build)
 ======  ==================  ======  ======================================================
 
-STREAM_CFG, STREAM_STATUS and the channel counters (STREAM_SENT, STREAM_NOTICES, STREAM_SKIPPED) exist only in the stream build, and their fields are given in *Stream network interface*. In the memory build their addresses complete with PSLVERR. The registers of a channel at or above STREAM_CHANNELS read 0.
+STREAM_CFG, STREAM_CREDITS, STREAM_TIMEOUT, STREAM_STATUS and the channel counters (STREAM_SENT, STREAM_NOTICES, STREAM_SKIPPED) exist only in the stream build, and their fields are given in *Stream network interface*. In the memory build their addresses complete with PSLVERR. The registers of a channel at or above STREAM_CHANNELS read 0.
 
 Ports are numbered as in ``lnc_pkg::port_e`` (0 local, 1 north, 2 east, 3 south, 4 west). Fields with one bit per mesh port use the mesh index (bit 0 north, 1 east, 2 south, 3 west). North is the neighbor at y - 1.
 
@@ -374,7 +391,7 @@ Bits   Field      Access  Reset      Description
 Configuration
 ~~~~~~~~~~~~~
 
-The reset values are those of ``lnc_pkg::MESH_CFG_RESET``. All times are in mesh clock cycles. The probe TTL, detour limit and backoff limit are applied by the router where a packet switches to circuit mode. K is applied at every hop of a circuit, so you must write the same K into every tile, and change it only while no probe is in flight.
+The reset values are those of ``lnc_pkg::MESH_CFG_RESET``. All times are in mesh clock cycles. The probe TTL, detour limit, backoff limit and K are applied by the router where a packet switches to circuit mode. The probe carries that router's K, and every hop of the circuit uses it, so the tiles may hold different values of K. A write of K takes effect at the next probe launch of the tile, including the next retry of a packet already in circuit mode, and circuits already being set up keep the K they were launched with. You can change K at any time.
 
 **ROUTE_CFG** (0x010, reset 0x0040_2680)
 
@@ -552,18 +569,20 @@ CNT_NACK        RO      0      NACK messages sent by this router
 CNT_KILL        RO      0      KILL messages sent by this router
 CNT_NOTICE      RO      0      DECERR notices sent by this router
 CNT_DROPPED     RO      0      class 1 packets dropped by this router for an unreachable destination
+CNT_LATE        RO      0      responses and notices that this tile's initiator discarded
 ==============  ======  =====  ================================================================
 
-Counters 0 to 7 are at 0x100 + 4i (CNT_CRC_ERROR to CNT_TIMEOUT), and counters 8 to 12 at 0x160 + 4(i - 8) (CNT_PROBE to CNT_DROPPED).
+Counters 0 to 7 are at 0x100 + 4i (CNT_CRC_ERROR to CNT_TIMEOUT), and counters 8 to 13 at 0x160 + 4(i - 8) (CNT_PROBE to CNT_LATE).
 
-CNT_DECERR and CNT_SLVERR count one per transaction (one B, or one R burst), whatever the cause, including responses passed through from the target. In the stream build, CNT_DECERR counts one per message that lost a segment to DECERR or was dropped at the sender, CNT_SLVERR counts the SLVERR notices received by the sending NI, and CNT_TIMEOUT counts the segments the receiving NI skipped.
+CNT_DECERR and CNT_SLVERR count one per transaction (one B, or one R burst), whatever the cause, including responses passed through from the target. CNT_LATE counts one per response, refusal or error notice that reaches the initiator while the tile is out of reset and completes no transaction, most of them the late answers of timed-out or reset transactions (see `Timeouts and tag reuse`_). In the stream build CNT_LATE stays 0, CNT_DECERR counts one per message that lost a segment to DECERR or was dropped at the sender, CNT_SLVERR counts the SLVERR notices received by the sending NI, and CNT_TIMEOUT counts the segments the receiving NI skipped.
 
 **CNT_CLEAR** (0x120, reset 0x0000_0000)
 
 =====  ========  ======  =====  ============================================
 Bits   Field     Access  Reset  Description
 =====  ========  ======  =====  ============================================
-31:16  reserved  RO      0
+31:17  reserved  RO      0
+16     LATE      W1C     0      writing 1 clears CNT_LATE (counter 13), reads 0
 15:13  STREAM    W1C     0      stream build: clears the channel counters, reads 0
 12:0   CLEAR     W1C     0      writing 1 to bit i clears counter i, reads 0
 =====  ========  ======  =====  ============================================

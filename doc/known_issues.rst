@@ -13,19 +13,17 @@ Features not yet built
    * - Issue
      - Reason
    * - Coverage has been run on one unit test only
-     - ``make coverage`` builds the testbench in Verilator with line, branch and cover-point coverage. It ran on ``common_crc16``. The top-level suite builds flat in Verilator, in about half an hour and up to 17 GB, so its coverage was not run.
-   * - Formal proofs are not run
-     - ``make formal`` is not provided. The one-to-one redirection table, the credit invariant, replay without loss or duplication and one-hot grants are checked by assertions in simulation only.
-   * - Placement and routing are not run
-     - ``make pnr`` is not provided. Clock tree, hold timing and the fast corner are therefore not checked.
-   * - The mesh tops, the stream NI and the stream tile are not synthesized
-     - The router, the AXI NI and the memory build tile are (``make synth TOP=lnc_router_syn``, ``lnc_axi_ni_syn``, ``lnc_tile_axi_syn``).
+     - ``make coverage`` builds the testbench in Verilator with line, branch and cover-point coverage. It ran on ``common_crc16``. The tiles now build once as Verilator hierarchical blocks, but the coverage of the unit and top-level suites was not run.
+   * - Formal proofs run at small sizes, with models at their edges
+     - ``make formal`` proves the redirection table, the credit invariant, link replay and one-hot grants (*Formal proofs* in *Verification*). The credit proof takes a model of the input VC and a lossless link, the replay proof covers safety and not progress, and the pool proof issues one test command at a time. Larger sizes rely on the simulation assertions.
+   * - Layout runs on the memory build tile at 64-bit flits only
+     - ``make pnr`` lays out ``lnc_tile_axi_syn`` with FLIT_W 64. The 2 x 2 mesh and the tile at 256-bit flits were not laid out, because the tile's detailed route alone peaked at 7 GB. The routed netlist is not checked for equivalence with the RTL, not simulated, and not checked for DRC and LVS in KLayout.
+   * - The mesh tops are not synthesized
+     - The router, the AXI NI and both tiles are (``make synth TOP=lnc_router_syn``, ``lnc_axi_ni_syn``, ``lnc_tile_axi_syn``, ``lnc_tile_axis_syn``).
    * - No 16 x 16 mesh has been simulated, and the stream build runs at 2 x 2 and 4 x 4 only
      - The memory build's top-level suite ran at 2 x 2, 3 x 5, 16 x 2 and 4 x 4 (*Sizes and parameters* in *Verification*). ``top_smoke_16x16`` and ``top_random_16x16`` are registered in the regression and were not run, because no run had the memory free.
-   * - The mutant table has no rows for ``lnc_probe``, ``lnc_bist``, ``lnc_link``, ``lnc_xbar``, ``lnc_route`` and ``lnc_alloc``
-     - Their lines were being rewritten when the 31 rows were drawn, so the new rows come from the common units, ``lnc_fmgr``, the registers and the NI's inner units.
-   * - The stream NI has no credit or timeout register
-     - Credits are fixed at CHANNEL_SEGMENTS, and the receive timeout is the drain bound taken from ROUTE_CFG.
+   * - The mutant table has no rows for ``lnc_probe``, ``lnc_bist``, ``lnc_link``, ``lnc_xbar`` and ``lnc_route``
+     - Their lines were being rewritten when the rows were drawn, so the rows come from the common units, the input buffer, the registers and the NI's inner units. Two rows left the table because their lines are gone, and one row was drawn from ``lnc_alloc`` in their place, so it holds 30.
    * - ``lnc_axis_ni`` has no lint top of its own
      - slang refuses a top with interface ports, so it is linted inside ``lnc_tile_axis``.
 
@@ -43,19 +41,21 @@ Missed and unmeasured targets
    * - The router misses the mesh clock of 1,876 ps in several path groups
      - ``make synth TOP=lnc_router_syn`` gives -289 ps in stage 2, -261 ps in stage 1, -523 ps inside the probe unit (record stage to the claim timers), -65 ps in the slot pool and -43 ps into the buffer test's raw read. The layout estimate misses by 63 ps, on a path from the link's input register to the probe unit's stage 1. Stage 2 was redesigned (an arbiter without a search, one-hot grants, grant registers loaded every cycle) after two earlier attempts, and moved from -254 to -289 ps as other units changed. The allocator's own endpoints are at -170 to -226 ps. The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address passes (+143 ps in a trial) once the buffer reads from the input arbiter's early request, which needs a new signal in ``lnc_ivc_if``. In stage 1 the late flit valid reaches the ring pointers through an insert's link choice. The fault-map and link-monitor misses are closed.
    * - The memory build tile misses the mesh clock
-     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 738 ps short. Before placement, stage 2 is at -1,008, the probe unit at -851, the buffer test at -692, stage 1 at -539 and the register block's event counter to ``irq`` at -869 ps. Because the mesh clock cannot be met, synthesis trades timing for area across the whole tile, so these figures are worse than the router's own.
+     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 738 ps short. Before placement, stage 2 is at -1,008, the probe unit at -851, the buffer test at -692, stage 1 at -539 and the register block's event counter to ``irq`` at -869 ps. Because the mesh clock cannot be met, synthesis trades timing for area across the whole tile, so these figures are worse than the router's own. After layout at 64-bit flits (``make pnr``) setup misses by 825 ps at WC, with every net routed and no router violation.
+   * - The stream build tile misses the mesh clock
+     - ``make synth TOP=lnc_tile_axis_syn`` gives a layout estimate 957 ps short, with stage 2 at -1,046, the probe unit at -903, regs at -813, the buffer test at -731 and stage 1 at -385 ps before placement. Every tile-clock path meets 2,500 ps.
+   * - Hold at BC misses on the link inputs after layout
+     - ``make pnr`` gives -28 ps (total -125 ps) from ``link_rx_word`` into the link input register, because the minimum input delay is 0 against a receive window of 10% of the period at WC. A minimum input delay taken from the sending router's clock-to-output is needed.
    * - The initiator's read release is one tile cycle of arbitration and lookup
      - It is -384 ps in the tile run and +152 ps in the NI's own run. Choosing the next tag a cycle ahead would close it at the cost of one tile cycle between back-to-back reads.
-   * - The NI's own synthesis misses by a few picoseconds before placement
-     - ``make synth TOP=lnc_axi_ni_syn`` gives -14 ps (mesh_deliver) and -7 ps (tile_target). The layout estimate meets with 7 ps to spare.
-   * - The Verilator build of the 4 x 4 top takes about half an hour, against at most 10 minutes
-     - The tile takes its AXI ports as interfaces, and Verilator cannot compile a module with interface ports as a hierarchical block, so the mesh is built flat (about 1.2 GB of C++, up to 17 GB). With the tile as a block the build used 0.5 GB per process and produced 75 MB of code, but took 42 minutes on a machine at load 50, so the 10-minute figure was not shown either way. A flat-port tile wrapper in the mesh would let the tile be built once.
-   * - One stream channel carries about 0.8 beats per tile cycle with short messages
-     - ``axis_throughput`` gives 0.79 with messages of 1 to 23 beats, because the receiver's delivery unit idles about three mesh cycles between segments and does not read the next segment early. Long messages reach 0.974.
+   * - The NI's own synthesis misses by 112 ps before placement
+     - ``make synth TOP=lnc_axi_ni_syn`` gives -112 ps from the ejection queue into the target's table of timeout counts (``lnc_axi_ni_fence``), -71 ps in the initiator's release and -39 ps in the inject path. The layout estimate meets with 15 ps to spare. The table update should be registered, with a bypass for back-to-back requests of one source.
+   * - The Verilator build of the 4 x 4 top has not been shown within 10 minutes
+     - The tiles have plain ports and build once as hierarchical blocks. The 4 x 4 memory top built in 959 s at a machine load of 40 to 50 (901 s of processor time, 1.5 GB), and the 8 x 8 top in 528 s (5.5 GB). No build was timed on an idle machine. The cross-tile credit checker is left out of the hierarchical builds, because it compares two routers.
    * - A slot test waits on a port without traffic once the spares are in use
      - No VC frees a credit to lend, so the take is cancelled after 1,023 cycles and the slot is tested in a later pass. A lending VC whose only empty entry is its write entry waits for its next read.
    * - Use case 1 on the 8 x 8 memory build has no verdict
-     - ``top_uc1_fuses_8x8`` needs about 2,500 CPU seconds and reached its time-out with 2,110 of 2,560 faulty-phase requests completed, all OKAY. ``top_uc1_fuses_hotspot_8x8`` and ``top_uc1_kill_8x8`` were not run.
+     - ``top_uc1_fuses_8x8`` needs about 2,500 CPU seconds in the simulator and reached its time-out with 2,110 of 2,560 faulty-phase requests completed, all OKAY. From the Verilator build, a shortened run (``+transactions=5``) completed all 640 transactions of both phases and failed its ratio check at 3.47, which is no verdict on the full run. ``top_uc1_fuses_hotspot_8x8`` and ``top_uc1_kill_8x8`` were not run.
    * - The slot test's detection bound is computed, not simulated at the defaults
      - One sweep is 2 (S - 1) test periods, 116,736 cycles for a mesh port at the defaults. The unit tests run at BIST_RETENTION 4 and a 48-cycle period.
 
@@ -78,10 +78,12 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
      - PORT_FAILED came within the bound (5,777 of 7,688 cycles) and the link died, but the run did not complete.
    * - ``top_uc1_fuses_16x2`` (regression)
      - With links 1-17 and 26-27 fused at 0.031 requests per tile and cycle, 73 requests end with SLVERR from NI_TIMEOUT from cycle 5,880 on. The bisection of 16 x 2 is two links wide, and the circuits around the fused links do not carry the load.
-   * - ``top_uc1_kill_16x2`` (regression)
-     - 63 cycles after router 22 is cut, the east input of tile 21 takes a write to VC 1 without a credit (``a_write_with_credit`` in ``lnc_ibuf_chk``, cycle 1,925).
-   * - ``axis_decerr_detour`` and ``circuit_fused_detour_parallel`` (regression)
-     - On 2 x 2 with tile 3 fused off, router 2 sends DECERR for a packet that is reachable through tile 0, because another packet of the same identity holds an uncompleted hop there (see the limitation on packet identity below).
+   * - ``top_k_change_detours`` and ``top_k_change_one_detours`` (regression)
+     - With links 0-4, 3-7, 4-5 and 13-14 fused on 4 x 4, tile 4 keeps one live link, and under use case 1 load five to seven transactions through it end with SLVERR from NI_TIMEOUT, the first at cycle 4,317 at seed 1. A run with K held at 2 in every tile fails the same way, so the cause is the busy retries through one link (see *Under load, a destination can answer SLVERR by timeout*), not the K changes. Every request is performed at most once.
+   * - ``top_axis_dest_cut_long`` (regression)
+     - At the reset ROUTE_CFG every retry toward the cut tile comes a drain bound (9,839 cycles) after the last and then holds ``s_axis`` for up to a DECERR bound, so the other sources do not finish within the test's wait of 20,000 cycles. It fails the same way with the stream NI before its read-ahead.
+   * - ``top_reroute_after`` built by Verilator
+     - At seed 1 the read from tile 0 to tile 11 gets SLVERR from NI_TIMEOUT at cycle 2,567, while the same test passes in the simulator. The test forces the link dead through a tap in the hierarchical build, and the cause was not found.
 
 Departures from the specification
 ---------------------------------
@@ -94,27 +96,25 @@ The specification keeps its rule for each of these, because the built behavior i
 
    * - Issue
      - Reason
-   * - A head that won its VC before its output port died is dropped with the rest of its packet
-     - The allocator drops the rest of every active VC whose port died, so such a packet is not rerouted by a circuit. The initiator's timeout answers with SLVERR. Heads that have not won a VC switch to circuit mode as specified.
-   * - A class 0 packet whose notice port is dead at its switch router gets no notice
-     - The notice leaves on the XY port toward the source. When that port is dead, the packet is dropped and counted as ``class1_dropped``, and the initiator's timeout answers.
    * - The error window can span up to 9 ceil(ERROR_WINDOW / 8) cycles
      - The window slides in steps of one eighth of ERROR_WINDOW, so errors up to one eighth further apart can add up.
    * - At 64-bit flits, W and R run at about half a beat per tile cycle
      - Every beat takes a strobe or response flit and a data flit.
    * - At 256-bit flits, single-beat writes enter the network at one every two cycles
      - Every write carries a header flit before its data.
-   * - A head granted in the cycle after its output's death reaches the fault map is lost, and its hop is marked cut
-     - The allocator registers the dead-port mask, so such a packet is answered by the initiator's timeout instead of a retry. The same can happen in the window before the fault map shows the death.
+   * - A head granted in the two cycles before its link detects its own death is lost
+     - A link that dies by heartbeat loss or the error threshold stops sending when its dead flag rises, and a flit reaches the link two cycles after its grant. The allocator stops grants in the cycle the flag rises, so such a packet is answered by the initiator's timeout. Deaths that go through the fault manager (fuses, FAULT_SET, a failed pool, a neighbor's report) are exact.
+   * - A notice circuit whose first hop dies after COMPLETE, before the notice leaves, is dropped
+     - It is counted as ``class1_dropped``, and the initiator's timeout answers.
    * - The link counts each error one cycle late
      - The error pulses are registered ahead of the window count, so a link dies one cycle later than the error that crosses the threshold.
    * - A stream message of which no beat reached ``m_axis`` before a mesh reset is lost without a mark
      - A mesh reset loses every message in flight. One that had started on ``m_axis`` is ended with the added beat (TKEEP zero, TLAST and TUSER set), but one still in the network or in the sending crossing leaves no trace at the receiver, and the rest of a message cut at the sender is dropped up to its TLAST and counted nowhere. Such a loss can be found only at the application level, for example by numbering messages.
-   * - A stream message whose segment with TLAST is lost stays open on ``m_axis`` until its channel sends another message
-     - The receiver adds the end beat only before the next message's first segment, so a channel that goes quiet leaves its receiver in mid-message.
+   * - A stream message whose segment with TLAST ended with DECERR stays open on ``m_axis`` until its channel sends another message
+     - The sender sends no sync while the destination is marked unreachable, so the receiver never learns of the segment. A segment lost any other way is ended when it is skipped.
    * - A whole stream message inside a skipped segment leaves no mark on ``m_axis``
      - Only CNT_TIMEOUT and STREAM_SKIPPED show it.
-   * - Trailing stream segments lost together are skipped one drain bound apart
+   * - Trailing stream segments lost together are skipped one receive timeout apart
      - The receiver learns of the next gap only after it skips the first.
    * - The error counters can be slightly off around resets
      - Counts of events close to a reset of either domain are not exact.
@@ -132,36 +132,30 @@ Design limitations and open points
      - The backoff must exceed the claim timeout (rule 13) and the claim timeout must exceed the claimant's retry interval (rule 14), which cannot both hold for one packet. The values in *Probe unit* meet rule 13 and meet rule 14 up to the second busy failure.
    * - Busy retries can delay a DECERR past the drain bound
      - ``circuit_case_busy_ttl_unreachable`` saw 2,603 cycles on 3 x 3 at PROBE_TTL 12, against a drain bound of 1,015. NI_TIMEOUT still answers, and a late notice is discarded by the NI.
-   * - Under load, an unreachable destination can still answer SLVERR
-     - DECERR comes only from an attempt that met no busy VC. When busy refusals keep forcing retries past NI_TIMEOUT, the initiator's timeout answers first.
-   * - Two packets in flight with equal class, msg, source, destination and return handle are taken for one
-     - An uncompleted hop of the other then counts as a loop, not as busy (a completed one counts as busy). The AXI NI keeps return handles unique. The stream NI does not: every segment of a channel has the same handle, and a channel can have segments on several VCs at once, so a segment that must detour can end with DECERR and be skipped at the receiver (``axis_decerr_detour``, ``circuit_fused_detour_parallel``). Distinct handles for segments in flight together, or a launch tag carried by the probe, would remove it.
-   * - The attempt number of a probe wraps after eight attempts
-     - A fragment of a circuit that old would be taken as a loop.
+   * - Under load, a destination can answer SLVERR by timeout
+     - DECERR comes only from an attempt that met no busy VC. When busy refusals keep forcing retries past NI_TIMEOUT, the initiator's timeout answers first, for an unreachable destination and also for a reachable one whose only live link is busy (``top_k_change_detours``).
    * - A router's death notice can be lost
      - A router whose local pool fails tells its neighbors and kills its links 32 cycles later. If the notice is not delivered within that time (a replay on the link), the neighbors learn only of their own link's death, by heartbeat, and NEIGHBOR_ROUTER_DEAD stays clear.
    * - The far side of a link killed at one side learns of it only by heartbeat loss
      - The dead side sends nothing, so the far side keeps sending into the link for up to HEARTBEAT_TIMEOUT + 8 cycles.
    * - The drain bound covers two attempts and no queueing
-     - A packet that retries more often, or waits in queues under sustained overload, can stay in the network longer than B_DRAIN. A late response could then complete a reused tag of the same epoch.
-   * - The 4-bit reset epoch wraps after 16 tile resets
-     - Sixteen tile resets within one drain period could let a very late response complete a new transaction.
-   * - Slot arrival times in the target are 17 bits
-     - A slave that answers after more than 131,071 mesh cycles may be taken as on time.
-   * - K must be equal in every tile
-     - Every hop applies its own K, and no hardware checks that the tiles agree or that no probe is in flight when K changes.
-   * - NI_TIMEOUT must be equal in every tile
-     - The target's discard of late slave responses relies on it, and no hardware checks it.
+     - A packet that retries more often, or waits in queues under sustained overload, can stay in the network longer than B_DRAIN. The AXI NI's destination holds then stop keeping a later request from overtaking an old one, and the target refuses the old one with SLVERR.
+   * - A tag whose late answers are lost keeps those generations out of use until a mesh reset
+     - After 15 lost answers on one tag, the NI works with one tag fewer.
+   * - A request overtaken in the network after a timeout of its NI completes with SLVERR
+     - The target refuses a request whose timeout count is below one it has taken from that tile, even though that request had not timed out itself.
+   * - A request carrying a new timeout count waits at its target until ``m_axi`` is idle
+     - The requests behind it wait too.
+   * - The timeout count compares correctly within 32,768
+     - A source whose count moved on further since the target last took one of its requests is refused until the count moves on again.
+   * - A stream segment closed without a credit can be dropped at the receiver
+     - A segment of an unreachable channel, or one left open when the sender restarts after a tile reset, is sent without a credit because its credits may never return. If the receiver has no place for it, it is dropped and counted nowhere.
    * - More than four initiator threads interleaving exclusive sequences at one target can keep failing
      - They take each other's pairing entries, so progress is not guaranteed under sustained contention.
    * - A master streaming writes on one AWID gets one burst per round trip
      - The network does not order packets of one flow. Pipelining same-ID writes belongs with end-to-end retransmission (later work). ``top_same_awid_writes`` measures the rate.
-   * - A timed-out write can be performed after a newer write to the same address
-     - The hold keeps the newer write from reaching the target port first, but the two carry different IDs on ``m_axi`` and a slave may reorder them.
    * - The stream segment length is a parameter (SEGMENT_FLITS)
      - No register field is assigned for it until the stream NI is built.
-   * - The NI's late-response event is not counted by any register
-     - The register map has no counter for it.
    * - NI port-to-port latency is 2 to 3 mesh cycles longer than before the NI was pipelined
      - Requests are staged for the tag match, the crossing outputs are registered, and response heads are looked up a cycle ahead. NI to NI stays at 9 cycles.
    * - A repeated error on a word whose replay was already requested is recovered only by the replay timeout
@@ -196,8 +190,8 @@ Design limitations and open points
      - They are below the 4,096 bits at which the wrapper places a macro, so the logic is the same, but the wrapper's checker does not see them.
    * - The RAM macro's write mask is tied high
      - This assumes that a high mask bit means write, which the PDK does not state.
-   * - ``lnc_probe.sv`` (688 lines), ``lnc_probe_decide.sv`` (621) and ``lnc_regs_file.sv`` (610) are longer than about 600 lines
-     - Most of ``lnc_probe.sv`` is the port wiring of its sub-units. The stream channel counters would be the next unit to split from ``lnc_regs_file``.
+   * - ``lnc_probe.sv`` (842 lines), ``lnc_probe_decide.sv`` (692), ``lnc_axi_ni_mesh.sv`` (685) and ``lnc_regs_file.sv`` (643) are longer than about 600 lines
+     - Most of ``lnc_probe.sv`` and ``lnc_axi_ni_mesh.sv`` is the port wiring of their sub-units. The stream channel counters would be the next unit to split from ``lnc_regs_file``.
    * - A mesh port with every slot faulty fails only through a corrected error whose take runs out of time
      - Its idle recovery VCs can never lend, so retirement stops at 30 of 58 slots, and a take of a slot with a corrected error that times out with no spare left fails the port.
    * - The slot test's read right after its write checks the sideband write register
@@ -226,6 +220,10 @@ Verification gaps
      - ``make elab`` lists them. An index beyond the last entry gives X in simulation and any value in the netlist. The probe unit and the NI no longer have such reads.
    * - The full regression has not been run as a whole
      - Its 8 x 8 memory-build runs (``top_uc1_fuses_8x8``, ``top_uc1_fuses_hotspot_8x8``, ``top_uc1_kill_8x8``), ``top_bist_acceptance``, ``top_bist_coupling_1024``, ``top_uc3_crc_long``, ``circuit_drain_8x8`` seed 3 and the extra seeds were not completed. The regression runs that were made are named in *Verification*.
+   * - ``top_stale_response`` counted 65 transactions open at one ``s_axi`` port, against at most 64
+     - It may be a counting difference at the AXI handshake in the testbench. It was not looked into.
+   * - The per-link credit checker stops once either end of its link is dead
+     - After a death only the ``lnc_ibuf_chk`` assertions guard the credits of that link.
    * - Synchronizer uncertainty is modelled only as a whole word resolved one cycle late
      - A testbench define selects it. There is no bit-level metastability model.
    * - Few reads of the crossing FIFO land in the first cycle after a side comes up

@@ -16,7 +16,7 @@ The top-level tests are registered in ``dv/top/tests.mk``, one line each, and ru
    make test T=top_random SEED=7     # one seed
    make test-verilator T=top_smoke   # the same testbench built by Verilator
 
-A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. ``make test-verilator`` builds each file list once into ``build/verilator/model/<list>`` and runs every seed of the named tests. The router's units are joined by interfaces, so Verilator writes separate code for every tile instance, and the 4 x 4 testbench built flat comes to about 1.2 GB of C++. It takes about half an hour with three compile jobs and up to 17 GB, so give it ``JOBS=3`` or fewer. ``VERILATOR_HIER_tb_top`` can name a module to compile once as a hierarchical block, which needs plain ports. On a tree in which the tile still had plain AXI ports, building ``lnc_tile_axi`` as a block cut the code to 65.6 MB for the tile and 9.2 MB for the rest, and ``top_random``, ``top_smoke`` and ``top_ni_latency`` passed with seed 1. The tile now takes its AXI ports as interfaces, so the block is not set and the build is flat. In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``. ``make coverage`` builds the same testbench with line, branch and cover-point coverage, runs the top-level CI tests (or ``T=``) and writes ``build/coverage/summary.txt`` with annotated sources. It has been run on ``common_crc16`` only.
+A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. ``make test-verilator`` builds each file list once into ``build/verilator/model/<list>`` and runs every seed of the named tests. The tile has plain ports, so the memory-build testbench builds ``lnc_tile_axi`` once as a hierarchical block (``VERILATOR_HIER_tb_top``) and every tile instance shares its model. The block hides its inside, so the testbench's reads of the tile's local ports, of the router's VC grants, fault map and link state, and its forced link deaths go through a tap bound into the router (``scripts/verilator_tap.sv``). The credit checker of the links (``dv/checkers/lnc_credit_links.svh``) compares two routers, so the hierarchical build leaves it out and says so in its log. To keep it, build flat with ``VERILATOR_HIER_tb_top=``, which takes about half an hour and up to 17 GB for the 4 x 4 mesh, so give it ``JOBS=3`` or fewer. On the shared eight-core machine at a load of 40 to 50, the 4 x 4 testbench built with two compile jobs in 959 s (901 s of processor time, largest process 1.5 GB) from 79.7 MB of C++ for the tile and 9.7 MB for the rest, and ``top_random``, ``top_smoke``, ``top_ni_latency``, ``top_reroute_at`` and ``top_reroute_before`` passed with seed 1. ``top_reroute_after`` failed there with seed 1, where the read request whose link dies one cycle after its VC grant was answered SLVERR by the NI timeout, while it passes in the simulator. The 2 x 2 list built in 832 s with a largest process of 0.6 GB. The stream testbench builds ``lnc_tile_axis`` as a block in the same way (``VERILATOR_HIER_tb_top_axis``), with its reads and forces of the tile's link ports taken from the mesh's nets. It built in 383 s at a load near 20 (609 s of processor time, largest process 1.4 GB), and ``top_axis_smoke`` and ``top_axis_dest_cut`` passed with seed 1. The 8 x 8 list built in 528 s at a load near 25 (854 s of processor time, largest process 5.5 GB). ``top_uc1_fuses_8x8`` with ``+transactions=5`` completed all 640 transactions of both phases there and failed only its latency check (3.47 times the fault-free mean against at most 2). In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``. ``make coverage`` builds the same testbench with line, branch and cover-point coverage, runs the top-level CI tests (or ``T=``) and writes ``build/coverage/summary.txt`` with annotated sources. It has been run on ``common_crc16`` only.
 
 ``make test`` and CI run the tests registered with ``ci_test`` on their CI seeds. ``make regression`` adds the tests registered with ``regression_test`` and the regression seeds of every test, so the seeds in the tables below are those of the full regression. A run prints its progress every 10,000 mesh cycles and after every phase, and ends with ``PASS top_<test>``. A check that fails calls ``$error``, and the run ends with ``$fatal``. Two plusargs change the load of the random tests: ``+transactions=N`` sets the transactions per tile and ``+window=N`` the largest number in flight per initiator.
 
@@ -111,6 +111,15 @@ top_uc3_crc                       40 transactions per tile with a corrupted link
                                   equals the corrupted words, CNT_REPLAY counts the replays, no link dies
 top_uc3_cut                       a 256-beat write whose XY link dies under its body, then one whose detour hop dies under it: both end  1
                                   with SLVERR and never reach the target, later traffic routes around both, the drain bound
+top_reroute_at, _after, _before   a link forced dead in the cycle a head wins its VC toward it, one cycle later and one cycle before:    1
+                                  every transaction OKAY with its data, performed once
+top_notice_dead_port              an unreachable tile whose notice port at the switch router is dead: DECERR within the DECERR bound     1
+top_k_change, top_k_change_one    K written in every tile, or in one, in mid-traffic under use case 1 load: no loss, no duplicate, per-  1
+                                  ID order, no stall
+top_stale_response                a response held past NI_TIMEOUT while its tag is reused: the new use gets its own data, CNT_LATE       1
+                                  counts the late one
+top_timeout_write_order           a slave holding a timed-out write, then a newer write to the same address: the order rule after a      1
+                                  timeout, checked in the memory
 ================================  =====================================================================================================  =======
 
 The timeout, reset and error-counter tests write PROBE_TTL 32 and BACKOFF_LIMIT 16 into every tile. This shortens the drain period to 1,007 mesh cycles, and with it the NI's holds after timeouts and resets, while NI_TIMEOUT (600) stays above the DECERR bound (512). In ``top_reset_order`` the target's AW channel is stalled for 600 tile cycles, which is shorter than the drain period, so a correct hold keeps the newer write back until the old one has landed.
@@ -201,30 +210,37 @@ Unit tests of the fault-tolerance units
 
 The hardest units have testbenches of their own, registered beside the other unit tests.
 
-=========================  ==============================================================================================================
-Tests                      What they check
-=========================  ==============================================================================================================
-``probe_*``                ``lnc_probe`` alone in a scripted router (``dv/probe``): commitment at K = 0 and 2, NACK and backtracking, busy refusal with a claim, COMPLETE with release and cache fill, KILL with rewind and retry in hold mode, DECERR notice for class 0 and drop for class 1, dead outputs under uncommitted and committed hops, the destination's local recovery VC, a dead input link, TTL in hold mode, turning back at the switch router. ``model_pipe_no_bypass`` and ``model_pipe_stall_only`` run the two pipeline counterexamples of *Protocol models*
-``router_circuit_*``       the circuit datapath of ``lnc_router`` with a scripted probe model (``dv/router/tb_lnc_router_circuit.f``): binds of a normal and a recovery VC with a peek, hold and release with credits returned, rewind, sink and discard, a notice replacing a three-flit class 0 packet, a probe flit sent under full load without a credit, an upstream worm cut by a dead port, and a poisoned tail synthesized downstream
-``bist_*``                 ``lnc_bist`` with ``lnc_ibuf`` under traffic (``dv/bist``): stuck-at-0, stuck-at-1 and transition faults in random RAM and sideband bits, each found within one sweep and retired with no flit lost or changed; spares exhausted, then VC depth shrinking, then port failure; a coupling fault that only the descending pass finds; a slot failing while it holds the only flit of a tail; held copies under test; a 2 x 2 mesh with the credit-invariant checker of ``dv/checkers`` across every link
-``ibuf_circuit``           held reads, release and rewind under traffic, in every pool configuration
-``ibuf_cancel``            a take cancelled after 1,023 cycles with no spare, its SHRINK given back with a GROW
-``fmgr_*``                 ``lnc_fmgr`` (``dv/fmgr``): fuses at boot, every in-field cause, fault-state messages between two routers over real links, router death seen by the neighbors, and the propagation bounds of *Interface*
-``link_error_window``      exactly ERROR_THRESHOLD errors keep a link alive, and a burst split across a window edge kills it
-``link_credit_changes``    runs of three and more SHRINK and GROW messages of one VC at one message per cycle, on a clean and a faulty line; a reference model checks every delivery, keeps the sender's counter within its depth after every message and checks the final depth and counter
-``regs_fault``             FAULT_STATUS, FAULT_ENABLE, ``irq`` and FAULT_MAP through a mesh reset
-``ni_recovery_eject``      packets ejected on recovery VCs of both classes while the normal VCs are full, with every credit back at the end
-``ni_exclusive``           an exclusive read and write paired on one ID at the target, a pair failed by another master's write, and an exclusive write with no read
-``probe_parallel``         two VCs of one port and class launch, bind and complete at once
-``probe_handover``         a switch context takes its VC's next head while another VC's circuit is open
-``probe_wait``             a launch refused only by the router's own circuits waits, then takes the freed recovery VC
-``bist_idle``              with a spare retired and traffic on one VC only, a full sweep lends to the idle VCs without a cancel, and a waiting take is given back within 20 cycles of clearing BIST_ENABLE (``bist_local_idle`` at the local port)
-``circuit_fused_detour``   2 x 2 with router (1,1) fused off: packets from (0,1) to (1,0) detour through (0,0) one at a time, with one identity repeated after the previous packet arrived, beside DECERR traffic to the dead tile and under load, every one delivered with no DECERR, and the mesh drains. ``circuit_fused_detour_parallel`` (regression) adds packets of equal identity on separate VCs at once
-``router_age``             a head that waited 200 cycles behind an output without credits leaves with its age raised, and overtakes a fresh head of equal hop age downstream
-``ni_write_tag_reuse``     128 OKAY writes with up to 32 outstanding finish within 2,000 cycles at a drain bound of 1,311, which fails if tags are held after a good response
-``ni_read_beat_resp``      SLVERR on a middle beat of a read burst reaches the initiator on that beat alone, and 128 EXOKAY exclusive bursts finish within 2,000 cycles
-``ni_reset_read``          mesh resets at shifting times around the return of the first read after a tile reset; no RVALID while the NI's mesh side is down, except to continue a held beat or a burst in progress
-=========================  ==============================================================================================================
+============================  ==============================================================================================================
+Tests                         What they check
+============================  ==============================================================================================================
+``probe_*``                   ``lnc_probe`` alone in a scripted router (``dv/probe``): commitment at K = 0 and 2, NACK and backtracking, busy refusal with a claim, COMPLETE with release and cache fill, KILL with rewind and retry in hold mode, DECERR notice for class 0 and drop for class 1, dead outputs under uncommitted and committed hops, the destination's local recovery VC, a dead input link, TTL in hold mode, turning back at the switch router. ``model_pipe_no_bypass`` and ``model_pipe_stall_only`` run the two pipeline counterexamples of *Protocol models*
+``router_circuit_*``          the circuit datapath of ``lnc_router`` with a scripted probe model (``dv/router/tb_lnc_router_circuit.f``): binds of a normal and a recovery VC with a peek, hold and release with credits returned, rewind, sink and discard, a notice replacing a three-flit class 0 packet, a probe flit sent under full load without a credit, an upstream worm cut by a dead port, and a poisoned tail synthesized downstream
+``bist_*``                    ``lnc_bist`` with ``lnc_ibuf`` under traffic (``dv/bist``): stuck-at-0, stuck-at-1 and transition faults in random RAM and sideband bits, each found within one sweep and retired with no flit lost or changed; spares exhausted, then VC depth shrinking, then port failure; a coupling fault that only the descending pass finds; a slot failing while it holds the only flit of a tail; held copies under test; a 2 x 2 mesh with the credit-invariant checker of ``dv/checkers`` across every link
+``ibuf_circuit``              held reads, release and rewind under traffic, in every pool configuration
+``ibuf_cancel``               a take cancelled after 1,023 cycles with no spare, its SHRINK given back with a GROW
+``fmgr_*``                    ``lnc_fmgr`` (``dv/fmgr``): fuses at boot, every in-field cause, fault-state messages between two routers over real links, router death seen by the neighbors, and the propagation bounds of *Interface*
+``link_error_window``         exactly ERROR_THRESHOLD errors keep a link alive, and a burst split across a window edge kills it
+``link_credit_changes``       runs of three and more SHRINK and GROW messages of one VC at one message per cycle, on a clean and a faulty line; a reference model checks every delivery, keeps the sender's counter within its depth after every message and checks the final depth and counter
+``regs_fault``                FAULT_STATUS, FAULT_ENABLE, ``irq`` and FAULT_MAP through a mesh reset
+``ni_recovery_eject``         packets ejected on recovery VCs of both classes while the normal VCs are full, with every credit back at the end
+``ni_exclusive``              an exclusive read and write paired on one ID at the target, a pair failed by another master's write, and an exclusive write with no read
+``probe_parallel``            two VCs of one port and class launch, bind and complete at once
+``probe_handover``            a switch context takes its VC's next head while another VC's circuit is open
+``probe_wait``                a launch refused only by the router's own circuits waits, then takes the freed recovery VC
+``bist_idle``                 with a spare retired and traffic on one VC only, a full sweep lends to the idle VCs without a cancel, and a waiting take is given back within 20 cycles of clearing BIST_ENABLE (``bist_local_idle`` at the local port)
+``circuit_fused_detour``      2 x 2 with router (1,1) fused off: packets from (0,1) to (1,0) detour through (0,0) one at a time, with one identity repeated after the previous packet arrived, beside DECERR traffic to the dead tile and under load, every one delivered with no DECERR, and the mesh drains. ``circuit_fused_detour_parallel`` (regression) adds packets of equal identity on separate VCs at once
+``router_age``                a head that waited 200 cycles behind an output without credits leaves with its age raised, and overtakes a fresh head of equal hop age downstream
+``ni_write_tag_reuse``        128 OKAY writes with up to 32 outstanding finish within 2,000 cycles at a drain bound of 1,311, which fails if tags are held after a good response
+``ni_read_beat_resp``         SLVERR on a middle beat of a read burst reaches the initiator on that beat alone, and 128 EXOKAY exclusive bursts finish within 2,000 cycles
+``ni_reset_read``             mesh resets at shifting times around the return of the first read after a tile reset; no RVALID while the NI's mesh side is down, except to continue a held beat or a burst in progress
+``probe_identity``            two packets of equal class, msg, source, destination and return handle detour through one router at once, and a hop of the same launch is still refused as a loop
+``probe_k_carried``           a hop uses the K that the probe carries, not its own tile's
+``probe_notice_circuit``      a notice whose port dies before its grant is withdrawn and sent by a circuit
+``router_circuit_reroute``    a head that won a VC toward a link that dies switches to a circuit, its VC comes back free with its credits unchanged
+``ni_stale_response``         a read and a write held at the slave past NI_TIMEOUT, the tag reused with a new generation, the late answers discarded and counted in CNT_LATE
+``ni_stale_tile_resets``      32 tile resets while a held response is out, then the tag reused with a new generation
+``ni_timeout_write_order``    a slave holding a timed-out write, an old write and an old read overtaken in the network: the order rule after a timeout
+============================  ==============================================================================================================
 
 Every NI unit test fails if RVALID is raised while the NI's mesh side is down. ``lnc_axi_ni_rob_chk`` checks that no reorder-buffer word is read in the cycle it is written. The router scoreboard accepts a head age between the hop's value and that plus one step per 16 cycles since the head was sent, and ``lnc_alloc_out_chk`` checks that the one-hot VC and switch grants match the binary ones.
 
@@ -308,6 +324,10 @@ circuit_drain                       4 x 4            seeds 1 and 2; three random
 circuit_death_worm                  4 x 4            a 32-flit worm over (1,1)-(2,1) with that link killed before it arrives, after flit 5 has crossed (one direction cut) and after its tail has crossed
 circuit_death_circuit               4 x 4            design review row 6: a link past the switch router dies under a committed 32-flit circuit (cut at K = 2, CRC errors at K = 0); no notice, at most one delivery
 circuit_use_case1_short             4 x 4            the use case 1 measurement on 4 x 4 with two dead links, 1,000-cycle window
+circuit_reroute                     4 x 4            a link killed with FAULT_SET one cycle before, in and after a head wins its VC toward it, at zero load and behind a blocker; the packet arrives once and intact, by a circuit where no flit had left
+circuit_notice_dead_port            4 x 4            tile (2,3) fused off and the west link of (2,2) dead, fused and killed in operation; the DECERR notice leaves by a circuit within B_DECERR, and a response to the tile is dropped
+circuit_death_router                4 x 4            router (1,1) cut on the wire under eight 32-flit worms of both classes in X and Y; every worm arrives once, poisoned, with the link credit checker and the buffer credit assertions on, then traffic goes around
+circuit_mixed_k                     4 x 4            K = (x + 2y) mod 5 per tile; every probe carries its switch router's K and every ACK matches it (``circuit_mixed_k_full`` in the regression)
 circuit_drain_8x8 (regression)      8 x 8            seeds 1 to 3; six random dead links and one fused-off router, random traffic for 4,000 cycles, B_DRAIN
 circuit_use_case1 (regression)      8 x 8            uniform random 4-flit packets at 0.1 flits/node/cycle, fault-free and with six dead links on the same traffic; mean latency from head injected to tail ejected, their ratio (target at most 2), switched packets, probe launches and NACKs
 ==================================  ===============  ===================================================================================================
@@ -426,6 +446,10 @@ axis_mesh_reset                a mesh reset in mid traffic: open messages end wi
 axis_decerr                    exact CNT_DECERR per tile with a fused-off tile                                                        CI
 axis_registers                 STREAM_CFG, STREAM_STATUS, the per-channel counters, COUNTER_LIMIT and CNT_CLEAR                       CI
 axis_decerr_detour             traffic around a fused-off tile on 2 x 2                                                               regression
+axis_lost_final                the segment with TLAST lost on a channel that then goes quiet: the message ends with the added beat    CI
+axis_lost_final_timeout        the same with STREAM_TIMEOUT 150                                                                       CI
+axis_throughput                the rate of one channel with messages of 1 to 23 beats                                                 CI
+regs_stream                    STREAM_CREDITS and STREAM_TIMEOUT fields, reset values and refused writes                              CI
 top_axis_smoke                 one message per channel, 4 x 4                                                                         CI
 top_axis_random                random all-to-all traffic with backpressure                                                            CI
 top_axis_credit_stall          one channel's sink stalled until s_axis holds, other channels flowing                                  CI
@@ -435,6 +459,8 @@ top_axis_dest_cut              a destination cut off with FAULT_SET: its message
 top_axis_mesh_reset            the mesh reset alone in mid traffic                                                                    CI
 top_axis_tile_reset            one tile reset alone in mid traffic                                                                    CI
 top_axis_perf                  latency at zero load and the rate of one channel between neighbors                                     CI
+top_axis_quiet_loss            the last segment lost on a channel that then goes quiet: the message ended within the stated bound     CI
+top_axis_credit_limit          STREAM_CREDITS at 1, 3 and 4 between messages: segments past the reader stay within the credits        CI
 =============================  =====================================================================================================  ==========
 
 The ``_long`` variants of the ``top_axis`` tests run the reset register values and more messages in the regression. ``top_axis_perf`` measured 23 mesh cycles from the ``s_axis`` handshake to the ``m_axis`` handshake between adjacent tiles at zero load (42.5 on average from tile 0 to tile 15) and 0.974 beats per tile cycle on one channel with long messages. ``axis_throughput`` gives 0.79 beats per tile cycle with messages of 1 to 23 beats. Not checked: that ``m_axis`` interleaves channels only at segment boundaries, SLVERR notices, fuses in the stream build at 4 x 4, and other sizes and widths at the top level.
@@ -444,3 +470,78 @@ Mutants
 
 ``make mutants-draw N= UNITS= [MUTANT_SEED=]`` adds one-line mutants to ``dv/mutants/mutants.tsv``, and each row keeps its draw seed, so a draw can be repeated. ``make mutants`` checks every named test on the tree without a mutant first (CI takes these results from its own test step), then runs each mutant of an enabled unit in a copy of the tree, running the row's tests in turn until one fails. A surviving mutant is either a gap in the tests, which gets a test, or an equivalent mutant, which is waived with its reason (at most two waivers).
 
+
+Formal proofs
+-------------
+
+``make formal`` proves four properties of the router with SymbiYosys at small sizes. Each harness in ``formal/`` wraps the real units, drives their inputs with free values under the assumptions listed below and states the properties as immediate assertions, because Yosys proves only those. The target prints one line per proof with its method and processor time, then a summary. It fails when a proof fails or ends undecided, when it runs past ``FORMAL_TIME_LIMIT`` (300 s), when a tool is missing, or when a log holds no verdict. You find each log and any counterexample trace in ``build/formal/<proof>``, and ``FORMAL_PROOFS=<names>`` runs a subset.
+
+Every proof is unbounded. k-induction needs the properties to be inductive, so each harness also asserts helper invariants (the ``h_`` assertions) that tie the units' internal state to the harness's counters, for example the tag of every replay buffer entry or the messages still owed in the credit queue. These are proved together with the properties.
+
+===========  ===================================================  ============================  =========================================  ====================  =======
+Proof        Property                                             Units                         Size                                       Method                CPU (s)
+===========  ===================================================  ============================  =========================================  ====================  =======
+pool         Every entry in service maps to a used slot that      ``lnc_ibuf_pool``,            mesh port, one normal and one recovery VC  k-induction, depth 3  10.2
+             names it, and every used slot is mapped by that      ``lnc_ibuf_vc``               per class, four rings of 4 entries, 18
+             entry, through take, cancel, return, retirement and                                slots
+             lending with SHRINK and GROW
+pool_local   The same at a local port, whose recovery VCs have    ``lnc_ibuf_pool``,            two rings of 4 entries, 10 slots           k-induction, depth 3  11.9
+             no entries, and a returned slot never finds both     ``lnc_ibuf_vc``
+             spare list entries taken
+credit       Per VC, sender credits plus owed credits plus flits  ``lnc_xbar_out``,             4 VCs of depth 4, depths from 1 to 16      k-induction, depth 3  23.7
+             in flight plus occupied slots equal the advertised   ``lnc_link_credit``
+             depth, the sender's depth plus owed depth changes
+             equals it, the counter stays within the depth, the
+             receiver is never overrun, and the credit queue
+             never overflows
+link_replay  Every flit, credit message and circuit message is    ``lnc_link_tx``,              5-bit flits, 8-entry replay buffer, 4-bit  k-induction, depth 2  121.3
+             delivered exactly once and in order over a channel   ``lnc_link_rx``               sequence numbers
+             that drops and corrupts words, the replay buffer
+             never holds more than 8 words and is never
+             overwritten, and the skid queue never overflows
+arb          Grants are one-hot, requested and work-conserving    ``lnc_rr_arb``,               5 inputs, 2-bit priority classes           k-induction, depth 4  0.9
+                                                                  ``lnc_prio_rr_arb``
+alloc_out    VC and switch grants of an output port are one-hot   ``lnc_alloc_out``             ``NUM_VC`` 2, ``NUM_RVC`` 1, 5 ports       k-induction, depth 2  2.5
+             and requested, the VC granted is free, and the
+             one-hot VC vectors match the VC numbers
+alloc        VC and switch grants of every output port are        ``lnc_alloc``,                ``NUM_VC`` 1, ``NUM_RVC`` 1, 5 ports       k-induction, depth 2  27.8
+             one-hot, no input is granted by two output ports,    ``lnc_alloc_in``,
+             and each input's read matches its switch grant       ``lnc_alloc_out``
+===========  ===================================================  ============================  =========================================  ====================  =======
+
+The whole run, with the cover runs below, took 211.9 s of processor time and 228 s on the clock. The basecase and the induction step of a proof run as two processes at once.
+
+A proof under assumptions that rule out the interesting cases would pass without showing anything, so three cover runs check that the harnesses reach them. Each must reach every cover statement of its harness within its depth, or the target fails.
+
+=================  =====  ==================================================================================
+Cover run          Depth  Reached
+=================  =====  ==================================================================================
+pool_cover         16     a swap into a spare and a slot lent by a VC after a SHRINK, at the mesh port (9.3 s)
+credit_cover       12     a GROW and a SHRINK applied at the sender, a VC without credit while its slots hold
+                          flits (1.6 s)
+link_replay_cover  12     a flit, a credit message and a circuit message delivered after a CRC error (2.7 s)
+=================  =====  ==================================================================================
+
+The harnesses make these assumptions:
+
+* pool and pool_local: the test engine issues one command at a time, holds it with its slot until the done pulse and drops it in the cycle after. A flit is written only while the sender model of ``lnc_ibuf_chk`` holds a credit for its VC, and a VC is read only with a front flit. Circuit holds, releases and rewinds stay low. The RAM, SECDED and the sideband are not part of the harness.
+* credit: the allocator grants a VC only with ``credit_ok``. The link is a lossless two-cycle wire for flits and for the credit messages that the link transmitter takes from the queue, because loss and replay are the subject of ``link_replay``. The input VC is a count of occupied slots and an advertised depth that follow the pool's rules: a RETURN or SHRINK frees an occupied slot, a SHRINK leaves at least one entry, a GROW stays at or below 16, and one message leaves per cycle. Probe flits are off.
+* link_replay: the channel drops any word or flips one bit of it, which stands for any error that the CRC detects. Acknowledgments and replay requests come back in order over a two-cycle path that can drop them, flits are granted two cycles ahead while ``tx_ready`` is high, and the link can die at any time. Each flit, credit message and circuit message carries the count of its own stream as a tag (in the payload, the credit VC field and the circuit info field), so a tag out of turn shows a loss, a repeat or a reordering. The proof covers safety only, and the link tests show that words keep arriving.
+* alloc_out: an input requests only a group with a free VC, as ``lnc_alloc_in`` does.
+* alloc: every input of the allocator is free, so the front flits, output VC state and circuit controls take any value in every cycle.
+
+The same properties run in simulation as concurrent assertions, in the bound checkers and in the credit checker of the testbenches:
+
+===========  ==================================================================================================
+Proof        Assertions in simulation
+===========  ==================================================================================================
+pool         ``lnc_ibuf_chk``: ``a_entry_maps_used_slot``, ``a_used_slot_owned``
+credit       ``lnc_credit_link_chk`` (``dv/checkers``) on every link direction, ``lnc_ibuf_chk``:
+             ``a_credit_invariant``, ``lnc_xbar_out_chk``: ``a_counter_range``, ``a_return_room``,
+             ``a_shrink_room``, ``lnc_link_chk``: ``a_credit_room``
+link_replay  ``lnc_link_chk``: ``a_window``, ``a_new_word_room``, ``a_send_in_window``, ``a_rx_in_order``,
+             ``a_skid_room``, and the scoreboard of ``dv/link``
+arb          ``lnc_arb_chk``: ``a_one_hot``, ``a_grant_requested``, ``a_work_conserving``
+alloc_out    ``lnc_alloc_out_chk``: ``a_va_hot``, ``a_st_hot``, ``a_va_free``
+alloc        ``lnc_alloc_chk``: ``a_va_one_hot``, ``a_st_one_hot``, ``a_input_once``, ``a_read_matches``
+===========  ==================================================================================================
