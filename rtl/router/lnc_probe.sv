@@ -92,6 +92,8 @@ module lnc_probe #(
   logic [NUM_PORTS-1:0][NCTX-1:0] context_noticed;
   localparam int DROPS_W = $clog2(NUM_PORTS * NCTX + 1);
   localparam int DROPS_MAX = (1 << EVENT_COUNT_W) - 1;
+  logic [NUM_PORTS-1:0] noticed_q;
+  logic [NUM_PORTS-1:0][NCTX-1:0] dropped_q;
   logic [EVENT_COUNT_W-1:0] notice_count;
   logic [DROPS_W-1:0] drops;
   logic [EVENT_COUNT_W-1:0] drop_count;
@@ -805,6 +807,21 @@ module lnc_probe #(
 
   // ---------------------------------------------------------------- events
 
+  // Register the notice and drop pulses of every context
+  // The notice pulse follows the allocator's late grant, so the counts are
+  // taken a cycle later from registers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      noticed_q <= '0;
+      dropped_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        noticed_q[p] <= context_noticed[p] != '0;
+      end
+      dropped_q <= context_dropped;
+    end
+  end
+
   // Count notices and drops of every context
   // A port sends at most one notice a cycle. Drops saturate at the count's
   // largest value, which needs more dropping contexts in one cycle than a
@@ -813,9 +830,9 @@ module lnc_probe #(
     notice_count = '0;
     drops = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      notice_count += EVENT_COUNT_W'(context_noticed[p] != '0);
+      notice_count += EVENT_COUNT_W'(noticed_q[p]);
       for (int k = 0; k < NCTX; k++) begin
-        drops += DROPS_W'(context_dropped[p][k]);
+        drops += DROPS_W'(dropped_q[p][k]);
       end
     end
     drop_count = (drops > DROPS_W'(DROPS_MAX)) ? '1 : EVENT_COUNT_W'(drops);
