@@ -39,9 +39,9 @@ Missed and unmeasured targets
    * - Use case 1 latency is 2.02 times the fault-free mean, against at most 2
      - ``circuit_use_case1_window`` (8 x 8, six dead links, 0.1 flits/node/cycle, 4-flit packets, a 1,000-cycle window, seed 1) measured 59.7 cycles against 29.6. Every normal VC now has its own switch context, but a VC carries one circuit at a time and a probe hop costs about 12 cycles round trip, so the next switching head of a VC waits for the COMPLETE of the packet ahead of it. The 3,000-cycle ``circuit_use_case1`` did not complete. On the memory build the ratio was 2.46 on 2 x 2 with one dead link and 5.02 on 3 x 5 with two, where the target does not apply.
    * - The router misses the mesh clock of 1,876 ps in several path groups
-     - ``make synth TOP=lnc_router_syn`` gives -289 ps in stage 2, -261 ps in stage 1, -523 ps inside the probe unit (record stage to the claim timers), -65 ps in the slot pool and -43 ps into the buffer test's raw read. The layout estimate misses by 63 ps, on a path from the link's input register to the probe unit's stage 1. Stage 2 was redesigned (an arbiter without a search, one-hot grants, grant registers loaded every cycle) after two earlier attempts, and moved from -254 to -289 ps as other units changed. The allocator's own endpoints are at -170 to -226 ps. The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address passes (+143 ps in a trial) once the buffer reads from the input arbiter's early request, which needs a new signal in ``lnc_ivc_if``. In stage 1 the late flit valid reaches the ring pointers through an insert's link choice. The fault-map and link-monitor misses are closed.
+     - ``make synth TOP=lnc_router_syn`` gives -212 ps in stage 2 (the slot RAM read address), -421 ps inside the probe unit (record stage to the claim timers) and -66 ps in the slot pool, with stage 1 and the buffer test now met. The layout estimate misses by 112 ps, on a path from the link's input register to the probe unit's stage 1. Stage 2 was redesigned (an arbiter without a search, one-hot grants, grant registers loaded every cycle) after two earlier attempts, and moved from -254 to -289 ps as other units changed, then to -212 ps in the latest run. The allocator's own endpoints are at -170 to -226 ps. The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address passes (+143 ps in a trial) once the buffer reads from the input arbiter's early request, which needs a new signal in ``lnc_ivc_if``. The fault-map and link-monitor misses are closed.
    * - The memory build tile misses the mesh clock
-     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 738 ps short. Before placement, stage 2 is at -1,008, the probe unit at -851, the buffer test at -692, stage 1 at -539 and the register block's event counter to ``irq`` at -869 ps. Because the mesh clock cannot be met, synthesis trades timing for area across the whole tile, so these figures are worse than the router's own. After layout at 64-bit flits (``make pnr``) setup misses by 825 ps at WC, with every net routed and no router violation.
+     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 896 ps short, on a path from the allocator's notice flag (``notice_q``) to an input buffer's room flag, where it was 738 ps short before the reroute and notice changes. In the earlier run, before placement, stage 2 is at -1,008, the probe unit at -851, the buffer test at -692, stage 1 at -539 and the register block's event counter to ``irq`` at -869 ps. Because the mesh clock cannot be met, synthesis trades timing for area across the whole tile, so these figures are worse than the router's own. After layout at 64-bit flits (``make pnr``) setup misses by 825 ps at WC, with every net routed and no router violation.
    * - The stream build tile misses the mesh clock
      - ``make synth TOP=lnc_tile_axis_syn`` gives a layout estimate 957 ps short, with stage 2 at -1,046, the probe unit at -903, regs at -813, the buffer test at -731 and stage 1 at -385 ps before placement. Every tile-clock path meets 2,500 ps.
    * - Hold at BC misses on the link inputs after layout

@@ -83,6 +83,8 @@ Stage         Worst path start                        Worst path end            
 
 By the layout estimate in the synthesis log the clock is missed by 63 ps, on a path from the link's input register to the probe unit's stage 1 (``s1_id``). The router has 339,892 cells, 54,497 registers and 52,308 um\ :sup:`2` of area with its 25 ``fakeregfile_64x64`` macros. Each input port holds five macros side by side, because a slot word is 273 bits wide and a macro is 64 bits wide. Most of the registers are the circuit records and the slot sideband, which is stored three times in flops.
 
+A later run of ``make synth TOP=lnc_router_syn``, with the reroute of heads at a dying port, the launch tag and K carried by the probe, and the credit check of cut worms in the router, gave these worst slacks before placement: stage 1 +36, stage 2 -212 (the slot RAM read address), stage 3 +187, stage 4 +165, link +5, slot pool -66, probe unit -421 (the claim timers), buffer test +46 and fault manager +72 ps. The router then has 347,175 cells, 55,744 registers and 53,347 um\ :sup:`2`, and the layout estimate misses the clock by 112 ps on a path from the link's input register to the probe unit's stage 1. The figures vary by some tens of picoseconds from run to run, and the table above keeps the earlier run's paths.
+
 Missed stages
 -------------
 
@@ -182,6 +184,8 @@ Macro area (um\ :sup:`2`)              17,887
 =====================================  ========
 
 By the layout estimate in the synthesis log the mesh clock is missed by 738 ps, on a path from a link's input register to the probe unit's stage 1. The estimate names the mesh clock only. The misses of the mesh clock are those of the router's own run, grown by the heavier netlist, together with the register block's event counters (-869 ps from a 32-bit count through the interrupt condition to the interrupt flop).
+
+A later run, with the reroute of heads at a dying port and notices sent by a circuit, misses the mesh clock by 896 ps by the layout estimate, on a path from the allocator's notice flag (``notice_q``) to an input buffer's room flag. The tile then has 483,916 cells and 86,532 registers. The table above keeps the earlier run's paths.
 
 Because the mesh clock is out of reach, synthesis optimizes the tile netlist for what it can reach and trades spare time for area elsewhere, so the NI's stages come out worse here than in the NI's own run (``tile_initiator`` -384 ps against +152 ps, ``mesh_deliver`` -218 ps against -14 ps). The NI's own run is the measure of the NI until the router meets the clock. The worst tile-domain path is the release of a completed read: a round-robin choice among 64 tags and the read of the chosen tag's entry within one tile cycle.
 
