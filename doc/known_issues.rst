@@ -215,7 +215,7 @@ Verification gaps
    * - Issue
      - Reason
    * - The CI time on two cores is estimated, not measured
-     - ``.ci/run`` on a clean clone with an empty HOME took 16 minutes with five jobs on eight cores (lint 141 s, test 567 s, elab 3 s, formal 203 s, mutants 51 s) and used 89 minutes of CPU time, which gives about 45 to 50 minutes on two cores. No run was made on a two-core machine.
+     - ``.ci/run`` on a clean clone with an empty HOME took 16 and 18 minutes in two runs with five jobs on eight cores (formal about 200 s of it, on one core) and used 89 and 107 minutes of CPU time, the second beside a synthesis run, which gives about 45 to 55 minutes on two cores, close to the limit of 60. No run was made on a two-core machine.
    * - Synthesis warns of array reads that can pass their end in ``lnc_ibuf``, ``lnc_ibuf_pool``, ``lnc_xbar_out`` and ``lnc_alloc_in``
      - ``make elab`` lists them. An index beyond the last entry gives X in simulation and any value in the netlist. The probe unit and the NI no longer have such reads.
    * - The full regression has not been run as a whole
