@@ -467,6 +467,31 @@ module tb_lnc_axi_ni;
   endfunction
 
   // Wait until a mesh cycle
+  // Hold one request past NI_TIMEOUT, reuse its tag, then let the late answer come
+  task automatic stale_phase(bit write, int line, bit [7:0] old_id, bit [7:0] new_id, int late,
+                             string kind);
+    ni_txn old_txn;
+    ni_txn new_txn;
+    longint begin_cycle;
+    $display("[%0d] %s held at the slave of tile 1", mesh_cycle, kind);
+    slaves[1].hold_line[line] = 4000;
+    begin_cycle = mesh_cycle;
+    old_txn = fixed_txn(0, write, 1, line, old_id, 8'd3);
+    old_txn.allowed = ALLOW_SLVERR;
+    masters[0].issue(old_txn);
+    wait_txn(old_txn, 5000);
+    $display("[%0d] held %s timed out", mesh_cycle, kind);
+
+    // Reuse its tag before the slave answers
+    wait_until(begin_cycle + 4600);
+    new_txn = fixed_txn(0, write, 1, line + 1, new_id, 8'd3);
+    masters[0].issue(new_txn);
+    wait_txn(new_txn, 5000);
+    check_okay(new_txn, "new use");
+    check_reuse(old_txn, new_txn);
+    check_late(0, late, kind);
+  endtask
+
   task automatic wait_until(longint cycle);
     while (mesh_cycle < cycle) begin
       @(posedge clk_mesh);
@@ -974,47 +999,10 @@ module tb_lnc_axi_ni;
         report("write after a timed-out write");
       end
       "stale_response": begin
-        timeouts_expected = 1'b1;
-        ni_txn  old_txn;
-        ni_txn  new_txn;
-        longint begin_cycle;
         set_order_config(1500);
-
-        // Hold a read at the slave for about 5,300 mesh cycles, past the timeout
-        $display("[%0d] read held at the slave of tile 1", mesh_cycle);
-        slaves[1].hold_line[10] = 4000;
-        begin_cycle = mesh_cycle;
-        old_txn = fixed_txn(0, 1'b0, 1, 10, 8'h41, 8'd3);
-        old_txn.allowed = ALLOW_SLVERR;
-        masters[0].issue(old_txn);
-        wait_txn(old_txn, 5000);
-        $display("[%0d] held read timed out", mesh_cycle);
-
-        // Reuse its tag before the slave answers
-        wait_until(begin_cycle + 4600);
-        new_txn = fixed_txn(0, 1'b0, 1, 11, 8'h41, 8'd3);
-        masters[0].issue(new_txn);
-        wait_txn(new_txn, 5000);
-        check_okay(new_txn, "new use");
-        check_reuse(old_txn, new_txn);
-        check_late(0, 1, "read");
-
-        // Do the same with a write and its B
-        $display("[%0d] write held at the slave of tile 1", mesh_cycle);
-        slaves[1].hold_line[12] = 4000;
-        begin_cycle = mesh_cycle;
-        old_txn = fixed_txn(0, 1'b1, 1, 12, 8'h42, 8'd3);
-        old_txn.allowed = ALLOW_SLVERR;
-        masters[0].issue(old_txn);
-        wait_txn(old_txn, 5000);
-        $display("[%0d] held write timed out", mesh_cycle);
-        wait_until(begin_cycle + 4600);
-        new_txn = fixed_txn(0, 1'b1, 1, 13, 8'h43, 8'd3);
-        masters[0].issue(new_txn);
-        wait_txn(new_txn, 5000);
-        check_okay(new_txn, "new use");
-        check_reuse(old_txn, new_txn);
-        check_late(0, 2, "write");
+        timeouts_expected = 1'b1;
+        stale_phase(1'b0, 10, 8'h41, 8'h41, 1, "read");
+        stale_phase(1'b1, 12, 8'h42, 8'h43, 2, "write");
         masters[0].issue(fixed_txn(0, 1'b0, 1, 13, 8'h44, 8'd3));
         wait_idle(5000);
         report("stale responses");
@@ -1052,9 +1040,9 @@ module tb_lnc_axi_ni;
         report("stale response after tile resets");
       end
       "timeout_write_order": begin
-        timeouts_expected = 1'b1;
         ni_txn txn;
         set_order_config(2000);
+        timeouts_expected = 1'b1;
 
         // The slave holds the timed-out write, the newer write must wait for it
         $display("[%0d] first write held at the slave of tile 1", mesh_cycle);
