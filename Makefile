@@ -11,6 +11,8 @@ BUILD := build
 # buffer-test simulation takes up to 4 GB
 JOBS ?= $(shell cores=$$(nproc); slots=$$(awk '/^MemTotal/ {print int($$2 / 4194304)}' /proc/meminfo); \
   jobs=$$(( cores < slots ? cores : slots )); echo $$(( jobs > 0 ? jobs : 1 )))
+# Simulator threads per job, so that the jobs together use the cores this run may use
+SIM_THREADS ?= $(shell cores=$$(nproc); threads=$$(( cores / $(JOBS) )); echo $$(( threads > 0 ? threads : 1 )))
 TEST_TIMEOUT ?= 600
 KNOWN_FAILURES := dv/known_failures.txt
 
