@@ -107,6 +107,17 @@ if {[llength [all_clocks]] == 0} {
   fail "the constraints create no clock on the ports of $top"
 }
 
+# Build repeated modules flat
+# In a design as large as a tile, gatesyn builds each repeated module (the
+# input buffers, the links, the NI's crossing FIFOs) once, against time budgets
+# at its ports, and optimizes nothing across those borders. The tile then missed
+# the mesh clock by about 900 ps on allocator paths that miss by under 300 ps in
+# the router alone.
+# A request for register copies makes it build them flat. The fan-out limit is
+# above that of any register, so nothing is copied, and the register check
+# below fails the run if a copy appears.
+set_register_copies -max_fanout 1000000
+
 synthesize
 
 # Write reports
@@ -181,6 +192,9 @@ if {$stage_file ne "none"} {
 set groups [dict create]
 foreach register [all_registers -cells] {
   set name [get_full_name $register]
+  if {[regexp {_copy[0-9]+} $name]} {
+    fail "register $name is a copy, which equivalence checking cannot pair"
+  }
   if {[regexp {^([^.]+)\.} $name -> unit]} {
     dict lappend groups $unit $register
   }
