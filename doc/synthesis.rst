@@ -12,6 +12,8 @@ Run this from the repository root::
 
 The make target takes ``syn/lnc_router_syn.f`` and ``syn/lnc_router.sdc`` for this top. The netlist and reports are written to ``build/synth/lnc_router_syn``. ``tools/README.rst`` lists the reports. The run reads the ASAP7 RVT cells with the SS NLDM libraries and the ``fakeregfile_64x64`` macro, which takes the slot pools. The router is built with its default parameters.
 
+Every top is built flat, and modules that are placed several times are no exception. In a design as large as a tile, synthesis would otherwise build each repeated module (the input buffers, the links, the NI's crossing FIFOs) once, against time budgets at its ports, and optimize nothing across those borders. ``tools/README.rst`` gives the setting and the check that goes with it.
+
 =========  =======
 Parameter  Value
 =========  =======
@@ -85,6 +87,8 @@ By the layout estimate in the synthesis log the clock is missed by 63 ps, on a p
 
 A later run of ``make synth TOP=lnc_router_syn``, with the reroute of heads at a dying port, the launch tag and K carried by the probe, and the credit check of cut worms in the router, gave these worst slacks before placement: stage 1 +36, stage 2 -212 (the slot RAM read address), stage 3 +187, stage 4 +165, link +5, slot pool -66, probe unit -421 (the claim timers), buffer test +46 and fault manager +72 ps. The router then has 347,175 cells, 55,744 registers and 53,347 um\ :sup:`2`, and the layout estimate misses the clock by 112 ps on a path from the link's input register to the probe unit's stage 1. The figures vary by some tens of picoseconds from run to run, and the table above keeps the earlier run's paths.
 
+The latest run of ``make synth TOP=lnc_router_syn``, the first with every repeated module built flat, gives stage 1 -237, stage 2 -165 (the allocator's notice flag to an input buffer's room flag), stage 3 +137, stage 4 +178, link -43, slot pool +26, probe unit -557, buffer test +63 and fault manager +154 ps before placement. The router has 343,523 cells, 55,766 registers and 52,996 um\ :sup:`2`, and the layout estimate misses the clock by 66 ps on the path from the link's input register to the probe unit's stage 1. Against a run of the same RTL without the flat build of repeated modules (-72 ps by the estimate), the groups moved by up to 175 ps in either direction and the estimate by 6 ps.
+
 Missed stages
 -------------
 
@@ -146,90 +150,116 @@ mesh to tile                              tile      maximum delay of 2,500 ps
 
 ``syn/lnc_tile_axi_syn.stages`` holds the router's stages, the NI's stages and one stage for the register block (``regs``, every path into it). The router's stages end where they end in the router's own run. Stage 1 also starts at the NI's injection register, ``mesh_eject`` starts at any router register, and ``5_fmgr`` ends at any register of the tile.
 
-The figures below come from ``make synth TOP=lnc_tile_axi_syn`` on the tile with ``lnc_tile_core`` (router, registers and reset synchronizers) and the NI. They are taken and counted as for the router. The router was being re-timed at the same time, so its stages show the router as it was in the tree for this run.
+The figures below come from ``make synth TOP=lnc_tile_axi_syn`` on the tile with ``lnc_tile_core`` (router, registers and reset synchronizers) and the NI, built flat. They are taken and counted as for the router.
 
 ============== ====== ========================================================== ============ ====== ==========
 Stage          Clock  Worst path                                                 Arrival (ps) Levels Slack (ps)
 ============== ====== ========================================================== ============ ====== ==========
-1_bw_rc        mesh   west link input register to a VC ring (``base_q``)         2,404        38     -539
-2_va_sa        mesh   output credit (``credit_ok_q``) to a VC ring (``room_q``)  2,854        68     -1,008
-3_st           mesh   slot RAM to the output register                            1,818        26     +47
-4_lt           mesh   link sequence (``next_seq``) to ``link_tx_word``           1,295        19     +18
+1_bw_rc        mesh   link input register to a VC ring (``read_q``)              1,821        30     +44
+2_va_sa        mesh   output credit (``credit_ok_q``) to a VC ring (``count_q``) 2,041        47     -195
+3_st           mesh   slot RAM to the output register                            1,668        25     +178
+4_lt           mesh   transmitter skid pointer (``skid_read``) to                1,158        18     +155
+                      ``link_tx_word``
 4_lt_capture   mesh   ``link_rx_valid`` to the link input register               1,713        1      +134
-5_link         mesh   error bucket timer to the error count                      1,725        30     +140
-5_pool         mesh   pool sequence (``seq_q``) to the slot state                1,846        15     +0
-5_probe        mesh   output credit to a notice head of the probe switch         2,697        65     -851
-5_bist         mesh   VC priority (``prio_q``) to the raw read request           2,539        68     -692
-5_fmgr         mesh   fault map (``map_q``) to the probe stage 1 ID              1,927        39     -82
-regs           mesh   event count (``count_q``) to the interrupt flop            2,715        55     -869
-mesh_inject    mesh   read request stage to ``inject.data``                      1,630        24     +236
-mesh_eject     mesh   ejection queue read index to its count                     1,541        26     +306
-mesh_deliver   mesh   slot walk (``walk_pending``) to the refusal FIFO           2,083        35     -218
-tile_tags      tile   AR stage to a chain head of the tag table                  2,663        30     -193
-tile_initiator tile   release state (``active``) through arbitration to the      2,874        42     -384
-                      burst in progress
-tile_target    tile   command FIFO through the read buffer check to its count    2,406        30     +65
-cross_gray     both   write Gray pointer to the first flop                       98           2      +1,748
-cross_data     both   crossing FIFO entry to the request state                   1,534        25     +956
+5_link         mesh   error bucket timer to the error count                      1,737        28     +109
+5_pool         mesh   pool sequence (``seq_q``) to the slot state                1,857        14     -10
+5_probe        mesh   probe record stage (``s2_rec``) to the probe output        2,266        37     -420
+5_bist         mesh   output credit to the raw read request                      1,843        43     +3
+5_fmgr         mesh   fault map (``map_q``) to a notice head of the probe switch 1,736        31     +111
+regs           mesh   event count (``count_q``) to the interrupt flop            1,956        36     -110
+mesh_inject    mesh   write request stage to an injection credit count           1,904        32     -57
+mesh_eject     mesh   ejection queue read index to its count                     1,473        22     +373
+mesh_deliver   mesh   slot walk (``walk_pending``) to the refusal FIFO           1,839        23     +26
+tile_tags      tile   AR stage to a response entry of the tag table              2,510        26     -40
+tile_initiator tile   release state (``active``) to the read arbiter's pointer   2,547        26     -58
+tile_target    tile   command FIFO read index to its count                       2,332        22     +138
+cross_gray     both   write Gray pointer to the first flop                       110          1      +1,736
+cross_data     both   crossing FIFO entry to the request state                   1,584        24     +886
 ============== ====== ========================================================== ============ ====== ==========
 
 =====================================  ========
 Area                                   Value
 =====================================  ========
-Cells                                  468,264
-Registers                              84,757
-Cell area (um\ :sup:`2`)               82,684
+Cells                                  460,188
+Registers                              83,640
+Cell area (um\ :sup:`2`)               82,164
 ``fakeregfile_64x64`` macros           78
 Macro area (um\ :sup:`2`)              17,887
 =====================================  ========
 
-By the layout estimate in the synthesis log the mesh clock is missed by 738 ps, on a path from a link's input register to the probe unit's stage 1. The estimate names the mesh clock only. The misses of the mesh clock are those of the router's own run, grown by the heavier netlist, together with the register block's event counters (-869 ps from a 32-bit count through the interrupt condition to the interrupt flop).
+By the layout estimate in the synthesis log the mesh clock is missed by 75 ps, on the path from a link's input register to the probe unit's stage 1 that is also the worst path of the router's own run. Timed with ideal clocks, the same netlist misses by 202 ps. Before placement the probe unit misses inside its own pipeline as in the router's run, and the register block misses by 110 ps from an event count through the limit compare to the interrupt flop. The run took 336 s of processor time and 1.8 GB.
 
-A later run, with the reroute of heads at a dying port and notices sent by a circuit, misses the mesh clock by 896 ps by the layout estimate, on a path from the allocator's notice flag (``notice_q``) to an input buffer's room flag. The tile then has 483,916 cells and 86,532 registers. The table above keeps the earlier run's paths.
+Router paths in the tile
+------------------------
 
-Because the mesh clock is out of reach, synthesis optimizes the tile netlist for what it can reach and trades spare time for area elsewhere, so the NI's stages come out worse here than in the NI's own run (``tile_initiator`` -384 ps against +152 ps, ``mesh_deliver`` -218 ps against -14 ps). The NI's own run is the measure of the NI until the router meets the clock. The worst tile-domain path is the release of a completed read: a round-robin choice among 64 tags and the read of the chosen tag's entry within one tile cycle.
+Earlier tile runs missed the mesh clock by 896 ps (memory build) and 957 ps (stream build) by the layout estimate, on paths from the allocator's notice flag or dead-port mask to an input buffer's room flag, while the router alone missed by 112 ps. Runs of both tops on one tree, before the change described below, repeated this (-896 ps against -72 ps), with stage 2 at -1,201 ps in the tile against -285 ps in the router. The tile's stage 2 path had 76 levels and ended in a ripple compare of the VC count, where the router's had 45.
+
+The inputs of the two runs are the same apart from the design around the router. Both read the same libraries and macros, with the same cell restrictions and effort, and neither constraint file sets a transition or fan-out limit. The path starts and ends in the router and crosses no port of the router's run. The NI's side of the local port is registered in both directions (the injection register and the registered ejection credit), and the configuration comes from a register of the register block, so no path leaves the router and comes back through the NI or the register block. The port delays of the router's run, the tile clock and the bounds on the crossings therefore do not reach it. In the tile the router's reset comes from the reset synchronizer and is timed, but no path from the synchronizer is among the 200 worst endpoints.
+
+The build differed. The tile is large enough that synthesis built the five input buffers, the four links and the NI's crossing FIFOs and reorder buffer each once, apart from the rest, against time budgets at their ports. The allocator reaches an input buffer's room flag across such a border, and nothing was optimized across it. The whole then missed the mesh clock by more than 15%, after which synthesis aims at the period it can reach and gives up spare time for area on every mesh path, so every router group came out several hundred picoseconds worse. The register block's event counter to ``irq`` did not cause this. In that run it was at -377 ps against -1,201 ps on the room flag, and with the flat build alone, the register block unchanged, the tile's estimate comes to -75 ps. Every top is now built flat (see the start of this page).
+
+The table gives the worst slack of each router group in each run, before placement, in picoseconds, with the groups of the stage files described above. The last row is the layout estimate of the whole run. The stream build tile still misses the mesh clock by just over 15% (see below), so its groups are still traded for area.
+
+=============== ===================================== ===================================== ======================================
+Stage           ``make synth TOP=lnc_router_syn``     ``make synth TOP=lnc_tile_axi_syn``   ``make synth TOP=lnc_tile_axis_syn``
+=============== ===================================== ===================================== ======================================
+1_bw_rc         -237                                  +44                                   -271
+2_va_sa         -165                                  -195                                  -373
+3_st            +137                                  +178                                  +171
+4_lt            +178                                  +155                                  +79
+4_lt_capture    +135                                  +134                                  +135
+5_link          -43                                   +109                                  -1
+5_pool          +26                                   -10                                   -66
+5_probe         -557                                  -420                                  -558
+5_bist          +63                                   +3                                    -159
+5_fmgr          +154                                  +111                                  +64
+Layout estimate -66                                   -75                                   -292
+=============== ===================================== ===================================== ======================================
+
+Inside the memory build tile no router group is worse than in the router's own run by more than 60 ps (the buffer test), several come out better, and the estimates differ by 9 ps. Between two builds of the same RTL the router's own groups moved by up to 175 ps, so differences of that size carry no meaning. The NI's stages also come closer to the NI's own run (``tile_initiator`` -58 ps against +152 ps, ``mesh_deliver`` +26 ps against -14 ps). The worst tile-domain path is still the release of a completed read, a round-robin choice among 64 tags and the read of the chosen tag's entry within one tile cycle.
 
 Stream build tile
 -----------------
 
 The stream tile is synthesized through ``lnc_tile_axis_syn`` (``syn/lnc_tile_axis_syn.sv``) with ``make synth TOP=lnc_tile_axis_syn``, which takes ``syn/lnc_tile_axis_syn.f`` and ``syn/lnc_tile_axis.sdc``. The wrapper places ``lnc_tile_axis`` as ``u_tile`` and adds no logic. The constraints are those of the memory build tile, with the ``s_axis_*`` and ``m_axis_*`` ports in the tile clock's place of the AXI ports. ``syn/lnc_tile_axis_syn.stages`` holds the router's stages of the memory build tile, the stream NI's stages and ``regs``.
 
-The figures below come from one run with the default parameters (four channels) on the tree as it stood for this run. The run took 2 minutes and 1.3 GB.
+The figures below come from ``make synth TOP=lnc_tile_axis_syn`` with the default parameters (four channels), built flat. The run took 277 s of processor time and 1.6 GB.
 
 ============== ====== ============================================================ ============ ====== ==========
 Stage          Clock  Worst path                                                   Arrival (ps) Levels Slack (ps)
 ============== ====== ============================================================ ============ ====== ==========
-1_bw_rc        mesh   south link input register to a VC ring (``read_q``)          2,250        40     -385
-2_va_sa        mesh   allocator notice (``notice_q``) to a VC ring (``room_q``)     2,892        72     -1,046
-3_st           mesh   slot RAM to the output register                              1,919        25     -73
-4_lt           mesh   link sequence (``base_seq``) to ``link_tx_word``             1,217        22     +96
-4_lt_capture   mesh   ``link_rx_valid`` to the link input register                 1,713        2      +134
-5_link         mesh   error bucket timer to the error count                        1,612        29     +253
-5_pool         mesh   pool credit (``credit_q``) to a VC ring (``read_q``)         2,229        28     -364
-5_probe        mesh   allocator notice to a notice head of the probe switch        2,750        68     -903
-5_bist         mesh   allocator notice to the raw read request                     2,579        63     -731
-5_fmgr         mesh   fault map (``map_q``) to a notice head of the probe switch   2,089        28     -243
-regs           mesh   event count (``count_q``) to the interrupt flop              2,659        52     -813
-mesh_inject    mesh   injection credit to ``inject.data``                          1,332        17     +514
-mesh_eject     mesh   ejection arbitration (``active``) to itself                  1,469        27     +377
-mesh_deliver   mesh   ejection queue read index to the receiver's segment record   2,285        37     -419
-mesh_channels  mesh   the same path as ``mesh_deliver``                            2,285        37     -419
-tile_stream    tile   ``s_axis_tid`` to the send crossing's write pointer          1,797        15     +673
-cross_gray     both   write Gray pointer to the first flop                         97           2      +1,749
-cross_data     both   send crossing entry to the sender's data register            1,858        24     +6
+1_bw_rc        mesh   link input register to a VC ring (``read_q``)                2,136        37     -271
+2_va_sa        mesh   VC priority (``prio_q``) to a VC ring (``room_q``)           2,219        58     -373
+3_st           mesh   slot RAM to the output register                              1,675        22     +171
+4_lt           mesh   transmitter skid count to ``link_tx_word``                   1,234        20     +79
+4_lt_capture   mesh   ``link_rx_valid`` to the link input register                 1,713        1      +135
+5_link         mesh   error bucket timer to the error count                        1,847        29     -1
+5_pool         mesh   pool credit (``credit_q``) to a VC ring (``read_q``)         1,931        30     -66
+5_probe        mesh   probe record stage (``s2_rec``) to a probe record            2,404        44     -558
+5_bist         mesh   VC priority to the raw read request                          2,005        51     -159
+5_fmgr         mesh   fault map (``map_q``) to a notice head of the probe switch   1,782        27     +64
+regs           both   APB address (``xfer_addr``) through a channel counter clear  2,210        41     -364
+                      and its limit compare to the interrupt flop
+mesh_inject    mesh   injection credit to ``inject.data``                          1,441        18     +425
+mesh_eject     mesh   ejection arbitration (``active``) to a queue count           1,354        18     +493
+mesh_deliver   mesh   ejection queue read index to the receiver's drop backlog     2,015        29     -169
+mesh_channels  mesh   the same path as ``mesh_deliver``                            2,015        29     -169
+tile_stream    tile   ``s_axis_tid`` to the send crossing's write pointer          1,942        13     +528
+cross_gray     both   read Gray pointer to the first flop                          109          1      +1,737
+cross_data     both   send crossing entry to the sender's descriptor index         1,635        22     +230
 ============== ====== ============================================================ ============ ====== ==========
 
 =====================================  ========
 Area                                   Value
 =====================================  ========
-Cells                                  388,737
-Registers                              64,437
-Cell area (um\ :sup:`2`)               53,240
+Cells                                  383,150
+Registers                              64,581
+Cell area (um\ :sup:`2`)               60,724
 ``fakeregfile_64x64`` macros           34
 Macro area (um\ :sup:`2`)              7,797
 =====================================  ========
 
-By the layout estimate in the synthesis log the mesh clock is missed by 957 ps. The router's misses are those of the memory build tile, and the stream NI's receiver (-419 ps) and the register block's event counters (-813 ps) miss it too. Every tile-clock path meets 2,500 ps.
+By the layout estimate in the synthesis log the mesh clock is missed by 292 ps, on the path from a link's input register to the probe unit's stage 1 that the router's own run misses by 66 ps. A run on the same tree before the flat build missed by 786 ps. The miss is just over 15% of the period, so synthesis still trades spare time for area on the mesh paths of this tile, and its router groups are up to 222 ps worse than in the router's own run (the buffer test). The register block misses by 364 ps on a path from the APB address of the crossing through the clear of a channel counter and its limit compare to the interrupt flop, and the stream NI's receiver by 169 ps. Every tile-clock path meets 2,500 ps.
 
 Layout
 ------
@@ -280,3 +310,4 @@ What was not run
 * Parameter sets other than the default.
 * Equivalence of the netlist with the RTL.
 * The mesh top (``lnc_mesh_axi``), which holds one tile per position and adds only wires.
+* The NI's own run and the layout (``make pnr``) since every top is built flat, so their figures above come from the earlier build.
