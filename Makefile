@@ -64,7 +64,7 @@ help:
 	@echo "  ci                  lint, test, elab and mutants, as CI runs them"
 	@echo "  lint                Verilator -Wall and slang on every lint top"
 	@echo "  test [T=name]       every CI test and seed, or one test"
-	@echo "  regression          the CI tests and the long runs of REGRESSION_TESTS"
+	@echo "  regression          the CI tests, the long runs of REGRESSION_TESTS and the reroute tests in Verilator"
 	@echo "  test-verilator T=   tests built by Verilator, each file list built once"
 	@echo "  coverage [T=]       line, branch and cover-point coverage in Verilator, summary in $(BUILD)/coverage"
 	@echo "  elab                synthesis reads each lint top and checks drivers, loops and latches"
@@ -124,10 +124,36 @@ test-build:
 list-tests:
 	@echo $(TESTS)
 
-# Run the full regression: the CI tests and the long runs kept out of CI
+# Run the full regression: the CI tests and the long runs kept out of CI,
+# then the reroute tests built by Verilator
+# The two summaries are added up. A step that ends without a summary, such as
+# a Verilator build that fails, counts every one of its runs as failed.
+REGRESSION_VERILATOR_TESTS := top_reroute_at top_reroute_after top_reroute_before
+REGRESSION_DIR := $(BUILD)/regression
+full_runs = $(foreach test,$(1),$(addprefix $(test).,$(or $(SEED),$(strip $($(test)_SEEDS) $($(test)_REGRESSION_SEEDS)))))
+
 .PHONY: regression
 regression:
-	@$(MAKE) test FULL=1
+	@mkdir -p $(REGRESSION_DIR)
+	@$(MAKE) test FULL=1 2>&1 | tee $(REGRESSION_DIR)/test.log || true
+	@$(MAKE) test-verilator FULL=1 T="$(REGRESSION_VERILATOR_TESTS)" 2>&1 | tee $(REGRESSION_DIR)/verilator.log || true
+	@passed=0; failed=0; \
+	for step in test:$(words $(call full_runs,$(ALL_TESTS))) \
+	  verilator:$(words $(call full_runs,$(REGRESSION_VERILATOR_TESTS))); do \
+	  name=$${step%%:*}; runs=$${step#*:}; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(REGRESSION_DIR)/$$name.log | tail -n 1 || true); \
+	  if [ -z "$$line" ]; then \
+	    echo "regression: $$name ended without a summary, so its $$runs runs count as failed"; \
+	    line="0 passed, $$runs failed"; \
+	  fi; \
+	  set -- $$line; \
+	  echo "regression $$name: $$line"; \
+	  passed=$$((passed + $$1)); \
+	  failed=$$((failed + $$3)); \
+	done; \
+	echo "---- regression summary"; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 # Build and run tests in Verilator
 # A testbench top that names modules in VERILATOR_HIER_<top> is built with
@@ -232,10 +258,18 @@ $(ELAB_TARGETS): elab-top/%:
 	@$(call require,$(SYNTH),synthesis)
 	@$(call require_file,$($*_FLIST),file list of lint top $*)
 	@mkdir -p $(ELAB_DIR)
-	@echo "elab $*: latches, loops, undriven and multiply driven nets"
+	@test -n '$(ELAB_INDEX_PATTERN)' || { echo "ERROR: tools/tools.mk sets no ELAB_INDEX_PATTERN" >&2; exit 1; }
+	@echo "elab $*: latches, loops, undriven and multiply driven nets, array reads past the end"
 	@$(call elab_check,$(call module_of,$*),$($*_FLIST),$($*_PARAMS),$(MACRO_MODELS),$(MACRO_MODULES) $(CLOCK_GATE_MODULES)) \
 	  >$(ELAB_DIR)/$*.log 2>&1 || { cat $(ELAB_DIR)/$*.log; echo "ERROR: elab of $* failed, log $(ELAB_DIR)/$*.log" >&2; exit 1; }
 	@grep -i '^warning' $(ELAB_DIR)/$*.log || true
+	@status=0; grep -E '$(ELAB_INDEX_PATTERN)' $(ELAB_DIR)/$*.log >/dev/null || status=$$?; \
+	case $$status in \
+	  0) grep -E '$(ELAB_INDEX_PATTERN)' $(ELAB_DIR)/$*.log | grep -iv '^warning' || true; \
+	     echo "ERROR: elab of $* found array reads that can pass the end, log $(ELAB_DIR)/$*.log" >&2; exit 1 ;; \
+	  1) ;; \
+	  *) echo "ERROR: elab of $* could not search its log $(ELAB_DIR)/$*.log" >&2; exit 1 ;; \
+	esac
 
 # ---------------------------------------------------------------- synthesis
 
