@@ -179,6 +179,8 @@ bind lnc_axi_ni_tracker lnc_axi_ni_tracker_chk u_tracker_chk (
     .rst_n         (rst_n),
     .register_valid(register_valid),
     .register_tag  (register_tag),
+    .register_epoch(register_epoch),
+    .slice         (slice),
     .valid         (valid),
     .orphan        (orphan),
     .generation    (generation),

@@ -74,6 +74,7 @@ module lnc_axi_ni_chk #(
   import lnc_ni_pkg::*;
 
   localparam int NVC = NUM_CLASSES * (NUM_VC + NUM_RVC);
+  localparam int OPEN_W = $clog2(NUM_TAGS + 2);
 
   logic [NVC-1:0] inject_open;
   logic [NVC-1:0] eject_open;
@@ -170,6 +171,31 @@ module lnc_axi_ni_chk #(
         s_axi_wready,
         s_axi_arready
     );
+
+  // Keep the transactions open at the initiator port within the tags
+  // A transaction is open from its AW or AR handshake to its B handshake or
+  // the handshake of its last R beat.
+  logic [OPEN_W-1:0] s_open;
+
+  always_ff @(posedge clk_tile) begin
+    if (!rst_tile_n) begin
+      s_open <= '0;
+    end else begin
+      s_open <= s_open + OPEN_W'(s_axi_awvalid && s_axi_awready) +
+          OPEN_W'(s_axi_arvalid && s_axi_arready) - OPEN_W'(s_axi_bvalid && s_axi_bready) -
+          OPEN_W'(s_axi_rvalid && s_axi_rready && s_axi_rlast);
+    end
+  end
+
+  a_s_open_within_tags :
+  assert property (@(posedge clk_tile) disable iff (!rst_tile_n) s_open <= OPEN_W'(NUM_TAGS))
+  else $error("%0d transactions open at the initiator port, above %0d tags", s_open, NUM_TAGS);
+
+  a_s_response_open :
+  assert property (@(posedge clk_tile) disable iff (!rst_tile_n)
+                   OPEN_W'(s_axi_bvalid && s_axi_bready) +
+                   OPEN_W'(s_axi_rvalid && s_axi_rready && s_axi_rlast) <= s_open)
+  else $error("more responses at the initiator port than transactions open");
 
   // Start no response while the mesh side is down
   logic r_burst_open;

@@ -49,6 +49,7 @@ module lnc_axi_ni_initiator #(
   localparam int ROB_AW = $clog2(ROB_BEATS);
   localparam int REGION_W = 6;
   localparam int GEN_W = 2;
+  localparam int OPEN_W = $clog2(NUM_TAGS + 1);
   localparam int ROB_W = DATA_W + 2;
   localparam int TILE_FIELD_END = TILE_LSB + 8;
 
@@ -69,6 +70,12 @@ module lnc_axi_ni_initiator #(
 
   logic mesh_up_q;
   logic [GEN_W-1:0] gen;
+  logic [OPEN_W-1:0] open_count;
+  logic open_two;
+  logic open_one;
+  logic turn_read;
+  logic ar_room;
+  logic aw_room;
 
   request_t ar_in;
   request_t aw_in;
@@ -197,8 +204,29 @@ module lnc_axi_ni_initiator #(
               qos: s_axi.awqos
           }
       };
-  assign s_axi.arready = ar_fifo_ready && mesh_up;
-  assign s_axi.awready = aw_fifo_ready && mesh_up;
+  assign s_axi.arready = ar_fifo_ready && mesh_up && ar_room;
+  assign s_axi.awready = aw_fifo_ready && mesh_up && aw_room;
+
+  // Count transactions open at the port, from AW or AR to B or the last R
+  // Requests wait in the address FIFOs and stages before they get a tag, so
+  // the port itself keeps the count within the tags. With one place left the
+  // two channels take turns at it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_count <= '0;
+      turn_read <= 1'b0;
+    end else begin
+      open_count <= open_count + OPEN_W'(s_axi.arvalid && s_axi.arready) +
+          OPEN_W'(s_axi.awvalid && s_axi.awready) - OPEN_W'(s_axi.bvalid && s_axi.bready) -
+          OPEN_W'(s_axi.rvalid && s_axi.rready && s_axi.rlast);
+      turn_read <= !turn_read;
+    end
+  end
+
+  assign open_two = (open_count < OPEN_W'(NUM_TAGS - 1));
+  assign open_one = (open_count < OPEN_W'(NUM_TAGS));
+  assign ar_room = open_two || (open_one && turn_read);
+  assign aw_room = open_two || (open_one && !turn_read);
 
   lnc_axi_ni_fifo #(
       .WIDTH($bits(request_t)),
@@ -207,7 +235,7 @@ module lnc_axi_ni_initiator #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (s_axi.arvalid && mesh_up),
+      .in_valid (s_axi.arvalid && mesh_up && ar_room),
       .in_ready (ar_fifo_ready),
       .in_data  (ar_in),
       .out_valid(ar_head_valid),
@@ -223,7 +251,7 @@ module lnc_axi_ni_initiator #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (s_axi.awvalid && mesh_up),
+      .in_valid (s_axi.awvalid && mesh_up && aw_room),
       .in_ready (aw_fifo_ready),
       .in_data  (aw_in),
       .out_valid(aw_head_valid),

@@ -223,7 +223,7 @@ module lnc_axi_ni_mesh #(
     return (index == INDEX_W'(ATTR_FLIT)) ? with_attr(data, attr) : data;
   endfunction
 
-  // Stamp request heads with their tag's generation and the first output port
+  // Stamp request heads with their epoch and the first output port
   assign rdq_head = head_t'(rdq_data[HEAD_W-1:0]);
   assign wrq_head = head_t'(wrq_data[HEAD_W-1:0]);
 
@@ -266,7 +266,7 @@ module lnc_axi_ni_mesh #(
   end
 
   // Hold heads to destinations that may still see old packets
-  // A head also waits while every generation of its tag is out.
+  // A head also waits while its tag is marked or its whole window is abandoned.
   assign rdq_blocked = is_head(
       rdq_kind
   ) && (sweeping || is_held(

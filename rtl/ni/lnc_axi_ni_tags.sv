@@ -153,8 +153,8 @@ module lnc_axi_ni_tags #(
 
   // Pick free tags, reads from the bottom and writes from the top
   // A tag is free again as soon as its transaction completes, because the
-  // mesh side gives every use of a tag its own generation. A tag whose every
-  // generation still has an answer out is skipped.
+  // mesh side gives every use of a tag its own epoch. A tag that the mesh
+  // side marks unusable is skipped.
   assign available = ~valid & ~unusable;
   assign rd_onehot = lowest_one(available);
   assign wr_onehot = reverse(lowest_one(reverse(available)));

@@ -9,6 +9,7 @@ module lnc_axi_ni_tracker #(
     localparam int NUM_TAGS = lnc_ni_pkg::NUM_TAGS,
     localparam int TIME_W = lnc_ni_pkg::TIME_W,
     localparam int FENCE_W = lnc_ni_pkg::FENCE_W,
+    localparam int WINDOW = lnc_ni_pkg::EPOCH_WINDOW,
     localparam int NT = MESH_X * MESH_Y
 ) (
     input logic                            clk,
@@ -17,7 +18,7 @@ module lnc_axi_ni_tracker #(
     input lnc_pkg::mesh_cfg_t              cfg,
     input logic               [TIME_W-1:0] now,
 
-    // Generations of the tags at the heads of the request queues
+    // Epochs of the tags at the heads of the request queues
     input  logic [   TAG_W-1:0] rd_tag,
     output logic [ EPOCH_W-1:0] rd_generation,
     output logic                rd_usable,
@@ -64,7 +65,6 @@ module lnc_axi_ni_tracker #(
   localparam int NT_W = (NT > 1) ? $clog2(NT) : 1;
   localparam int SWEEP_W = TAG_W + 1;
   localparam int NOTICE_DEPTH = 4;
-  localparam int GENERATIONS = 1 << EPOCH_W;
   localparam int FIXED_DRAIN = 4 * (MESH_X + MESH_Y - 2) + packet_flits_max(FLIT_W);
 
   typedef struct packed {
@@ -81,7 +81,16 @@ module lnc_axi_ni_tracker #(
   logic [NUM_TAGS-1:0] write;
   logic [NUM_TAGS-1:0] orphan;
   logic [EPOCH_W-1:0] generation[NUM_TAGS];
-  logic [GENERATIONS-1:0] abandoned[NUM_TAGS];
+  logic [WINDOW-1:0] abandoned[NUM_TAGS];
+  logic [SLICE_W-1:0] slice_cycle;
+  logic [EPOCH_W-1:0] slice;
+  logic slice_end;
+  logic [EPOCH_W-1:0] register_epoch;
+  logic [EPOCH_W-1:0] check_offset;
+  logic [EPOCH_W-1:0] late_offset;
+  logic [EPOCH_W-1:0] abandon_offset;
+  logic [WINDOW-1:0] late_clear;
+  logic [WINDOW-1:0] abandon_set;
   logic late_orphan;
   logic check_late;
   logic late_take;
@@ -92,14 +101,7 @@ module lnc_axi_ni_tracker #(
   logic late_same;
   logic [NUM_TAGS-1:0] orphan_clear;
   logic abandon;
-  logic [GENERATIONS-1:0] scan_cleared;
-  logic snap_hit;
-  logic [GENERATIONS-1:0] snap_clear;
-  logic [EPOCH_W-1:0] snap_generation;
-  logic [GENERATIONS-1:0] snap_abandoned;
   logic [EPOCH_W-1:0] scan_generation;
-  logic [GENERATIONS-1:0] scan_abandoned;
-  logic [EPOCH_W-1:0] scan_next;
   logic [NT-1:0] hold_new;
   logic [NT-1:0] hold_old;
   logic [NT-1:0] hold_add;
@@ -129,32 +131,35 @@ module lnc_axi_ni_tracker #(
     return NT_W'(int'(where.y) * MESH_X + int'(where.x));
   endfunction
 
-  // First generation after the current one that is not abandoned
-  // The free set is rotated to start after the current generation, and its
-  // lowest bit is found with a prefix OR of logarithmic depth. When every
-  // generation is abandoned, the current one is kept and the tag stays
-  // unusable until a late answer clears one.
-  function automatic logic [EPOCH_W-1:0] next_generation(logic [GENERATIONS-1:0] used,
-                                                         logic [EPOCH_W-1:0] current);
-    logic [GENERATIONS-1:0] free;
-    logic [GENERATIONS-1:0] below;
-    logic [GENERATIONS-1:0] first;
-    logic [EPOCH_W-1:0] offset;
-    free  = ~used;
-    free  = (free >> (current + EPOCH_W'(1))) | (free << (EPOCH_W'(GENERATIONS - 1) - current));
-    below = free << 1;
-    for (int span = 1; span < GENERATIONS; span *= 2) begin
-      below |= below << span;
-    end
-    first  = free & ~below;
-    offset = '0;
-    for (int i = 0; i < GENERATIONS; i++) begin
-      if (first[i]) begin
-        offset = offset | EPOCH_W'(i);
+  // Place of the lowest clear bit of an abandoned set
+  function automatic logic [EPOCH_W-1:0] first_free(logic [WINDOW-1:0] used);
+    logic [EPOCH_W-1:0] place;
+    place = '0;
+    for (int i = WINDOW - 1; i >= 0; i--) begin
+      if (!used[i]) begin
+        place = EPOCH_W'(i);
       end
     end
-    return (free == '0) ? current : current + EPOCH_W'(1) + offset;
+    return place;
   endfunction
+
+  // Count epoch slices
+  // Slice s opens the window of epochs s to s + WINDOW - 1. An epoch comes
+  // back into a window only 16 - WINDOW slices after it left one, which is
+  // what keeps the answers of abandoned uses from completing later ones.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slice_cycle <= '0;
+      slice <= '0;
+    end else begin
+      slice_cycle <= slice_cycle + SLICE_W'(1);
+      if (slice_end) begin
+        slice <= slice + EPOCH_W'(1);
+      end
+    end
+  end
+
+  assign slice_end = (slice_cycle == '1);
 
   // Notice the start of a tile reset
   always_ff @(posedge clk) begin
@@ -176,14 +181,16 @@ module lnc_axi_ni_tracker #(
   // the scan next reaches it, so its answer can still arrive before that.
   assign late_orphan = orphan[check_tag] && (write[check_tag] == check_write) &&
                        (check_epoch == generation[check_tag]);
+  assign check_offset = check_epoch - slice;
   assign check_late = check_tag_valid && !check_match &&
-                      (abandoned[check_tag][check_epoch] || late_orphan);
+                      (late_orphan || ((check_offset < EPOCH_W'(WINDOW)) &&
+                                       abandoned[check_tag][check_offset[$clog2(WINDOW)-1:0]]));
   assign late_take = discard && check_late;
 
   // Apply a late answer in the next cycle
   // The lookup by the arriving head is too slow to steer the tag state in the
   // same cycle. The tag's bit stays set for that cycle, which only keeps its
-  // generation out of use a cycle longer.
+  // epoch out of use a cycle longer.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       late_q <= 1'b0;
@@ -201,14 +208,15 @@ module lnc_axi_ni_tracker #(
 
   assign late_orphan_q = orphan[late_tag_q] && (late_epoch_q == generation[late_tag_q]);
 
-  // Give request heads the generation of their tag
-  assign rd_generation = generation[rd_tag];
-  assign rd_usable = !abandoned[rd_tag][generation[rd_tag]] && !orphan[rd_tag];
-  assign wr_generation = generation[wr_tag];
-  assign wr_usable = !abandoned[wr_tag][generation[wr_tag]] && !orphan[wr_tag];
+  // Give request heads the first epoch of their tag's window that is free
+  assign rd_generation = slice + first_free(abandoned[rd_tag]);
+  assign rd_usable = !(&abandoned[rd_tag]) && !orphan[rd_tag];
+  assign wr_generation = slice + first_free(abandoned[wr_tag]);
+  assign wr_usable = !(&abandoned[wr_tag]) && !orphan[wr_tag];
+  assign register_epoch = register_write ? wr_generation : rd_generation;
 
   for (genvar t = 0; t < NUM_TAGS; t++) begin : g_unusable
-    assign unusable[t] = abandoned[t][generation[t]] || orphan[t];
+    assign unusable[t] = (&abandoned[t]) || orphan[t];
   end
 
   // Scan one entry a cycle for timeouts and orphans
@@ -250,31 +258,27 @@ module lnc_axi_ni_tracker #(
 
   // Abandon the use of a tag that timed out or was open at a tile reset
   // The timeout only marks the tag, because its age check is too slow to
-  // steer the generation state in the same cycle.
+  // steer the epoch state in the same cycle. The epoch of the next tag to
+  // scan is read a cycle ahead, and a marked tag takes no new epoch.
   assign late_same = late_q && (late_tag_q == scan_tag);
   assign abandon = sweep_hit && !(late_same && late_orphan_q);
-  assign scan_generation = snap_generation;
-  assign scan_cleared = late_same ? (GENERATIONS'(1) << late_epoch_q) : '0;
-  assign scan_abandoned = (snap_abandoned & ~scan_cleared) | (GENERATIONS'(1) << scan_generation);
-  assign scan_next = next_generation(scan_abandoned, scan_generation);
-
-  // Copy the generations of the next tag to scan a cycle ahead
-  // The new generation is then chosen from registers. A late answer applied in
-  // the copy cycle is folded into the copy, so it matches the tag's state.
-  assign snap_hit = late_q && (late_tag_q == scan_index);
-  assign snap_clear = snap_hit ? (GENERATIONS'(1) << late_epoch_q) : '0;
 
   always_ff @(posedge clk) begin
-    snap_abandoned <= abandoned[scan_index] & ~snap_clear;
-    if (snap_hit && abandoned[scan_index][generation[scan_index]]) begin
-      snap_generation <= late_epoch_q;
-    end else begin
-      snap_generation <= generation[scan_index];
-    end
+    scan_generation <= generation[scan_index];
   end
 
+  // Place abandoned and answered epochs in the window
+  // An epoch outside the window needs no bit, because it comes back into a
+  // window only after the bound on late answers.
+  assign abandon_offset = scan_generation - slice;
+  assign late_offset = late_epoch_q - slice;
+  assign abandon_set = (abandon && (abandon_offset < EPOCH_W'(WINDOW))) ?
+      (WINDOW'(1) << abandon_offset) : '0;
+  assign late_clear = (late_q && (late_offset < EPOCH_W'(WINDOW))) ?
+      (WINDOW'(1) << late_offset) : '0;
+
   // Clear the marks of swept tags and of tags whose answer came
-  // A tile reset in the same cycle must drop them too, or a generation would
+  // A tile reset in the same cycle must drop them too, or an epoch would
   // be abandoned with no answer left to come.
   always_comb begin
     orphan_clear = '0;
@@ -324,20 +328,23 @@ module lnc_axi_ni_tracker #(
     end
   end
 
-  // Keep the generation of every tag and the generations still out
-  // A mesh reset loses every packet, so it clears the abandoned sets.
+  // Keep the epoch of every open use and the abandoned epochs of the window
+  // The sets move down one place at the end of every slice. A mesh reset
+  // loses every packet, so it clears them.
   for (genvar t = 0; t < NUM_TAGS; t++) begin : g_generation
+    logic [WINDOW-1:0] kept;
+
+    assign kept = ((abandon && (scan_tag == TAG_W'(t))) ? abandon_set : '0) |
+        (abandoned[t] & ~((late_q && (late_tag_q == TAG_W'(t))) ? late_clear : '0));
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         generation[t] <= '0;
         abandoned[t]  <= '0;
-      end else if (abandon && (scan_tag == TAG_W'(t))) begin
-        generation[t] <= scan_next;
-        abandoned[t]  <= scan_abandoned;
-      end else if (late_q && (late_tag_q == TAG_W'(t))) begin
-        abandoned[t][late_epoch_q] <= 1'b0;
-        if (abandoned[t][generation[t]]) begin
-          generation[t] <= late_epoch_q;
+      end else begin
+        abandoned[t] <= slice_end ? (kept >> 1) : kept;
+        if (register_valid && (register_tag == TAG_W'(t))) begin
+          generation[t] <= register_epoch;
         end
       end
     end

@@ -18,6 +18,10 @@ package lnc_ni_pkg;
   localparam int unsigned TIME_W = 17;
   localparam int unsigned DRAIN_W = 18;
 
+  // Epoch slices of the initiator's tags
+  localparam int unsigned SLICE_W = 16;
+  localparam int unsigned EPOCH_WINDOW = 8;
+
   // Payload chunks
   localparam int unsigned CHUNK_W = 64;
   localparam int unsigned HEADER_CHUNKS = 3;
