@@ -9,6 +9,9 @@ module tb_lnc_axi_ni;
   localparam longint WATCHDOG_CYCLES = 400000;
   localparam int REUSE_WINDOW = 32;
   localparam longint REUSE_BOUND = 2000;
+  localparam longint SLICE_CYCLES = 65536;
+  localparam int WINDOW = 8;
+  localparam int LOST_TARGET = 17;
 
   logic clk_mesh = 1'b0;
   logic [NT-1:0] clk_tile = '0;
@@ -24,7 +27,14 @@ module tb_lnc_axi_ni;
   string report_name;
   int count;
   int late_count[NT];
+  int timeout_count[NT];
+  longint late_cycle[NT];
   bit timeouts_expected;
+  longint watchdog_cycles = WATCHDOG_CYCLES;
+  longint mesh_start = -1;
+  int port_open[NT];
+  int port_open_most[NT];
+  longint abandoned_epochs[int][$];
 
   ini_vif_t ini_vifs[NT];
   tgt_vif_t tgt_vifs[NT];
@@ -50,11 +60,16 @@ module tb_lnc_axi_ni;
       .rst_n   (rst_mesh_n)
   );
 
-  // Stop a hung run
+  // Stop a hung run, and note the first cycle after the mesh reset
   always @(posedge clk_mesh) begin
     mesh_cycle++;
-    if (mesh_cycle > WATCHDOG_CYCLES) begin
+    if (mesh_cycle > watchdog_cycles) begin
       $fatal(1, "watchdog expired after %0d mesh cycles", mesh_cycle);
+    end
+    if (!rst_mesh_n) begin
+      mesh_start = -1;
+    end else if (mesh_start < 0) begin
+      mesh_start = mesh_cycle;
     end
     if (net != null) begin
       net.drive(!rst_mesh_n);
@@ -69,7 +84,11 @@ module tb_lnc_axi_ni;
     always @(posedge clk_mesh) begin
       if (rst_mesh_n && events[t].late_response) begin
         late_count[t]++;
+        late_cycle[t] = mesh_cycle;
         $display("[%0d] tile %0d discarded a late response", mesh_cycle, t);
+      end
+      if (rst_mesh_n && events[t].timeout) begin
+        timeout_count[t]++;
       end
       if (rst_mesh_n && events[t].timeout && board != null) begin
         if (!timeouts_expected) begin
@@ -159,6 +178,19 @@ module tb_lnc_axi_ni;
       end
       if (slaves[t] != null) begin
         slaves[t].sample(!rst_tile_n[t]);
+      end
+    end
+
+    // Count the transactions open at the initiator port
+    always @(posedge clk_tile[t]) begin
+      if (!rst_tile_n[t]) begin
+        port_open[t] = 0;
+      end else begin
+        port_open[t] += int'(ini.arvalid && ini.arready) + int'(ini.awvalid && ini.awready) -
+            int'(ini.bvalid && ini.bready) - int'(ini.rvalid && ini.rready && ini.rlast);
+        if (port_open[t] > port_open_most[t]) begin
+          port_open_most[t] = port_open[t];
+        end
       end
     end
 
@@ -542,6 +574,255 @@ module tb_lnc_axi_ni;
     end
   endtask
 
+  // Epoch slice of a mesh cycle, counted from the first cycle after the mesh reset
+  function automatic longint slice_of(longint cycle);
+    return (cycle - mesh_start) / SLICE_CYCLES;
+  endfunction
+
+  function automatic longint slice_left();
+    return SLICE_CYCLES - (mesh_cycle - mesh_start) % SLICE_CYCLES;
+  endfunction
+
+  // Wait for a cycle a given distance into the next slice
+  task automatic wait_next_slice(longint into);
+    wait_until(mesh_cycle + slice_left() + into);
+  endtask
+
+  // Keep a step clear of the end of its slice
+  task automatic keep_clear(longint cycles);
+    if (slice_left() < cycles) begin
+      wait_next_slice(200);
+    end
+  endtask
+
+  // Expected epoch of a new use of a tag, as an absolute slice number
+  // The window of slice s holds epochs s to s + WINDOW - 1. An abandoned
+  // epoch is out of use until its slice has passed. Returns -1 for a full
+  // window.
+  function automatic longint expected_epoch(int tag, longint slice);
+    bit taken;
+    if (!abandoned_epochs.exists(tag)) begin
+      return slice;
+    end
+    for (int i = abandoned_epochs[tag].size() - 1; i >= 0; i--) begin
+      if (abandoned_epochs[tag][i] < slice) begin
+        abandoned_epochs[tag].delete(i);
+      end
+    end
+    for (longint epoch = slice; epoch < slice + WINDOW; epoch++) begin
+      taken = 1'b0;
+      foreach (abandoned_epochs[tag][i]) begin
+        if (abandoned_epochs[tag][i] == epoch) begin
+          taken = 1'b1;
+        end
+      end
+      if (!taken) begin
+        return epoch;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Check the tag and epoch a request took
+  function automatic void check_use(ni_txn txn, int tag, longint epoch, string phase);
+    $display("[%0d] %s: transaction %0d took tag %0d epoch %0d, expected tag %0d epoch %0d",
+             mesh_cycle, phase, txn.serial, txn.tag, txn.generation, tag, epoch % 16);
+    if (txn.tag != tag || txn.generation != int'(epoch % 16)) begin
+      board.fail($sformatf("%s: transaction %0d took tag %0d epoch %0d, expected tag %0d epoch %0d",
+                           phase, txn.serial, txn.tag, txn.generation, tag, epoch % 16));
+    end
+  endfunction
+
+  function automatic void check_count(string what, int seen, int expected);
+    $display("[%0d] %s: %0d, expected %0d", mesh_cycle, what, seen, expected);
+    if (seen != expected) begin
+      board.fail($sformatf("%s: %0d, expected %0d", what, seen, expected));
+    end
+  endfunction
+
+  // Issue one request to tile 1 and wait for it, faulting its answer
+  // After a timeout the tag stays out of use until the scan abandons the use,
+  // so the next request waits for that to keep to the same tag.
+  task automatic one_request(ni_txn txn, fault_e fault, longint delay);
+    if (fault != FAULT_NONE) begin
+      add_rule(1, 0, 1, int'(txn.write), fault, int'(delay));
+      txn.allowed = ALLOW_SLVERR;
+    end
+    masters[0].issue(txn);
+    wait_txn(txn, 5000);
+    if (fault != FAULT_NONE) begin
+      repeat (100) @(posedge clk_mesh);
+    end
+  endtask
+
+  // Lose the answers of reads on tag 0 until more than 16 are lost
+  // The window takes 8 losses at once and then one per slice. While it is
+  // full, a read goes to tag 1 and completes.
+  task automatic lost_answers();
+    ni_txn txn;
+    longint slice;
+    longint epoch;
+    int lost;
+    int line;
+    lost = 0;
+    line = 16;
+    while (lost < LOST_TARGET) begin
+      keep_clear(1500);
+      slice = slice_of(mesh_cycle);
+      epoch = expected_epoch(0, slice);
+      txn = fixed_txn(0, 1'b0, 1, line++, 8'h10, 8'd1);
+      if (epoch < 0) begin
+        one_request(txn, FAULT_NONE, 0);
+        check_okay(txn, "read while tag 0 is out of use");
+        check_use(txn, 1, expected_epoch(1, slice), "read while tag 0 is out of use");
+        wait_next_slice(200);
+      end else begin
+        one_request(txn, FAULT_DROP, 0);
+        check_use(txn, 0, epoch, $sformatf("lost read %0d", lost + 1));
+        abandoned_epochs[0].push_back(epoch);
+        lost++;
+      end
+    end
+    report("answers lost on tag 0");
+
+    // Complete new reads on tag 0 in the next slice, and writes on tag 63
+    wait_next_slice(200);
+    slice = slice_of(mesh_cycle);
+    for (int i = 0; i < 4; i++) begin
+      txn = fixed_txn(0, 1'b0, 1, line++, 8'h10, 8'd3);
+      one_request(txn, FAULT_NONE, 0);
+      check_okay(txn, "read after the losses");
+      check_use(txn, 0, expected_epoch(0, slice), "read after the losses");
+      txn = fixed_txn(0, 1'b1, 1, line++, 8'h20, 8'd3);
+      one_request(txn, FAULT_NONE, 0);
+      check_okay(txn, "write after the losses");
+      check_use(txn, 63, expected_epoch(63, slice), "write after the losses");
+    end
+    check_count("timeouts at tile 0", timeout_count[0], lost);
+    check_count("late responses at tile 0", late_count[0], 0);
+    check_count("error responses", board.error_responses, lost);
+    wait_idle(5000);
+    report("tag 0 after the losses");
+  endtask
+
+  // Fill a tag's window, with the first use's answer arriving near the slice end
+  // The late answer of the slice's own epoch arrives a few hundred cycles
+  // before or after the slice ends. Before, it frees its epoch at once, so the
+  // tag is used again within the slice with that epoch. After, the epoch has
+  // left the window, the tag is used again from the slice boundary on, and
+  // the answer arrives while that use is open and completes nothing.
+  task automatic late_near_bound(bit write, bit early, ref int line);
+    ni_txn txn;
+    ni_txn first;
+    longint slice;
+    longint boundary;
+    longint arrival;
+    int tag;
+    int other;
+    int late_start;
+    string kind;
+    kind = $sformatf("%s answer %s the slice end", write ? "write" : "read",
+                     early ? "before" : "after");
+    tag = write ? 63 : 0;
+    other = write ? 62 : 1;
+    wait_next_slice(200);
+    slice = slice_of(mesh_cycle);
+    boundary = mesh_cycle + slice_left();
+    arrival = early ? boundary - 300 : boundary + 300;
+    late_start = late_count[0];
+    $display("[%0d] %s: slice %0d ends at cycle %0d, late answer due at %0d", mesh_cycle, kind,
+             slice, boundary, arrival);
+
+    // The first use times out and its answer comes late
+    first = fixed_txn(0, write, 1, line++, 8'h30, 8'd1);
+    one_request(first, FAULT_DELAY, arrival - mesh_cycle - 40);
+    check_use(first, tag, slice, kind);
+    abandoned_epochs[tag].push_back(slice);
+
+    // Seven more uses lose their answers and fill the window
+    for (int i = 1; i < WINDOW; i++) begin
+      txn = fixed_txn(0, write, 1, line++, 8'(8'h30 + i), 8'd1);
+      one_request(txn, FAULT_DROP, 0);
+      check_use(txn, tag, slice + i, kind);
+      abandoned_epochs[tag].push_back(slice + i);
+    end
+    txn = fixed_txn(0, write, 1, line++, 8'h3F, 8'd1);
+    one_request(txn, FAULT_NONE, 0);
+    check_okay(txn, kind);
+    check_use(txn, other, expected_epoch(other, slice), {kind, ", window full"});
+
+    // Before the slice end, the late answer frees its epoch
+    if (early) begin
+      wait_until(boundary - 150);
+      check_late_arrival(kind, late_start, boundary, 1'b1);
+      abandoned_epochs[tag].delete(0);
+      slice = slice_of(mesh_cycle);
+      txn = fixed_txn(0, write, 1, line++, 8'h3E, 8'd1);
+      one_request(txn, FAULT_NONE, 0);
+      check_okay(txn, {kind, ", tag used again"});
+      check_use(txn, tag, expected_epoch(tag, slice), {kind, ", tag used again"});
+      if (slice_of(mesh_cycle) != slice_of(boundary - 1)) begin
+        board.fail($sformatf("%s: tag used again only at cycle %0d, after the slice end", kind,
+                             mesh_cycle));
+      end
+    end else begin
+      // After it, the tag is used from the boundary on, and the late answer
+      // arrives while the new use is open at the slave
+      wait_until(boundary + 50);
+      slice = slice_of(mesh_cycle);
+      txn = fixed_txn(0, write, 1, line++, 8'h3E, 8'd1);
+      slaves[1].hold_line[txn.line] = 400;
+      one_request(txn, FAULT_NONE, 0);
+      check_okay(txn, {kind, ", tag used again"});
+      check_use(txn, tag, expected_epoch(tag, slice), {kind, ", tag used again"});
+      check_late_arrival(kind, late_start, boundary, 1'b0);
+      if (late_cycle[0] >= mesh_cycle) begin
+        board.fail($sformatf("%s: late answer at cycle %0d, after the new use ended", kind,
+                             late_cycle[0]));
+      end
+    end
+  endtask
+
+  // Check that one late answer arrived on the intended side of a slice end
+  function automatic void check_late_arrival(string kind, int late_start, longint boundary,
+                                             bit early);
+    check_count({kind, ": late responses"}, late_count[0] - late_start, 1);
+    if (early ? (late_cycle[0] >= boundary) : (late_cycle[0] <= boundary)) begin
+      board.fail($sformatf("%s: late answer at cycle %0d, slice end at %0d", kind, late_cycle[0],
+                           boundary));
+    end
+  endfunction
+
+  // Late answers just before and just after the end of their epoch's slice
+  // Reads fill tag 0 and writes tag 63, so each phase starts from a free window.
+  task automatic late_window();
+    int line;
+    line = 16;
+    late_near_bound(1'b0, 1'b1, line);
+    late_near_bound(1'b1, 1'b0, line);
+    check_count("timeouts at tile 0", timeout_count[0], 2 * WINDOW);
+    check_count("late responses at tile 0", late_count[0], 2);
+    check_count("error responses", board.error_responses, 2 * WINDOW);
+    wait_idle(5000);
+    report("late answers near the slice end");
+  endtask
+
+  // Keep more requests ready than there are tags, with slow slaves
+  task automatic open_limit();
+    ni_txn txn;
+    for (int t = 0; t < NT; t++) begin
+      slaves[t].delay_max = 600;
+    end
+    for (int i = 0; i < 3 * NUM_TAGS; i++) begin
+      txn = fixed_txn(0, 1'(i % 3 == 0), 1 + i % (NT - 1), 16 + i / (NT - 1), 8'(i), 8'd1);
+      masters[0].issue(txn);
+    end
+    wait_idle(50000);
+    check_count("most transactions open at the initiator port of tile 0", port_open_most[0],
+                NUM_TAGS);
+    report("requests above the tag count");
+  endtask
+
   // Reset both domains and start the models
   task automatic start();
     rst_mesh_request_n = 1'b0;
@@ -590,6 +871,7 @@ module tb_lnc_axi_ni;
     if (!$value$plusargs("count=%d", count)) begin
       count = 300;
     end
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
     $display("test %s, FLIT_W %0d", test_name, FLIT_W);
     start();
     case (test_name)
@@ -1105,6 +1387,20 @@ module tb_lnc_axi_ni;
         check_late(0, 3, "order after timeouts");
         wait_idle(5000);
         report("read overtaken in the network");
+      end
+      "lost_answers": begin
+        set_order_config(300);
+        timeouts_expected = 1'b1;
+        lost_answers();
+      end
+      "late_window": begin
+        set_order_config(2000);
+        timeouts_expected = 1'b1;
+        late_window();
+      end
+      "open_limit": begin
+        set_quick_config();
+        open_limit();
       end
       default: begin
         $fatal(1, "unknown test %s", test_name);
