@@ -39,19 +39,19 @@ Missed and unmeasured targets
    * - Use case 1 latency is 2.02 times the fault-free mean, against at most 2
      - ``circuit_use_case1_window`` (8 x 8, six dead links, 0.1 flits/node/cycle, 4-flit packets, a 1,000-cycle window, seed 1) measured 59.7 cycles against 29.6. Every normal VC now has its own switch context, but a VC carries one circuit at a time and a probe hop costs about 12 cycles round trip, so the next switching head of a VC waits for the COMPLETE of the packet ahead of it. The 3,000-cycle ``circuit_use_case1`` did not complete. On the memory build the ratio was 2.46 on 2 x 2 with one dead link and 5.02 on 3 x 5 with two, where the target does not apply.
    * - The router misses the mesh clock of 1,876 ps in several path groups
-     - ``make synth TOP=lnc_router_syn`` gives -212 ps in stage 2 (the slot RAM read address), -421 ps inside the probe unit (record stage to the claim timers) and -66 ps in the slot pool, with stage 1 and the buffer test now met. The layout estimate misses by 112 ps, on a path from the link's input register to the probe unit's stage 1. Stage 2 was redesigned (an arbiter without a search, one-hot grants, grant registers loaded every cycle) after two earlier attempts, and moved from -254 to -289 ps as other units changed, then to -212 ps in the latest run. The allocator's own endpoints are at -170 to -226 ps. The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address passes (+143 ps in a trial) once the buffer reads from the input arbiter's early request, which needs a new signal in ``lnc_ivc_if``. The fault-map and link-monitor misses are closed.
+     - The latest ``make synth TOP=lnc_router_syn`` gives -237 ps in stage 1, -165 ps in stage 2 (the allocator's notice flag to an input buffer's room flag), -43 ps in the link and -557 ps inside the probe unit (record stage to the claim timers), with stage 3, stage 4, the slot pool, the buffer test and the fault manager met. The layout estimate misses by 66 ps, on a path from the link's input register to the probe unit's stage 1. Stage 2 was redesigned after two earlier attempts and its figures move by up to about 350 ps from one build to the next after small changes. The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address passes (+143 ps in a trial) once the buffer reads from the input arbiter's early request, which needs a new signal in ``lnc_ivc_if``.
    * - The memory build tile misses the mesh clock
-     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 896 ps short, on a path from the allocator's notice flag (``notice_q``) to an input buffer's room flag, where it was 738 ps short before the reroute and notice changes. In the earlier run, before placement, stage 2 is at -1,008, the probe unit at -851, the buffer test at -692, stage 1 at -539 and the register block's event counter to ``irq`` at -869 ps. Because the mesh clock cannot be met, synthesis trades timing for area across the whole tile, so these figures are worse than the router's own. After layout at 64-bit flits (``make pnr``) setup misses by 825 ps at WC, with every net routed and no router violation.
+     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 75 ps short (202 ps with ideal clocks) on the router's own worst path, from a link's input register to the probe unit's stage 1. Before placement the probe unit is at -420, stage 2 at -195, the register block's event count to ``irq`` at -110, the initiator's read release at -58, the injection path at -57 and the tag table at -40 ps. The earlier miss of 896 ps came from synthesis building the repeated modules (input buffers, links, crossing FIFOs) apart against port budgets, which relaxed the whole mesh clock. Every top is now built flat (*Synthesis*). The layout figures of ``make pnr`` predate the flat build.
    * - The stream build tile misses the mesh clock
-     - ``make synth TOP=lnc_tile_axis_syn`` gives a layout estimate 957 ps short, with stage 2 at -1,046, the probe unit at -903, regs at -813, the buffer test at -731 and stage 1 at -385 ps before placement. Every tile-clock path meets 2,500 ps.
+     - ``make synth TOP=lnc_tile_axis_syn`` gives a layout estimate 292 ps short. That is 15.6% of the period, above the point at which synthesis trades timing for area on every mesh path, so its groups are worse than the logic allows (stage 2 -373, register block -364, delivery -169 and buffer test -159 ps before placement). The register block's path runs from the APB address through a channel counter's clear and limit compare to ``irq``. Two rewrites of the limit compare (a headroom subtraction, a registered limit flag) made the tile worse and were not kept. Every tile-clock path meets 2,500 ps.
    * - Hold at BC misses on the link inputs after layout
      - ``make pnr`` gives -28 ps (total -125 ps) from ``link_rx_word`` into the link input register, because the minimum input delay is 0 against a receive window of 10% of the period at WC. A minimum input delay taken from the sending router's clock-to-output is needed.
    * - The initiator's read release is one tile cycle of arbitration and lookup
      - It is -384 ps in the tile run and +152 ps in the NI's own run. Choosing the next tag a cycle ahead would close it at the cost of one tile cycle between back-to-back reads.
-   * - The NI's own synthesis misses by 112 ps before placement
-     - ``make synth TOP=lnc_axi_ni_syn`` gives -112 ps from the ejection queue into the target's table of timeout counts (``lnc_axi_ni_fence``), -71 ps in the initiator's release and -39 ps in the inject path. The layout estimate meets with 15 ps to spare. The table update should be registered, with a bypass for back-to-back requests of one source.
+   * - The NI's own synthesis misses by 96 ps before placement
+     - ``make synth TOP=lnc_axi_ni_syn`` gives -96 ps in the initiator, from the AR stage to the reorder buffer's used count, and meets every mesh path (the injection path with the epoch choice at +75 ps). The layout estimate meets the clock with 17 ps to spare.
    * - The Verilator build of the 4 x 4 top has not been shown within 10 minutes
-     - The tiles have plain ports and build once as hierarchical blocks. The 4 x 4 memory top built in 959 s at a machine load of 40 to 50 (901 s of processor time, 1.5 GB), and the 8 x 8 top in 528 s (5.5 GB). No build was timed on an idle machine. The cross-tile credit checker is left out of the hierarchical builds, because it compares two routers.
+     - The tiles have plain ports and build once as hierarchical blocks. ``make test-verilator T=top_reroute_after`` built the 4 x 4 memory top in 2,409 s (1,619 s of processor time, 1.5 GB) at a machine load of 25 to 44, and a build for ``top_smoke`` took 4,400 s at a load of about 30. No build was timed on an idle machine. The cross-tile credit checker is left out of the hierarchical builds, because it compares two routers.
    * - A slot test waits on a port without traffic once the spares are in use
      - No VC frees a credit to lend, so the take is cancelled after 1,023 cycles and the slot is tested in a later pass. A lending VC whose only empty entry is its write entry waits for its next read.
    * - Use case 1 on the 8 x 8 memory build has no verdict
@@ -82,8 +82,6 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
      - With links 0-4, 3-7, 4-5 and 13-14 fused on 4 x 4, tile 4 keeps one live link, and under use case 1 load five to seven transactions through it end with SLVERR from NI_TIMEOUT, the first at cycle 4,317 at seed 1. A run with K held at 2 in every tile fails the same way, so the cause is the busy retries through one link (see *Under load, a destination can answer SLVERR by timeout*), not the K changes. Every request is performed at most once.
    * - ``top_axis_dest_cut_long`` (regression)
      - At the reset ROUTE_CFG every retry toward the cut tile comes a drain bound (9,839 cycles) after the last and then holds ``s_axis`` for up to a DECERR bound, so the other sources do not finish within the test's wait of 20,000 cycles. It fails the same way with the stream NI before its read-ahead.
-   * - ``top_reroute_after`` built by Verilator
-     - At seed 1 the read from tile 0 to tile 11 gets SLVERR from NI_TIMEOUT at cycle 2,567, while the same test passes in the simulator. The test forces the link dead through a tap in the hierarchical build, and the cause was not found.
 
 Departures from the specification
 ---------------------------------
@@ -140,8 +138,6 @@ Design limitations and open points
      - The dead side sends nothing, so the far side keeps sending into the link for up to HEARTBEAT_TIMEOUT + 8 cycles.
    * - The drain bound covers two attempts and no queueing
      - A packet that retries more often, or waits in queues under sustained overload, can stay in the network longer than B_DRAIN. The AXI NI's destination holds then stop keeping a later request from overtaking an old one, and the target refuses the old one with SLVERR.
-   * - A tag whose late answers are lost keeps those generations out of use until a mesh reset
-     - After 15 lost answers on one tag, the NI works with one tag fewer.
    * - A request overtaken in the network after a timeout of its NI completes with SLVERR
      - The target refuses a request whose timeout count is below one it has taken from that tile, even though that request had not timed out itself.
    * - A request carrying a new timeout count waits at its target until ``m_axi`` is idle
@@ -152,6 +148,10 @@ Design limitations and open points
      - A segment of an unreachable channel, or one left open when the sender restarts after a tile reset, is sent without a credit because its credits may never return. If the receiver has no place for it, it is dropped and counted nowhere.
    * - More than four initiator threads interleaving exclusive sequences at one target can keep failing
      - They take each other's pairing entries, so progress is not guaranteed under sustained contention.
+   * - An answer that stays in the network for more than 524,288 mesh cycles can complete a later use of its tag
+     - The epoch of a use comes from a window of eight 65,536-cycle slices, so it comes round again, and the network enforces no packet lifetime. A test with an answer held back for 16 slices (outside the suite) saw it complete a newer read. Every other late answer is discarded and counted in CNT_LATE.
+   * - A tag takes eight lost answers at once and then one per slice
+     - A tag whose whole window of epochs is abandoned stays out of use until the next slice begins, at most 65,536 mesh cycles, so the 64 tags together sustain one lost answer per 1,024 mesh cycles.
    * - A master streaming writes on one AWID gets one burst per round trip
      - The network does not order packets of one flow. Pipelining same-ID writes belongs with end-to-end retransmission (later work). ``top_same_awid_writes`` measures the rate.
    * - The stream segment length is a parameter (SEGMENT_FLITS)
@@ -220,10 +220,12 @@ Verification gaps
      - ``make elab`` lists them. An index beyond the last entry gives X in simulation and any value in the netlist. The probe unit and the NI no longer have such reads.
    * - The full regression has not been run as a whole
      - Its 8 x 8 memory-build runs (``top_uc1_fuses_8x8``, ``top_uc1_fuses_hotspot_8x8``, ``top_uc1_kill_8x8``), ``top_bist_acceptance``, ``top_bist_coupling_1024``, ``top_uc3_crc_long``, ``circuit_drain_8x8`` seed 3 and the extra seeds were not completed. The regression runs that were made are named in *Verification*.
-   * - ``top_stale_response`` counted 65 transactions open at one ``s_axi`` port, against at most 64
-     - It may be a counting difference at the AXI handshake in the testbench. It was not looked into.
    * - The per-link credit checker stops once either end of its link is dead
      - After a death only the ``lnc_ibuf_chk`` assertions guard the credits of that link.
+   * - In the hierarchical Verilator build, the timing of a forced link death depends on the order of processes
+     - The testbench's request and the tap's force run at the same falling edge and meet only through a C array, so if the order differed between tiles a death would land a cycle off its plan. ``top_reroute_after`` failed once in that build (a read answered SLVERR by the NI timeout) and passes now at seeds 1 to 18, with logs that match the simulator's; the failure was not reproduced from committed sources. Deciding each death one falling edge ahead, latched by the tap at the rising edge, would remove the dependence.
+   * - ``top_reroute_at`` and ``top_reroute_before`` never see the head win its VC
+     - The link's dead flag rises one cycle before the fault map shows the death, so in both tests the head is refused before its VC grant. Only ``top_reroute_after`` exercises a head that gives back a VC it has won.
    * - Synchronizer uncertainty is modelled only as a whole word resolved one cycle late
      - A testbench define selects it. There is no bit-level metastability model.
    * - Few reads of the crossing FIFO land in the first cycle after a side comes up
