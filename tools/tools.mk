@@ -22,6 +22,11 @@ elab_check = $(SYNTH) lint --top $(1) --rules chip --no-latches -f $(2) \
   $(foreach file,$(4),--ours $(file)) \
   $(foreach module,$(5),--blackbox $(module))
 
+# Reads that can pass the end of an array, warned of in the check's log
+# The check shows 20 warnings of a code and then a note with the count of the
+# rest, so the pattern matches the code and finds both.
+ELAB_INDEX_PATTERN := \[SV-276\]
+
 # Synthesize one top
 # Settings reach the script through the environment (see tools/synth.tcl).
 # A constraint that synthesis drops (SDC-002) or a register without a clock
