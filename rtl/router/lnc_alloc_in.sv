@@ -102,12 +102,14 @@ module lnc_alloc_in #(
   // Waiting time of every front head
   logic [NVC-1:0][AGE_WAIT_W-1:0] wait_q;
   logic [NVC-1:0][AGE_W-1:0] wait_steps_q;
+  logic [VC_SET_W-1:0][AGE_W-1:0] wait_steps_padded;
   logic [AGE_W-1:0] read_age_q;
 
   // Probe requests, registered at the port
   logic peek_q;
   logic [VC_W-1:0] peek_vc_q;
   logic peek_grant;
+  vc_set_t front_valid_padded;
   logic [NVC-1:0] notice_q;
   logic [NUM_PORTS-1:0] notice_hot_q;
   logic notice_sent;
@@ -273,10 +275,13 @@ module lnc_alloc_in #(
 
   assign drop_won = (sa_grant & drop_req) != '0;
 
+  // Pad the fronts to every VC number, so no select passes their end
+  assign front_valid_padded = vc_set_t'(ivc.front_valid);
+
   // Read the winner, a drop or a peek
   // A waiting peek masks every switch request of the port, so it is served in
   // the cycle after it is registered and cannot starve.
-  assign peek_grant = peek_q && ivc.front_valid[peek_vc_q];
+  assign peek_grant = peek_q && front_valid_padded[peek_vc_q];
   assign ivc.read_valid = sa_granted || drop_won || peek_grant;
   assign ivc.read_vc = peek_q ? peek_vc_q : read_vc;
   assign circuit.peek_grant = peek_grant;
@@ -349,6 +354,12 @@ module lnc_alloc_in #(
     end
   end
 
+  // Pad the step counts to every VC number, so no select passes their end
+  always_comb begin
+    wait_steps_padded = '0;
+    for (int v = 0; v < NVC; v++) wait_steps_padded[v] = wait_steps_q[v];
+  end
+
   // Send the steps of the VC read
   // Only a head of a switch read reaches an output, so the steps go with
   // every read and the late grant does not gate them.
@@ -356,7 +367,7 @@ module lnc_alloc_in #(
     if (!rst_n) begin
       read_age_q <= '0;
     end else begin
-      read_age_q <= wait_steps_q[read_vc];
+      read_age_q <= wait_steps_padded[read_vc];
     end
   end
 

@@ -38,6 +38,7 @@ module lnc_ibuf
   localparam int unsigned CHECK_W = slot_check_w(FLIT_W);
   localparam int unsigned PROTECTED_W = FLIT_W + 1;
   localparam int unsigned WORD_W = slot_word_w(FLIT_W);
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_AW;
 
   typedef struct packed {
     logic [KIND_COPIES-1:0][KIND_W-1:0] kind;
@@ -45,6 +46,21 @@ module lnc_ibuf
     logic poison;
     logic [FLIT_W-1:0] data;
   } slot_word_t;
+
+  typedef struct packed {
+    ring_op_e op;
+    logic [INDEX_W-1:0] index;
+    logic [SLOT_AW-1:0] slot;
+    logic applied;
+  } ring_reply_t;
+
+  typedef struct packed {
+    logic full;
+    logic empty;
+    logic [DEPTH_W-1:0] count;
+    logic [DEPTH_W-1:0] ring_size;
+    logic [DEPTH_W-1:0] advertised;
+  } flag_check_t;
 
   // VC state
   logic [NVC-1:0] write_valid;
@@ -133,6 +149,15 @@ module lnc_ibuf
   logic double_error;
   logic failed_q;
 
+  // Arrays selected by a VC or slot number, padded to the number's full range
+  ring_reply_t [VC_SET_W-1:0] ring_reply;
+  flag_check_t [VC_SET_W-1:0] flag_check;
+  logic [VC_SET_W-1:0][SLOT_AW-1:0] write_slot_padded;
+  logic [VC_SET_W-1:0][SLOT_AW-1:0] front_slot_padded;
+  logic [VC_SET_W-1:0][SLOT_AW-1:0] front_slot_q_padded;
+  logic [SIDE_W-1:0] side_padded[SLOT_SPAN];
+  logic [SLOT_SPAN-1:0] written_padded;
+
   // Decode writes and read grants
   assign in_head = head_t'(in.data[HEAD_W-1:0]);
 
@@ -161,7 +186,7 @@ module lnc_ibuf
       assign ring_front_side = (side_pending_q && (side_slot_q == ring_front_slot)) ? side_vote(
           side_data_q
       ) : side_vote(
-          side_q[ring_front_slot]
+          side_padded[ring_front_slot]
       );
 
       lnc_ibuf_vc #(
@@ -295,10 +320,44 @@ module lnc_ibuf
       .table_old_slot   (table_old_slot)
   );
 
-  assign ring_op = vc_ring_op[ring_vc];
-  assign ring_op_index = vc_ring_op_index[ring_vc];
-  assign ring_op_slot = vc_ring_op_slot[ring_vc];
-  assign ring_applied = vc_ring_applied[ring_vc];
+  // Pad the per-VC arrays that a VC number selects
+  // Numbers past the last VC read zeros, so no select passes an array's end.
+  always_comb begin
+    ring_reply = '0;
+    flag_check = '0;
+    write_slot_padded = '0;
+    front_slot_padded = '0;
+    front_slot_q_padded = '0;
+    for (int unsigned v = 0; v < NVC; v++) begin
+      ring_reply[v].op = vc_ring_op[v];
+      ring_reply[v].index = vc_ring_op_index[v];
+      ring_reply[v].slot = vc_ring_op_slot[v];
+      ring_reply[v].applied = vc_ring_applied[v];
+      flag_check[v].full = pointer_full[v];
+      flag_check[v].empty = pointer_empty[v];
+      flag_check[v].count = count[v];
+      flag_check[v].ring_size = ring_size[v];
+      flag_check[v].advertised = depth[v];
+      write_slot_padded[v] = write_slot[v];
+      front_slot_padded[v] = front_slot[v];
+      front_slot_q_padded[v] = front_slot_q[v];
+    end
+  end
+
+  // Pad the per-slot arrays that a slot number selects
+  always_comb begin
+    side_padded = '{default: '0};
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      side_padded[s] = side_q[s];
+    end
+  end
+
+  assign written_padded = SLOT_SPAN'(written_q);
+
+  assign ring_op = ring_reply[ring_vc].op;
+  assign ring_op_index = ring_reply[ring_vc].index;
+  assign ring_op_slot = ring_reply[ring_vc].slot;
+  assign ring_applied = ring_reply[ring_vc].applied;
   assign credit.msg = credit_msg;
 
   // Mark VCs with a free entry whose credit has left
@@ -336,10 +395,10 @@ module lnc_ibuf
   assign access_read_go = bist.access_valid && !bist.access_write && !ivc.read_valid;
 
   assign ram_write_en = in.valid || access_write_go;
-  assign ram_write_slot = in.valid ? write_slot[in.sb.vc] : bist.access_slot;
+  assign ram_write_slot = in.valid ? write_slot_padded[in.sb.vc] : bist.access_slot;
   assign ram_write_data = in.valid ? WORD_W'(write_word) : bist.access_wdata;
   assign ram_read_en = ivc.read_valid || access_read_go;
-  assign ram_read_slot = ivc.read_valid ? front_slot[ivc.read_vc] : bist.access_slot;
+  assign ram_read_slot = ivc.read_valid ? front_slot_padded[ivc.read_vc] : bist.access_slot;
 
   lnc_ram_1r1w #(
       .WIDTH(WORD_W),
@@ -408,7 +467,7 @@ module lnc_ibuf
 
   always_ff @(posedge clk) begin
     if (bist.access_valid && !bist.access_write) begin
-      side_rdata_q <= access_side_pending ? side_data_q : side_q[bist.access_slot];
+      side_rdata_q <= access_side_pending ? side_data_q : side_padded[bist.access_slot];
     end
   end
 
@@ -416,7 +475,7 @@ module lnc_ibuf
     if (!rst_n) begin
       rdata_written_q <= 1'b0;
     end else if (bist.access_valid && !bist.access_write) begin
-      rdata_written_q <= access_side_pending || written_q[bist.access_slot];
+      rdata_written_q <= access_side_pending || written_padded[bist.access_slot];
     end
   end
 
@@ -480,14 +539,14 @@ module lnc_ibuf
   assign bist.side_rdata = side_rdata_q;
   assign bist.rdata_written = rdata_written_q;
   assign bist.corrected_valid = event_corrected;
-  assign bist.corrected_slot = front_slot_q[read_vc_q];
+  assign bist.corrected_slot = front_slot_q_padded[read_vc_q];
 
   // Report the flag check of one VC
-  assign bist.check_full = pointer_full[bist.check_vc];
-  assign bist.check_empty = pointer_empty[bist.check_vc];
-  assign bist.check_count = count[bist.check_vc];
-  assign bist.check_depth = ring_size[bist.check_vc];
-  assign bist.check_advertised = depth[bist.check_vc];
+  assign bist.check_full = flag_check[bist.check_vc].full;
+  assign bist.check_empty = flag_check[bist.check_vc].empty;
+  assign bist.check_count = flag_check[bist.check_vc].count;
+  assign bist.check_depth = flag_check[bist.check_vc].ring_size;
+  assign bist.check_advertised = flag_check[bist.check_vc].advertised;
   assign bist.depths = depth;
 
   // Hold a port failure

@@ -457,6 +457,20 @@ module lnc_ibuf_chk
     $error("read grant of VC %0d out of range", read_vc);
   end
 
+  a_ring_vc_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_vc < VC_W'(NVC))
+  else begin
+    failures++;
+    $error("ring request of VC %0d out of range", ring_vc);
+  end
+
+  a_access_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) access_valid |-> int'(access_slot) < SLOTS)
+  else begin
+    failures++;
+    $error("raw access of slot %0d outside the pool", access_slot);
+  end
+
   a_take_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_valid && !take_done |=> (take_valid && $stable(

@@ -62,6 +62,7 @@ module lnc_ibuf_pool
   localparam int unsigned ENTRIES_TOTAL = pool_entries(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL);
   localparam int unsigned TREE_LEAVES = 1 << $clog2(NVC);
   localparam int unsigned RING_VCS = count_ring_vcs();
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_AW;
 
   // Encode the sequencer one-hot, so that the ring request to every VC is one
   // state bit and a VC number compare.
@@ -164,6 +165,9 @@ module lnc_ibuf_pool
   slot_state_e [SLOTS-1:0] state_q;
   logic [SLOTS-1:0][VC_W-1:0] owner_vc_q;
   logic [SLOTS-1:0][INDEX_W-1:0] owner_index_q;
+  slot_state_e [SLOT_SPAN-1:0] state_padded;
+  logic [SLOT_SPAN-1:0][VC_W-1:0] owner_vc_padded;
+  logic [SLOT_SPAN-1:0][INDEX_W-1:0] owner_index_padded;
 
   // Spare list
   logic [SPARE_SLOTS-1:0] spare_valid_q;
@@ -200,6 +204,7 @@ module lnc_ibuf_pool
   logic [VC_W-1:0] command_vc;
   logic [INDEX_W-1:0] command_index;
   logic [NVC-1:0] lender;
+  logic [VC_SET_W-1:0][DEPTH_MAX-1:0] missing;
   candidate_t [TREE_LEAVES-1:0] grow_leaves;
   candidate_t grow_q;
   logic [INDEX_W-1:0] grow_index_q;
@@ -217,10 +222,26 @@ module lnc_ibuf_pool
     spares_free = (SLOT_AW + 1)'(spare_valid_q[0]) + (SLOT_AW + 1)'(spare_valid_q[1]);
   end
 
+  // Pad the slot table to every slot number
+  // A number past the last slot reads as retired, so a command on it changes
+  // nothing.
+  always_comb begin
+    for (int unsigned s = 0; s < SLOT_SPAN; s++) begin
+      state_padded[s] = SLOT_RETIRED;
+    end
+    owner_vc_padded = '0;
+    owner_index_padded = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      state_padded[s] = state_q[s];
+      owner_vc_padded[s] = owner_vc_q[s];
+      owner_index_padded[s] = owner_index_q[s];
+    end
+  end
+
   // Look up the command slot
-  assign command_state = state_q[command_slot_q];
-  assign command_vc = owner_vc_q[command_slot_q];
-  assign command_index = owner_index_q[command_slot_q];
+  assign command_state = state_padded[command_slot_q];
+  assign command_vc = owner_vc_padded[command_slot_q];
+  assign command_index = owner_index_padded[command_slot_q];
 
   // Find the VCs that can lend a slot and a VC to grow
   always_comb begin
@@ -238,11 +259,22 @@ module lnc_ibuf_pool
     end
   end
 
+  // Mark the missing entries of every VC
+  // The mask is padded with zeros to every VC number, so no select passes its end.
+  always_comb begin
+    missing = '0;
+    for (int unsigned v = 0; v < NVC; v++) begin
+      for (int i = 0; i < DEPTH_MAX; i++) begin
+        missing[v][i] = !entry_on[v][i] && (i < int'(NOMINAL[v]));
+      end
+    end
+  end
+
   // Pick the lowest missing entry of the VC to grow
   always_comb begin
     grow_index = '0;
     for (int i = DEPTH_MAX - 1; i >= 0; i--) begin
-      if (!entry_on[grow.vc][i] && (i < int'(NOMINAL[grow.vc]))) begin
+      if (missing[grow.vc][i]) begin
         grow_index = INDEX_W'(i);
       end
     end
@@ -552,10 +584,14 @@ module lnc_ibuf_pool
       depth_q  <= NOMINAL;
     end else begin
       credit_q <= credit_d;
-      if (credit_q.op == CREDIT_SHRINK) begin
-        depth_q[credit_q.vc] <= depth_q[credit_q.vc] - 1'b1;
-      end else if (credit_q.op == CREDIT_GROW) begin
-        depth_q[credit_q.vc] <= depth_q[credit_q.vc] + 1'b1;
+      for (int unsigned v = 0; v < NVC; v++) begin
+        if (credit_q.vc == VC_W'(v)) begin
+          if (credit_q.op == CREDIT_SHRINK) begin
+            depth_q[v] <= depth_q[v] - 1'b1;
+          end else if (credit_q.op == CREDIT_GROW) begin
+            depth_q[v] <= depth_q[v] + 1'b1;
+          end
+        end
       end
     end
   end

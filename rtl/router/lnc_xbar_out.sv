@@ -29,6 +29,12 @@ module lnc_xbar_out #(
 );
   import lnc_pkg::*;
 
+  localparam int unsigned PORT_SPAN = 1 << PORT_W;
+
+  // Input flits padded to every port number
+  flit_sb_t [PORT_SPAN-1:0] in_sb_padded;
+  logic [PORT_SPAN-1:0][FLIT_W-1:0] in_data_padded;
+
   // Switch grant for stage 3
   logic st_valid_q;
   port_e st_in_port_q;
@@ -167,6 +173,18 @@ module lnc_xbar_out #(
     end
   end
 
+  // Pad the input flits
+  // Port numbers past the last port read zeros, so the select of stage 3 never
+  // passes the end of the inputs.
+  always_comb begin
+    in_sb_padded   = '0;
+    in_data_padded = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      in_sb_padded[p]   = in_sb[p];
+      in_data_padded[p] = in_data[p];
+    end
+  end
+
   // Select the granted input or the probe and rewrite the VC
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -178,10 +196,10 @@ module lnc_xbar_out #(
 
   always_ff @(posedge clk) begin
     if (st_valid_q) begin
-      out_sb_q.kind <= in_sb[st_in_port_q].kind;
-      out_sb_q.poison <= in_sb[st_in_port_q].poison;
+      out_sb_q.kind <= in_sb_padded[st_in_port_q].kind;
+      out_sb_q.poison <= in_sb_padded[st_in_port_q].poison;
       out_sb_q.vc <= st_vc_q;
-      out_data_q <= in_data[st_in_port_q];
+      out_data_q <= in_data_padded[st_in_port_q];
     end else if (probe_q) begin
       out_sb_q.kind <= FLIT_SINGLE;
       out_sb_q.poison <= 1'b0;
