@@ -26,6 +26,7 @@ module lnc_bist
   localparam int unsigned SIGNATURE_W = 32;
   localparam int unsigned TAKE_WAIT_W = 10;
   localparam int unsigned LAST_SLOT = SLOTS - 1;
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_AW;
 
   typedef enum logic [3:0] {
     BIST_IDLE,
@@ -75,6 +76,7 @@ module lnc_bist
   logic [TAKE_WAIT_W-1:0] take_wait_q;
   logic take_cancel_q;
   logic [SLOTS-1:0] retired_q;
+  logic [SLOT_SPAN-1:0] retired_padded;
 
   // Sweep order
   logic [SLOT_AW-1:0] sweep_slot_q;
@@ -132,7 +134,14 @@ module lnc_bist
   // A slot with a corrected error goes first. The sweep bounces between the
   // ends of the pool, so a pass runs up and the next one down.
   assign pick_slot = priority_pick_q ? priority_slot_q : sweep_slot_q;
-  assign pick_bad = retired_q[pick_slot] || (previous_valid_q && (pick_slot == previous_slot_q));
+  assign pick_bad = retired_padded[pick_slot] || (previous_valid_q && (pick_slot == previous_slot_q));
+
+  // Pad the retired flags to every slot number
+  // A number past the last slot reads as retired, so no pick passes the end.
+  always_comb begin
+    retired_padded = '1;
+    retired_padded[SLOTS-1:0] = retired_q;
+  end
 
   // Keep the fields of other units out of lint
   assign unused_cfg = ^{cfg.probe_ttl, cfg.detour_limit, cfg.k_distance, cfg.backoff_limit,
