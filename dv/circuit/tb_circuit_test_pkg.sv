@@ -763,24 +763,47 @@ package tb_circuit_test_pkg;
       drain(cfg.b_drain(), "busy_ttl_reachable");
     endtask
 
+    // Requests from both neighbors of a cut-off tile at eight offsets, each answered within B_DECERR
+    // The wait goes on to NI_TIMEOUT, so a late notice is measured rather than missed.
     task case_busy_ttl_unreachable();
+      longint worst = 0;
       case_setup(0);
       faults.fuse_link_xy(2, 1, 2, 2);
       faults.fuse_link_xy(1, 2, 2, 2);
       reset_mesh();
       limit = cycle + 40 * cfg.b_drain();
+      note($sformatf("DECERR bound %0d cycles, NI_TIMEOUT %0d", cfg.b_decerr(), cfg.route.ni_timeout));
       for (int delay = 0; delay < 24; delay += 3) begin
         tb_circuit_packet first;
         tb_circuit_packet second;
         first = send(tile(2, 1), tile(2, 2), 1'b0, 1);
         wait_cycles(delay);
         second = send(tile(1, 2), tile(2, 2), 1'b0, 1);
-        // Busy retries have no bound of their own, and past NI_TIMEOUT the initiator answers first
         wait_for('{first, second}, cfg.route.ni_timeout, $sformatf("delay %0d", delay));
+        check_decerr_bound('{first, second}, $sformatf("delay %0d", delay), worst);
       end
+      note($sformatf("worst DECERR %0d cycles, bound %0d", worst, cfg.b_decerr()));
       follow_up(tile(1, 2), tile(2, 1), "busy_ttl_unreachable");
       drain(cfg.b_drain(), "busy_ttl_unreachable");
     endtask
+
+    // Check the notice of each packet against B_DECERR, from its head on inject to the notice on eject plus 2
+    function void check_decerr_bound(tb_circuit_packet packets[$], string what, ref longint worst);
+      foreach (packets[i]) begin
+        longint latency;
+        if (packets[i].notice_out < 0) begin
+          fail({what, ": ", packets[i].describe()}, $sformatf("a DECERR notice within %0d cycles", cfg.b_decerr()),
+               "no notice");
+          continue;
+        end
+        latency = packets[i].notice_out - packets[i].injected + 2;
+        if (latency > worst) worst = latency;
+        if (latency > cfg.b_decerr()) begin
+          fail({what, ": ", packets[i].describe()}, $sformatf("a DECERR notice within %0d cycles", cfg.b_decerr()),
+               $sformatf("the notice after %0d cycles", latency));
+        end
+      end
+    endfunction
 
     task case_cut_fragment_complete();
       tb_circuit_packet  packet;

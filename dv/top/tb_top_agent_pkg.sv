@@ -129,6 +129,7 @@ package tb_top_agent_pkg;
         scoreboard.got_r(tile, vif.s_rid, vif.s_rdata, vif.s_rresp, vif.s_rlast);
         r_in_burst = !vif.s_rlast;
       end
+      scoreboard.check_open(tile);
     endfunction
 
     // Drive the channels after the falling edge

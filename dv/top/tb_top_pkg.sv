@@ -30,6 +30,9 @@ package tb_top_pkg;
   localparam int unsigned OFFSET_W = 28 - OWNER_W;
   localparam int unsigned PAGES_PER_AREA = NT > 64 ? 16 : NT > 16 ? 64 : 256;
 
+  // Transaction tags of one initiator port
+  localparam int PORT_TAGS = 64;
+
   // Build parameters, set by the file list
   // The VC names differ from NUM_VC and VC_DEPTH because tb_top_bist also imports
   // tb_top_bist_pkg, which declares those.
@@ -457,6 +460,7 @@ package tb_top_pkg;
     bit            fifo_read;
     bit            unreachable;
     bit            cut_hit;
+    bit            decerr_required;
     bit [1:0]      normal_resp[];
 
     // Observation
@@ -978,6 +982,11 @@ package tb_top_pkg;
     int            resp_count[4];
     longint        last_progress;
 
+    // Transactions open at each initiator port, from the AW or AR handshake to the B or last R handshake
+    int            open_count[NT];
+    int            open_most[NT];
+    axi_txn        open_last[NT];
+
     // Completed transactions by shape and outcome
     covergroup completion_cover with function sample(bit write, bit [1:0] burst, bit [2:0] size, bit [7:0] len,
                                                      bit [1:0] resp, bit reset_hit, bit to_self);
@@ -1048,6 +1057,18 @@ package tb_top_pkg;
       end
       if (txn.target >= 0) to_target[txn.source][txn.target].push_back(txn);
       accepted++;
+      open_count[txn.source]++;
+      open_last[txn.source] = txn;
+    endfunction
+
+    // Check the open count once every handshake of one tile clock edge is taken
+    // A response handshake and a request handshake at the same edge leave the count unchanged.
+    function void check_open(int tile);
+      if (open_count[tile] > PORT_TAGS && open_count[tile] > open_most[tile]) begin
+        fail($sformatf("tile %0d: %0d transactions open at s_axi, at most %0d, the last accepted %s", tile,
+                       open_count[tile], PORT_TAGS, open_last[tile] == null ? "none" : open_last[tile].describe()));
+      end
+      if (open_count[tile] > open_most[tile]) open_most[tile] = open_count[tile];
     endfunction
 
     function int outstanding();
@@ -1062,7 +1083,7 @@ package tb_top_pkg;
       if ((txn.reset_hit || txn.cut_hit) && resp == SLVERR && uniform) return 1;
       if (txn.cut_hit && resp == txn.normal_resp[k]) return 1;
       if (txn.cut_hit && resp == DECERR && !model.connected(txn.source, txn.target)) return 1;
-      if (txn.unreachable && resp == SLVERR && uniform) return 1;
+      if (txn.unreachable && !txn.decerr_required && resp == SLVERR && uniform) return 1;
       return 0;
     endfunction
 
@@ -1105,6 +1126,7 @@ package tb_top_pkg;
     function void finish(axi_txn txn);
       model.release_page(txn);
       in_flight[txn.source]--;
+      open_count[txn.source]--;
       txn.done = 1;
       txn.response_cycle = tb_clock::mesh_cycle;
       txn.resolved_cycle = tb_clock::mesh_cycle;
@@ -1235,6 +1257,7 @@ package tb_top_pkg;
       abandoned++;
       model.release_page(txn);
       in_flight[txn.source]--;
+      if (txn.accepted) open_count[txn.source]--;
       if (txn.write && txn.w_beats_sent != txn.beats()) txn.expect_land = 0;
       if (txn.write && txn.land_count == 0) model.taint(txn);
     endfunction

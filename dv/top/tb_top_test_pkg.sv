@@ -787,6 +787,9 @@ package tb_top_test_pkg;
         "k_change_one_detours": k_change(1, 1);
         "stale_response": stale_response();
         "timeout_write_order": timeout_write_order();
+        "k_change_detours_short": k_change(0, 1, 1);
+        "uc1_unreachable": uc1_unreachable();
+        "tag_losses": tag_losses();
         default: $fatal(1, "unknown test %s on the %0d x %0d build", name, MESH_X, MESH_Y);
       endcase
       env.finish();
@@ -2320,7 +2323,7 @@ package tb_top_test_pkg;
     // Every tile, or one tile next to a dead link, is written in turn, so tiles
     // disagree on K for the length of each round of writes. A probe carries the K
     // of its switch router, so nothing may be lost, doubled or reordered.
-    task automatic k_change(bit one_tile, bit detours);
+    task automatic k_change(bit one_tile, bit detours, bit fixed_faults = 0);
       int per_tile = count(45);
       real rate = uc1_rate();
       int values[$] = '{0, 4, 1, 3, 2, 0, 4, 2, 1, 3};
@@ -2332,7 +2335,8 @@ package tb_top_test_pkg;
       bit done = 0;
 
       // Fuse dead links as in use case 1, or twice as many so that circuits run longer than K hops
-      if (!env.draw_dead_links(NT <= 4 ? 1 : detours ? 4 : 2, detours ? 3 : 2)) return;
+      if (fixed_faults) fuse_detour_links();
+      else if (!env.draw_dead_links(NT <= 4 ? 1 : detours ? 4 : 2, detours ? 3 : 2)) return;
       env.apply_fuses();
       env.full_speed_ports();
       env.reset_all();
@@ -2406,6 +2410,17 @@ package tb_top_test_pkg;
         end
       end
     endtask
+
+    // Links 0-4, 3-7, 4-5 and 13-14 of the 4 x 4 mesh, which leave tile 4 one live link
+    function void fuse_detour_links();
+      if (MESH_X != 4 || MESH_Y != 4) $fatal(1, "the fixed detour links are those of the 4 x 4 mesh");
+      env.model.clear_faults();
+      env.model.set_link(0, 2, 1, 0);
+      env.model.set_link(3, 2, 1, 0);
+      env.model.set_link(4, 1, 1, 0);
+      env.model.set_link(13, 1, 1, 0);
+    endfunction
+
     // Transactions of one initiator that are accepted and not yet answered
     function int open_at(int source);
       int open = 0;
@@ -2657,6 +2672,466 @@ package tb_top_test_pkg;
       env.generate_all(count(20), 0);
       env.wait_generators();
       env.wait_quiet();
+    endtask
+
+    // Use case 1 load beside a tile cut off by its four fused links
+    // The connected tiles run the use case 1 traffic among themselves, and
+    // several of them send reads and writes to the cut-off tile meanwhile. Each
+    // of those must end with DECERR within the DECERR bound, never with SLVERR
+    // from the timeout, and the rest with OKAY.
+    axi_txn unreachable_sent[$];
+    int     unreachable_running;
+
+    task automatic uc1_unreachable();
+      int per_tile = count(NT >= 64 ? 20 : 40);
+      int per_source = 4;
+      int source_count = NT >= 64 ? 6 : 4;
+      real rate = uc1_rate();
+      int cut_off = -1;
+      int sources[$];
+      int base = $urandom();
+      longint bound;
+      longint worst_network = 0;
+      longint worst_port = 0;
+      int decerrs[NT];
+      bit [31:0] counts[NT][8];
+
+      // Pick an inner tile whose four links can go without splitting the others
+      repeat (200) begin
+        int candidate = tile_of($urandom_range(MESH_X > 2, MESH_X - 1 - (MESH_X > 2)),
+                                $urandom_range(MESH_Y > 2, MESH_Y - 1 - (MESH_Y > 2)));
+        env.model.clear_faults();
+        for (int d = 0; d < 4; d++) env.model.set_link(candidate, d, 1, 0);
+        if (env.others_connected(candidate) && env.model.worst_detour() <= 3) begin
+          cut_off = candidate;
+          break;
+        end
+      end
+      if (cut_off < 0) begin
+        env.fail("no tile can be cut off without splitting the rest of the mesh");
+        return;
+      end
+      env.apply_fuses();
+      env.full_speed_ports();
+      env.reset_all();
+      env.stall_limit = 3 * env.drain_bound() + 32'h1000 + 64;
+      bound = env.decerr_bound();
+      while (sources.size() < source_count) begin
+        int t = $urandom_range(0, NT - 1);
+        if (t != cut_off && !(t inside {sources})) sources.push_back(t);
+      end
+      begin
+        string names = "";
+        foreach (sources[i]) names = {names, $sformatf(" %0d", sources[i])};
+        env.note($sformatf("tile %0d cut off, fuses:%s; %0d transactions per connected tile at %0.4f per mesh cycle",
+                           cut_off, env.model.describe_faults(), per_tile, rate));
+        env.note($sformatf("%0d requests each from tiles%s to tile %0d, DECERR bound %0d mesh cycles, NI_TIMEOUT %0d",
+                           per_source, names, cut_off, bound, env.scoreboard.ni_timeout));
+      end
+
+      // Run the load and the requests to the cut-off tile together
+      head_probe::clear();
+      head_probe::enabled = 1;
+      head_probe::start_measure();
+      link_watch::clear_counts();
+      unreachable_sent.delete();
+      for (int t = 0; t < NT; t++) begin
+        if (t == cut_off) continue;
+        fork
+          automatic int source = t;
+          env.paced_traffic(source, per_tile, rate, base + source, -1, 0);
+        join_none
+      end
+      foreach (sources[i]) begin
+        fork
+          automatic int source = sources[i];
+          unreachable_requests(source, cut_off, per_source);
+        join_none
+      end
+      env.wait_mesh(2);
+      env.wait_generators();
+      while (unreachable_running != 0) env.wait_mesh(16);
+      env.note($sformatf("use case 1 load offered %0.3f flits per tile and cycle", head_probe::offered_load()));
+      env.wait_quiet("load and requests to the cut-off tile");
+      head_probe::measuring = 0;
+      head_probe::enabled = 0;
+      env.print_probe_traffic("cut-off tile");
+
+      // Check every request to the cut-off tile against the DECERR bound
+      foreach (unreachable_sent[i]) begin
+        axi_txn txn = unreachable_sent[i];
+        longint network = notice_after(txn);
+        longint port = (txn.write ? txn.response_cycle : txn.first_beat_cycle) - txn.accept_cycle;
+        bit [1:0] seen = txn.got_resp.size() == 0 ? OKAY : txn.got_resp[0];
+        if (!txn.done || seen != DECERR) begin
+          env.fail($sformatf("%s to the cut-off tile: expected DECERR, seen %s at cycle %0d after %0d mesh cycles",
+                             txn.describe(), txn.done ? resp_name(seen) : "no response", txn.response_cycle, port));
+          continue;
+        end
+        decerrs[txn.source]++;
+        if (port > worst_port) worst_port = port;
+        if (network < 0) begin
+          env.fail($sformatf("%s answered DECERR with no error notice at tile %0d's local port", txn.describe(),
+                             txn.source));
+          continue;
+        end
+        if (network > worst_network) worst_network = network;
+        if (network > bound) begin
+          env.fail($sformatf("%s: error notice %0d mesh cycles after the request head, DECERR bound %0d",
+                             txn.describe(), network, bound));
+        end
+      end
+      env.note($sformatf("%0d requests to the cut-off tile: worst DECERR %0d mesh cycles NI to NI, bound %0d; %0d at the ports",
+                         unreachable_sent.size(), worst_network, bound, worst_port));
+
+      // Count one DECERR per request at its initiator, and no timeout anywhere
+      env.read_counters(counts);
+      env.print_counters(counts);
+      for (int t = 0; t < NT; t++) begin
+        if (counts[t][5] != decerrs[t]) env.fail($sformatf("tile %0d CNT_DECERR reads %0d, expected %0d", t, counts[t][5], decerrs[t]));
+        if (counts[t][6] != 0) env.fail($sformatf("tile %0d CNT_SLVERR reads %0d, expected 0", t, counts[t][6]));
+        if (counts[t][7] != 0) env.fail($sformatf("tile %0d CNT_TIMEOUT reads %0d, expected 0", t, counts[t][7]));
+      end
+    endtask
+
+    // Reads and writes from one tile to an unreachable tile at random gaps
+    task automatic unreachable_requests(int source, int target, int requests);
+      unreachable_running++;
+      for (int i = 0; i < requests; i++) begin
+        axi_txn txn;
+        env.wait_mesh($urandom_range(150, 350));
+        txn = env.make_quick(source, target, AREA_DATA, i % 2 == 1, 4);
+        txn.decerr_required = 1;
+        unreachable_sent.push_back(txn);
+        env.send(txn);
+        if (!txn.unreachable) env.fail($sformatf("tile %0d is reachable from tile %0d in the model", target, source));
+      end
+      unreachable_running--;
+    endtask
+
+    // Cycles from a request head on its source's inject to its error notice on the source's eject, plus 2, or -1
+    // The notice carries the request's return handle, which no other open use of the tag shares.
+    function longint notice_after(axi_txn txn);
+      lnc_pkg::msg_e msg = txn.write ? lnc_pkg::MSG_WRITE_REQ : lnc_pkg::MSG_READ_REQ;
+      int nth = 0;
+      int seen = 0;
+      lnc_pkg::head_t request;
+      longint sent = -1;
+
+      // Find the head of this request among the heads from its source to its target
+      foreach (unreachable_sent[i]) begin
+        if (unreachable_sent[i] == txn) break;
+        if (unreachable_sent[i].source == txn.source && unreachable_sent[i].write == txn.write) nth++;
+      end
+      for (int i = 0; i < head_probe::head[0][txn.source].size(); i++) begin
+        lnc_pkg::head_t fields = lnc_pkg::head_t'(head_probe::head[0][txn.source][i]);
+        if (fields.dst != tile_field(txn.target) || fields.msg != msg) continue;
+        if (seen++ == nth) begin
+          request = fields;
+          sent = head_probe::cycle[0][txn.source][i];
+          break;
+        end
+      end
+      if (sent < 0) return -1;
+      for (int i = 0; i < head_probe::head[1][txn.source].size(); i++) begin
+        lnc_pkg::head_t fields = lnc_pkg::head_t'(head_probe::head[1][txn.source][i]);
+        if (fields.ptype == lnc_pkg::PKT_NOTICE && fields.ret == request.ret && head_probe::cycle[1][txn.source][i] >= sent)
+          return head_probe::cycle[1][txn.source][i] - sent + 2;
+      end
+      return -1;
+    endfunction
+
+    // More than 16 answers lost on one tag, then the tag completes new transactions
+    // One read at a time keeps a single transaction open at the port, so each
+    // read takes the lowest free tag, tag 0, which the test reads from the head
+    // on inject. A read is lost by sending it toward a link that is cut on its
+    // wires and not yet declared dead. NI_TIMEOUT is short, so tag 0 times out
+    // and is taken again while the link lives, and one cut loses up to two
+    // answers. The first slice takes 8 losses, which fill the tag's window, and
+    // every later slice boundary frees one epoch for one more loss. The far
+    // links are cut first, so the path up to every cut link is still live.
+    localparam bit [31:0] LOSS_LINK_CFG = 32'h00FF_18FF;
+    localparam int unsigned LOSS_TIMEOUT = 16;
+    localparam int EPOCH_WINDOW = 8;
+    localparam longint SLICE_CYCLES = 65536;
+
+    axi_txn loss_reads[$];
+    int     loss_head[$];
+    int     loss_links[$];
+    longint slice_origin;
+
+    task automatic tag_losses();
+      int source = tile_of(1, 1);
+      int wanted = 17;
+      int lost = 0;
+      int timeouts = 0;
+      int late = 0;
+      int decerrs = 0;
+      bit ok;
+      bit [31:0] counts[NT][8];
+      if (MESH_X != 4 || MESH_Y != 4) $fatal(1, "the tag loss test cuts the links of the 4 x 4 mesh");
+      void'($value$plusargs("losses=%d", wanted));
+      loss_links = '{8, 12, 4, 0, 9, 13, 5, 1, 10, 14, 6, 2, 11, 15, 7, 3, 4, 8, 5, 9, 6, 10, 7, 11, 6, 7, 5, 6, 5, 4};
+      loss_reads.delete();
+      loss_head.delete();
+      fork
+        begin
+          wait (env.mesh.rst_n === 1'b1);
+          slice_origin = tb_clock::mesh_cycle + 1;
+        end
+      join_none
+      env.reset_all();
+      env.cycle_limit = slice_origin + (wanted > EPOCH_WINDOW ? wanted - EPOCH_WINDOW + 3 : 3) * SLICE_CYCLES;
+      short_route_all();
+      env.write_all(REG_LINK_CFG, LOSS_LINK_CFG, "LINK_CFG");
+      env.set_ni_timeout(LOSS_TIMEOUT);
+      env.full_speed_ports();
+      head_probe::clear();
+      head_probe::enabled = 1;
+      router_watch::clear();
+      router_watch::enabled = 1;
+      env.note($sformatf("%0d answers to lose on tag 0 of tile %0d, reads one at a time toward cut links, heartbeat timeout 255, NI_TIMEOUT %0d, slices from cycle %0d",
+                         wanted, source, LOSS_TIMEOUT, slice_origin));
+
+      // Fill the window of tag 0 in the first slice
+      while (lost < EPOCH_WINDOW && lost < wanted) begin
+        loss_window(source, EPOCH_WINDOW - lost, ok);
+        if (!ok) return;
+        lost = lost_on_tag(0);
+      end
+      env.note($sformatf("%0d answers lost on tag 0 in slice %0d", lost, slice_of(tb_clock::mesh_cycle)));
+      if (lost >= EPOCH_WINDOW) lone_read(source, 0, "while the window of tag 0 is full");
+
+      // Lose one more answer after every slice boundary
+      while (lost < wanted) begin
+        int earlier = lost;
+        wait_boundary();
+        while (lost == earlier) begin
+          loss_window(source, 1, ok);
+          if (!ok) return;
+          lost = lost_on_tag(0);
+        end
+        env.note($sformatf("%0d answers lost on tag 0 by slice %0d", lost, slice_of(tb_clock::mesh_cycle)));
+        lone_read(source, 0, "while the window of tag 0 is full again");
+      end
+
+      // Let the tag take a new epoch at the next boundary
+      wait_boundary();
+      env.set_ni_timeout(32'h1000);
+      for (int i = 0; i < 3; i++) lone_read(source, 1, "after a new epoch entered the window of tag 0");
+      env.wait_quiet("reads toward the cut links");
+
+      // Sort every read by its answer and count the timeouts and late answers
+      foreach (loss_reads[i]) begin
+        bit [1:0] resp = loss_reads[i].got_resp.size() == 0 ? OKAY : loss_reads[i].got_resp[0];
+        if (resp == DECERR) decerrs++;
+        if (resp != SLVERR) continue;
+        timeouts++;
+        if (loss_answer(i) >= 0) late++;
+      end
+      lost = lost_on_tag(0);
+      env.note($sformatf("%0d reads: %0d timed out, %0d answers came late, %0d lost on tag 0", loss_reads.size(),
+                         timeouts, late, lost));
+      if (lost < wanted) env.fail($sformatf("only %0d answers were lost on tag 0, the test needs %0d", lost, wanted));
+      check_epochs();
+      env.read_counters(counts);
+      env.print_counters(counts);
+      if (counts[source][7] != timeouts)
+        env.fail($sformatf("tile %0d CNT_TIMEOUT reads %0d, expected %0d", source, counts[source][7], timeouts));
+      if (counts[source][6] != timeouts)
+        env.fail($sformatf("tile %0d CNT_SLVERR reads %0d, expected %0d", source, counts[source][6], timeouts));
+      if (counts[source][5] != decerrs)
+        env.fail($sformatf("tile %0d CNT_DECERR reads %0d, expected %0d", source, counts[source][5], decerrs));
+      env.reg_check(source, REG_CNT_LATE, late, "CNT_LATE");
+
+      // Check that all 64 tags take slow reads at once
+      all_tags_open(source);
+      head_probe::enabled = 0;
+      router_watch::enabled = 0;
+    endtask
+
+    function int slice_of(longint cycle);
+      return int'((cycle - slice_origin) / SLICE_CYCLES);
+    endfunction
+
+    // Wait until 200 cycles into the next slice
+    task automatic wait_boundary();
+      longint boundary = slice_origin + longint'(slice_of(tb_clock::mesh_cycle) + 1) * SLICE_CYCLES;
+      env.note($sformatf("waiting for the slice boundary at cycle %0d", boundary));
+      while (tb_clock::mesh_cycle < boundary + 200) env.wait_mesh(500);
+    endtask
+
+    // Cut the next link and read across it until its near end shows it dead
+    // Stops early once the given number of reads on tag 0 have timed out without reaching their target.
+    task automatic loss_window(int source, int wanted, output bit ok);
+      int near;
+      int far;
+      int direction = -1;
+      int first = loss_reads.size();
+      int missed = 0;
+      longint cut_at;
+      ok = 0;
+      if (loss_links.size() < 2) begin
+        env.fail($sformatf("no link is left to cut, %0d answers lost on tag 0", lost_on_tag(0)));
+        return;
+      end
+      near = loss_links.pop_front();
+      far = loss_links.pop_front();
+      for (int d = 0; d < 4; d++) if (env.model.neighbor_of(near, d) == far) direction = d;
+      if (direction < 0 || env.model.switch_router(source, far) != far) begin
+        env.fail($sformatf("the XY path from tile %0d to tile %0d is not live", source, far));
+        return;
+      end
+      env.cut_link(near, direction);
+      cut_at = tb_clock::mesh_cycle;
+      if (env.model.switch_router(source, far) != near) begin
+        env.fail($sformatf("link %0d-%0d is not the last hop from tile %0d to tile %0d", near, far, source, far));
+        return;
+      end
+      while (router_watch::map_dead[near][direction] < 0 && missed < wanted) begin
+        int index = loss_reads.size();
+        loss_read(source, far);
+        if (loss_head[index] >= 0 && loss_request(index).ret.tag == 0 && loss_reads[index].got_resp.size() != 0 &&
+            loss_reads[index].got_resp[0] == SLVERR && loss_reads[index].land_count == 0)
+          missed++;
+      end
+      while (router_watch::map_dead[near][direction] < 0 && tb_clock::mesh_cycle < cut_at + 2000) env.wait_mesh(10);
+      env.wait_mesh(400);
+      env.note($sformatf("link %0d-%0d cut at cycle %0d, dead at tile %0d from cycle %0d, %0d reads across it, %0d answers lost on tag 0 so far",
+                         near, far, cut_at, near, router_watch::map_dead[near][direction], loss_reads.size() - first,
+                         lost_on_tag(0)));
+      ok = 1;
+    endtask
+
+    // One read toward a target, then a pause that lets the scan abandon a timed-out use
+    task automatic loss_read(int source, int target);
+      axi_txn txn = env.make_quick(source, target, AREA_PATTERN, 0, 1);
+      int from = head_probe::head[0][source].size();
+      txn.cut_hit = 1;
+      loss_reads.push_back(txn);
+      env.send(txn);
+      env.wait_done(txn, env.scoreboard.ni_timeout + 2000, "read toward a cut link");
+      loss_head.push_back(-1);
+      for (int i = from; i < head_probe::head[0][source].size(); i++) begin
+        lnc_pkg::head_t fields = lnc_pkg::head_t'(head_probe::head[0][source][i]);
+        if (fields.dst == tile_field(target) && fields.msg == lnc_pkg::MSG_READ_REQ && fields.ptype == lnc_pkg::PKT_DATA) begin
+          loss_head[loss_head.size()-1] = i;
+          break;
+        end
+      end
+      if (loss_head[loss_head.size()-1] < 0) env.fail($sformatf("%s: no request head on the inject port", txn.describe()));
+      env.wait_mesh(76);
+    endtask
+
+    // A read alone at the port to the tile's own target, on tag 0 or on another tag
+    task automatic lone_read(int source, bit on_tag0, string why);
+      int index = loss_reads.size();
+      int tag;
+      loss_read(source, source);
+      if (loss_head[index] < 0) return;
+      tag = int'(loss_request(index).ret.tag);
+      if (on_tag0 ? tag != 0 : tag == 0) begin
+        env.fail($sformatf("%s alone at the port %s took tag %0d, expected %s", loss_reads[index].describe(), why, tag,
+                           on_tag0 ? "tag 0" : "another tag than 0"));
+      end else begin
+        env.note($sformatf("a read alone at the port %s took tag %0d", why, tag));
+      end
+      if (on_tag0 && env.scoreboard.ni_timeout > LOSS_TIMEOUT && loss_reads[index].got_resp[0] != OKAY) begin
+        env.fail($sformatf("%s on tag 0 %s: expected OKAY, seen %s", loss_reads[index].describe(), why,
+                           resp_name(loss_reads[index].got_resp[0])));
+      end
+    endtask
+
+    function lnc_pkg::head_t loss_request(int index);
+      if (loss_head[index] < 0) return '0;
+      return lnc_pkg::head_t'(head_probe::head[0][loss_reads[index].source][loss_head[index]]);
+    endfunction
+
+    // Cycle of the first answer to read i on its source's eject, or -1
+    // An answer carries the read's return handle. It is looked for up to the
+    // next read that took the same tag and epoch.
+    function longint loss_answer(int index);
+      int source = loss_reads[index].source;
+      lnc_pkg::head_t request = loss_request(index);
+      longint sent;
+      longint reused = -1;
+      if (loss_head[index] < 0) return -1;
+      sent = head_probe::cycle[0][source][loss_head[index]];
+      for (int j = index + 1; j < loss_reads.size() && reused < 0; j++) begin
+        if (loss_head[j] >= 0 && loss_request(j).ret == request.ret) reused = head_probe::cycle[0][source][loss_head[j]];
+      end
+      for (int i = 0; i < head_probe::head[1][source].size(); i++) begin
+        lnc_pkg::head_t fields = lnc_pkg::head_t'(head_probe::head[1][source][i]);
+        longint at = head_probe::cycle[1][source][i];
+        if (at <= sent || (reused >= 0 && at >= reused)) continue;
+        if (fields.mclass == 1'b1 && fields.ret == request.ret) return at;
+      end
+      return -1;
+    endfunction
+
+    // Timed-out reads on one tag that never reached their target and got no answer
+    function int lost_on_tag(int tag);
+      int lost = 0;
+      foreach (loss_reads[i]) begin
+        if (loss_head[i] < 0 || int'(loss_request(i).ret.tag) != tag || loss_reads[i].got_resp.size() == 0) continue;
+        if (loss_reads[i].got_resp[0] == SLVERR && loss_reads[i].land_count == 0 && loss_answer(i) < 0) lost++;
+      end
+      return lost;
+    endfunction
+
+    // Every use of tag 0 takes an epoch of its slice's window, and none that a lost answer still holds
+    // A lost epoch e stays abandoned until the end of the slice whose window starts at e.
+    function void check_epochs();
+      foreach (loss_reads[i]) begin
+        int slice;
+        int epoch;
+        int offset;
+        if (loss_head[i] < 0 || loss_request(i).ret.tag != 0) continue;
+        slice = slice_of(head_probe::cycle[0][loss_reads[i].source][loss_head[i]]);
+        epoch = int'(loss_request(i).ret.epoch);
+        offset = (epoch - slice + 32) % 16;
+        if (offset >= EPOCH_WINDOW) begin
+          env.fail($sformatf("%s on tag 0 in slice %0d took epoch %0d, outside the window %0d to %0d",
+                             loss_reads[i].describe(), slice, epoch, slice % 16, (slice + EPOCH_WINDOW - 1) % 16));
+        end
+        for (int j = 0; j < i; j++) begin
+          int lost_slice;
+          int lost_epoch;
+          int leaves;
+          if (loss_head[j] < 0 || loss_request(j).ret.tag != 0 || loss_reads[j].got_resp.size() == 0) continue;
+          if (loss_reads[j].got_resp[0] != SLVERR || loss_reads[j].land_count != 0 || loss_answer(j) >= 0) continue;
+          lost_slice = slice_of(loss_reads[j].response_cycle);
+          lost_epoch = int'(loss_request(j).ret.epoch);
+          leaves = lost_slice + (lost_epoch - lost_slice + 32) % 16;
+          if (epoch == lost_epoch && slice <= leaves) begin
+            env.fail($sformatf("%s on tag 0 in slice %0d took epoch %0d, abandoned by the lost %s until the end of slice %0d",
+                               loss_reads[i].describe(), slice, epoch, loss_reads[j].describe(), leaves));
+          end
+        end
+      end
+    endfunction
+
+    // Slow reads to the tile's own target until 64 are open at the port
+    task automatic all_tags_open(int source);
+      int most = 0;
+      longint start;
+      env.slaves[source].latency_min = 150;
+      env.slaves[source].latency_max = 250;
+      for (int i = 0; i < 80; i++) begin
+        axi_txn txn = env.make_quick(source, source, AREA_PATTERN, 0, 4);
+        txn.id = 8'(i);
+        env.send(txn);
+      end
+      start = tb_clock::mesh_cycle;
+      while (most < PORT_TAGS && tb_clock::mesh_cycle - start < 4000) begin
+        if (env.scoreboard.open_count[source] > most) most = env.scoreboard.open_count[source];
+        env.wait_mesh(1);
+      end
+      env.note($sformatf("%0d reads open at once at tile %0d", most, source));
+      if (most < PORT_TAGS) env.fail($sformatf("tile %0d never had %0d reads open at once, at most %0d", source, PORT_TAGS, most));
+      env.wait_quiet("slow reads on every tag");
+      env.slaves[source].latency_min = 0;
+      env.slaves[source].latency_max = 0;
     endtask
   endclass
 

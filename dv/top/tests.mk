@@ -44,6 +44,14 @@ $(call regression_test,top_k_change_one_detours,dv/top/tb_top.f,tb_top,1,+test=k
 $(call ci_test,top_stale_response,dv/top/tb_top.f,tb_top,1,+test=stale_response)
 $(call ci_test,top_timeout_write_order,dv/top/tb_top.f,tb_top,1,+test=timeout_write_order)
 
+# The detour faults of top_k_change_detours with fewer transactions, and a tile cut off under use case 1 load
+$(call ci_test,top_k_change_detours_short,dv/top/tb_top.f,tb_top,1,+test=k_change_detours_short +transactions=36)
+$(call ci_test,top_uc1_unreachable,dv/top/tb_top.f,tb_top,1,+test=uc1_unreachable)
+$(call regression_test,top_uc1_unreachable_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_unreachable_8x8,,,5400)
+
+# More than 16 answers lost on one tag, and the tag in use again
+$(call regression_test,top_tag_losses,dv/top/tb_top.f,tb_top,1,+test=tag_losses,,,86400)
+
 # The suite at the sizes and parameter extremes of the specification
 # The 2 x 2 build has FLIT_W 64, NUM_VC 1 and VC_DEPTH 4, the 3 x 5 build FLIT_W 512, NUM_VC 3 and VC_DEPTH 16,
 # and the 16 x 2 and 16 x 16 builds the defaults
