@@ -1,12 +1,12 @@
 # Top-level tests of the memory build
 $(call ci_test,top_smoke,dv/top/tb_top.f,tb_top,1,+test=smoke)
-$(call ci_test,top_random,dv/top/tb_top.f,tb_top,1,+test=random,2)
+$(call regression_test,top_random,dv/top/tb_top.f,tb_top,1,+test=random,2)
 $(call regression_test,top_same_id_reads,dv/top/tb_top.f,tb_top,1,+test=same_id_reads)
 $(call regression_test,top_fifo_order,dv/top/tb_top.f,tb_top,1,+test=fifo_order)
 $(call regression_test,top_same_awid_writes,dv/top/tb_top.f,tb_top,1,+test=same_awid_writes)
-$(call ci_test,top_decerr,dv/top/tb_top.f,tb_top,1,+test=decerr)
+$(call regression_test,top_decerr,dv/top/tb_top.f,tb_top,1,+test=decerr)
 $(call regression_test,top_slave_errors,dv/top/tb_top.f,tb_top,1,+test=slave_errors)
-$(call ci_test,top_timeout,dv/top/tb_top.f,tb_top,1,+test=timeout)
+$(call regression_test,top_timeout,dv/top/tb_top.f,tb_top,1,+test=timeout)
 $(call ci_test,top_ni_latency,dv/top/tb_top.f,tb_top,1,+test=ni_latency)
 $(call regression_test,top_mesh_reset,dv/top/tb_top.f,tb_top,1,+test=mesh_reset,2)
 $(call regression_test,top_tile_reset,dv/top/tb_top.f,tb_top,1,+test=tile_reset,2)
@@ -32,17 +32,17 @@ $(call regression_test,top_uc3_crc_long,dv/top/tb_top.f,tb_top,1,+test=uc3_crc_l
 
 # Fault paths: a port that dies at a head's VC grant, notices at a dead port, K changed in operation,
 # late answers to reused tags and the order after a timed-out write
-$(call ci_test,top_reroute_at,dv/top/tb_top.f,tb_top,1,+test=reroute_at)
+$(call regression_test,top_reroute_at,dv/top/tb_top.f,tb_top,1,+test=reroute_at)
 $(call ci_test,top_reroute_after,dv/top/tb_top.f,tb_top,1,+test=reroute_after)
-$(call ci_test,top_reroute_before,dv/top/tb_top.f,tb_top,1,+test=reroute_before)
-$(call ci_test,top_notice_dead_port,dv/top/tb_top.f,tb_top,1,+test=notice_dead_port)
+$(call regression_test,top_reroute_before,dv/top/tb_top.f,tb_top,1,+test=reroute_before)
+$(call regression_test,top_notice_dead_port,dv/top/tb_top.f,tb_top,1,+test=notice_dead_port)
 $(call ci_test,top_k_change,dv/top/tb_top.f,tb_top,1,+test=k_change,2)
-$(call ci_test,top_k_change_one,dv/top/tb_top.f,tb_top,1,+test=k_change_one,2)
+$(call regression_test,top_k_change_one,dv/top/tb_top.f,tb_top,1,+test=k_change_one,2)
 $(call regression_test,top_k_change_long,dv/top/tb_top.f,tb_top,1,+test=k_change_long +transactions=200,2 3,,1800)
 $(call regression_test,top_k_change_detours,dv/top/tb_top.f,tb_top,1,+test=k_change_detours,2)
 $(call regression_test,top_k_change_one_detours,dv/top/tb_top.f,tb_top,1,+test=k_change_one_detours,2)
 $(call ci_test,top_stale_response,dv/top/tb_top.f,tb_top,1,+test=stale_response)
-$(call ci_test,top_timeout_write_order,dv/top/tb_top.f,tb_top,1,+test=timeout_write_order)
+$(call regression_test,top_timeout_write_order,dv/top/tb_top.f,tb_top,1,+test=timeout_write_order)
 
 # The detour faults of top_k_change_detours with fewer transactions, and a tile cut off under use case 1 load
 $(call ci_test,top_k_change_detours_short,dv/top/tb_top.f,tb_top,1,+test=k_change_detours_short +transactions=36)
@@ -56,7 +56,7 @@ $(call regression_test,top_tag_losses,dv/top/tb_top.f,tb_top,1,+test=tag_losses,
 # The 2 x 2 build has FLIT_W 64, NUM_VC 1 and VC_DEPTH 4, the 3 x 5 build FLIT_W 512, NUM_VC 3 and VC_DEPTH 16,
 # and the 16 x 2 and 16 x 16 builds the defaults
 $(call ci_test,top_smoke_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=smoke_2x2)
-$(call regression_test,top_random_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=random_2x2)
+$(call ci_test,top_random_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=random_2x2)
 $(call ci_test,top_decerr_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=decerr_2x2)
 $(call ci_test,top_tile_reset_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=tile_reset_2x2)
 $(call ci_test,top_regs_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=regs_2x2)
