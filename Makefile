@@ -67,7 +67,7 @@ help:
 	@echo "  regression          the CI tests, the long runs of REGRESSION_TESTS and the reroute tests in Verilator"
 	@echo "  test-verilator T=   tests built by Verilator, each file list built once"
 	@echo "  coverage [T=]       line, branch and cover-point coverage in Verilator, summary in $(BUILD)/coverage"
-	@echo "  elab                synthesis reads each lint top and checks drivers, loops and latches"
+	@echo "  elab                synthesis reads each lint top and checks drivers, loops, latches and array reads past the end"
 	@echo "  synth [TOP=name]    synthesis at the slow corner, reports in $(BUILD)/synth/<top>"
 	@echo "  mutants             mutants of the enabled units against their tests"
 	@echo "  mutants-draw N=     add N rows to the mutant table (UNITS= to choose units, MUTANT_SEED= to repeat a draw)"

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, listed with their fixes in the same way.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, and rows 36 to 43 faults that later tests, synthesis runs and reasoning found, listed with their fixes in the same way.
 
 Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<name>``. Most ``lnc_ibuf`` tests are also registered for the local, minimum and maximum configurations (for example ``ibuf_local_retire``, ``ibuf_min_retire`` and ``ibuf_max_retire`` beside ``ibuf_retire``). Model runs are named as ``make model`` prints them, where ``probe_s<n>_k*`` stands for scenario n of the probe model at K = 0 to 4. The counterexample cases of ``dv/tests/cases`` run as the ``circuit_case_*`` tests. A test marked pending is not written yet. This table does not record results, and a failing test is listed in *Known issues*.
 
@@ -127,8 +127,8 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
    * - 23
      - A slave answers after the initiator's timeout and after the tag's drain hold has ended, so the late response completes a reused tag.
      - high
-     - The return handle's epoch field carries a generation per tag. A use of a tag that times out or is open at a tile reset is abandoned, its generation goes into the tag's abandoned set, and the next use takes a generation outside the set. A late answer (response or notice) of an abandoned generation is discarded, clears its bit and is counted in CNT_LATE, whatever its delay. The target forwards late slave responses.
-     - ``ni_stale_response``, ``ni_stale_tile_resets`` (32 tile resets with a response held), ``top_stale_response``, ``top_timeout`` and ``ni_timeout``
+     - The return handle's epoch field carries the epoch of the use, taken from a window of eight 65,536-cycle slices. A use of a tag that times out or is open at a tile reset is abandoned, and its epoch stays out of use until its late answer arrives or its slice leaves the window. A late answer (response or notice) of an abandoned epoch is discarded and counted in CNT_LATE if it arrives within 524,288 cycles (see row 37). The target forwards late slave responses.
+     - ``ni_stale_response``, ``ni_stale_tile_resets`` (32 tile resets with a response held), ``ni_late_window``, ``top_stale_response``, ``top_timeout`` and ``ni_timeout``
    * - 24
      - The local input pool fails. The NI can no longer inject and its requests wait forever.
      - medium
@@ -189,3 +189,43 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - low
      - The probe unit's notice and drop events are counts per cycle.
      - ``circuit_fused_detour_parallel`` (notice events against notices delivered) and ``regs_counters``
+   * - 36
+     - Synthesis of a tile builds each repeated module (input buffers, links, crossing FIFOs) apart against time budgets at its ports. The allocator's path to an input buffer's room flag crosses such a border, the tile misses the mesh clock by about 900 ps against about 70 ps for the router alone, and every router group comes out worse because the tool relaxes the whole clock.
+     - medium
+     - Every top is built flat, and the synthesis run fails if a register copy appears, so the netlist stays paired with the RTL.
+     - ``make synth TOP=lnc_tile_axi_syn`` and ``make synth TOP=lnc_tile_axis_syn`` beside ``make synth TOP=lnc_router_syn`` (*Router paths in the tile* in *Synthesis*)
+   * - 37
+     - Late answers that never arrive keep their generations of a tag out of use until a mesh reset. After 15 such losses the tag is gone, so over a long life with link deaths the tag pool drains until the NI stalls.
+     - medium
+     - The epoch of a use comes from a window of eight 65,536-cycle slices. An abandoned epoch is freed when its answer arrives or its slice leaves the window, so a tag is out of use for at most one slice. An answer older than 524,288 cycles is not caught, which is listed in *Known issues*.
+     - ``ni_lost_answers`` (17 answers lost on one tag, then new reads on it), ``ni_late_window`` (late answers on both sides of a slice edge) and ``top_tag_losses`` (not yet run to completion)
+   * - 38
+     - The initiator's address FIFOs and stages accept AR and AW while all 64 tags are in use, so up to 70 transactions are open at one ``s_axi`` port against the 64 that the specification allows.
+     - low
+     - The initiator counts open transactions and holds ARREADY and AWREADY low at 64. AR and AW take turns for the last place.
+     - ``ni_open_limit``, ``top_stale_response`` and ``a_s_open_within_tags`` in ``lnc_axi_ni_chk``, with the testbench's open count checked at every port
+   * - 39
+     - A stream message whose TLAST segment ended with DECERR, or whose route was cut, stays open on ``m_axis`` until its channel sends another message.
+     - medium
+     - The sender sends syncs while a message is in progress. The receiver ends a message that has been quiet for NI_TIMEOUT plus the receive timeout with the added beat and drops the rest of that channel's message.
+     - ``axis_cut_open``, ``axis_cut_open_stop``, ``top_axis_decerr_end`` and ``a_quiet_open``
+   * - 40
+     - A stream segment closed without a credit is dropped at the receiver for lack of room, counted nowhere, and its message is not marked.
+     - medium
+     - STREAM_DROPPED counts it. The segment past the window becomes a known gap, is skipped one receive timeout later, and its message ends with the added beat.
+     - ``axis_drop``, ``regs_stream`` and ``top_axis_uncredited_drop``
+   * - 41
+     - Every retry toward an unreachable stream destination holds ``s_axis`` for up to a DECERR bound, so the source's other channels wait behind it.
+     - medium
+     - A channel marked unreachable takes its messages at one beat per cycle and drops them. One drain bound after the last notice, a sync of a new generation probes the route, and a credit answering it clears the mark.
+     - ``axis_unreachable``, ``a_marked_no_wait`` and ``top_axis_dest_cut_long`` (listed in *Known issues*)
+   * - 42
+     - A restarting stream sender sends new-epoch syncs with the old sequence count, so a receiver can skip segments that never existed and drop the first segments of the restarted channel.
+     - medium
+     - No sync or probe is sent while the sender restarts.
+     - found by reasoning, no test shows it
+   * - 43
+     - A sync notice marks a stream channel in the middle of a message, and that message is never counted in CNT_DECERR.
+     - low
+     - The message is owed one count, paid at the next notice, probe or TDEST change.
+     - ``top_axis_decerr_end``

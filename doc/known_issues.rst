@@ -81,7 +81,7 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
    * - ``top_k_change_detours`` and ``top_k_change_one_detours`` (regression)
      - With links 0-4, 3-7, 4-5 and 13-14 fused on 4 x 4, tile 4 keeps one live link, and under use case 1 load five to seven transactions through it end with SLVERR from NI_TIMEOUT, the first at cycle 4,317 at seed 1. A run with K held at 2 in every tile fails the same way, so the cause is the busy retries through one link (see *Under load, a destination can answer SLVERR by timeout*), not the K changes. Every request is performed at most once.
    * - ``top_axis_dest_cut_long`` (regression)
-     - At the reset ROUTE_CFG every retry toward the cut tile comes a drain bound (9,839 cycles) after the last and then holds ``s_axis`` for up to a DECERR bound, so the other sources do not finish within the test's wait of 20,000 cycles. It fails the same way with the stream NI before its read-ahead.
+     - The part the test checks first passes at seed 1: the messages toward the cut tile leave ``s_axis`` at full rate once it is marked, CNT_DECERR counts 12, and the reachable channels waited at most 1,539 cycles against the bound of 7,872. The final drain then misses the testbench's 400,000-cycle watchdog with 18 messages reported open, of which 12 are the dropped ones toward the cut tile. The cause was not found.
 
 Departures from the specification
 ---------------------------------
@@ -108,10 +108,8 @@ The specification keeps its rule for each of these, because the built behavior i
      - The error pulses are registered ahead of the window count, so a link dies one cycle later than the error that crosses the threshold.
    * - A stream message of which no beat reached ``m_axis`` before a mesh reset is lost without a mark
      - A mesh reset loses every message in flight. One that had started on ``m_axis`` is ended with the added beat (TKEEP zero, TLAST and TUSER set), but one still in the network or in the sending crossing leaves no trace at the receiver, and the rest of a message cut at the sender is dropped up to its TLAST and counted nowhere. Such a loss can be found only at the application level, for example by numbering messages.
-   * - A stream message whose segment with TLAST ended with DECERR stays open on ``m_axis`` until its channel sends another message
-     - The sender sends no sync while the destination is marked unreachable, so the receiver never learns of the segment. A segment lost any other way is ended when it is skipped.
-   * - A whole stream message inside a skipped segment leaves no mark on ``m_axis``
-     - Only CNT_TIMEOUT and STREAM_SKIPPED show it.
+   * - A whole stream message inside a skipped or dropped segment leaves no mark on ``m_axis``
+     - Only CNT_TIMEOUT, STREAM_SKIPPED and STREAM_DROPPED show it.
    * - Trailing stream segments lost together are skipped one receive timeout apart
      - The receiver learns of the next gap only after it skips the first.
    * - The error counters can be slightly off around resets
@@ -144,8 +142,14 @@ Design limitations and open points
      - The requests behind it wait too.
    * - The timeout count compares correctly within 32,768
      - A source whose count moved on further since the target last took one of its requests is refused until the count moves on again.
-   * - A stream segment closed without a credit can be dropped at the receiver
-     - A segment of an unreachable channel, or one left open when the sender restarts after a tile reset, is sent without a credit because its credits may never return. If the receiver has no place for it, it is dropped and counted nowhere.
+   * - A stream segment closed without a credit can find no place at the receiver
+     - A segment of an unreachable channel, or one left open when the sender restarts after a tile reset, is sent without a credit because its credits may never return. Without a place it is dropped, counted in STREAM_DROPPED, skipped one receive timeout after it enters the window, and its message ends with the added beat.
+   * - CNT_DECERR of the stream build can count a message twice
+     - A notice carries no segment number, so when the notice of a later segment overtakes that of the message's first segment, the message is counted twice. ``axis_decerr_detour`` saw 13 for 12 once, with a message shape that the registered stimulus no longer makes.
+   * - A stream channel whose credit returns cannot come back while its segments arrive holds ``s_axis``
+     - DECERR marks only the forward path, so such a channel is never marked and its source waits for credits indefinitely. It was seen in a run with DETOUR_LIMIT 0 on one tile only.
+   * - NI_TIMEOUT must be alike on every tile of the stream build
+     - A receiver ends a quiet message after its own NI_TIMEOUT plus the receive timeout, which covers the sender's sync interval only when both tiles have the same NI_TIMEOUT.
    * - More than four initiator threads interleaving exclusive sequences at one target can keep failing
      - They take each other's pairing entries, so progress is not guaranteed under sustained contention.
    * - An answer that stays in the network for more than 524,288 mesh cycles can complete a later use of its tag
@@ -190,8 +194,8 @@ Design limitations and open points
      - They are below the 4,096 bits at which the wrapper places a macro, so the logic is the same, but the wrapper's checker does not see them.
    * - The RAM macro's write mask is tied high
      - This assumes that a high mask bit means write, which the PDK does not state.
-   * - ``lnc_probe.sv`` (842 lines), ``lnc_probe_decide.sv`` (692), ``lnc_axi_ni_mesh.sv`` (685) and ``lnc_regs_file.sv`` (643) are longer than about 600 lines
-     - Most of ``lnc_probe.sv`` and ``lnc_axi_ni_mesh.sv`` is the port wiring of their sub-units. The stream channel counters would be the next unit to split from ``lnc_regs_file``.
+   * - ``lnc_probe.sv``, ``lnc_probe_decide.sv``, ``lnc_axi_ni_mesh.sv``, ``lnc_regs_file.sv``, ``lnc_axis_ni_recv.sv`` and ``lnc_axis_ni_send.sv`` are longer than about 600 lines
+     - Most of ``lnc_probe.sv`` and ``lnc_axi_ni_mesh.sv`` is the port wiring of their sub-units. The stream channel counters would be the next unit to split from ``lnc_regs_file``, and the sync and probe logic from the stream sender.
    * - A mesh port with every slot faulty fails only through a corrected error whose take runs out of time
      - Its idle recovery VCs can never lend, so retirement stops at 30 of 58 slots, and a take of a slot with a corrected error that times out with no spare left fails the port.
    * - The slot test's read right after its write checks the sideband write register
@@ -203,7 +207,7 @@ Design limitations and open points
    * - Stream sequence numbers are 8 bits and generations 4 bits
      - A segment held longer than the drain bound could be taken as new after 256 later segments, and a stale sync can reach a receiver again after 16 TDEST changes within one drain bound.
    * - The per-channel stream events travel in reserved STREAM_STATUS bits inside the tile
-     - ``lnc_tile_core`` takes them off before the registers see the status, so its ports stayed those that both tiles share.
+     - ``lnc_tile_core`` takes bits 4:2 off before the registers see the status, and ``lnc_regs`` takes off the drop pulse in bit 5, so the ports of ``lnc_tile_core`` stayed those that both tiles share.
 
 Verification gaps
 -----------------
@@ -216,8 +220,8 @@ Verification gaps
      - Reason
    * - The CI time on two cores is estimated, not measured
      - ``.ci/run`` on a clean clone with an empty HOME took 16 and 18 minutes in two runs with five jobs on eight cores (formal about 200 s of it, on one core) and used 89 and 107 minutes of CPU time, the second beside a synthesis run, which gives about 45 to 55 minutes on two cores, close to the limit of 60. No run was made on a two-core machine.
-   * - Synthesis warns of array reads that can pass their end in ``lnc_ibuf``, ``lnc_ibuf_pool``, ``lnc_xbar_out`` and ``lnc_alloc_in``
-     - ``make elab`` lists them. An index beyond the last entry gives X in simulation and any value in the netlist. The probe unit and the NI no longer have such reads.
+   * - The flop build of ``lnc_ram_1r1w`` and ``lnc_ibuf_vc`` read past their end at sizes that are not a power of two
+     - ``make elab`` now fails on any read that can pass the end of an array, and no lint top has one. The flop build of the RAM wrapper reads past its end when the slot count is not a power of two (FLIT_W 64 in the 2 x 2 tests), and ``lnc_ibuf_vc`` reads past its ring arrays at VC depths that are not a power of two, which the specification allows but no test uses.
    * - The full regression has not been run as a whole
      - Its 8 x 8 memory-build runs (``top_uc1_fuses_8x8``, ``top_uc1_fuses_hotspot_8x8``, ``top_uc1_kill_8x8``), ``top_bist_acceptance``, ``top_bist_coupling_1024``, ``top_uc3_crc_long``, ``circuit_drain_8x8`` seed 3 and the extra seeds were not completed. The regression runs that were made are named in *Verification*.
    * - The per-link credit checker stops once either end of its link is dead
