@@ -85,7 +85,7 @@ Bits      Field          Meaning
 40:38     msg            ``msg_e`` message type
 37        ret.write      return handle: write transaction
 36:31     ret.tag        return handle: transaction tag
-30:27     ret.epoch      return handle: tag generation (AXI) or reset epoch (stream) of the source
+30:27     ret.epoch      return handle: epoch of the use (AXI) or reset epoch (stream) of the source
 26:25     ptype          ``PKT_DATA`` 0, ``PKT_PROBE`` 1, ``PKT_NOTICE`` 2
 24:22     la_port        output port at the router this flit is entering
 21:18     age            saturating age, one per hop and per 16 cycles waited
@@ -217,7 +217,7 @@ The rules of this section were settled by the probe model. *Protocol models* num
 Probe protocol
 ~~~~~~~~~~~~~~
 
-The switch router keeps the packet in its normal input VC and sets up a circuit for it with a probe. A probe is a single flit on a recovery VC of the packet's class. At every router its candidates are the live productive ports first, then, while its detour budget lasts, the live non-productive ports other than the one it came in on. At the switch router the port the packet arrived on is a candidate too, so a packet can turn back the way it came. A port named by the reroute cache for the destination is tried first within its group. A probe never waits, so a candidate without a free recovery VC is refused at once. A refusal is dead (link or neighbor dead), budget, loop (a hop held by the same launch and not yet completed, counted like dead) or busy (any other hop held, or a port claimed by an older packet). A probe carries a launch tag of its switch router, switch context and launch sequence number, which the context advances with every launch, so the tag is unique among the packets in flight. A busy refusal sets a busy flag, which PROBE, NACK and KILL carry back to the switch router. At the destination router the local recovery VC is the only candidate and costs no TTL, so no flit reaches an NI before its circuit is complete.
+The switch router keeps the packet in its normal input VC and sets up a circuit for it with a probe. A probe is a single flit on a recovery VC of the packet's class. At every router its candidates are the live productive ports first, then, while its detour budget lasts, the live non-productive ports other than the one it came in on. At the switch router the port the packet arrived on is a candidate too, so a packet can turn back the way it came. A port named by the reroute cache for the destination is tried first within its group. A probe never waits, so a candidate without a free recovery VC is refused at once. A refusal is dead (link or neighbor dead), dead end (the neighbor is not the destination and has no other live link, counted like dead), budget, loop (a hop held by the same launch and not yet completed, counted like dead) or busy (any other hop held, or the last free VC of a port kept for an older claimant). A probe carries a launch tag of its switch router, switch context and launch sequence number, which the context advances with every launch, so the tag is unique among the packets in flight. A busy refusal sets a busy flag, which PROBE, NACK and KILL carry back to the switch router. At the destination router the local recovery VC is the only candidate and costs no TTL, so no flit reaches an NI before its circuit is complete.
 
 A probe flit takes no credit. The output unit sends it in a cycle that the switch leaves free, and the next router's ``lnc_route`` takes it out of stage 1 before the pool, so it lands in the circuit record of its input recovery VC. The sender holds that VC for the circuit, so at most one probe is ever in flight on it. Recovery output VCs are given only by ``lnc_probe``, never by VC allocation. Once a hop is committed, ``lnc_probe`` binds the input VC to its output port and recovery VC, and the allocator then moves the circuit's flits with the credits of that VC like any active VC. At the switch router the packet's own normal VC is bound to the first hop, and its reads keep their slots (held copies) until COMPLETE frees them or a KILL rewinds the VC to the packet's head. The signals between ``lnc_probe`` and the datapath are described in *Router* and *Probe unit*.
 
@@ -251,13 +251,16 @@ Outcomes and retries
 An attempt ends in one of the following ways.
 
 * COMPLETE reaches the switch router, which frees its copies, and the rest of the packet flows.
-* The attempt returns to the switch router with no candidate left, or runs out of TTL in hold mode, and met no busy refusal. The destination is unreachable, and the packet ends with DECERR. This is the only source of a routed DECERR, and no busy VC can cause it.
+* The destination is cut off: a router next to it sees in its fault map the destination's router dead or every link of the destination dead. At the switch router the packet ends with DECERR in the launch step, without a probe. A router on the path answers the probe with KILL(unreachable), and the switch router ends the packet with DECERR on it. Busy refusals met on the way do not matter, because the verdict comes from the fault map alone. Every router that the KILL passes keeps the destination as cut off in its reroute cache until reset and gives the verdict itself from then on.
+* The attempt returns to the switch router with no candidate left, or runs out of TTL in hold mode, and met no busy refusal. The destination is unreachable within the detour limit and the TTL, and the packet ends with DECERR.
 * A KILL marked cut arrives (see `Link death`_). The switch router drops the rest of the packet without a notice.
 * Any other attempt that ends before COMPLETE (a front stuck with u = 0, a TTL spent outside hold mode, or any failure after a busy refusal) is retried in hold mode after a backoff. A connected packet is never dropped for lack of a free recovery VC.
 
-The first backoff is at most BACKOFF_LIMIT cycles, and the backoff doubles after each busy failure. From the second retry on it must exceed the longest hop hold time (see `Recovery VC hold`_) plus the claim timeout, so that the retry finds every circuit and claim of its competitor gone or meets the older packet first. An attempt refused at the switch router's own ports ends at once and spends no TTL. A launch refused only because the switch router's own circuits hold every live port's recovery VCs is not counted as an attempt. It waits and launches again with the same launch sequence number when one of its output VCs is freed, or after 64 cycles, with no backoff. This wait is an edge from the normal class to the recovery class, which the deadlock argument allows.
+The cut-off verdict and the search verdict are the only sources of a routed DECERR, and no busy VC can cause either.
 
-Older packets get the recovery VCs first through claims. A probe refused busy at a port claims that recovery VC for its packet, unless an older packet holds the claim. A free VC with a claim is granted only to the claimant or an older packet, and the grant clears the claim. A probe refused by its own packet's circuit sets no claim. A claim times out after the claim timeout, which must exceed the claimant's longest retry interval, so a claim left by a cut-off fragment cannot block others for good.
+The first backoff is at most BACKOFF_LIMIT cycles, and the backoff doubles after each busy failure up to 4 BACKOFF_LIMIT. The longest interval between two steps of a packet at one port is therefore shorter than the claim timeout, so a packet keeps its claims while it retries, and the order of claims, not the backoff, decides which packet goes first. An attempt refused at the switch router's own ports ends at once and spends no TTL. A launch refused only because the switch router's own circuits hold every live port's recovery VCs is not counted as an attempt. It waits and launches again with the same launch sequence number when one of its output VCs is freed, or after 64 cycles, with no backoff, and a fifth wait in a row counts as a busy failure. This wait is an edge from the normal class to the recovery class, which the deadlock argument allows.
+
+Packets of higher rank get the recovery VCs first through claims. The rank is a strict order of packets by their age at switching plus their busy failures, saturating, then by switch router, context and destination. A probe refused busy at a port claims that port's recovery VCs of its class for its packet, unless a packet of higher rank holds the claim, and a packet of higher rank replaces the claim of a lower one. Every later refusal or grant of the claimant at that port renews the claim, and COMPLETE clears the packet's claims at each router it passes. While the claimant holds none of the port's VCs, the claim keeps one free VC for it: a packet of lower rank takes a free VC of the port only while another one stays free. A probe refused by its own packet's circuit sets no claim. A claim not renewed for the claim timeout lapses, so a claim left by a packet that ended elsewhere cannot block others for good. The packet of highest rank is therefore never kept from a port it has claimed once the circuits holding the port have ended, which makes its progress certain (*Probe unit*, "Progress of the oldest packet").
 
 Circuit records
 ~~~~~~~~~~~~~~~
@@ -351,6 +354,15 @@ Assume four cycles per hop for the probe and the flits, two per hop for a contro
 
 With n = 8, K = 2 and F = 4, hop 1 is held about 48 cycles, against about 25 when the tail alone released it. The effect on the recovery VC load of use case 1 is estimated in *Protocol models*.
 
+Recovery VC capacity
+~~~~~~~~~~~~~~~~~~~~
+
+The recovery VCs of one class on one link direction carry at most
+
+  C_LINK = NUM_RVC / T_HOLD
+
+circuits per cycle, where T_HOLD is the mean time that the circuits crossing the hop hold it, by the estimates above. When circuits are offered faster than C_LINK, their packets wait in their normal VCs and retry without end, and the initiator's timeout answers SLVERR for a reachable destination. Below C_LINK a refused packet is retried and, by the order of claims, gets through. While a claimant holds none of a port's VCs, a packet of lower rank sees NUM_RVC - 1 VCs there, and with NUM_RVC of 1 none, also for up to the claim timeout after a claimant that ended elsewhere. With the defaults, K = 2, F = 4 and circuits of four hops, T_HOLD is about 25 cycles and C_LINK about 0.12 circuits per cycle. A tile whose only live link carries all its traffic must stay below C_LINK in each direction and class.
+
 DECERR bound
 ~~~~~~~~~~~~
 
@@ -360,7 +372,11 @@ At zero load no probe meets a busy VC. From the request head leaving the source 
 
 The first term covers the request's and the notice's XY paths at four cycles a hop. An attempt spends at most PROBE_TTL units of TTL, each a forward hop of four cycles or a backtrack of two, and its KILL returns at two cycles a hop, so an attempt that fails takes at most 6 PROBE_TTL cycles. The request needs at most two attempts and one backoff, because a first attempt that ends without DECERR is followed by one in hold mode that ends with it. If the notice's own XY path is cut, at the switch router or further on, the notice needs at most a failed attempt, one backoff and an attempt in hold mode whose probe, COMPLETE and flit take at most 10 PROBE_TTL cycles. The constant covers the switch decisions and building the notice.
 
-At PROBE_TTL = 128 and BACKOFF_LIMIT = 64, B_DECERR is 3,776 cycles on 4 x 4, 3,840 on 8 x 8 and 3,968 on 16 x 16. NI_TIMEOUT must be larger than B_DECERR, which the default of 4,096 is. Under load, queueing and the retries after busy refusals come on top, and if the DECERR would come after NI_TIMEOUT, the initiator's timeout answers SLVERR first (see *Known issues*).
+At PROBE_TTL = 128 and BACKOFF_LIMIT = 64, B_DECERR is 3,776 cycles on 4 x 4, 3,840 on 8 x 8 and 3,968 on 16 x 16. NI_TIMEOUT must be larger than B_DECERR, which the default of 4,096 is.
+
+Under load B_DECERR holds, with only the queueing of the request and the notice in normal VCs on top, for a cut-off destination whose switch router gives the verdict in the launch step, because that verdict reads the fault map or the reroute cache and no recovery VC. The switch router does so when it is next to the destination and has learned the death of each of the destination's links (from the fuses, a router-dead report, the destination's fault-state messages, or its own link), or when a cut-off entry for the destination is in its reroute cache. The notice must also find its XY path from the switch router live, because a notice circuit competes for recovery VCs like any class 1 packet, with the highest rank age.
+
+A switch router without that knowledge gets the verdict from the first attempt whose probe reaches a router that has it, whatever busy refusals that attempt met, but the attempts before it that busy refusals stopped short have no bound in number. A destination that is unreachable without being cut off depends on the search verdict, which an attempt with a busy refusal cannot give. In both cases the DECERR has no bound of its own under load, and past NI_TIMEOUT the initiator's timeout answers SLVERR first (see *Known issues*).
 
 Drain bound
 ~~~~~~~~~~~

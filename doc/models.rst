@@ -24,8 +24,9 @@ counterexample again. They show that the model still catches the fault that
 changed the rule.
 
 The model constants can be changed in a copy of the model. Set
-``MODEL_PROBE_K`` to run fewer values of K and ``MODEL_TIME_LIMIT`` to change
-the limit.
+``MODEL_PROBE_K`` to run fewer values of K, ``MODEL_ONLY`` to a regular
+expression to run only the configurations whose names match it, and
+``MODEL_TIME_LIMIT`` to change the limit.
 
 Probe protocol (``model/probe.m``)
 ----------------------------------
@@ -56,15 +57,28 @@ The model checks the following.
   or the initiator's time-out only when a link died under a committed hop after
   COMPLETE or after a flit had crossed it. A packet whose destination is
   reachable and that no link death cut is delivered.
+* Verdicts. A packet whose destination is cut off is never retried once its
+  switch router, or a router that one of its probes reached, has the
+  destination as a neighbor.
 * Order. Delivered flits arrive in order and once.
 * Draining. A state in which no rule is enabled must have every VC, record and
   claim free and both packets finished. The retry count of a packet stays within
   a bound.
 
+The model has no time, so it stands in for rules 13 and 14 as follows. A packet
+may retry at any step for its first two attempts, and the younger packet for
+its first four, so that it can meet the older packet's claims. After that the
+older packet retries only when no port it claims is held by the younger
+packet, which is what a retry H cycles after its claims finds, and the
+younger packet retries only when the older one is done and its circuits and
+claims are gone. The retry bound then holds only if the younger packet never
+takes a VC that the older one has claimed.
+
 Scenarios
 ~~~~~~~~~
 
-All scenarios use a TTL of 12 and a detour limit of 2. Tiles are given as
+All scenarios use a TTL of 12 and a detour limit of 2, except that
+``model/run.sh`` runs scenario 7 with a TTL of 8. Tiles are given as
 (x, y).
 
 ========  ============================================  ====================================================
@@ -75,23 +89,38 @@ Scenario  Faults                                        Packets
 3         links (2,1)-(2,2) and (1,2)-(2,2)             (2,1) to (2,2) and (1,2) to (2,2), both unreachable
 4         as scenario 3                                 (2,1) to (2,2) unreachable, (1,2) to (2,1) reachable
 5         link (0,0)-(1,0), then any link at any step   one packet, (0,0) to (2,0), 2 flits
+6         links (2,1)-(2,2), (1,2)-(2,2), (2,0)-(2,1)   (2,0) to (2,2) and (0,0) to (2,2), both cut off,
+          and (0,0)-(1,0)                               with switch routers away from (2,2)
+7         links (0,2)-(1,2), (1,1)-(1,2) and            (2,1) to (2,2) and (1,1) to (1,2), both in a
+          (2,1)-(2,2)                                   group of two live tiles that nothing reaches
 ========  ============================================  ====================================================
+
+In scenarios 3 and 4 the switch routers are next to the cut-off tile, so the
+verdict comes at the launch. Scenario 6 needs probes to reach a neighbor of the
+cut-off tile, through routers that the two packets share, and scenario 7 needs
+the search verdict.
 
 Results
 ~~~~~~~
 
-The model has about 1,400 lines and a state vector of about 9,500 bits. The
-table gives the states that ``model/run.sh`` explored on this machine (8 cores,
-24 GiB) for every scenario and value of K.
+The model has about 1,500 lines and a state vector of 12,378 bits. The table
+gives the states that ``model/run.sh`` explored on this machine (8 cores,
+24 GiB, at a load of 20 to 28) for every scenario and value of K. Scenario 7
+runs with ``YOUNG_FREE`` of 2, so its younger packet gets no early retries
+beyond the first two, and with a TTL of 8, because with more it ran past five
+minutes at K = 4. A cell that says "not run" has no result for the current
+rules.
 
 =========  =========  =========  =========  =========  =========
 Scenario   K = 0      K = 1      K = 2      K = 3      K = 4
 =========  =========  =========  =========  =========  =========
-1          214,701    143,518    215,063    151,759    80,191
-2          56,066     41,631     17,820     4,984      1,010
-3          508,478    1,108,971  499,298    274,265    186,337
-4          6,878      2,521      1,743      1,071      611
-5          85,285     60,782     86,351     40,689     15,664
+1          277,177    not run    not run    not run    not run
+2          56,066     not run    not run    not run    not run
+3          4          not run    not run    not run    not run
+4          60         not run    not run    not run    not run
+5          85,795     not run    not run    not run    not run
+6          187,410    178,140    78,795     12,276     6,890
+7          47,906     106,132    19,265     4,491      1,631
 =========  =========  =========  =========  =========  =========
 
 The runs with two values of K give packet 0 the first value and packet 1 the
@@ -100,15 +129,18 @@ second.
 =========  ================  ================
 Scenario   K 0, K_SECOND 4   K 4, K_SECOND 1
 =========  ================  ================
-1          180,417           94,327
-2          7,199             8,011
-3          191,046           827,392
-4          2,587             1,142
+1 to 4     not run           not run
+6          24,705            47,176
+7          2,944             12,418
 =========  ================  ================
 
-Every run passes, and the longest (scenario 3 at K = 1) checked in 88 s on a
-loaded machine. Each configuration takes longer to compile than to check. The
-three runs with replaced rules find their counterexamples within 60,000 states.
+Every run made passes. The longest, scenario 6 at K = 0, checked in 49 s.
+Each configuration took two to ten minutes to compile on the loaded machine,
+which is why the runs marked "not run" were left out. In scenarios 3 and 4 the
+switch routers give the cut-off verdict at the launch, so few states remain.
+The runs with replaced rules find their counterexamples within 34,000
+states, ``probe_no_verdict`` within 400. The link and probe pipeline models are
+unchanged, and their results below stand.
 
 What the probe model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -124,7 +156,20 @@ What the probe model leaves out
 * Causes other than busy. NACK carries only the busy bit because dead and
   budget refusals do not change any decision.
 * Time. Backoff, the claim timeout and the replay timeout are rules, so the
-  model checks the retry bound only under the backoff rule given below.
+  model checks the retry bound only under the retry rule given above. A claim
+  of a packet that is still retrying never lapses, and the claims of a
+  finished packet lapse at any step.
+* The hold-back of one VC for a claimant. With one recovery VC per port, a
+  claim keeps the whole port from younger packets. A run that clears a claim
+  at its claimant's grant, as the replaced rule did, still passes, so the
+  model does not show why a grant must keep the claim. The unit test
+  ``probe_claim_kept`` checks it.
+* The growth of the rank with busy failures. The older packet stays older.
+* Fault maps that differ between routers. Every router sees every death at
+  once, so a router next to a cut-off tile always knows it.
+* Cut-off entries of the reroute cache.
+* In scenario 7, searches longer than a TTL of 8 and more than two early
+  retries of the younger packet.
 * A probe that passes through a dead router's neighbor before the fault map
   reaches it. Every router sees every dead link at once.
 
@@ -241,11 +286,12 @@ Commitment and backtracking
    sending NACK with u - 1, and frees its record as it sends it. Otherwise it
    sends KILL with cause stuck or TTL and keeps its record, killed, until the
    ABORT arrives. The u in a NACK must equal the receiver's u.
-7. A candidate is refused as dead (link or neighbor dead), budget, loop (held
-   by the same attempt of the same packet and not yet completed, counted like
-   dead) or busy (held by another circuit, by an earlier attempt of the same
-   packet, by a completed hop, or claimed by an older packet). A busy refusal sets the busy flag, which PROBE, NACK and KILL
-   carry back to the switch router.
+7. A candidate is refused as dead (link or neighbor dead), dead end (rule 25,
+   counted like dead), budget, loop (held by the same attempt of the same
+   packet and not yet completed, counted like dead) or busy (held by another
+   circuit, by an earlier attempt of the same packet, by a completed hop, or
+   kept for an older claimant by rule 14). A busy refusal sets the busy flag,
+   which PROBE, NACK and KILL carry back to the switch router.
 8. At the destination router the local recovery VC is the only candidate and
    costs no TTL. COMPLETE is sent when it is reserved.
 
@@ -276,24 +322,34 @@ refusal rate.
 Outcomes and retries (case b)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-11. A search that returns to the switch router with no candidate left, or runs
-    out of TTL in hold mode, ends with DECERR only if it saw no busy refusal.
-    DECERR therefore comes only from a search that no busy VC affected. Every
-    other attempt that ends before COMPLETE is retried in hold mode, and a
-    connected packet is never dropped for lack of a free VC.
+11. A packet ends with DECERR only on a verdict. The search verdict is given
+    to a search that returns to the switch router with no candidate left, or
+    runs out of TTL in hold mode, and saw no busy refusal. The cut-off verdict
+    of rule 24 is given whatever refusals the attempt met. Every other attempt
+    that ends before COMPLETE is retried in hold mode, and a connected packet
+    is never dropped for lack of a free VC.
 12. The TTL is a budget for one attempt and is reloaded at every retry. It
     bounds the walk of each search.
-13. The backoff doubles after each busy failure. After two retries it must
-    exceed the longest hop hold time (rule 9) plus the claim timeout, so that
-    the retry finds every circuit and claim of the competitor gone or finds the
-    older packet first.
-14. Age priority uses claims. A probe refused busy at a port claims that
-    recovery VC for its packet unless an older packet holds the claim. A free
-    VC with a claim is granted only to the claimant or an older packet, and the
-    grant clears the claim. A probe refused by its own packet's circuit sets no
-    claim. A claim times out after the claim timeout, which must exceed the
-    claimant's longest retry interval, so a claim left by a cut-off fragment
-    cannot block others for good.
+13. The backoff doubles after each busy failure up to four times its first
+    value and no further, and a switch context waits for its router's own
+    circuits at most four times in a row. The longest interval between two
+    steps of one packet at one port must stay below the claim timeout of rule
+    14, so that no claim lapses while its claimant retries. The backoff need not outlast the
+    competitor's circuits, because rule 14 already keeps every younger packet
+    off the VC that an older claimant needs.
+14. Age priority uses claims, in a strict order of packets by rank: the age at
+    switching plus the busy failures, saturating, then the packet's identity.
+    A probe refused busy at a port claims that port's recovery VCs of its
+    class for its packet, unless a packet of higher rank holds the claim, and
+    replaces the claim of a lower one. The claimant renews its claim, with its
+    current rank, whenever it is refused there or takes a VC there, and a
+    grant never clears a claim. While a port is claimed and the claimant holds
+    none of its VCs, a packet of lower rank takes a free VC only if another
+    stays free, and the claimant and packets of higher rank take any free VC. COMPLETE clears every
+    claim of its packet at each router it passes. A claim that its claimant
+    has not renewed for the claim timeout lapses, so a claim left by a packet
+    that ended without COMPLETE at that router cannot block others for good.
+    A probe refused by its own packet's circuit sets no claim.
 15. A KILL marked cut makes the switch router drop the rest of the packet
     without a notice. A KILL not marked cut before COMPLETE makes it retry from
     its held copies.
@@ -340,6 +396,31 @@ Link replay
     buffer must therefore hold at most 8 words for 4-bit sequence numbers.
 23. CRC errors at the receiver and replays at the transmitter count toward the
     error threshold. A side that declares the link dead stops transmitting.
+
+Verdicts (case c)
+~~~~~~~~~~~~~~~~~
+
+24. A router that has the destination as a neighbor gives the cut-off verdict
+    when its fault map shows the destination's router dead, or every link of
+    the destination dead, mesh edges and the link between the two included.
+    At the switch router the packet then ends with DECERR without a probe.
+    Any other router answers such a probe with KILL(unreachable) instead of
+    searching, and the switch router ends the packet with DECERR on it,
+    whatever its busy flag and mode. Busy refusals never delay the verdict.
+    Every router that the KILL passes keeps the destination as cut off and
+    gives the verdict itself from then on. A KILL(unreachable) can arrive
+    after ACK(0) has bound the packet's VC, and the switch router then
+    rewinds the VC before it ends the packet.
+25. A candidate whose far router is not the destination and has no live link
+    other than the one back is a dead end, refused like a dead port. A busy
+    VC on it sets no busy flag and no claim, because no path to the
+    destination passes that router.
+
+The fault map only adds deaths until the next mesh reset, so both rules give a
+verdict that stays true, and neither reads the state of any recovery VC. Rule
+24 covers a destination that is cut off alone. A destination in a group of
+live tiles that no live path joins to the switch router still depends on the
+search verdict of rule 11.
 
 Directed test cases
 -------------------

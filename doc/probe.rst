@@ -1,7 +1,7 @@
 Probe unit
 ==========
 
-``lnc_probe`` sets up and tears down the circuits of one router. It launches the probe of every packet that switches to circuit mode here, keeps the circuit record of every input recovery VC, owns the recovery VCs of every output, and turns the circuit messages of rules 1 to 20 of *Protocol models* into record updates, probes, messages, binds and switch controls. It sits beside the normal-VC datapath and adds no cycle to a normal hop. Every control it drives into the datapath comes from a register (the binds of switch contexts and of records meet in one OR), and the message and probe queues present flop outputs through a small read multiplexer.
+``lnc_probe`` sets up and tears down the circuits of one router. It launches the probe of every packet that switches to circuit mode here, keeps the circuit record of every input recovery VC, owns the recovery VCs of every output, and turns the circuit messages into record updates, following the rules of *Protocol models*, probes, messages, binds and switch controls. It sits beside the normal-VC datapath and adds no cycle to a normal hop. Every control it drives into the datapath comes from a register (the binds of switch contexts and of records meet in one OR), and the message and probe queues present flop outputs through a small read multiplexer.
 
 The scheme follows "Hybrid fault-tolerant routing algorithm based on pipelined circuit switching" (sections 3.1.1 and 3.1.2), with the rules that the protocol models settled.
 
@@ -183,6 +183,8 @@ ABORT          free a killed record, or pass ABORT on from a completed record an
 
 A search takes the first candidate with a free recovery VC. When none is left, a record with the input link dead frees itself, a record with no TTL sends KILL(TTL), a record with u of at least one (or in hold mode) sends NACK and frees itself, and any other record sends KILL(stuck).
 
+A probe whose destination is a neighbor of the accepting router and is cut off there (see `Verdicts`_) is not searched. The record sends KILL(unreachable) back, behind the ACK of the step if there is one, and stays killed until the ABORT arrives.
+
 The fields of ``circ_msg_t`` are used as follows.
 
 ========  =====================================  ==============================================
@@ -191,7 +193,8 @@ Message   ``info``                               ``cause`` and ``cut``
 ACK       d                                      zero
 NACK      TTL left                               busy, budget and dead, with {cut, cause.ttl}
                                                  the low two bits of u - 1
-KILL      kind (stuck 0, TTL 1, dead 2)          busy, budget, dead, ttl for kind TTL, and cut
+KILL      kind (stuck 0, TTL 1, dead 2,          busy, budget, dead, ttl for kind TTL, and cut
+          unreachable 3)
 COMPLETE  zero                                   zero
 ABORT     zero                                   zero
 ========  =====================================  ==============================================
@@ -203,12 +206,31 @@ The switch router writes its own K (``cfg.k_distance``) into every probe it laun
 Candidates
 ~~~~~~~~~~
 
-The candidates of a search are the live mesh ports that the record has not tried, without the port its probe came in on. At the switch router no port is left out, so a packet can turn back the way it came. Productive ports come first, then non-productive ports while the own detour budget is above zero. Within each group the port that the reroute cache names for the destination comes first, then ports that do not turn back against a productive direction, then X before Y, then N, E, S, W. A port is refused as dead (link or neighbor router dead), budget, loop (an uncompleted hop of the same attempt is held there, counted as dead) or busy (no free VC, or a claim by an older packet). A free VC needs every credit back. A busy refusal marks the port tried, sets the busy flag and claims the port unless every holder is the same packet or an older packet holds the claim. A launch that takes a VC claims no port whose recovery VCs only this router's own circuits hold, because such a claim would outrank the router's next launch, which waits for those circuits instead. A probe costs one unit of TTL and a non-productive hop one unit of the budget it carries.
+The candidates of a search are the live mesh ports that the record has not tried, without the port its probe came in on. At the switch router no port is left out, so a packet can turn back the way it came. Productive ports come first, then non-productive ports while the own detour budget is above zero. Within each group the port that the reroute cache names for the destination comes first, then ports that do not turn back against a productive direction, then X before Y, then N, E, S, W. A port is refused as dead (link or neighbor router dead), dead end (see below, counted as dead), budget, loop (an uncompleted hop of the same attempt is held there, counted as dead) or busy (no VC that the claim rules let the probe take). A free VC needs every credit back. A busy refusal marks the port tried, sets the busy flag and claims the port (see `Claims`_) unless every holder is the same packet or an older packet holds the claim.
+
+A port is a dead end when the neighbor behind it is not the destination and the fault map shows every link of that neighbor dead except the one back to this router. The neighbor's own candidates leave out the port the probe came in on, so no path to the destination passes it, and whether its recovery VCs are free does not matter. A dead end sets no busy flag and no claim. The neighbor links that this test reads come from the neighbor's fault-state messages, which only add deaths, so a dead end is never reported for a neighbor that has a live way on. A launch that takes a VC claims no port whose recovery VCs only this router's own circuits hold, because such a claim would outrank the router's next launch, which waits for those circuits instead. A probe costs one unit of TTL and a non-productive hop one unit of the budget it carries.
 
 Claims
 ~~~~~~
 
-There is one claim per output port and class, holding the claimant's packet (class, switch router, switch context and destination) and age. A claim belongs to the packet and not to one attempt, so the claimant's retry is served. A free VC of a claimed port and class is granted only to the claimant or to an older packet, and the grant clears the claim. The age order is strict: age, then switch router, then switch context, then destination. A claim times out ``CLAIM_TIMEOUT`` cycles after it was set or renewed.
+There is one claim per output port and class, holding the claimant's packet (class, switch router, switch context and destination) and its rank age. A claim belongs to the packet and not to one attempt, so it serves every retry of the claimant. The order of packets is strict: rank age, then switch router, then switch context, then destination. The rank age is the age the packet had when it switched plus the number of its attempts that ended with a busy refusal, saturating at 15, so a packet that keeps being refused rises above newer packets of the same age. Notice circuits take a rank age of 15. Every probe carries the rank age of its attempt in its ``age`` field.
+
+==============================  ===============================================================
+Step of a packet at the port    Effect on the claim of the port and class
+==============================  ===============================================================
+refused busy, no claim there    claim set with the packet and its rank age, timer loaded with C
+refused busy, own claim         rank age and timer reloaded
+refused busy, lower claimant    claim replaced, timer loaded
+refused busy, higher claimant   no change
+takes a VC there, own claim     rank age and timer reloaded, the claim stays
+takes a VC there, other claim   no change
+COMPLETE passes the router      every claim of the packet at this router cleared
+timer reaches zero              claim cleared
+==============================  ===============================================================
+
+A claim holds back one VC for its claimant while the claimant holds none of the port's VCs of that class. A packet of lower rank than the claimant then takes a free VC only while at least two are free, so one stays free. Once the claimant holds a VC there, the others are open to every packet. The claimant and packets of higher rank take any free VC. At the destination the local recovery VCs of the class follow the same rules. A grant never clears a claim, because the attempt that took the VC can still fail and backtrack, and the claimant's next attempt must find the VC again.
+
+The claim names the packet by its context and destination, so the next packet of the same context to the same destination takes over a claim that its predecessor left. It gains no rank by that, because its first renewal stores its own rank age, and the claim lapses after C otherwise.
 
 Switch contexts
 ---------------
@@ -224,43 +246,71 @@ ACK(0)           ``bind_load`` of the head's VC to the output port and recovery 
 COMPLETE         ``release_held`` with ``hold`` dropped, or in hold mode ``bind_load`` without hold
 KILL not cut     ``rewind`` if bound, backoff, retry in hold mode with the next sequence number
 KILL cut         ``rewind`` if bound, ``hold`` dropped, ``sink_packet`` once the head is back
+unreachable      KILL(unreachable): ``rewind`` if bound, ``hold`` dropped, then as for DECERR below
 no path, DECERR  a notice toward the source for class 0 (by a circuit when its port is dead), ``sink_packet`` and a count for class 1 and notice circuits
 other failure    backoff, retry in hold mode
 ===============  ================================================================================
 
-``hold`` stays set through the backoff of a retry and drops with the release on COMPLETE or when the packet is dropped.
+``hold`` stays set through the backoff of a retry and drops with the release on COMPLETE or when the packet is dropped. A KILL(unreachable) can arrive after ACK(0) has bound the VC and flits have been read onto the first hop, because the router that sends it has acknowledged the hops behind it first. The rewind returns the VC to the head, and the notice then goes out in place of the head, built from the head the context keeps, as after any DECERR.
 
-DECERR comes only from an attempt that met no busy refusal and either found no candidate left or ran out of TTL in hold mode. The notices of a port's class 0 contexts leave one at a time, the lowest context first. The notice is a single class 1 flit with ``ptype`` PKT_NOTICE, ``resp`` DECERR, ``dst`` the failed packet's source, ``src`` its destination, ``msg``, ``ret`` and ``qos`` copied, and ``la_port`` and ``fault_ahead`` set for the router after the first hop. Its port is the XY port toward the source.
+The notices of a port's class 0 contexts leave one at a time, the lowest context first. The notice is a single class 1 flit with ``ptype`` PKT_NOTICE, ``resp`` DECERR, ``dst`` the failed packet's source, ``src`` its destination, ``msg``, ``ret`` and ``qos`` copied, and ``la_port`` and ``fault_ahead`` set for the router after the first hop. Its port is the XY port toward the source.
 
 When that port is dead here, the notice switches to a circuit of its own, as any class 1 packet would. The context builds the notice from the head it keeps (with the head's age, so its claims rank as the packet's), puts it in place of the head and launches a class 1 probe toward the source from its own switch record, which then counts as class 1. The context ignores the ACK that would commit the first hop, so the notice is never held, and it binds its VC onto the class 1 recovery VC when COMPLETE arrives. It then offers the notice for that VC, and the allocator sends it on the bound VC in place of the head and sinks the rest of the packet. A notice whose port dies while it waits for its grant is withdrawn and switches to a circuit in the same way. The withdrawal is the only case in which an offered notice goes without ``notice_sent``. A notice circuit that ends with DECERR, or whose first hop dies before the notice leaves, is dropped and counted with ``class1_dropped``, and the initiator's timeout answers. ``decerr_notice`` counts a notice when the allocator sends it, so every notice counted leaves the router.
 
 A poisoned head is dropped with ``sink_packet`` and no notice. The input unit already counts the poisoned read.
 
+Verdicts
+~~~~~~~~
+
+A packet ends with DECERR on one of two verdicts, and on nothing else.
+
+* The cut-off verdict. A router whose neighbor is the destination knows that no path reaches it when its fault map shows that neighbor's router dead, or every link of that neighbor dead, the link between the two included. Mesh edges count as dead links. At the switch router the check is made in the launch step, and the packet ends with DECERR without a probe. At any other router a probe for such a destination is answered with KILL(unreachable), and the switch router ends the packet with DECERR on it, whatever the busy flag and the mode. Busy refusals never delay this verdict.
+* The search verdict. An attempt that met no busy refusal and either found no candidate left or ran out of TTL in hold mode ends with DECERR.
+
+Every router that a KILL(unreachable) passes, the switch router included, keeps the destination as a cut-off entry of its reroute cache (see `Reroute cache`_). A later launch or probe arrival for that destination there gets the cut-off verdict at once, as if the router were next to it.
+
+The fault map only adds deaths until the next mesh reset, so both verdicts stay true once given. A port at the low or high end of the coordinate range (x or y of 0 toward west or north, 15 toward east or south) names no neighbor, because its coordinate would wrap. An east or south port at the mesh edge names a tile outside the mesh, which is never a destination.
+
 Waiting for the router's own circuits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two contexts of one router can want the same recovery VCs. A launch whose search takes no VC, met a busy refusal, and finds every live mesh port of its class held only by this router's switch contexts (or freed with credits still out, and not claimed by an older foreign packet) does not count as an attempt. The step frees the context's record, keeps any claim the search set, and answers ``ACT_WAIT``. The context then waits in ``CTX_WAIT`` and launches again, with the same launch sequence number and no change to its backoff, when an output VC of the router is freed or after ``WAIT_CYCLES`` (64) cycles. The normal VC waits for recovery VCs of its own class at its switch router, which is an edge the deadlock argument allows. Without the wait, two packets of one port would refuse each other busy, and the loser's second backoff (over 2,800 cycles with the defaults) would be spent waiting for a neighbor in the same router.
+Two contexts of one router can want the same recovery VCs. A launch whose search takes no VC, met a busy refusal, and finds every live mesh port of its class held only by this router's switch contexts (or freed with credits still out, and not claimed by an older foreign packet) does not count as an attempt. The step frees the context's record, keeps any claim the search set, and answers ``ACT_WAIT``. The context then waits in ``CTX_WAIT`` and launches again, with the same launch sequence number and no change to its backoff, when an output VC of the router is freed or after ``WAIT_CYCLES`` (64) cycles. A launch that would wait for the fifth time in a row (``WAIT_LIMIT``) counts as a failure with a busy refusal instead and backs off, so the waits stay within the interval that the claim timeout covers. The normal VC waits for recovery VCs of its own class at its switch router, which is an edge the deadlock argument allows. Without the wait, two packets of one port would refuse each other busy, and the loser's backoffs would be spent waiting for a neighbor in the same router.
 
 Backoff and claim timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A 16-bit LFSR gives R, from 1 to BACKOFF_LIMIT. Let n be the number of failures with a busy refusal so far.
+A 16-bit LFSR gives R, from 1 to BACKOFF_LIMIT (1 when BACKOFF_LIMIT is 0). Let n be the number of failures with a busy refusal so far, counted after the failure that sets the backoff.
 
-=============================  =================================================================
-Value                          Cycles
-=============================  =================================================================
-hold bound H                   8 PROBE_TTL + 512
-claim timeout C                8 PROBE_TTL + 4 BACKOFF_LIMIT
-backoff, n of 0 or 1           R
-backoff, n of 2 or more        H + C + R * 2^min(n - 1, 4)
-=============================  =================================================================
+==================================  =================================================================
+Value                               Cycles
+==================================  =================================================================
+backoff, failure without busy       R
+backoff, busy failure               R * 2^min(n - 1, 2), at most 4 BACKOFF_LIMIT
+waits in a row                      at most ``WAIT_LIMIT`` (4), W = 4 (WAIT_CYCLES + 8) = 288
+port interval I                     at most 10 PROBE_TTL + 4 BACKOFF_LIMIT + W
+claim timeout C                     12 PROBE_TTL + 8 BACKOFF_LIMIT + 512
+hold bound H                        8 PROBE_TTL + 512
+==================================  =================================================================
 
-From the second busy retry on the backoff exceeds H + C (rule 13). H covers the hold time of a hop in hold mode, 6 n + F cycles, for n up to PROBE_TTL and packets up to 512 flits. C exceeds the attempt time of 6 PROBE_TTL plus a backoff of R, so a claim outlasts the interval between its claimant's first two attempts and every interval after a failure without a busy refusal (rule 14). With the defaults H is 1,536 cycles, C is 1,280 cycles, the first backoff is at most 64 cycles and every backoff from the second busy failure on is at least 2,818 cycles.
+I is the longest time between two steps of one packet at one port: the rest of the attempt after its step there (at most 6 PROBE_TTL), one backoff, the waits in ``CTX_WAIT`` before the next launch, and the next attempt up to its step there (at most 4 PROBE_TTL of forward hops). A launch that would wait a fifth time in a row counts as a failure with a busy refusal instead, so W bounds the waits. C exceeds I by 2 PROBE_TTL + 4 BACKOFF_LIMIT + 224 cycles, which covers the pipeline and the queueing of probes and messages, so a claim does not lapse between two steps of its claimant at the port (rule 14). The backoff only spreads the retries of packets that met each other. It does not have to outlast the competitor's circuits, because the order of claims keeps every packet of lower rank off the VC that a claimant of higher rank needs (rule 13). With the defaults the backoff is at most 256 cycles, I at most 1,824 and C is 2,560. At the largest register values C is 5,612, which the 16-bit claim timer holds.
+
+H bounds the time a hop is held by one circuit: 6 n + F cycles in hold mode for n up to PROBE_TTL and packets up to 512 flits, when the destination NI accepts what is ejected to it and every hop passes one flit of the circuit per cycle. Under switch contention a hop is held longer, in proportion to the circuit's share of each output. PROBE_TTL must be at least 8, or H is shorter than the first-attempt hold of the longest packet.
+
+Progress of the oldest packet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let P be the packet of highest rank that is setting up a circuit. No claim of P is ever replaced, and none lapses while P's attempts keep reaching its port. Once the circuits that held the VCs of a port when P claimed it have freed them, within H, one VC of that port and class stays free for P, and packets of lower rank take only the others. An attempt of P is therefore refused busy only at a port that P had not claimed, or had claimed less than H before, and every such refusal sets a new claim. Within H + I of P's last new claim an attempt starts that finds every claimed port served. With Q the number of claims that P sets anew, P completes or gets a verdict within
+
+  B_PROGRESS = (Q + 1) (H + I)
+
+cycles of its first busy refusal. A claim is set anew only at a port that P has not reached for C cycles, and P's searches reach a finite set of ports, so Q is finite. B_PROGRESS is a bound on liveness and not on latency. At the defaults it is 6,720 cycles for Q = 1, above NI_TIMEOUT, so it does not keep the initiator's timeout from answering. Use case 1 relies on loads below the capacity of `Recovery VC capacity` in *Architecture*, at which few attempts are refused.
+
+When P ends, the packet next in rank takes its place. Rank ages grow with busy failures, so a packet that keeps retrying rises above newer ones, until rank ages saturate at 15. Among packets at 15 the order falls back to switch router, context and destination, and a packet low in that order can be passed over by others for as long as they keep arriving.
 
 Reroute cache
 -------------
 
-``lnc_route_cache`` holds 16 entries of destination and mesh port. COMPLETE fills it at every router it passes, the switch router included. A fill for a destination already present updates that entry. Otherwise it takes the lowest free entry, and with none free it replaces entries in round-robin order, which with the free entries filled in order is the oldest fill. Every ``faults.changed`` pulse flushes it. An entry only moves its port to the front of its group and never makes a dead port a candidate.
+``lnc_route_cache`` holds 16 entries of destination and either a mesh port (a route entry) or a cut-off mark (a cut-off entry). COMPLETE fills a route entry at every router it passes, the switch router included, and KILL(unreachable) fills a cut-off entry at every router it passes. A fill for a destination already present updates that entry. Otherwise it takes the lowest free entry, and with none free it replaces entries in round-robin order, which with the free entries filled in order is the oldest fill. Every ``faults.changed`` pulse flushes the route entries. Cut-off entries stay until reset, because a destination that is cut off stays so until the next mesh reset. A route entry only moves its port to the front of its group and never makes a dead port a candidate. A cut-off entry gives the cut-off verdict (see `Verdicts`_).
 
 Link death
 ----------
@@ -275,6 +325,8 @@ Deadlock edges
 The unit keeps the edges of *Architecture*, "Deadlock freedom", and its checkers assert them.
 
 * A probe never waits. A search either takes a VC or refuses, and a waiting probe arrival is taken within 64 cycles (``a_probe_taken``).
+* DECERR is given only on a verdict. A KILL(unreachable) is sent only for a destination that the fault map or a cut-off entry shows cut off, and every DECERR outcome of a switch record comes from such a destination, from KILL(unreachable), or from a search step that met no busy refusal in its attempt (``a_verdict``).
+* A claim is replaced only by a packet of higher rank, and a packet of lower rank never takes the last free VC of a claimed port and class while the claimant holds none there (``a_claim_order``, ``a_claim_hold``). The claim timeout exceeds the longest interval between two steps of one packet at one port as given in `Backoff and claim timeout`_, and no backoff exceeds 4 BACKOFF_LIMIT (``a_claim_outlasts``, ``a_backoff_cap``). The first is checked on the register values, not on the packets, because a claimant's steps happen at other routers.
 * Only normal VCs are bound to recovery VCs at a switch router, and only of their own class (``a_bind_target``). Recovery VCs are bound only to recovery VCs of their class, and hold, rewind, sink and release touch normal VCs only (``a_bind_recovery``, ``a_normal_only``).
 * Every recovery output VC has at most one owner (``a_one_owner``, ``a_owner_holds``, ``a_taken_once``).
 * A class 1 head never waits for a class 0 switch context, and each normal VC has its own context, so a head waits only for the circuit of the packet ahead of it in its own VC.
@@ -342,6 +394,20 @@ probe_identity           two packets of one switch router share a port, a loop o
                          refused as dead, the next launch of the same packet is busy
 probe_k_carried          hops follow the K of the probe at a tile of another K, a launch takes
                          the K of the switch router, a retry after a change of K takes the new K
+probe_verdict_launch     a launch for a cut-off neighbor ends with DECERR and no probe, also with
+                         its ports busy, and a neighbor with one live link is searched
+probe_verdict_kill       a probe for a cut-off neighbor is answered with KILL(unreachable), the
+                         switch router gives DECERR on it after a busy refusal, and the cut-off
+                         entry answers the next launches at once, also after a flush
+probe_verdict_bound      KILL(unreachable) after ACK(0) bound the VC: rewind, hold dropped, notice
+probe_dead_end           a busy port to a dead-end neighbor is refused as dead, with no busy
+                         flag and no claim, and a dead end at the destination is not one
+probe_claim_kept         a claim survives the claimant's grant and NACK, holds back the last VC
+                         from a younger packet only while the claimant holds none, is replaced
+                         by an older one, cleared by COMPLETE
+probe_backoff_cap        busy failures in a row: backoffs within 4 BACKOFF_LIMIT, claims renewed
+                         by every retry with a growing rank age, none lapses
+probe_wait_limit         the fifth wait in a row for the router's own circuits backs off
 model_pipe_no_bypass     two circuits race for one output VC in back-to-back steps
 model_pipe_stall_only    the same behind ACK(1), as in ``dv/tests/cases``
 =======================  ========================================================================
@@ -363,6 +429,8 @@ COMPLETE to free    COMPLETE to the context taking its next head
 Limitations
 -----------
 
-* From its second busy failure on, a claimant's retries come more than C cycles apart, so its claims can lapse between them. Rules 13 and 14 cannot both hold for one packet at that point, because the backoff must exceed C and C must exceed the backoff. The packet still retries with a growing backoff.
+* An unreachable destination that is not cut off, a group of live tiles with no live path to the switch router, gets DECERR only on the search verdict. Under load busy refusals keep its attempts from that verdict, and the initiator's timeout can answer SLVERR first. Only the packet of highest rank has the bound of `Progress of the oldest packet`_.
+* The cut-off verdict needs the destination's links in the fault map of a router next to it. A neighbor whose link to the destination died before the destination's other links learns of those deaths from no one, so that router leaves the decision to the search.
 * Only one packet per normal VC can be in circuit mode, because ``rewind`` returns the VC to its oldest held flit. The next switching head of a VC waits for the COMPLETE of the packet ahead of it, which returns after the round trip of that packet's probe and COMPLETE.
-* A waiting context gets a freed recovery VC ahead of a younger packet only through the claim its refused launch set, which lapses after C cycles.
+* A claim lapses once its claimant no longer reaches the port, for example when its later attempts take another way, and after a DECERR or a cut it holds back one VC for up to C cycles. With one recovery VC per class such a claim closes the port to packets of lower rank for that time.
+* The cut-off verdict comes at once only where a router knows it: next to the destination, or through a cut-off entry that an earlier KILL(unreachable) left. The first request from a switch router further away gets the verdict only when its probe reaches a router next to the destination, and busy refusals on the way can make it retry first.

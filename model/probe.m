@@ -15,6 +15,11 @@ const
   TAIL_FREES_HOP: false;
   SHARED_TTL: false;
   CLAIMS: true;
+  VERDICT: true;
+  CHECK_NEAR: true;
+  CLAIMS_KEPT: true;
+  RETRY_RULE: 1;
+  YOUNG_FREE: 4;
 
   NP: 2;
   LOC: 4;
@@ -39,7 +44,7 @@ type
   att_t: 0..MAX_ATTEMPTS;
 
   kind_t: enum { PROBE, DATA, ABORT, ACK, NACK, COMPLETE, KILL };
-  cause_t: enum { STUCK, TTL_OUT, LINK_DEAD };
+  cause_t: enum { STUCK, TTL_OUT, LINK_DEAD, UNREACH };
   phase_t: enum { IDLE, SEARCH, BACKOFF, DONE };
   delivery_t: enum { NOTHING, WHOLE, POISONED };
   notice_t: enum { NO_NOTICE, DECERR, SLVERR };
@@ -118,6 +123,7 @@ type
     notice: notice_t;
     ncompl: 0..2;
     hit: boolean;
+    near: boolean;
   end;
 
 var
@@ -264,6 +270,52 @@ begin
   return seen[d];
 end;
 
+-- fault-map verdicts: a cut-off destination and a dead-end neighbor
+
+function cut_off(d: node_t): boolean;
+begin
+  if rdead[d] then
+    return true;
+  end;
+  for p: port_t do
+    if has_nbr(d, p) then
+      if !dead[d][p] then
+        return false;
+      end;
+    end;
+  end;
+  return true;
+end;
+
+function next_to(n: node_t; d: node_t): boolean;
+begin
+  for p: port_t do
+    if has_nbr(n, p) then
+      if nbr(n, p) = d then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function dead_end(n: node_t; p: port_t; d: node_t): boolean;
+var m: node_t;
+begin
+  m := nbr(n, p);
+  if m = d then
+    return false;
+  end;
+  for q: port_t do
+    if q != opp(p) & has_nbr(m, q) then
+      if !dead[m][q] then
+        return false;
+      end;
+    end;
+  end;
+  return true;
+end;
+
 -- link queues
 
 function data_in_flight(n: node_t; p: port_t): boolean;
@@ -404,6 +456,19 @@ begin
   end;
 end;
 
+-- COMPLETE clears every claim of its packet at the router it passes
+procedure clear_claims(n: node_t; x: pkt_t);
+begin
+  if lclaim[n] = x then
+    lclaim[n] := NP;
+  end;
+  for p: port_t do
+    if claim[n][p] = x then
+      claim[n][p] := NP;
+    end;
+  end;
+end;
+
 -- search step at one router: take the next free candidate
 const
   TAKEN: 0;
@@ -425,7 +490,7 @@ begin
       prod := productive(n, pk[x].dst, p);
       if res = NO_CAND & has_nbr(n, p) & !r.tried[p] & (excl = NO_PORT | p != excl)
          & (phase = 0) = prod then
-        if dead[n][p] then
+        if dead[n][p] | (VERDICT & dead_end(n, p, pk[x].dst)) then
           r.tried[p] := true;
         elsif !prod & r.bud = 0 then
           -- budget refusal, the port stays untried
@@ -451,7 +516,9 @@ begin
           ovc[n][p].cpl := false;
           ovc[n][p].sent := false;
           ovc[n][p].tsent := false;
-          claim[n][p] := NP;
+          if !CLAIMS_KEPT then
+            claim[n][p] := NP;
+          end;
           r.outp := p;
           r.ttl := r.ttl - 1;
           undefine m;
@@ -511,6 +578,19 @@ begin
   end;
 end;
 
+-- the switch router next to a cut-off destination launches no probe
+procedure switch_launch(x: pkt_t);
+begin
+  if next_to(pk[x].src, pk[x].dst) & cut_off(pk[x].dst) then
+    pk[x].near := true;
+    if VERDICT then
+      give_notice(x, DECERR);
+      return;
+    end;
+  end;
+  switch_search(x);
+end;
+
 procedure switch_killed(x: pkt_t; c: cause_t; cut: boolean; ttl: ttl_t; busy: boolean);
 begin
   srec[x].outp := NONE;
@@ -521,7 +601,9 @@ begin
   else
     srec[x].busy := srec[x].busy | busy;
     srec[x].ttl := ttl;
-    if SHARED_TTL then
+    if c = UNREACH then
+      give_notice(x, DECERR);
+    elsif SHARED_TTL then
       if c = TTL_OUT then
         give_notice(x, (srec[x].busy ? SLVERR : DECERR));
       else
@@ -645,7 +727,11 @@ begin
     backtrack(n, ip, NO_CAND);
   else
     lown[n] := x;
-    lclaim[n] := NP;
+    if CLAIMS_KEPT then
+      clear_claims(n, x);
+    else
+      lclaim[n] := NP;
+    end;
     rec[n][ip].outp := LOC;
     rec[n][ip].cpl := true;
     drop_search_state(rec[n][ip]);
@@ -688,8 +774,13 @@ begin
   assert u <= TTL_INIT "uncommitted count out of range";
   rec[n][ip].u := u;
 
+  if next_to(n, pk[m.pkt].dst) & cut_off(pk[m.pkt].dst) then
+    pk[m.pkt].near := true;
+  end;
   if n = pk[m.pkt].dst then
     dest_accept(n, ip);
+  elsif VERDICT & next_to(n, pk[m.pkt].dst) & cut_off(pk[m.pkt].dst) then
+    kill_from(n, ip, UNREACH);
   else
     router_search(n, ip);
   end;
@@ -787,6 +878,9 @@ begin
   ovc[n][p].com := true;
   ovc[n][p].cpl := true;
   s := ovc[n][p].src;
+  if CLAIMS_KEPT then
+    clear_claims(n, x);
+  end;
   try_release(n, p);
   if s = FROM_SWITCH then
     pk[x].cpl := true;
@@ -1042,6 +1136,31 @@ end;
 -- The backoff doubles after every busy failure, so after FAIR_AFTER retries
 -- it outlasts every circuit and claim still in the network and the older
 -- packet goes first.
+function claimed_held(x: pkt_t; y: pkt_t): boolean;
+begin
+  for n: node_t do
+    if lclaim[n] = x & !isundefined(lown[n]) then
+      if lown[n] = y then
+        return true;
+      end;
+    end;
+    for p: port_t do
+      if claim[n][p] = x & !isundefined(ovc[n][p].own) then
+        if ovc[n][p].own = y then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- Retry rule 1 stands for capped backoffs and kept claims. The older packet's
+-- retry H cycles after its claims finds every port it claimed free of the
+-- younger packet. The younger packet retries at any step for its first
+-- YOUNG_FREE attempts, so it can meet the older one's claims, and then waits
+-- until the older one is done and its circuits and claims are gone.
+-- Retry rule 0 is the replaced rule, a backoff that outlasts everything.
 function g_retry(x: pkt_t): boolean;
 var y: pkt_t;
 begin
@@ -1052,6 +1171,15 @@ begin
     return true;
   end;
   y := 1 - x;
+  if RETRY_RULE = 1 then
+    if x < y then
+      return absent(x, false) & (!pk[y].used | !claimed_held(x, y));
+    elsif pk[x].att < YOUNG_FREE then
+      return true;
+    else
+      return absent(x, false) & pk[y].ph = DONE & absent(y, true);
+    end;
+  end;
   return absent(x, false) & absent(y, y < x) & (pk[y].ph = DONE | (pk[y].ph = BACKOFF & x < y));
 end;
 
@@ -1126,7 +1254,7 @@ ruleset x: pkt_t do
     srec[x].hold := false;
     srec[x].att := 0;
     srec[x].outp := NONE;
-    switch_search(x);
+    switch_launch(x);
   end;
 
   rule "switch router retries in hold mode"
@@ -1134,6 +1262,7 @@ ruleset x: pkt_t do
   ==>
   begin
     assert pk[x].att < MAX_ATTEMPTS "retry bound exceeded";
+    assert !CHECK_NEAR | !pk[x].near "retried after reaching a neighbor of its cut-off destination";
     pk[x].att := pk[x].att + 1;
     pk[x].ph := SEARCH;
     undefine srec[x];
@@ -1153,7 +1282,7 @@ ruleset x: pkt_t do
     srec[x].hold := true;
     srec[x].att := pk[x].att;
     srec[x].outp := NONE;
-    switch_search(x);
+    switch_launch(x);
   end;
 
   rule "switch router releases flit"
@@ -1302,6 +1431,7 @@ begin
   pk[x].notice := NO_NOTICE;
   pk[x].ncompl := 0;
   pk[x].hit := false;
+  pk[x].near := false;
 end;
 
 startstate "switch routers hold both packets"
@@ -1346,6 +1476,23 @@ begin
     pk[1].used := false;
     pk[1].ph := DONE;
     dyn_left := 1;
+  case 6:
+    -- corner cut off, both switch routers away from it
+    kill_link(5, 0);
+    kill_link(7, 1);
+    kill_link(2, 0);
+    kill_link(0, 1);
+    set_packet(0, 2, 8, 1);
+    set_packet(1, 0, 8, 1);
+    dyn_left := 0;
+  case 7:
+    -- two live tiles that nothing reaches
+    kill_link(6, 1);
+    kill_link(4, 0);
+    kill_link(5, 0);
+    set_packet(0, 5, 8, 1);
+    set_packet(1, 4, 7, 1);
+    dyn_left := 0;
   case 3:
     -- corner cut off, both packets unreachable
     kill_link(5, 0);

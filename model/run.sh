@@ -6,6 +6,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 work=${MODEL_BUILD_DIR:-${BUILD:-$root/build}/model}
 limit=${MODEL_TIME_LIMIT:-300}
 probe_k=${MODEL_PROBE_K:-"0 1 2 3 4"}
+only=${MODEL_ONLY:-}
 
 # Check the tools
 for tool in rumur gcc timeout; do
@@ -42,6 +43,9 @@ configure() {
 # Record one configuration; expect is "pass" or the failure the run must report
 add() {
   local name=$1
+  if [ -n "$only" ] && ! [[ $name =~ $only ]]; then
+    return
+  fi
   names+=("$name")
   source[$name]=$2
   expect[$name]=$3
@@ -100,25 +104,36 @@ check() {
 }
 
 # Probe protocol, every scenario at every K
-for scenario in 1 2 3 4 5; do
+# Scenario 7 is cut down: its younger packet gets no extra early retries and
+# its attempts a TTL of 8
+cut_down() {
+  [ "$1" = 7 ] && echo YOUNG_FREE=2 TTL_INIT=8
+}
+
+for scenario in 1 2 3 4 5 6 7; do
   for k in $probe_k; do
-    add "probe_s${scenario}_k$k" probe.m pass SCENARIO=$scenario K=$k K_SECOND=$k
+    # shellcheck disable=SC2046
+    add "probe_s${scenario}_k$k" probe.m pass SCENARIO=$scenario K=$k K_SECOND=$k $(cut_down $scenario)
   done
 done
 
 # Two packets whose switch routers applied different K
-for scenario in 1 2 3 4; do
-  add "probe_s${scenario}_k0_k4" probe.m pass SCENARIO=$scenario K=0 K_SECOND=4
-  add "probe_s${scenario}_k4_k1" probe.m pass SCENARIO=$scenario K=4 K_SECOND=1
+for scenario in 1 2 3 4 6 7; do
+  # shellcheck disable=SC2046
+  add "probe_s${scenario}_k0_k4" probe.m pass SCENARIO=$scenario K=0 K_SECOND=4 $(cut_down $scenario)
+  # shellcheck disable=SC2046
+  add "probe_s${scenario}_k4_k1" probe.m pass SCENARIO=$scenario K=4 K_SECOND=1 $(cut_down $scenario)
 done
 
 # Replaced rules must still be caught
 add probe_tail_frees_hop probe.m "COMPLETE finds no circuit record" \
   SCENARIO=1 K=0 TAIL_FREES_HOP=true
 add probe_shared_ttl_unreachable probe.m "SLVERR for a packet that no link death cut" \
-  SCENARIO=3 K=0 SHARED_TTL=true CLAIMS=false
+  SCENARIO=3 K=0 SHARED_TTL=true CLAIMS=false VERDICT=false CHECK_NEAR=false RETRY_RULE=0
+add probe_no_verdict probe.m "retried after reaching a neighbor of its cut-off destination" \
+  SCENARIO=6 K=0 VERDICT=false
 add probe_shared_ttl_reachable probe.m "SLVERR for a packet that no link death cut" \
-  SCENARIO=1 K=0 SHARED_TTL=true CLAIMS=false
+  SCENARIO=1 K=0 SHARED_TTL=true CLAIMS=false RETRY_RULE=0
 
 # Link replay
 add link link.m pass

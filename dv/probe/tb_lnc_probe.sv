@@ -111,10 +111,14 @@ module tb_lnc_probe;
 
   logic [4:0] peek_valid_seen;
   logic [4:0][VC_W-1:0] peek_vc_seen;
+  logic [4:0] notice_valid_seen;
+  logic [4:0][VC_W-1:0] notice_vc_seen;
 
   for (genvar p = 0; p < 5; p++) begin : g_port
     assign peek_valid_seen[p] = pin[p].peek_valid;
     assign peek_vc_seen[p] = pin[p].peek_vc;
+    assign notice_valid_seen[p] = pin[p].notice_valid;
+    assign notice_vc_seen[p] = pin[p].notice_vc;
     assign pin[p].arrive_valid = arrive_valid[p];
     assign pin[p].arrive_vc = arrive_vc[p];
     assign pin[p].arrive_head = arrive_head[p];
@@ -519,6 +523,7 @@ module tb_lnc_probe;
     return h;
   endfunction
 
+  `include "tb_lnc_probe_claim_tests.svh"
   `include "tb_lnc_probe_tests.svh"
 
   initial begin

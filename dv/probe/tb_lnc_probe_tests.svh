@@ -299,6 +299,7 @@ task automatic test_probe_decerr();
   switch_front[PORT_SOUTH][N0] = 1'b1;
   serve_peek(PORT_SOUTH, data_head(at(0, 0), at(3, 1), 1'b0, 6'd24));
   expect_probe(MN, R1_0, h);
+  if (h.age != 4'hF) fail($sformatf("notice circuit with age %0d", h.age));
   send_msg(MN, CIRC_ACK, R1_0, 8'd0);
   send_msg(MN, CIRC_COMPLETE, R1_0);
   expect_bind(PORT_SOUTH, N0, PORT_NORTH, R1_0);
@@ -496,9 +497,10 @@ task automatic test_probe_busy_retry();
   end
   second_retry = cycle;
   $display("  retries at cycles %0d and %0d", first_retry, second_retry);
-  if (second_retry - first_retry < 16 * 20 + lnc_probe_pkg::HOLD_SLACK + 4 * 8) begin
-    fail("second backoff shorter than the hold time and claim timeout");
+  if (second_retry - first_retry > 4 * 8 + 16) begin
+    fail("second backoff above 4 BACKOFF_LIMIT");
   end
+  if (!dut.claim[PORT_NORTH][0].valid) fail("claim lapsed between the retries");
   if (count_launched != 0 || count_notice != 0) fail("no probe and no DECERR while busy");
 
   $display("step: a VC of N frees and the claimant takes it");
@@ -977,6 +979,13 @@ task automatic run_test(string name);
     "model_pipe_no_bypass": test_probe_pipe_race(1'b0);
     "model_pipe_stall_only": test_probe_pipe_race(1'b1);
     "probe_notice_circuit": test_probe_notice_circuit();
+    "probe_verdict_launch": test_probe_verdict_launch();
+    "probe_verdict_kill": test_probe_verdict_kill();
+    "probe_verdict_bound": test_probe_verdict_bound();
+    "probe_dead_end": test_probe_dead_end();
+    "probe_claim_kept": test_probe_claim_kept();
+    "probe_backoff_cap": test_probe_backoff_cap();
+    "probe_wait_limit": test_probe_wait_limit();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

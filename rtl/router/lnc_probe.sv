@@ -109,7 +109,6 @@ module lnc_probe #(
 
   // Backoff and claim timing
   logic [BACKOFF_W-1:0] backoff_seed;
-  logic [BACKOFF_W-1:0] backoff_floor;
 
   // Keep every record index within the record pointer
   if (NREC > (1 << REC_W)) begin : g_record_width
@@ -305,14 +304,17 @@ module lnc_probe #(
   logic [OVC_W-1:0] s2_out;
   logic s2_cached;
   logic [1:0] s2_cached_index;
+  logic s2_cached_cut;
   logic [REC_W-1:0] s1_rec;
   logic [OVC_W-1:0] s1_out;
   coord_t s1_dst;
   logic cache_hit;
   logic [1:0] cache_index;
+  logic cache_cut;
   logic cache_fill;
   coord_t cache_fill_dst;
   logic [1:0] cache_fill_index;
+  logic cache_fill_cut;
 
   // Find the record of the event and its destination
   always_comb begin
@@ -347,9 +349,11 @@ module lnc_probe #(
       .lookup_dst  (s1_dst),
       .lookup_hit  (cache_hit),
       .lookup_index(cache_index),
+      .lookup_cut  (cache_cut),
       .fill_valid  (cache_fill),
       .fill_dst    (cache_fill_dst),
-      .fill_index  (cache_fill_index)
+      .fill_index  (cache_fill_index),
+      .fill_cut    (cache_fill_cut)
   );
 
   always_ff @(posedge clk) begin
@@ -361,6 +365,7 @@ module lnc_probe #(
       s2_out <= '0;
       s2_cached <= 1'b0;
       s2_cached_index <= '0;
+      s2_cached_cut <= 1'b0;
     end else if (!stall) begin
       s2_valid <= s1_valid;
       s2_id <= s1_id;
@@ -369,6 +374,7 @@ module lnc_probe #(
       s2_out <= s1_out;
       s2_cached <= cache_hit;
       s2_cached_index <= cache_index;
+      s2_cached_cut <= cache_cut;
     end
   end
 
@@ -468,41 +474,44 @@ module lnc_probe #(
       .NUM_VC (NUM_VC),
       .NUM_RVC(NUM_RVC)
   ) u_decide (
-      .tile           (tile),
-      .probe_ttl      (cfg.probe_ttl),
-      .detour_limit   (cfg.detour_limit),
-      .k_distance     (cfg.k_distance),
-      .dead           (dead),
-      .own_dead       (own_dead),
-      .kind           (s2_kind),
-      .is_switch      (s2_switch),
-      .rec_index      (s2_rec),
-      .rec_read       (s2_rec_read),
-      .rec_port       (s2_rec_port),
-      .rec_class      (s2_rec_class),
-      .rec_vc         (s2_rec_vc),
-      .rec_got        (s2_got),
-      .rec_tail_out   (s2_tail_out),
-      .arrival        (probe_head_t'(s2_arrival)),
-      .context_head   (s2_context_head),
-      .context_seq    (s2_context_seq),
-      .context_hold   (s2_context_hold),
-      .out_index      (s2_out),
-      .out_port       (s2_out_port),
-      .out_vc         (s2_out_vc),
-      .out_flit_sent  (s2_flit_sent),
-      .ack_d          (s2_ack_d),
-      .term           (s2_term),
-      .cached         (s2_cached),
-      .cached_index   (s2_cached_index),
-      .table_out      (out),
-      .table_port     (out_port),
-      .table_vc       (out_vc),
-      .credit_full    (out_credit_full),
-      .tail_sent      (tail_sent),
-      .claim          (claim),
-      .decision       (decision),
-      .error          (protocol_error)
+      .tile                (tile),
+      .probe_ttl           (cfg.probe_ttl),
+      .detour_limit        (cfg.detour_limit),
+      .k_distance          (cfg.k_distance),
+      .dead                (dead),
+      .own_dead            (own_dead),
+      .neighbor_router_dead(faults.map.neighbor_router_dead),
+      .neighbor_dead       (faults.map.neighbor_dead),
+      .kind                (s2_kind),
+      .is_switch           (s2_switch),
+      .rec_index           (s2_rec),
+      .rec_read            (s2_rec_read),
+      .rec_port            (s2_rec_port),
+      .rec_class           (s2_rec_class),
+      .rec_vc              (s2_rec_vc),
+      .rec_got             (s2_got),
+      .rec_tail_out        (s2_tail_out),
+      .arrival             (probe_head_t'(s2_arrival)),
+      .context_head        (s2_context_head),
+      .context_seq         (s2_context_seq),
+      .context_hold        (s2_context_hold),
+      .out_index           (s2_out),
+      .out_port            (s2_out_port),
+      .out_vc              (s2_out_vc),
+      .out_flit_sent       (s2_flit_sent),
+      .ack_d               (s2_ack_d),
+      .term                (s2_term),
+      .cached              (s2_cached),
+      .cached_index        (s2_cached_index),
+      .cached_cut          (s2_cached_cut),
+      .table_out           (out),
+      .table_port          (out_port),
+      .table_vc            (out_vc),
+      .credit_full         (out_credit_full),
+      .tail_sent           (tail_sent),
+      .claim               (claim),
+      .decision            (decision),
+      .error               (protocol_error)
   );
 
   // Stall while a message queue could not take this step's messages
@@ -626,8 +635,7 @@ module lnc_probe #(
       .claim_data   (decision.claim_data),
       .claim        (claim),
       .claim_timer  (),
-      .backoff_seed (backoff_seed),
-      .backoff_floor(backoff_floor)
+      .backoff_seed (backoff_seed)
   );
 
   // ---------------------------------------------------------------- switch contexts
@@ -685,7 +693,6 @@ module lnc_probe #(
         .tile           (tile),
         .fault_map      (faults.map),
         .backoff_seed   (backoff_seed),
-        .backoff_floor  (backoff_floor),
         .wake           (ovc_freed_q),
         .switch_front   (pin[p].switch_front),
         .peek_valid     (pin[p].peek_valid),
@@ -844,6 +851,7 @@ module lnc_probe #(
       cache_fill <= 1'b0;
       cache_fill_dst <= '0;
       cache_fill_index <= '0;
+      cache_fill_cut <= 1'b0;
     end else begin
       events.launched <= fire && decision.launched;
       events.nack <= fire && decision.nack;
@@ -853,6 +861,7 @@ module lnc_probe #(
       cache_fill <= fire && decision.fill;
       cache_fill_dst <= decision.fill_dst;
       cache_fill_index <= decision.fill_index;
+      cache_fill_cut <= decision.fill_cut;
     end
   end
 

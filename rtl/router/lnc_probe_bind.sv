@@ -23,7 +23,14 @@ bind lnc_probe lnc_probe_chk #(
     .txq_count       (txq_count),
     .record_bind_load(record_bind_load),
     .record_bind_vc  (record_bind_vc),
-    .discard_q       (discard_q)
+    .discard_q       (discard_q),
+    .tile            (tile),
+    .fault_map       (faults.map),
+    .s2_kind         (s2_kind),
+    .s2_term         (s2_term),
+    .s2_cached_cut   (s2_cached_cut),
+    .claim           (claim),
+    .out_credit_full (out_credit_full)
 );
 
 bind lnc_probe_switch lnc_probe_switch_chk #(

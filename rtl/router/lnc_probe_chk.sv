@@ -31,7 +31,14 @@ module lnc_probe_chk #(
     input logic [3:0][$clog2(TXQ_DEPTH+1)-1:0] txq_count,
     input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] record_bind_load,
     input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0][lnc_pkg::VC_W-1:0] record_bind_vc,
-    input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] discard_q
+    input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] discard_q,
+    input lnc_pkg::coord_t tile,
+    input lnc_pkg::fault_map_t fault_map,
+    input lnc_probe_pkg::event_e s2_kind,
+    input lnc_pkg::circ_msg_t s2_term,
+    input logic s2_cached_cut,
+    input lnc_probe_pkg::claim_t [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES-1:0] claim,
+    input logic [NOVC-1:0] out_credit_full
     /* verilator lint_on UNUSEDSIGNAL */
 );
   import lnc_pkg::*;
@@ -188,6 +195,100 @@ module lnc_probe_chk #(
       end
     end
   end
+
+  // Decide from the fault map alone whether a neighbor of this tile is cut off
+  function automatic logic cut_off_here(coord_t here, fault_map_t map, coord_t dst);
+    logic found;
+    found = 1'b0;
+    for (int m = 0; m < 4; m++) begin
+      coord_t next;
+      logic wraps;
+      logic [3:0] links;
+      next  = here;
+      wraps = 1'b0;
+      case (m)
+        0: begin
+          wraps  = here.y == 4'd0;
+          next.y = here.y - 4'd1;
+        end
+        1: begin
+          wraps  = here.x == 4'd15;
+          next.x = here.x + 4'd1;
+        end
+        2: begin
+          wraps  = here.y == 4'd15;
+          next.y = here.y + 4'd1;
+        end
+        default: begin
+          wraps  = here.x == 4'd0;
+          next.x = here.x - 4'd1;
+        end
+      endcase
+      links = map.neighbor_dead[m];
+      links[(m+2)%4] = links[(m+2)%4] || map.own_dead[m];
+      if (!wraps && next == dst && (map.neighbor_router_dead[m] || links == 4'hF)) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  logic step_cut;
+  logic step_kill_unreachable;
+  logic kill_unreachable_sent;
+
+  assign step_cut = cut_off_here(tile, fault_map, decision.rec_data.owner.dst) || s2_cached_cut;
+  assign step_kill_unreachable = s2_kind == EV_TERM && s2_term.op == CIRC_KILL
+      && kill_kind_e'(s2_term.info[1:0]) == KILL_UNREACHABLE;
+  assign kill_unreachable_sent = (decision.up_first && decision.up_first_msg.op == CIRC_KILL
+      && kill_kind_e'(decision.up_first_msg.info[1:0]) == KILL_UNREACHABLE)
+      || (decision.up_second && decision.up_second_msg.op == CIRC_KILL
+      && kill_kind_e'(decision.up_second_msg.info[1:0]) == KILL_UNREACHABLE);
+
+  // DECERR only on a verdict
+  a_verdict_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && kill_unreachable_sent |-> step_kill_unreachable || s2_kind == EV_PROBE && step_cut)
+  else $error("KILL(unreachable) for a destination that is not cut off here");
+
+  a_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && decision.act && decision.act_kind == ACT_DECERR
+        |-> step_cut || step_kill_unreachable
+          || !decision.rec_data.busy && !(s2_kind == EV_TERM && s2_term.cause.busy))
+  else $error("DECERR without a verdict");
+
+  // A grant leaves a claimant of higher rank one free VC
+  logic hold_ok;
+
+  always_comb begin
+    int port;
+    int mclass;
+    int free;
+    logic claimant_holds;
+    claim_t held;
+    hold_ok = 1'b1;
+    port = int'(decision.alloc_index) / int'(NRV);
+    mclass = (int'(decision.alloc_index) % int'(NRV)) / int'(NUM_RVC);
+    held = claim[port][mclass];
+    free = 0;
+    claimant_holds = 1'b0;
+    for (int i = 0; i < int'(NUM_RVC); i++) begin
+      int e;
+      e = port * int'(NRV) + mclass * int'(NUM_RVC) + i;
+      if (!out[e].valid && out_credit_full[e]) free++;
+      if (out[e].valid && out[e].owner == held.owner) claimant_holds = 1'b1;
+    end
+    if (held.valid && held.owner != decision.alloc_data.owner && !claimant_holds && rank_of(
+            held.age, held.owner
+        ) > rank_of(
+            decision.rec_data.age, decision.alloc_data.owner
+        )) begin
+      hold_ok = free >= 2;
+    end
+  end
+
+  a_claim_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && decision.alloc_we |-> hold_ok)
+  else $error("output VC %0d taken from a claimant of higher rank", decision.alloc_index);
 
   // Every step fits the message queues
   a_step_fits :

@@ -13,8 +13,7 @@ module lnc_probe_claim (
     output lnc_probe_pkg::claim_t [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES-1:0] claim,
     output logic [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES-1:0][lnc_probe_pkg::BACKOFF_W-1:0]
         claim_timer,
-    output logic [lnc_probe_pkg::BACKOFF_W-1:0] backoff_seed,
-    output logic [lnc_probe_pkg::BACKOFF_W-1:0] backoff_floor
+    output logic [lnc_probe_pkg::BACKOFF_W-1:0] backoff_seed
 );
   import lnc_pkg::*;
   import lnc_probe_pkg::*;
@@ -22,8 +21,8 @@ module lnc_probe_claim (
   logic [15:0] lfsr;
   logic [BACKOFF_W-1:0] claim_timeout;
 
-  // Hold a claim for the claimant's longest retry interval
-  assign claim_timeout = BACKOFF_W'({probe_ttl, 3'b000}) + BACKOFF_W'({backoff_limit, 2'b00});
+  // Hold a claim past the claimant's longest interval between two steps at the port
+  assign claim_timeout = claim_timeout_of(probe_ttl, backoff_limit);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
@@ -55,12 +54,9 @@ module lnc_probe_claim (
     if (!rst_n) begin
       lfsr <= 16'hACE1;
       backoff_seed <= BACKOFF_W'(1);
-      backoff_floor <= '0;
     end else begin
       lfsr <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
       backoff_seed <= BACKOFF_W'((16'(lfsr[7:0]) * 16'(backoff_limit)) >> 8) + 1'b1;
-      backoff_floor <= BACKOFF_W'({probe_ttl, 4'b0000}) + BACKOFF_W'(HOLD_SLACK)
-          + BACKOFF_W'({backoff_limit, 2'b00});
     end
   end
 

@@ -8,6 +8,8 @@ bind lnc_probe_claim lnc_probe_claim_chk u_probe_claim_chk (
     .fire         (fire),
     .claim_set    (claim_set),
     .claim_clear  (claim_clear),
+    .claim_class  (claim_class),
+    .claim_data   (claim_data),
     .claim        (claim),
     .claim_timer  (claim_timer),
     .backoff_seed (backoff_seed)

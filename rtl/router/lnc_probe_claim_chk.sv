@@ -10,6 +10,8 @@ module lnc_probe_claim_chk (
     input logic fire,
     input logic [lnc_pkg::NUM_PORTS-1:0] claim_set,
     input logic [lnc_pkg::NUM_PORTS-1:0] claim_clear,
+    input logic claim_class,
+    input lnc_probe_pkg::claim_t claim_data,
     input lnc_probe_pkg::claim_t [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES-1:0] claim,
     input logic [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES-1:0][lnc_probe_pkg::BACKOFF_W-1:0]
         claim_timer,
@@ -27,11 +29,33 @@ module lnc_probe_claim_chk (
     for (genvar c = 0; c < lnc_pkg::NUM_CLASSES; c++) begin : g_class
       a_claim_timeout :
       assert property (@(posedge clk) disable iff (!rst_n)
-          claim[p][c].valid |-> claim_timer[p][c] <= BACKOFF_W'({probe_ttl, 3'b000})
-            + BACKOFF_W'({backoff_limit, 2'b00}))
+          claim[p][c].valid |-> claim_timer[p][c] <= claim_timeout_of(
+          probe_ttl, backoff_limit
+      ))
       else $error("claim timer of port %0d class %0d past the timeout", p, c);
+
+      // Only a packet of higher rank replaces a claim
+      a_claim_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fire && claim_set[p] && !claim_clear[p] && claim_class == 1'(c) && claim[p][c].valid
+            && claim_data.owner != claim[p][c].owner
+            |-> rank_of(
+          claim_data.age, claim_data.owner
+      ) > rank_of(
+          claim[p][c].age, claim[p][c].owner
+      ))
+      else $error("claim of port %0d class %0d replaced by a lower rank", p, c);
     end
   end
+
+  // Outlast the longest interval between two steps of one packet at one port
+  a_claim_outlasts :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_timeout_of(
+      probe_ttl, backoff_limit
+  ) > port_interval_of(
+      probe_ttl, backoff_limit
+  ))
+  else $error("claim timeout within the port interval");
 
   // Keep the first backoff within 1 to BACKOFF_LIMIT
   // The seed is registered from the previous cycle's limit, so a register write

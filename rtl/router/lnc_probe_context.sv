@@ -8,7 +8,6 @@ module lnc_probe_context #(
     input lnc_pkg::coord_t tile,
     input logic [lnc_pkg::NUM_MESH_PORTS-1:0] dead,
     input logic [lnc_probe_pkg::BACKOFF_W-1:0] backoff_seed,
-    input logic [lnc_probe_pkg::BACKOFF_W-1:0] backoff_floor,
     input logic wake,
 
     // Head of the context's VC
@@ -53,6 +52,7 @@ module lnc_probe_context #(
 
   localparam int unsigned COOL_W = $clog2(COOLDOWN_CYCLES + 1);
   localparam int unsigned FAILS_W = 3;
+  localparam int unsigned WAITS_W = $clog2(WAIT_LIMIT + 1);
 
   context_state_e state;
   logic bound;
@@ -60,6 +60,7 @@ module lnc_probe_context #(
   logic holding;
   logic [BACKOFF_W-1:0] backoff;
   logic [FAILS_W-1:0] busy_fails;
+  logic [WAITS_W-1:0] waits;
   logic [COOL_W-1:0] cool;
   logic ending;
   logic notice_dead;
@@ -69,6 +70,9 @@ module lnc_probe_context #(
   logic [FAILS_W-1:0] fails_next;
   logic [BACKOFF_W-1:0] backoff_next;
   logic [2:0] shift;
+  logic wait_over;
+  logic busy_failure;
+  logic notice_start;
 
   // Find the notice port, which only class 0 uses
   // A notice circuit keeps the dead XY port, so the notice is never allocated
@@ -77,7 +81,7 @@ module lnc_probe_context #(
   assign notice_dead = notice_port != PORT_LOCAL && dead[mesh_index(notice_port)];
 
   // Build the notice that travels by a circuit
-  // It keeps the failed head's age, so that its claims rank as the packet's.
+  // It takes the top age, so that its claims outrank every other class 1 circuit.
   always_comb begin
     notice_head = '0;
     notice_head.resp = RESP_DECERR;
@@ -85,7 +89,7 @@ module lnc_probe_context #(
     notice_head.ret = context_head.ret;
     notice_head.ptype = PKT_NOTICE;
     notice_head.qos = context_head.qos;
-    notice_head.age = context_head.age;
+    notice_head.age = '1;
     notice_head.mclass = 1'b1;
     notice_head.src = context_head.dst;
     notice_head.dst = context_head.src;
@@ -97,12 +101,20 @@ module lnc_probe_context #(
       bind_port
   )];
 
-  // Double the backoff after every busy failure
-  assign fails_next = busy_fails + FAILS_W'(action == ACT_RETRY_BUSY && busy_fails != '1);
-  assign shift = (fails_next > FAILS_W'(BACKOFF_SHIFT_MAX)) ? 3'(BACKOFF_SHIFT_MAX)
-                                                            : 3'(fails_next - 1'b1);
-  assign backoff_next = (fails_next <= FAILS_W'(1)) ? backoff_seed
-                                                    : backoff_floor + (backoff_seed << shift);
+  // Count a fifth wait in a row as a busy failure
+  assign wait_over = action == ACT_WAIT && waits == WAITS_W'(WAIT_LIMIT);
+  assign busy_failure = action == ACT_RETRY_BUSY || wait_over;
+
+  // Double the backoff after every busy failure, up to four times the seed
+  assign fails_next = busy_fails + FAILS_W'(busy_failure && busy_fails != '1);
+  assign shift = (fails_next > FAILS_W'(BACKOFF_SHIFT_MAX + 1)) ? 3'(BACKOFF_SHIFT_MAX)
+                                                                : 3'(fails_next - 1'b1);
+  assign backoff_next = busy_failure ? backoff_seed << shift : backoff_seed;
+
+  // Start a notice circuit when the notice port is dead here
+  // A notice whose port dies while it waits for its grant is withdrawn the same way.
+  assign notice_start = !MCLASS && !notice_circuit && notice_dead
+      && (state == CTX_DECERR || (state == CTX_NOTICE && !notice_sent));
 
   assign peek_want = state == CTX_IDLE && front;
   assign launch_request = state == CTX_LAUNCH;
@@ -131,11 +143,17 @@ module lnc_probe_context #(
       notice_circuit <= 1'b0;
       backoff <= '0;
       busy_fails <= '0;
+      waits <= '0;
       cool <= '0;
     end else begin
       if (bind_request) begin
         bind_due <= 1'b0;
         bound <= 1'b1;
+      end
+
+      // Raise the rank age of a packet at every busy failure
+      if (action_valid && busy_failure && context_head.age != '1) begin
+        context_head.age <= context_head.age + 1'b1;
       end
 
       case (state)
@@ -158,6 +176,7 @@ module lnc_probe_context #(
             context_seq <= context_seq + 1'b1;
             context_hold <= 1'b0;
             busy_fails <= '0;
+            waits <= '0;
             bound <= 1'b0;
             notice_circuit <= 1'b0;
             state <= peek_poison ? CTX_SINK : CTX_LAUNCH;
@@ -166,6 +185,7 @@ module lnc_probe_context #(
 
         CTX_LAUNCH, CTX_SEARCH: begin
           if (action_valid) begin
+            waits <= '0;
             case (action)
               ACT_SENT: state <= CTX_SEARCH;
               // A notice circuit binds at COMPLETE, so its notice is never held
@@ -196,8 +216,15 @@ module lnc_probe_context #(
               end
               // Wait for this router's own circuits without counting a failure
               ACT_WAIT: begin
-                backoff <= BACKOFF_W'(WAIT_CYCLES);
-                state   <= CTX_WAIT;
+                if (wait_over) begin
+                  busy_fails <= fails_next;
+                  backoff <= backoff_next;
+                  state <= CTX_BACKOFF;
+                end else begin
+                  waits   <= waits + 1'b1;
+                  backoff <= BACKOFF_W'(WAIT_CYCLES);
+                  state   <= CTX_WAIT;
+                end
               end
               ACT_DECERR: begin
                 bound <= 1'b0;
@@ -239,33 +266,15 @@ module lnc_probe_context #(
         CTX_DECERR: begin
           if (MCLASS || notice_circuit) begin
             state <= CTX_SINK;
-          end else if (notice_dead) begin
-            context_head <= notice_head;
-            context_seq <= context_seq + 1'b1;
-            context_hold <= 1'b0;
-            busy_fails <= '0;
-            notice_circuit <= 1'b1;
-            state <= CTX_LAUNCH;
-          end else begin
+          end else if (!notice_dead) begin
             state <= CTX_NOTICE;
           end
         end
 
-        // Switch a waiting notice to a circuit when its port dies
         CTX_NOTICE: begin
-          if (notice_sent) begin
+          if (notice_sent || circuit_dead) begin
             state <= CTX_COOL;
             cool  <= COOL_W'(COOLDOWN_CYCLES);
-          end else if (circuit_dead) begin
-            state <= CTX_COOL;
-            cool  <= COOL_W'(COOLDOWN_CYCLES);
-          end else if (!notice_circuit && notice_dead) begin
-            context_head <= notice_head;
-            context_seq <= context_seq + 1'b1;
-            context_hold <= 1'b0;
-            busy_fails <= '0;
-            notice_circuit <= 1'b1;
-            state <= CTX_LAUNCH;
           end
         end
 
@@ -284,6 +293,17 @@ module lnc_probe_context #(
           end
         end
       endcase
+
+      // Send the notice by a circuit of its own, as a class 1 packet of this router
+      if (notice_start) begin
+        context_head <= notice_head;
+        context_seq <= context_seq + 1'b1;
+        context_hold <= 1'b0;
+        busy_fails <= '0;
+        waits <= '0;
+        notice_circuit <= 1'b1;
+        state <= CTX_LAUNCH;
+      end
     end
   end
 

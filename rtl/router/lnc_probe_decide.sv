@@ -12,6 +12,8 @@ module lnc_probe_decide #(
     input logic [lnc_pkg::K_W-1:0] k_distance,
     input logic [3:0] dead,
     input logic [3:0] own_dead,
+    input logic [3:0] neighbor_router_dead,
+    input logic [3:0][3:0] neighbor_dead,
 
     // Event and the entries it names
     input lnc_probe_pkg::event_e kind,
@@ -38,6 +40,7 @@ module lnc_probe_decide #(
     input lnc_pkg::circ_msg_t term,
     input logic cached,
     input logic [1:0] cached_index,
+    input logic cached_cut,
 
     // Output VC tables
     input lnc_probe_pkg::ovc_t [NOVC-1:0] table_out,
@@ -75,6 +78,7 @@ module lnc_probe_decide #(
   logic [3:0] claim_valid;
   logic [3:0] claim_ours;
   logic [3:0] claim_older;
+  logic [3:0] claim_open;
   logic taken;
   logic out_of_ttl;
   logic [1:0] take_index;
@@ -84,7 +88,13 @@ module lnc_probe_decide #(
   logic refused_busy;
   cause_t search_causes;
   logic [3:0] claim_set;
-  logic [3:0] claim_clear;
+  logic [4:0] claims_of_packet;
+
+  // Verdicts from the fault map
+  logic [3:0] next_is_dst;
+  logic [3:0] far_cut;
+  logic [3:0] dead_end;
+  logic cut_off;
 
   // Launch refused only by this router's own circuits
   logic [3:0] port_local_busy;
@@ -94,6 +104,8 @@ module lnc_probe_decide #(
   logic [NUM_RVC-1:0] local_ready;
   logic [NUM_RVC-1:0] local_foreign;
   logic local_grantable;
+  logic local_claim_ours;
+  logic local_claim_older;
 
   // Pad the output VC tables to every index of OVC_W, so no read passes their end
   localparam int unsigned NOVC_PAD = 1 << OVC_W;
@@ -138,40 +150,73 @@ module lnc_probe_decide #(
   lnc_probe_view #(
       .NUM_RVC(NUM_RVC)
   ) u_view (
-      .probe_ttl      (probe_ttl),
-      .detour_limit   (detour_limit),
-      .tile           (tile),
-      .k_distance     (k_distance),
-      .dead           (dead),
-      .kind           (kind),
-      .rec_index      (rec_index),
-      .rec_read       (rec_read),
-      .rec_class      (rec_class),
-      .arrival        (arrival),
-      .context_head   (context_head),
-      .context_seq    (context_seq),
-      .context_hold   (context_hold),
-      .term           (term),
-      .out_committed  (out_read.com),
-      .table_out      (table_out),
-      .credit_full    (credit_full),
-      .claim          (claim),
-      .view           (view),
-      .ack_first      (ack_first),
-      .vc_ready       (vc_ready),
-      .vc_held        (vc_held),
-      .vc_same_launch (vc_same_launch),
-      .vc_same_packet (vc_same_packet),
-      .claim_valid    (claim_valid),
-      .claim_ours     (claim_ours),
-      .claim_older    (claim_older),
-      .port_local_busy(port_local_busy),
-      .local_ready    (local_ready),
-      .local_foreign  (local_foreign),
-      .local_grantable(local_grantable)
+      .probe_ttl        (probe_ttl),
+      .detour_limit     (detour_limit),
+      .tile             (tile),
+      .k_distance       (k_distance),
+      .dead             (dead),
+      .kind             (kind),
+      .rec_index        (rec_index),
+      .rec_read         (rec_read),
+      .rec_class        (rec_class),
+      .arrival          (arrival),
+      .context_head     (context_head),
+      .context_seq      (context_seq),
+      .context_hold     (context_hold),
+      .term             (term),
+      .out_committed    (out_read.com),
+      .table_out        (table_out),
+      .credit_full      (credit_full),
+      .claim            (claim),
+      .view             (view),
+      .ack_first        (ack_first),
+      .vc_ready         (vc_ready),
+      .vc_held          (vc_held),
+      .vc_same_launch   (vc_same_launch),
+      .vc_same_packet   (vc_same_packet),
+      .claim_valid      (claim_valid),
+      .claim_ours       (claim_ours),
+      .claim_older      (claim_older),
+      .claim_open       (claim_open),
+      .port_local_busy  (port_local_busy),
+      .local_ready      (local_ready),
+      .local_foreign    (local_foreign),
+      .local_grantable  (local_grantable),
+      .local_claim_ours (local_claim_ours),
+      .local_claim_older(local_claim_older)
   );
 
   assign at_destination = view.owner.dst == tile;
+
+  // Find a cut-off destination and dead-end neighbors in the fault map
+  // A port whose coordinate would wrap names no neighbor, and every link of a
+  // neighbor that its fault-state messages report dead stays dead until reset.
+  for (genvar m = 0; m < 4; m++) begin : g_neighbor
+    localparam port_e PORT = port_e'(m + 1);
+    localparam int unsigned BACK = (m + 2) % 4;
+    logic in_range;
+    logic [3:0] links_dead;
+
+    if (m == 0) begin : g_north
+      assign in_range = tile.y != '0;
+    end else if (m == 1) begin : g_east
+      assign in_range = tile.x != '1;
+    end else if (m == 2) begin : g_south
+      assign in_range = tile.y != '1;
+    end else begin : g_west
+      assign in_range = tile.x != '0;
+    end
+
+    assign links_dead = neighbor_dead[m] | (4'(own_dead[m]) << BACK);
+    assign next_is_dst[m] = in_range && neighbor(tile, PORT) == view.owner.dst;
+    assign far_cut[m] = next_is_dst[m] && (neighbor_router_dead[m] || links_dead == '1);
+    assign dead_end[m] = !next_is_dst[m] && (neighbor_dead[m] | (4'(1) << BACK)) == '1;
+  end
+
+  assign cut_off = far_cut != '0 || cached_cut;
+
+  // Claims of the step's packet at this router, which its COMPLETE clears
+  assign claims_of_packet = {claim_ours, local_claim_ours};
 
   assign launch_wait = kind == EV_LAUNCH && refused_busy && port_local_busy == '1 && dead != '1;
 
@@ -188,6 +233,7 @@ module lnc_probe_decide #(
       .cached_valid   (cached),
       .cached_index   (cached_index),
       .dead           (dead),
+      .dead_end       (dead_end),
       .vc_ready       (vc_ready),
       .vc_held        (vc_held),
       .vc_same_launch (vc_same_launch),
@@ -195,6 +241,7 @@ module lnc_probe_decide #(
       .claim_valid    (claim_valid),
       .claim_ours     (claim_ours),
       .claim_older    (claim_older),
+      .claim_open     (claim_open),
       .taken          (taken),
       .out_of_ttl     (out_of_ttl),
       .take_index     (take_index),
@@ -203,8 +250,7 @@ module lnc_probe_decide #(
       .tried_next     (tried_next),
       .refused_busy   (refused_busy),
       .causes         (search_causes),
-      .claim_set      (claim_set),
-      .claim_clear    (claim_clear)
+      .claim_set      (claim_set)
   );
 
   // Decide and write
@@ -268,7 +314,7 @@ module lnc_probe_decide #(
             decision.alloc_data.src = rec_index;
             decision.alloc_data.com = 1'b1;
             decision.alloc_data.cpl = 1'b1;
-            decision.claim_clear[PORT_LOCAL] = 1'b1;
+            decision.claim_clear = claims_of_packet;
             r.out_valid = 1'b1;
             r.out = decision.alloc_index;
             r.committed = 1'b1;
@@ -284,15 +330,35 @@ module lnc_probe_decide #(
             r.busy = 1'b1;
             r.causes.busy = 1'b1;
             decision.claim_set[PORT_LOCAL] = (local_foreign != '0)
-                && !(claim[PORT_LOCAL][rec_class].valid && !local_grantable);
+                && !(claim[PORT_LOCAL][rec_class].valid && !local_claim_ours && local_claim_older);
             back = 1'b1;
           end
+        end else if (cut_off) begin
+          // Answer with the cut-off verdict behind any ACK of this step
+          up = message(CIRC_KILL, rec_vc);
+          up.cause = r.causes;
+          up.cause.busy = r.busy;
+          up.info = CIRC_INFO_W'(KILL_UNREACHABLE);
+          up_valid = 1'b1;
+          r.killed = 1'b1;
+          r.out_valid = 1'b0;
+          decision.kill = 1'b1;
         end else begin
           search_step = 1'b1;
         end
       end
 
-      EV_LAUNCH: search_step = 1'b1;
+      // Give the cut-off verdict without a probe
+      EV_LAUNCH: begin
+        if (cut_off) begin
+          decision.rec_we = 1'b1;
+          decision.act = 1'b1;
+          decision.act_kind = ACT_DECERR;
+          r.valid = 1'b0;
+        end else begin
+          search_step = 1'b1;
+        end
+      end
 
       // Pass an ACK back or commit the output hop
       EV_ACK: begin
@@ -340,6 +406,7 @@ module lnc_probe_decide #(
               decision.mod_data = out_read;
               decision.mod_data.com = 1'b1;
               decision.mod_data.cpl = 1'b1;
+              decision.claim_clear = claims_of_packet;
               decision.fill = out_port != 3'(PORT_LOCAL);
               decision.fill_dst = out_read.owner.dst;
               decision.fill_index = 2'(out_port - 3'd1);
@@ -384,11 +451,20 @@ module lnc_probe_decide #(
               decision.mod_data.abort_due = 1'b1;
               r.out_valid = 1'b0;
               busy_total = rec_read.busy || term.cause.busy;
+
+              // Keep a cut-off verdict for later launches and probes here
+              if (kill_kind_e'(term.info[1:0]) == KILL_UNREACHABLE) begin
+                decision.fill = 1'b1;
+                decision.fill_cut = 1'b1;
+                decision.fill_dst = out_read.owner.dst;
+              end
               if (is_switch) begin
                 decision.act = 1'b1;
                 r.valid = 1'b0;
                 if (term.cut) begin
                   decision.act_kind = ACT_CUT;
+                end else if (kill_kind_e'(term.info[1:0]) == KILL_UNREACHABLE) begin
+                  decision.act_kind = ACT_DECERR;
                 end else if (kill_kind_e'(term.info[1:0]) == KILL_TTL && rec_read.hold
                              && !busy_total) begin
                   decision.act_kind = ACT_DECERR;
@@ -555,7 +631,6 @@ module lnc_probe_decide #(
       // those circuits instead, until the claim times out.
       for (int m = 0; m < 4; m++) begin
         decision.claim_set[m+1] = claim_set[m] && !(kind == EV_LAUNCH && taken && port_local_busy[m]);
-        decision.claim_clear[m+1] = claim_clear[m];
       end
       if (taken) begin
         decision.alloc_we = 1'b1;

@@ -8,14 +8,16 @@ package lnc_probe_pkg;
   localparam int unsigned OVC_W = 5;
   localparam int unsigned ACK_COUNT_W = 3;
 
-  // Retry, drain and ABORT timing, in cycles
+  // Retry, claim, drain and ABORT timing, in cycles
   localparam int unsigned BACKOFF_W = 16;
-  localparam int unsigned BACKOFF_SHIFT_MAX = 4;
-  localparam int unsigned HOLD_SLACK = 512;
+  localparam int unsigned BACKOFF_SHIFT_MAX = 2;
+  localparam int unsigned CLAIM_SLACK = 512;
   localparam int unsigned DRAIN_CYCLES = 3;
   localparam int unsigned ABORT_DELAY = 4;
   localparam int unsigned COOLDOWN_CYCLES = 4;
   localparam int unsigned WAIT_CYCLES = 64;
+  localparam int unsigned WAIT_LIMIT = 4;
+  localparam int unsigned WAIT_SLACK = 8;
 
   // Packet of a circuit: its switch context and destination
   typedef struct packed {
@@ -43,9 +45,10 @@ package lnc_probe_pkg;
 
   // KILL kind, carried in circ.info
   typedef enum logic [1:0] {
-    KILL_STUCK = 2'd0,
-    KILL_TTL   = 2'd1,
-    KILL_DEAD  = 2'd2
+    KILL_STUCK       = 2'd0,
+    KILL_TTL         = 2'd1,
+    KILL_DEAD        = 2'd2,
+    KILL_UNREACHABLE = 2'd3
   } kill_kind_e;
 
   // Outcome of a pipeline step for a switch context
@@ -156,6 +159,7 @@ package lnc_probe_pkg;
     logic                 fill;
     coord_t               fill_dst;
     logic [1:0]           fill_index;
+    logic                 fill_cut;
     logic [NUM_PORTS-1:0] claim_set;
     logic [NUM_PORTS-1:0] claim_clear;
     logic                 claim_class;
@@ -180,6 +184,20 @@ package lnc_probe_pkg;
   // Strict age order: the older packet has the larger rank
   function automatic logic [AGE_W+$bits(owner_t)-1:0] rank_of(logic [AGE_W-1:0] age, owner_t owner);
     return {age, owner};
+  endfunction
+
+  // Claim timeout: above the longest interval between two steps of one packet at one port
+  function automatic logic [BACKOFF_W-1:0] claim_timeout_of(logic [TTL_W-1:0] ttl,
+                                                            logic [7:0] backoff_limit);
+    return BACKOFF_W'({ttl, 3'b000}) + BACKOFF_W'({ttl, 2'b00}) + BACKOFF_W'({backoff_limit, 3'b000})
+        + BACKOFF_W'(CLAIM_SLACK);
+  endfunction
+
+  // Longest interval between two steps of one packet at one port
+  function automatic logic [BACKOFF_W-1:0] port_interval_of(logic [TTL_W-1:0] ttl,
+                                                            logic [7:0] backoff_limit);
+    return BACKOFF_W'({ttl, 3'b000}) + BACKOFF_W'({ttl, 1'b0}) + BACKOFF_W'({backoff_limit, 2'b00})
+        + BACKOFF_W'(WAIT_LIMIT * (WAIT_CYCLES + WAIT_SLACK));
   endfunction
 
   // Mesh ports that bring a packet closer to its destination

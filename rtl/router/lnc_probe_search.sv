@@ -13,6 +13,7 @@ module lnc_probe_search #(
     input logic cached_valid,
     input logic [1:0] cached_index,
     input logic [3:0] dead,
+    input logic [3:0] dead_end,
 
     // Recovery VCs of the probe's class at every mesh output
     input logic [3:0][NUM_RVC-1:0] vc_ready,
@@ -22,6 +23,7 @@ module lnc_probe_search #(
     input logic [3:0] claim_valid,
     input logic [3:0] claim_ours,
     input logic [3:0] claim_older,
+    input logic [3:0] claim_open,
 
     output logic taken,
     output logic out_of_ttl,
@@ -31,8 +33,7 @@ module lnc_probe_search #(
     output logic [3:0] tried_next,
     output logic refused_busy,
     output lnc_pkg::cause_t causes,
-    output logic [3:0] claim_set,
-    output logic [3:0] claim_clear
+    output logic [3:0] claim_set
 );
   import lnc_pkg::*;
   import lnc_probe_pkg::*;
@@ -66,13 +67,14 @@ module lnc_probe_search #(
     assign is_y = (m == 0) || (m == 2);
     assign backward = productive[(m+2)%4];
     assign candidate[m] = !tried[m] && !(in_valid && in_index == 2'(m));
-    assign is_dead[m] = candidate[m] && dead[m];
-    assign over_budget[m] = candidate[m] && !dead[m] && !productive[m] && budget == '0;
-    assign eligible[m] = candidate[m] && !dead[m] && (productive[m] || budget != '0);
+    assign is_dead[m] = candidate[m] && (dead[m] || dead_end[m]);
+    assign over_budget[m] = candidate[m] && !dead[m] && !dead_end[m] && !productive[m]
+        && budget == '0;
+    assign eligible[m] = candidate[m] && !dead[m] && !dead_end[m] && (productive[m] || budget != '0);
     assign looped[m] = eligible[m] && (vc_same_launch[m] != '0);
 
-    // A claim lets only its claimant or an older packet through
-    assign grantable[m] = !claim_valid[m] || claim_ours[m] || !claim_older[m];
+    // A claim keeps one free VC from packets of lower rank than its claimant
+    assign grantable[m] = !claim_valid[m] || claim_ours[m] || !claim_older[m] || claim_open[m];
     assign free_vc[m] = grantable[m] ? vc_ready[m] : '0;
     assign available[m] = eligible[m] && !looped[m] && (free_vc[m] != '0);
     assign busy[m] = eligible[m] && !looped[m] && !available[m];
@@ -136,8 +138,9 @@ module lnc_probe_search #(
   assign causes.budget = over_budget != '0;
   assign causes.dead = (is_dead | (looped & before_winner)) != '0;
 
-  // Claim refused ports unless an older packet holds them already
-  assign claim_set = busy & before_winner & ~own_only & ~(claim_valid & ~claim_ours & claim_older);
-  assign claim_clear = taken ? winner : 4'b0000;
+  // Claim refused ports unless an older packet holds them, and renew an own claim on a grant
+  // A grant keeps the claim, because the attempt can still fail and backtrack.
+  assign claim_set = (busy & before_winner & ~own_only & ~(claim_valid & ~claim_ours & claim_older))
+      | (taken ? winner & claim_valid & claim_ours : 4'b0000);
 
 endmodule

@@ -11,7 +11,6 @@ module lnc_probe_switch #(
     input lnc_pkg::coord_t tile,
     input lnc_pkg::fault_map_t fault_map,
     input logic [lnc_probe_pkg::BACKOFF_W-1:0] backoff_seed,
-    input logic [lnc_probe_pkg::BACKOFF_W-1:0] backoff_floor,
     input logic wake,
 
     // Port side
@@ -97,7 +96,6 @@ module lnc_probe_switch #(
         .tile           (tile),
         .dead           (fault_map.own_dead | fault_map.neighbor_router_dead),
         .backoff_seed   (backoff_seed),
-        .backoff_floor  (backoff_floor),
         .wake           (wake),
         .front          (context_front[k]),
         .held_none      (held_none[VC]),

@@ -44,19 +44,37 @@ module lnc_probe_view #(
     output logic [3:0] claim_valid,
     output logic [3:0] claim_ours,
     output logic [3:0] claim_older,
+    output logic [3:0] claim_open,
     output logic [3:0] port_local_busy,
 
     // Local recovery VCs at the destination
     output logic [NUM_RVC-1:0] local_ready,
     output logic [NUM_RVC-1:0] local_foreign,
-    output logic local_grantable
+    output logic local_grantable,
+    output logic local_claim_ours,
+    output logic local_claim_older
 );
   import lnc_pkg::*;
   import lnc_probe_pkg::*;
 
   logic [3:0][NUM_RVC-1:0] vc_switch_held;
   logic [3:0][NUM_RVC-1:0] vc_pending;
-  logic local_claim_older;
+  logic [3:0][NUM_RVC-1:0] vc_claimant;
+  logic [NUM_RVC-1:0] local_claimant;
+  logic local_open;
+
+  // Tell whether at least two VCs of a set are free
+  function automatic logic two_free(logic [NUM_RVC-1:0] ready);
+    logic one;
+    logic two;
+    one = 1'b0;
+    two = 1'b0;
+    for (int i = 0; i < NUM_RVC; i++) begin
+      two = two || (one && ready[i]);
+      one = one || ready[i];
+    end
+    return two;
+  endfunction
 
   // Prepare the record as the event sees it
   always_comb begin
@@ -139,6 +157,7 @@ module lnc_probe_view #(
           && !entry.cpl;
       assign vc_switch_held[m][i] = entry.valid && entry.src >= REC_W'(NREC_IN);
       assign vc_pending[m][i] = !entry.valid && !credit;
+      assign vc_claimant[m][i] = entry.valid && entry.owner == claim[m+1][rec_class].owner;
     end
     assign port_local_busy[m] = dead[m] || ((vc_switch_held[m] | vc_pending[m]) == '1
         && !(claim_valid[m] && !claim_ours[m] && claim_older[m]));
@@ -149,6 +168,9 @@ module lnc_probe_view #(
     ) > rank_of(
         view.age, view.owner
     );
+
+    // A claim keeps one free VC only while its claimant holds none of the port
+    assign claim_open[m] = two_free(vc_ready[m]) || vc_claimant[m] != '0;
   end
 
 
@@ -162,6 +184,7 @@ module lnc_probe_view #(
     assign credit = rec_class ? credit_full[i+NUM_RVC] : credit_full[i];
     assign local_ready[i] = !entry.valid && credit;
     assign local_foreign[i] = entry.valid && entry.owner != view.owner;
+    assign local_claimant[i] = entry.valid && entry.owner == claim[PORT_LOCAL][rec_class].owner;
   end
 
   assign local_claim_older = rank_of(
@@ -169,7 +192,9 @@ module lnc_probe_view #(
   ) > rank_of(
       view.age, view.owner
   );
-  assign local_grantable = !claim[PORT_LOCAL][rec_class].valid
-      || claim[PORT_LOCAL][rec_class].owner == view.owner || !local_claim_older;
+  assign local_claim_ours = claim[PORT_LOCAL][rec_class].owner == view.owner;
+  assign local_open = two_free(local_ready) || local_claimant != '0;
+  assign local_grantable = !claim[PORT_LOCAL][rec_class].valid || local_claim_ours
+      || !local_claim_older || local_open;
 
 endmodule

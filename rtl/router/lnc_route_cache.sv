@@ -9,15 +9,18 @@ module lnc_route_cache #(
     input  lnc_pkg::coord_t       lookup_dst,
     output logic                  lookup_hit,
     output logic            [1:0] lookup_index,
+    output logic                  lookup_cut,
     input  logic                  fill_valid,
     input  lnc_pkg::coord_t       fill_dst,
-    input  logic            [1:0] fill_index
+    input  logic            [1:0] fill_index,
+    input  logic                  fill_cut
 );
   import lnc_pkg::*;
 
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
 
   logic [ENTRIES-1:0] valid;
+  logic [ENTRIES-1:0] cut;
   coord_t [ENTRIES-1:0] dst;
   logic [ENTRIES-1:0][1:0] port_index;
   logic [INDEX_W-1:0] victim;
@@ -41,7 +44,9 @@ module lnc_route_cache #(
     end
   end
 
-  assign lookup_hit = lookup_match != '0;
+  // Tell route entries from cut-off entries
+  assign lookup_hit = (lookup_match & ~cut) != '0;
+  assign lookup_cut = (lookup_match & cut) != '0;
 
   // Choose the slot of a fill: the same destination, a free slot, or the oldest fill
   always_comb begin
@@ -59,18 +64,28 @@ module lnc_route_cache #(
 
   assign fill_hit = fill_match != '0;
 
+  // Flush route entries only
+  // A destination cut off stays so until the next mesh reset, so its entry
+  // outlives every change of the fault map.
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       valid  <= '0;
+      cut    <= '0;
+      victim <= '0;
+    end else if (flush) begin
+      valid  <= valid & cut;
       victim <= '0;
     end else if (fill_valid) begin
       if (fill_hit) begin
         port_index[fill_slot] <= fill_index;
+        cut[fill_slot] <= fill_cut;
       end else if (free_any) begin
         valid[free_slot] <= 1'b1;
+        cut[free_slot] <= fill_cut;
         dst[free_slot] <= fill_dst;
         port_index[free_slot] <= fill_index;
       end else begin
+        cut[victim] <= fill_cut;
         dst[victim] <= fill_dst;
         port_index[victim] <= fill_index;
         victim <= victim + 1'b1;
