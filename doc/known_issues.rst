@@ -78,8 +78,10 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
      - PORT_FAILED came within the bound (5,777 of 7,688 cycles) and the link died, but the run did not complete.
    * - ``top_uc1_fuses_16x2`` (regression)
      - With links 1-17 and 26-27 fused at 0.031 requests per tile and cycle, 73 requests end with SLVERR from NI_TIMEOUT from cycle 5,880 on. The bisection of 16 x 2 is two links wide, and the circuits around the fused links do not carry the load.
-   * - ``top_k_change_detours`` and ``top_k_change_one_detours`` (regression)
-     - With links 0-4, 3-7, 4-5 and 13-14 fused on 4 x 4, tile 4 keeps one live link, and under use case 1 load five to seven transactions through it end with SLVERR from NI_TIMEOUT, the first at cycle 4,317 at seed 1. A run with K held at 2 in every tile fails the same way, so the cause is the busy retries through one link (see *Under load, a destination can answer SLVERR by timeout*), not the K changes. Every request is performed at most once.
+   * - ``top_k_change_detours_short``
+     - With the capped backoff, retries come sooner, and at seed 1 a probe arrival at tile (1,2) waits 65 to 73 cycles for the probe unit's pipeline, against the 64 that ``a_probe_taken`` allows. Every transaction completes OKAY. The stage 1 round robin over 74 entries has no 64-cycle bound by construction, so either the bound must be derived from the pipeline or arrivals must go first. ``top_k_change_detours`` and ``top_k_change_one_detours`` pass at their seeds.
+   * - ``top_tag_losses`` (regression)
+     - Losing more than 16 answers on one tag takes at least nine 65,536-cycle slices, about 720,000 mesh cycles and 17 hours in the simulator here. Its first stage passed (8 answers lost in the first slice, a lone read then took another tag), and the run was not completed. ``ni_lost_answers`` loses 17 answers on one tag at the NI alone and passes.
    * - ``top_axis_dest_cut_long`` (regression)
      - The part the test checks first passes at seed 1: the messages toward the cut tile leave ``s_axis`` at full rate once it is marked, CNT_DECERR counts 12, and the reachable channels waited at most 1,539 cycles against the bound of 7,872. The final drain then misses the testbench's 400,000-cycle watchdog with 18 messages reported open, of which 12 are the dropped ones toward the cut tile. The cause was not found.
 
@@ -124,12 +126,12 @@ Design limitations and open points
 
    * - Issue
      - Reason
-   * - Claims can lapse from a packet's second busy failure on
-     - The backoff must exceed the claim timeout (rule 13) and the claim timeout must exceed the claimant's retry interval (rule 14), which cannot both hold for one packet. The values in *Probe unit* meet rule 13 and meet rule 14 up to the second busy failure.
-   * - Busy retries can delay a DECERR past the drain bound
-     - ``circuit_case_busy_ttl_unreachable`` saw 2,603 cycles on 3 x 3 at PROBE_TTL 12, against a drain bound of 1,015. NI_TIMEOUT still answers, and a late notice is discarded by the NI.
-   * - Under load, a destination can answer SLVERR by timeout
-     - DECERR comes only from an attempt that met no busy VC. When busy refusals keep forcing retries past NI_TIMEOUT, the initiator's timeout answers first, for an unreachable destination and also for a reachable one whose only live link is busy (``top_k_change_detours``).
+   * - An unreachable group of two or more live tiles gets DECERR only from a search without a busy refusal
+     - The fault map decides DECERR at once only for a tile that is cut off alone (its router dead or every link of it dead), at a router next to it. For a group of live tiles that no live path joins to the switch router, under load the initiator's timeout can answer SLVERR first. A search that looks past busy hops needs per-router state that a bounded table cannot give without waiting.
+   * - The DECERR bound under load needs routers that know the cut
+     - The cut-off verdict needs a router next to the destination that has learned every link death of it, and a neighbor whose own link to the destination died first never receives the later fault-state messages. The first request from a switch router that is not next to a cut-off tile has no DECERR bound under load, because its probe must reach a router that knows. Later requests use the cut-off entry that the KILL left in the reroute cache.
+   * - The progress bound of the oldest packet is a liveness bound
+     - B_PROGRESS is 6,720 cycles with one competing claim at the defaults, above NI_TIMEOUT, and holds only when every hop passes one flit of a circuit per cycle. Rank ages saturate at 15, after which the order falls back to a fixed one by router, context and destination, and with one recovery VC per class a claim left by a packet that finished elsewhere closes that port to lower-ranked packets for up to the claim timeout.
    * - A router's death notice can be lost
      - A router whose local pool fails tells its neighbors and kills its links 32 cycles later. If the notice is not delivered within that time (a replay on the link), the neighbors learn only of their own link's death, by heartbeat, and NEIGHBOR_ROUTER_DEAD stays clear.
    * - The far side of a link killed at one side learns of it only by heartbeat loss
@@ -246,3 +248,5 @@ Verification gaps
      - No test has probe messages competing for the link's circuit queue, or replays.
    * - The probe model leaves out a link death together with a competing packet
      - The combined run took more than five minutes. The model also leaves out credits in flight, more than one recovery VC per port, the second message class, the reroute cache order, NACK causes other than busy, the link's error window and early replay timeouts.
+   * - ``make model`` has not been run whole since the claim and verdict rules changed
+     - Scenarios 6 and 7 ran at every K and in both mixed-K pairs, scenarios 1 to 5 at K = 0, and the four replaced-rule runs found their counterexamples. Scenarios 1 to 5 at K = 1 to 4 and their mixed-K pairs, and the link and pipeline models, were not run again. *Protocol models* marks these results as not run. Scenario 7 is cut down to a TTL of 8 and two early retries of the younger packet.
