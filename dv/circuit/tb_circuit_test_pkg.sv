@@ -720,6 +720,7 @@ package tb_circuit_test_pkg;
       case (which)
         "busy_ttl_reachable": case_busy_ttl_reachable();
         "busy_ttl_unreachable": case_busy_ttl_unreachable();
+        "cut_off_busy": case_cut_off_busy();
         "cut_fragment_complete": case_cut_fragment_complete();
         "pipe_no_bypass": case_pipe(0);
         "pipe_stall_only": case_pipe(1);
@@ -785,6 +786,32 @@ package tb_circuit_test_pkg;
       note($sformatf("worst DECERR %0d cycles, bound %0d", worst, cfg.b_decerr()));
       follow_up(tile(1, 2), tile(2, 1), "busy_ttl_unreachable");
       drain(cfg.b_drain(), "busy_ttl_unreachable");
+    endtask
+
+    // Two switch routers away from a cut-off tile, whose searches meet at its neighbors
+    // Each packet ends with one DECERR within B_DECERR, at eight offsets between the two.
+    task case_cut_off_busy();
+      longint worst = 0;
+      case_setup(0);
+      faults.fuse_link_xy(2, 1, 2, 2);
+      faults.fuse_link_xy(1, 2, 2, 2);
+      faults.fuse_link_xy(2, 0, 2, 1);
+      faults.fuse_link_xy(0, 0, 1, 0);
+      reset_mesh();
+      limit = cycle + 40 * cfg.b_drain();
+      note($sformatf("DECERR bound %0d cycles, NI_TIMEOUT %0d", cfg.b_decerr(), cfg.route.ni_timeout));
+      for (int delay = 0; delay < 24; delay += 3) begin
+        tb_circuit_packet older;
+        tb_circuit_packet younger;
+        older = send(tile(2, 0), tile(2, 2), 1'b0, 1);
+        wait_cycles(delay);
+        younger = send(tile(0, 0), tile(2, 2), 1'b0, 1);
+        wait_for('{older, younger}, cfg.route.ni_timeout, $sformatf("delay %0d", delay));
+        check_decerr_bound('{older, younger}, $sformatf("delay %0d", delay), worst);
+      end
+      note($sformatf("worst DECERR %0d cycles, bound %0d", worst, cfg.b_decerr()));
+      follow_up(tile(0, 1), tile(2, 0), "cut_off_busy");
+      drain(cfg.b_drain(), "cut_off_busy");
     endtask
 
     // Check the notice of each packet against B_DECERR, from its head on inject to the notice on eject plus 2
@@ -1740,9 +1767,12 @@ package tb_circuit_test_pkg;
                    here
                )
                ));
-          if (launched_at[here] - launched_before < 2) begin
+          // Check for the notice circuit alone
+          // The switch router is next to the fused tile, so the request gets
+          // its DECERR in the launch step without a probe.
+          if (launched_at[here] - launched_before != 1) begin
             fail({label, ": launches at the switch router"},
-                 "one for the request, one for the notice", $sformatf(
+                 "one, for the notice circuit", $sformatf(
                  "%0d", launched_at[here] - launched_before));
           end
         end

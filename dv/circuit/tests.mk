@@ -9,6 +9,7 @@ $(call regression_test,circuit_boot_link_k3,dv/circuit/tb_circuit.f,tb_circuit,1
 $(call regression_test,circuit_boot_link_k4,dv/circuit/tb_circuit.f,tb_circuit,1,+test=boot_link +k=4 +name=circuit_boot_link_k4)
 $(call ci_test,circuit_case_busy_ttl_reachable,dv/circuit/tb_circuit_3x3_rvc1.f,tb_circuit,1,+test=case +case=busy_ttl_reachable +name=circuit_case_busy_ttl_reachable)
 $(call regression_test,circuit_case_busy_ttl_unreachable,dv/circuit/tb_circuit_3x3_rvc1.f,tb_circuit,1,+test=case +case=busy_ttl_unreachable +name=circuit_case_busy_ttl_unreachable)
+$(call ci_test,circuit_case_cut_off_busy,dv/circuit/tb_circuit_3x3_rvc1.f,tb_circuit,1,+test=case +case=cut_off_busy +name=circuit_case_cut_off_busy)
 $(call ci_test,circuit_case_cut_fragment_complete,dv/circuit/tb_circuit_3x3_rvc1.f,tb_circuit,1,+test=case +case=cut_fragment_complete +name=circuit_case_cut_fragment_complete)
 $(call regression_test,circuit_case_pipe_no_bypass,dv/circuit/tb_circuit_3x3_rvc1.f,tb_circuit,1,+test=case +case=pipe_no_bypass +name=circuit_case_pipe_no_bypass)
 $(call regression_test,circuit_case_pipe_stall_only,dv/circuit/tb_circuit_3x3_rvc1.f,tb_circuit,1,+test=case +case=pipe_stall_only +name=circuit_case_pipe_stall_only)
