@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, and rows 36 to 43 faults that later tests, synthesis runs and reasoning found, listed with their fixes in the same way.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, rows 36 to 43 faults that later tests, synthesis runs and reasoning found, rows 44 and 45 faults of the circuit protocol under load, and rows 46 to 55 the review of the changed circuit protocol, listed with their fixes in the same way.
 
 Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<name>``. Most ``lnc_ibuf`` tests are also registered for the local, minimum and maximum configurations (for example ``ibuf_local_retire``, ``ibuf_min_retire`` and ``ibuf_max_retire`` beside ``ibuf_retire``). Model runs are named as ``make model`` prints them, where ``probe_s<n>_k*`` stands for scenario n of the probe model at K = 0 to 4. The counterexample cases of ``dv/tests/cases`` run as the ``circuit_case_*`` tests. A test marked pending is not written yet. This table does not record results, and a failing test is listed in *Known issues*.
 
@@ -229,3 +229,63 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - low
      - The message is owed one count, paid at the next notice, probe or TDEST change.
      - ``top_axis_decerr_end``
+   * - 44
+     - Under use case 1 load a probe toward an unreachable tile meets busy recovery VCs on most attempts, and DECERR comes only from an attempt without a busy refusal. DECERR comes after the drain bound (2,603 cycles against 1,015 on 3 x 3) or the initiator's timeout answers SLVERR first.
+     - high
+     - A router next to the destination decides from its own fault map that the tile is cut off (its router dead or every link dead). At the switch router this gives DECERR in the launch step, elsewhere the probe is answered with KILL(unreachable), which gives DECERR whatever busy refusals the attempt met, and every router it passes keeps a cut-off entry in its reroute cache. A neighbor with no live link but the one back is refused as dead, not busy. Groups of live tiles cut off together are listed in *Known issues*.
+     - ``circuit_case_busy_ttl_unreachable`` (bound checked), ``circuit_case_cut_off_busy``, ``probe_verdict_launch``, ``probe_verdict_kill``, ``probe_dead_end``, ``top_uc1_unreachable`` and ``top_uc1_unreachable_8x8``
+   * - 45
+     - From a packet's second busy failure on, its backoff exceeds the claim timeout, so its claims lapse between its retries and younger packets can keep taking the hops it needs. A tile with one live link answers SLVERR by timeout to a reachable destination (``top_k_change_detours``).
+     - high
+     - A claim is kept through its claimant's grants, renewed by every attempt that reaches the port, cleared by the claimant's COMPLETE or after the claim timeout, replaced only by a packet of higher rank, and holds back one free VC while the claimant holds none. The backoff is capped at 4 BACKOFF_LIMIT, so the longest interval between two steps of a packet at one port stays below the claim timeout.
+     - ``probe_claim_kept``, ``probe_backoff_cap``, ``probe_wait_limit``, ``a_claim_outlasts``, ``top_k_change_detours`` and ``top_k_change_one_detours``
+   * - 46
+     - KILL(unreachable) arrives after ACK(0) has bound the packet at the switch router (4 x 4, K = 2), and no rule says what to do with the held copies.
+     - high
+     - The context rewinds if bound, drops hold, and then sends the notice in place of the head.
+     - ``probe_verdict_bound``
+   * - 47
+     - The DECERR bound under load fails for a cut-off tile when the router next to it has a stale map, when the switch router is away from it, or when the notice's own XY path is dead.
+     - high
+     - The bound is stated only where a router that knows is reached, later requests use the cut-off cache entry, and notice circuits rank highest. The remaining cases are listed in *Known issues*.
+     - ``probe_verdict_kill``, ``probe_decerr``; the stale map and the first request from afar are not tested
+   * - 48
+     - The longest time between two steps of one packet at one port is up to 10 PROBE_TTL + 4 BACKOFF_LIMIT plus repeated waits, above the claim timeout first stated, so claims lapse without any queueing.
+     - high
+     - The interval counts every attempt kind, a fifth wait in a row counts as a busy failure, and the claim timeout is 12 PROBE_TTL + 8 BACKOFF_LIMIT + 512.
+     - ``probe_backoff_cap``, ``probe_wait_limit`` and ``a_claim_outlasts``
+   * - 49
+     - The progress bound of the oldest packet assumes one flit per cycle on every hop and is above NI_TIMEOUT at the defaults.
+     - high
+     - It is stated as a liveness bound with its condition, and use case 1 relies on loads below the link capacity C_LINK. Listed in *Known issues*.
+     - none; no test measures it
+   * - 50
+     - Rank is fixed when a packet switches, so a packet that keeps losing to packets of a better fixed order can wait without bound.
+     - medium
+     - Rank is the age at switching plus the busy failures, saturating at 15. The fixed order among packets at rank 15 is listed in *Known issues*.
+     - ``probe_backoff_cap``
+   * - 51
+     - Successive packets of one switch context toward one destination share a claim, so a young packet can inherit an old rank.
+     - medium
+     - Not changed. Separating them needs an owner bit in every record, entry and probe for a priority that lasts one grant or one claim timeout, and the next packet's first renewal stores its own rank.
+     - none
+   * - 52
+     - A claimant that already holds a VC of the port still holds back a second one, so younger packets see one VC fewer than the capacity rule states.
+     - medium
+     - A claim holds back a VC only while its claimant holds none of the port's VCs of that class.
+     - ``probe_claim_kept`` and ``a_claim_hold``
+   * - 53
+     - A group of two or more live tiles cut off together still gets DECERR only from a search without a busy refusal.
+     - medium
+     - Listed in *Known issues*.
+     - none
+   * - 54
+     - The probe model lets the younger packet retry only after the older one is done, so its claims check cannot fail.
+     - medium
+     - The younger packet retries at any step for its first attempts, and the model's limits are stated in *Protocol models*.
+     - ``make model`` (scenarios 6 and 7)
+   * - 55
+     - Several statements of the changed protocol are unclear or inconsistent (an outcome list split by a paragraph, the limits of PROBE_TTL and BACKOFF_LIMIT, settings that differ while tiles are written one by one).
+     - low
+     - The text is corrected, and PROBE_TTL must be at least 8.
+     - none
