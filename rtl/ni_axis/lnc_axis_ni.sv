@@ -62,7 +62,8 @@ module lnc_axis_ni #(
     output logic                [STREAM_CHANNELS-1:0]            status_gap,
     output logic                [STREAM_CHANNELS-1:0]            status_sent,
     output logic                [STREAM_CHANNELS-1:0]            status_notice,
-    output logic                [STREAM_CHANNELS-1:0]            status_skipped
+    output logic                [STREAM_CHANNELS-1:0]            status_skipped,
+    output logic                [STREAM_CHANNELS-1:0]            status_dropped
 );
 
   import lnc_pkg::*;
@@ -203,7 +204,8 @@ module lnc_axis_ni #(
       .status_gap        (status_gap),
       .status_sent       (status_sent),
       .status_notice     (status_notice),
-      .status_skipped    (status_skipped)
+      .status_skipped    (status_skipped),
+      .status_dropped    (status_dropped)
   );
 
 endmodule

@@ -49,6 +49,7 @@ module lnc_axis_ni_deliver #(
 
   localparam int G = beats_per_unit(FLIT_W);
   localparam int BEAT_W = $clog2(G + 1);
+  localparam int BEAT_SPAN = 1 << BEAT_W;
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
@@ -97,6 +98,8 @@ module lnc_axis_ni_deliver #(
   logic [BEAT_W-1:0] unit_beats;
   logic beat_fire;
   logic unit_done;
+  logic [BEAT_SPAN-1:0][lnc_axis_ni_pkg::DATA_W-1:0] beat_data;
+  logic [BEAT_SPAN-1:0][lnc_axis_ni_pkg::KEEP_W-1:0] beat_keep;
 
   assign busy = (deliver != DELIVER_IDLE);
 
@@ -194,6 +197,18 @@ module lnc_axis_ni_deliver #(
     end
   end
 
+  // Split the head unit into beats
+  // Beat numbers past the unit read as zero, so no select passes its end.
+  for (genvar g = 0; g < BEAT_SPAN; g++) begin : g_beat
+    if (g < G) begin : g_present
+      assign beat_data[g] = head.data[CHUNK_W*(g+1)+:DATA_W];
+      assign beat_keep[g] = head.data[KEEP_W*g+:KEEP_W];
+    end else begin : g_absent
+      assign beat_data[g] = '0;
+      assign beat_keep[g] = '0;
+    end
+  end
+
   always_comb begin
     out_beat  = '0;
     out_valid = 1'b0;
@@ -205,8 +220,8 @@ module lnc_axis_ni_deliver #(
         out_beat.last = 1'b1;
         out_beat.user = 1'b1;
       end else begin
-        out_beat.data = head.data[CHUNK_W*(int'(beat_index)+1)+:DATA_W];
-        out_beat.keep = head.data[KEEP_W*int'(beat_index)+:KEEP_W];
+        out_beat.data = beat_data[beat_index];
+        out_beat.keep = beat_keep[beat_index];
         out_beat.last = head.unit_last && head.msg_last && (beat_index + BEAT_W'(1) == unit_beats);
         out_beat.user = out_beat.last && head.lost;
       end

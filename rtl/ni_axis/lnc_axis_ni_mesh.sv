@@ -47,7 +47,8 @@ module lnc_axis_ni_mesh #(
     output logic                [CHANNELS-1:0]            status_gap,
     output logic                [CHANNELS-1:0]            status_sent,
     output logic                [CHANNELS-1:0]            status_notice,
-    output logic                [CHANNELS-1:0]            status_skipped
+    output logic                [CHANNELS-1:0]            status_skipped,
+    output logic                [CHANNELS-1:0]            status_dropped
 );
 
   import lnc_pkg::*;
@@ -65,6 +66,7 @@ module lnc_axis_ni_mesh #(
 
   logic [DRAIN_W-1:0] drain_bound;
   logic [DRAIN_W-1:0] recv_bound;
+  logic [DRAIN_W:0] quiet_bound;
   logic [LEN_W-1:0] credits;
 
   logic unit_valid;
@@ -121,6 +123,15 @@ module lnc_axis_ni_mesh #(
     end else begin
       recv_bound <= (recv_timeout == '0) ? drain_bound : DRAIN_W'(recv_timeout);
       credits <= credit_limit;
+    end
+  end
+
+  // Time the silence that ends an open message
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_bound <= (DRAIN_W + 1)'(FIXED_DRAIN);
+    end else begin
+      quiet_bound <= (DRAIN_W + 1)'(recv_bound) + (DRAIN_W + 1)'(cfg.ni_timeout);
     end
   end
 
@@ -184,6 +195,7 @@ module lnc_axis_ni_mesh #(
       .rst_n        (rst_n),
       .tile_up      (tile_up),
       .timeout      (recv_bound),
+      .quiet_timeout(quiet_bound),
       .in_valid     (class_valid[0]),
       .in_ready     (class_ready[0]),
       .in_kind      (class_kind[0]),
@@ -197,6 +209,7 @@ module lnc_axis_ni_mesh #(
       .credit_desc  (credit_out_desc),
       .timeout_event(timeout_event),
       .skip_event   (status_skipped),
+      .drop_event   (status_dropped),
       .status_seq   (status_recv_seq),
       .status_gap   (status_gap)
   );

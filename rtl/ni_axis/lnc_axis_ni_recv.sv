@@ -12,6 +12,7 @@ module lnc_axis_ni_recv #(
     input logic               rst_n,
     input logic               tile_up,
     input logic [DRAIN_W-1:0] timeout,
+    input logic [  DRAIN_W:0] quiet_timeout,
 
     // Class 0 packets from ejection
     input  logic                             in_valid,
@@ -33,6 +34,7 @@ module lnc_axis_ni_recv #(
     // Events and status
     output logic                           timeout_event,
     output logic [CHANNELS-1:0]            skip_event,
+    output logic [CHANNELS-1:0]            drop_event,
     output logic [CHANNELS-1:0][SEQ_W-1:0] status_seq,
     output logic [CHANNELS-1:0]            status_gap
 );
@@ -51,6 +53,7 @@ module lnc_axis_ni_recv #(
   localparam int DEPTH = CHANNELS * PLACES * UNITS;
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int BACKLOG_W = 8;
+  localparam int DROP_BACKLOG_W = 8;
 
   typedef enum logic [2:0] {
     PARSE_HEAD,
@@ -76,7 +79,16 @@ module lnc_axis_ni_recv #(
   logic [CHANNELS-1:0] in_msg;
   logic [CHANNELS-1:0] lost;
   logic [CHANNELS-1:0] discard;
+  logic [CHANNELS-1:0] cut;
   logic [CHANNELS-1:0] need_end;
+  logic [CHANNELS-1:0] pend_valid;
+  logic [SEQ_W-1:0] pend_seq[CHANNELS];
+  logic [CHANNELS-1:0] pend_merge;
+  logic [DRAIN_W:0] quiet_timer[CHANNELS];
+  logic [CHANNELS-1:0] quiet;
+  logic [CHANNELS-1:0] heard;
+  logic [CHANNELS-1:0] quiet_end;
+  logic [DROP_BACKLOG_W-1:0] drop_backlog[CHANNELS];
   coord_t end_src[CHANNELS];
   logic [CHANNELS-1:0] credit_req;
   logic [DRAIN_W-1:0] timer[CHANNELS];
@@ -106,6 +118,8 @@ module lnc_axis_ni_recv #(
   logic hdr_reset;
   logic hdr_data_ok;
   logic hdr_sync;
+  logic hdr_drop;
+  logic hdr_pend;
   logic [CH_W-1:0] wr_ch;
   logic [SEQ_W-1:0] wr_seq;
   logic wr_first;
@@ -135,6 +149,7 @@ module lnc_axis_ni_recv #(
   logic seg_delivered;
   logic start;
   logic start_end;
+  logic start_drop;
 
   // RAM address of a unit
   function automatic logic [ADDR_W-1:0] unit_addr(logic [CH_W-1:0] ch, logic [SLOT_W-1:0] slot,
@@ -166,6 +181,13 @@ module lnc_axis_ni_recv #(
       !(hdr_match && slot_valid[hdr_ch][SLOT_W'(hdr_chunk.seq)]);
   assign hdr_sync = hdr_now && hdr_ch_ok && hdr_stream && !in_poison && !hdr_stall &&
       (hdr_head.msg == MSG_STREAM_SYNC);
+
+  // Find segments with no place, and the one just past the window
+  // Only a segment closed without a credit can be just past the window, so
+  // it is taken as a lost segment once the window reaches it.
+  assign hdr_drop = hdr_now && hdr_ch_ok && hdr_stream && !in_poison && !hdr_stall &&
+      (hdr_head.msg == MSG_STREAM_DATA) && !hdr_data_ok;
+  assign hdr_pend = hdr_drop && !is_tail(in_kind) && (hdr_rel == SEQ_W'(CHANNEL_SEGMENTS));
 
   assign in_ready = !hdr_stall;
 
@@ -270,6 +292,27 @@ module lnc_axis_ni_recv #(
     end
   end
 
+  // Time a channel that has gone quiet in the middle of a message
+  // Senders sync while a message is in progress, so silence for NI_TIMEOUT
+  // plus the receive timeout means the rest of the message cannot arrive.
+  always_comb begin
+    for (int i = 0; i < CHANNELS; i++) begin
+      heard[i] = hdr_now && hdr_ch_ok && hdr_stream && !in_poison && !hdr_stall &&
+          (hdr_ch == CH_W'(i));
+      quiet[i] = key_valid[i] && in_msg[i] && !need_end[i] && !head_ready[i] && !gap[i] &&
+          !(deliver_busy && (dch == CH_W'(i)));
+      quiet_end[i] = quiet[i] && !heard[i] && (quiet_timer[i] >= quiet_timeout);
+    end
+  end
+
+  // Take a dropped segment into the window as a known gap
+  always_comb begin
+    for (int i = 0; i < CHANNELS; i++) begin
+      pend_merge[i] = pend_valid[i] && (SEQ_W'(pend_seq[i] - head_seq[i]) < SEQ_W'(CHANNEL_SEGMENTS)) &&
+          !(seg_keep && wr_ch == CH_W'(i)) && !(hdr_sync && hdr_ch == CH_W'(i)) && !heard[i];
+    end
+  end
+
   // Pick the next channel to deliver
   always_comb begin
     for (int i = 0; i < CHANNELS; i++) begin
@@ -297,6 +340,7 @@ module lnc_axis_ni_recv #(
   end
 
   assign start = !deliver_busy && (candidate != '0) && !(hdr_reset && hdr_ch == pick);
+  assign start_drop = !tile_up || ((discard[pick] || cut[pick]) && !slot_first[pick][pick_slot]);
   assign start_end = start && (need_end[pick] ||
                                (slot_first[pick][SLOT_W'(head_seq[pick])] && in_msg[pick]));
 
@@ -320,7 +364,7 @@ module lnc_axis_ni_recv #(
       .start_units    (slot_units[pick][pick_slot]),
       .start_last     (slot_last[pick][pick_slot]),
       .start_lost     (lost[pick] && !slot_first[pick][pick_slot]),
-      .start_drop     (!tile_up || (discard[pick] && !slot_first[pick][pick_slot])),
+      .start_drop     (start_drop),
       .busy           (deliver_busy),
       .channel        (dch),
       .channel_discard(discard[dch]),
@@ -343,9 +387,11 @@ module lnc_axis_ni_recv #(
       in_msg <= '0;
       lost <= '0;
       discard <= '0;
+      cut <= '0;
       need_end <= '0;
       known_last <= '0;
       credit_req <= '0;
+      pend_valid <= '0;
       for (int i = 0; i < CHANNELS; i++) begin
         key_src[i] <= '0;
         key_epoch[i] <= '0;
@@ -358,6 +404,8 @@ module lnc_axis_ni_recv #(
         slot_last[i] <= '0;
         end_src[i] <= '0;
         timer[i] <= '0;
+        pend_seq[i] <= '0;
+        quiet_timer[i] <= '0;
         for (int s = 0; s < PLACES; s++) begin
           slot_units[i][s] <= '0;
         end
@@ -386,6 +434,32 @@ module lnc_axis_ni_recv #(
           lost[i] <= 1'b1;
         end
 
+        // End a message whose channel has gone quiet
+        // Segments that continue it are dropped until one starts a message.
+        if (!quiet[i] || heard[i]) begin
+          quiet_timer[i] <= '0;
+        end else if (quiet_timer[i] < quiet_timeout) begin
+          quiet_timer[i] <= quiet_timer[i] + (DRAIN_W + 1)'(1);
+        end
+        if (quiet_end[i]) begin
+          need_end[i] <= 1'b1;
+          end_src[i] <= key_src[i];
+          in_msg[i] <= 1'b0;
+          lost[i] <= 1'b0;
+          cut[i] <= 1'b1;
+        end
+
+        // Merge a dropped segment once it is in the window
+        // A segment closed without a credit is the last its sender sends of
+        // the message, so its skip also ends the message.
+        if (pend_merge[i]) begin
+          pend_valid[i] <= 1'b0;
+          if (SEQ_W'(pend_seq[i] - head_seq[i]) >= SEQ_W'(known[i] - head_seq[i])) begin
+            known[i] <= pend_seq[i] + SEQ_W'(1);
+            known_last[i] <= 1'b1;
+          end
+        end
+
         // End a message whose last segment was skipped
         // The sync that made the segment known tells whether it held TLAST,
         // so the message is ended without waiting for a later one.
@@ -412,6 +486,7 @@ module lnc_axis_ni_recv #(
       if (start && !start_end) begin
         if (slot_first[pick][SLOT_W'(head_seq[pick])]) begin
           lost[pick] <= 1'b0;
+          cut[pick]  <= 1'b0;
           if (tile_up) begin
             discard[pick] <= 1'b0;
           end
@@ -467,6 +542,13 @@ module lnc_axis_ni_recv #(
         known[hdr_ch] <= ((hdr_head.msg == MSG_STREAM_SYNC) &&
                           hdr_chunk.seq <= SEQ_W'(CHANNEL_SEGMENTS)) ? hdr_chunk.seq : '0;
         known_last[hdr_ch] <= (hdr_head.msg == MSG_STREAM_SYNC) && hdr_chunk.last;
+        pend_valid[hdr_ch] <= 1'b0;
+      end
+
+      // Keep the segment just past the window
+      if (hdr_pend) begin
+        pend_valid[hdr_ch] <= 1'b1;
+        pend_seq[hdr_ch]   <= hdr_chunk.seq;
       end
     end
   end
@@ -509,6 +591,31 @@ module lnc_axis_ni_recv #(
   end
 
   assign timeout_event = (timeout_backlog != '0);
+
+  // Count dropped segments
+  // Drops on arrival, at delivery and by a key reset can fall in the same
+  // cycle, so each channel keeps a backlog.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < CHANNELS; i++) begin
+        drop_backlog[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < CHANNELS; i++) begin
+        drop_backlog[i] <= drop_backlog[i] +
+            DROP_BACKLOG_W'(hdr_drop && hdr_ch == CH_W'(i)) +
+            DROP_BACKLOG_W'(start && !start_end && start_drop && pick == CH_W'(i)) +
+            ((hdr_reset && hdr_ch == CH_W'(i)) ? DROP_BACKLOG_W'($countones(slot_valid[i])) : '0) -
+            DROP_BACKLOG_W'(drop_backlog[i] != '0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < CHANNELS; i++) begin
+      drop_event[i] = (drop_backlog[i] != '0);
+    end
+  end
 
   // Report channel state
   always_comb begin

@@ -12,5 +12,8 @@ bind lnc_axis_ni_recv lnc_axis_ni_recv_chk #(
     .skip        (skip),
     .close       (close),
     .head_seq    (head_seq),
-    .known       (known)
+    .known       (known),
+    .in_msg      (in_msg),
+    .quiet_end   (quiet_end),
+    .hdr_pend    (hdr_pend)
 );

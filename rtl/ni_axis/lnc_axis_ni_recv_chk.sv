@@ -12,7 +12,10 @@ module lnc_axis_ni_recv_chk #(
     input logic [CHANNELS-1:0] skip,
     input logic [CHANNELS-1:0] close,
     input logic [         7:0] head_seq    [CHANNELS],
-    input logic [         7:0] known       [CHANNELS]
+    input logic [         7:0] known       [CHANNELS],
+    input logic [CHANNELS-1:0] in_msg,
+    input logic [CHANNELS-1:0] quiet_end,
+    input logic                hdr_pend
 );
 
   // Hold credit requests until taken
@@ -33,6 +36,17 @@ module lnc_axis_ni_recv_chk #(
   a_close_skip :
   assert property (@(posedge clk) disable iff (!rst_n) (close & ~skip) == '0)
   else $error("message ended without a skipped segment");
+
+  // End a quiet channel only with a message open
+  a_quiet_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (quiet_end & ~in_msg) == '0)
+  else $error("quiet end of a channel without an open message");
+
+  c_quiet_end :
+  cover property (@(posedge clk) disable iff (!rst_n) quiet_end != '0);
+
+  c_pend :
+  cover property (@(posedge clk) disable iff (!rst_n) hdr_pend);
 
   c_close :
   cover property (@(posedge clk) disable iff (!rst_n) close != '0);

@@ -75,6 +75,7 @@ module lnc_axis_ni_send #(
   localparam int CH_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int IDLE_W = $clog2(FLUSH_IDLE + 1);
   localparam int BACKLOG_W = 8;
+  localparam int DECERR_ADD_W = $clog2(CHANNELS + 4);
 
   // Channel table
   coord_t dest[CHANNELS];
@@ -86,6 +87,9 @@ module lnc_axis_ni_send #(
   logic [CHANNELS-1:0] drop_msg;
   logic [CHANNELS-1:0] unreachable;
   logic [CHANNELS-1:0] notice_old;
+  logic [CHANNELS-1:0] probed;
+  logic [CHANNELS-1:0] probe_start;
+  logic [CHANNELS-1:0] owed;
   logic [DRAIN_W-1:0] notice_age[CHANNELS];
   logic [15:0] sync_timer[CHANNELS];
   logic [CHANNELS-1:0] sync_pending;
@@ -120,7 +124,7 @@ module lnc_axis_ni_send #(
   logic open_credit;
   logic close_ok;
   logic would_end;
-  logic retry_ok;
+  logic dest_change;
   logic take_drop;
   logic take_seg;
   logic act_open;
@@ -145,7 +149,9 @@ module lnc_axis_ni_send #(
   logic [CH_W-1:0] notice_ch;
   logic [CH_W-1:0] credit_ch;
   logic [CH_W-1:0] sync_ch;
-  logic [1:0] decerr_add;
+  logic notice_counts;
+  logic owe_start;
+  logic [DECERR_ADD_W-1:0] decerr_add;
   logic [BACKLOG_W-1:0] decerr_backlog;
   logic [15:0] sync_period;
 
@@ -168,7 +174,7 @@ module lnc_axis_ni_send #(
   // credits may never return.
   assign open_credit = (SEQ_W'(seq[open_ch] - acked[open_ch]) <= SEQ_W'(limit));
   assign close_ok = open_credit || unreachable[open_ch] || restarting;
-  assign retry_ok = notice_old[c] || (beat.dest != dest[c]);
+  assign dest_change = (beat.dest != dest[c]);
 
   // Choose one action per cycle
   always_comb begin
@@ -189,7 +195,8 @@ module lnc_axis_ni_send #(
       end else if (open && (open_ch != c || msg_start)) begin
         act_close = close_ok;
       end else if (unreachable[c] && msg_start) begin
-        if (retry_ok) begin
+        // Drop at full rate while marked
+        if (dest_change) begin
           act_retry = 1'b1;
         end else begin
           take_drop  = 1'b1;
@@ -401,6 +408,17 @@ module lnc_axis_ni_send #(
 
   assign sync_period = (ni_timeout == '0) ? 16'd1 : ni_timeout;
 
+  // Probe the route of a marked channel
+  // The probe waits for the channel's open segment, which still carries the
+  // old generation, and for a notice or retry in the same cycle.
+  always_comb begin
+    for (int i = 0; i < CHANNELS; i++) begin
+      probe_start[i] = unreachable[i] && notice_old[i] && !restarting && !sync_pending[i] &&
+          !(open && open_ch == CH_W'(i)) && !(act_retry && c == CH_W'(i)) &&
+          !(notice_ok && notice_ch == CH_W'(i));
+    end
+  end
+
   // Update the channel table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -409,6 +427,8 @@ module lnc_axis_ni_send #(
       in_msg <= '0;
       drop_msg <= '0;
       unreachable <= '0;
+      probed <= '0;
+      owed <= '0;
       notice_old <= '0;
       sync_pending <= '0;
       for (int i = 0; i < CHANNELS; i++) begin
@@ -424,6 +444,8 @@ module lnc_axis_ni_send #(
       in_msg <= '0;
       drop_msg <= '0;
       unreachable <= '0;
+      probed <= '0;
+      owed <= '0;
       sync_pending <= '0;
       for (int i = 0; i < CHANNELS; i++) begin
         seq[i] <= '0;
@@ -452,12 +474,21 @@ module lnc_axis_ni_send #(
         seq[c] <= '0;
         acked[c] <= '0;
         unreachable[c] <= 1'b0;
+        probed[c] <= 1'b0;
+        owed[c] <= 1'b0;
         sync_pending[c] <= 1'b0;
       end
 
       // Credits
-      if (credit_ok && !((act_switch || act_retry) && credit_ch == c)) begin
+      // A credit of the generation a probe started answers the probe, so the
+      // route is back.
+      if (credit_ok && !((act_switch || act_retry) && credit_ch == c) &&
+          !(probe_start[credit_ch] && !probed[credit_ch])) begin
         acked[credit_ch] <= credit_total;
+        if (probed[credit_ch]) begin
+          unreachable[credit_ch] <= 1'b0;
+          probed[credit_ch] <= 1'b0;
+        end
       end
 
       // Notices
@@ -477,11 +508,13 @@ module lnc_axis_ni_send #(
           drop_msg[notice_ch] <= 1'b1;
           in_msg[notice_ch]   <= 1'b0;
         end
+        owed[notice_ch] <= notice_sync ? (owed[notice_ch] || owe_start) : 1'b0;
       end
 
-      // Syncs
+      // Send syncs, also while a message is in progress
       for (int i = 0; i < CHANNELS; i++) begin
-        if (seq[i] == acked[i] || unreachable[i] || (act_open && c == CH_W'(i))) begin
+        if ((seq[i] == acked[i] && !in_msg[i]) || unreachable[i] || restarting ||
+            (act_open && c == CH_W'(i))) begin
           sync_timer[i] <= '0;
         end else if (sync_timer[i] + 16'd1 >= sync_period) begin
           sync_timer[i]   <= '0;
@@ -493,15 +526,45 @@ module lnc_axis_ni_send #(
       if (sync_valid && sync_ready) begin
         sync_pending[sync_ch] <= 1'b0;
       end
+      if (restarting) begin
+        sync_pending <= '0;
+      end
+
+      // Start probes
+      // The first probe after a mark starts a new generation with full
+      // credits, and later ones repeat it.
+      for (int i = 0; i < CHANNELS; i++) begin
+        if (probe_start[i]) begin
+          owed[i] <= 1'b0;
+          notice_age[i] <= '0;
+          notice_old[i] <= 1'b0;
+          sync_pending[i] <= 1'b1;
+          if (!probed[i]) begin
+            probed[i] <= 1'b1;
+            gen[i] <= gen[i] + GEN_W'(1);
+            seq[i] <= '0;
+            acked[i] <= '0;
+            closed_last[i] <= 1'b1;
+          end
+        end
+      end
     end
   end
 
   // Count DECERR once per message
   // A notice counts when its segment starts a message, or when it is the
-  // first of a message whose start got through. Syncs carry no message.
-  assign decerr_add = 2'(count_drop) + 2'(notice_ok && notice_resp == RESP_DECERR &&
-                                          !notice_sync &&
-                                          (notice_first || !unreachable[notice_ch]));
+  // first of a message whose start got through. A sync carries no message,
+  // but when its notice marks a channel in the middle of a message, that
+  // message is owed a count, paid by the next notice, the next probe or a
+  // change of TDEST.
+  assign notice_counts = notice_ok && (notice_resp == RESP_DECERR) && !notice_sync &&
+      (notice_first || !unreachable[notice_ch] || owed[notice_ch]);
+  assign owe_start = notice_sync && !unreachable[notice_ch] && in_msg[notice_ch] &&
+      !(take_seg && notice_ch == c && beat.last);
+  assign decerr_add = DECERR_ADD_W'(count_drop) + DECERR_ADD_W'(notice_counts) +
+      DECERR_ADD_W'($countones(
+      probe_start & owed
+  )) + DECERR_ADD_W'(act_retry && owed[c]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

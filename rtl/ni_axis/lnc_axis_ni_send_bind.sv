@@ -25,5 +25,8 @@ bind lnc_axis_ni_send lnc_axis_ni_send_chk #(
     .act_open     (act_open),
     .open_units   (open_units),
     .sync_valid   (sync_valid),
-    .sync_ready   (sync_ready)
+    .sync_ready   (sync_ready),
+    .front_marked (id_ok && !tile_dead && unreachable[c]),
+    .act_retry    (act_retry),
+    .probe_start  (probe_start)
 );

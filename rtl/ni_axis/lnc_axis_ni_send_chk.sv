@@ -25,7 +25,10 @@ module lnc_axis_ni_send_chk #(
     input logic                act_open,
     input logic [         4:0] open_units,
     input logic                sync_valid,
-    input logic                sync_ready
+    input logic                sync_ready,
+    input logic                front_marked,
+    input logic                act_retry,
+    input logic [CHANNELS-1:0] probe_start
 );
 
   // Push only into queues with room
@@ -54,10 +57,12 @@ module lnc_axis_ni_send_chk #(
   // Keep within the end-to-end credits
   // The open segment is counted in seq before it has a credit. A channel
   // marked unreachable, or a sender restarting after a tile reset, may close
-  // it without one.
+  // it without one. The exemptions are sampled with the counts, because they
+  // end in the cycle in which the counts restart.
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
     a_credits :
-    assert property (@(posedge clk) disable iff (!rst_n || unreachable[c] || restarting)
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !unreachable[c] && !restarting |->
                      int'(8'(seq[c] - acked[c])) - int'(open && open_channel == 4'(c)) <=
                      CHANNEL_SEGMENTS)
     else $error("channel %0d has more segments out than credits", c);
@@ -67,6 +72,20 @@ module lnc_axis_ni_send_chk #(
   a_desc_held :
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid && !desc_ready |=> desc_valid)
   else $error("segment withdrawn before it was sent");
+
+  // Take the beats of a marked channel at once
+  a_marked_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beat_valid && front_marked && !open && !restarting |-> beat_ready || act_retry)
+  else $error("beat of a channel marked unreachable waits at the front");
+
+  // Probe only a marked channel
+  a_probe_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) (probe_start & ~unreachable) == '0)
+  else $error("probe of a channel not marked unreachable");
+
+  c_probe :
+  cover property (@(posedge clk) disable iff (!rst_n) probe_start != '0);
 
   a_sync_held :
   assert property (@(posedge clk) disable iff (!rst_n) sync_valid && !sync_ready |=> sync_valid)

@@ -51,6 +51,7 @@ module lnc_regs
 
   localparam int unsigned ADDR_W = 12;
   localparam int unsigned DATA_W = 32;
+  localparam int unsigned DROPPED_BIT = 5;
 
   logic xfer_req;
   logic xfer_write;
@@ -66,6 +67,8 @@ module lnc_regs
   logic mesh_reset_req;
   logic mesh_reset_ack;
   logic mesh_reset_hold;
+  logic [15:0][DATA_W-1:0] channel_status;
+  logic [15:0] channel_dropped;
 
   lnc_reg_if #(
       .ADDR_W(ADDR_W),
@@ -127,6 +130,16 @@ module lnc_regs
       .bus            (reg_bus.master)
   );
 
+  // Take the drop pulses off the channel status
+  // The stream tile passes them in reserved status bit 5, which reads as zero.
+  always_comb begin
+    for (int c = 0; c < 16; c++) begin
+      channel_status[c] = stream_status[c];
+      channel_status[c][DROPPED_BIT] = 1'b0;
+      channel_dropped[c] = stream_status[c][DROPPED_BIT];
+    end
+  end
+
   lnc_regs_file #(
       .MESH_X   (MESH_X),
       .MESH_Y   (MESH_Y),
@@ -159,10 +172,11 @@ module lnc_regs
       .segment_len     (segment_len),
       .stream_credits  (stream_credits),
       .stream_timeout  (stream_timeout),
-      .stream_status   (stream_status),
+      .stream_status   (channel_status),
       .stream_sent     (stream_sent),
       .stream_notice   (stream_notice),
-      .stream_skipped  (stream_skipped)
+      .stream_skipped  (stream_skipped),
+      .stream_dropped  (channel_dropped)
   );
 
 endmodule

@@ -37,7 +37,8 @@ module lnc_regs_file
     input  logic            [              15:0][         31:0]              stream_status = '0,
     input  logic            [              15:0]                             stream_sent = '0,
     input  logic            [              15:0]                             stream_notice = '0,
-    input  logic            [              15:0]                             stream_skipped = '0
+    input  logic            [              15:0]                             stream_skipped = '0,
+    input  logic            [              15:0]                             stream_dropped = '0
 );
 
   localparam int unsigned ADDR_W = 12;
@@ -50,6 +51,11 @@ module lnc_regs_file
   localparam int unsigned NUM_INTERRUPTS = 5;
   localparam int unsigned DEPTHS_PER_REG = 4;
   localparam int unsigned DEPTH_REGS = 3;
+
+  // Status arrays span every value of their address fields
+  localparam int unsigned PORT_SPAN = 8;
+  localparam int unsigned VC_PORT_SPAN = 1 << COORD_W;
+  localparam int unsigned DEPTH_REG_SPAN = 4;
   localparam int unsigned DEPTH_FIELD_W = 8;
   localparam int unsigned K_MAX = 4;
 
@@ -75,8 +81,10 @@ module lnc_regs_file
   localparam addr_t ADDR_STREAM_TIMEOUT = 12'h038;
   localparam int unsigned STREAM_CHANNELS_MAX = 16;
   localparam addr_t ADDR_STREAM_REGION = 12'h200;
-  localparam int unsigned CHANNEL_COUNTERS = 3;
-  localparam int unsigned CHANNEL_REGION_W = 2;
+  localparam int unsigned CHANNEL_COUNTERS = 4;
+  localparam int unsigned CHANNEL_BLOCKS = CHANNEL_COUNTERS + 1;
+  localparam int unsigned CHANNEL_REGION_W = 3;
+  localparam addr_t CHANNEL_BLOCK_BYTES = 12'h040;
   localparam addr_t ADDR_FAULT_MAP = 12'h040;
   localparam addr_t ADDR_FAULT_SET = 12'h044;
   localparam addr_t ADDR_FAULT_STATUS = 12'h04C;
@@ -117,13 +125,15 @@ module lnc_regs_file
   // CNT_CLEAR bits past the stream fields
   localparam int unsigned CLEAR_LOW_W = 13;
   localparam int unsigned CLEAR_LATE_BIT = 16;
+  localparam int unsigned CLEAR_DROPPED_BIT = 17;
 
   // Channel registers, one block of sixteen each
   typedef enum int unsigned {
     CHANNEL_STATUS  = 0,
     CHANNEL_SENT    = 1,
     CHANNEL_NOTICE  = 2,
-    CHANNEL_SKIPPED = 3
+    CHANNEL_SKIPPED = 3,
+    CHANNEL_DROPPED = 4
   } channel_block_e;
 
   // Interrupt bits
@@ -199,11 +209,11 @@ module lnc_regs_file
   bist_cfg_t bist_write;
   link_cfg_t link_write;
   logic unused_fields;
-  slot_status_t [NUM_PORTS-1:0] slot_status;
-  data_t [NUM_PORTS-1:0][DEPTH_REGS-1:0] depth_status;
-  int unsigned vc_port;
-  int unsigned vc_register;
-  int unsigned slot_port;
+  slot_status_t [PORT_SPAN-1:0] slot_status;
+  data_t [VC_PORT_SPAN-1:0][DEPTH_REG_SPAN-1:0] depth_status;
+  logic [COORD_W-1:0] vc_port;
+  logic [1:0] vc_register;
+  logic [2:0] slot_port;
   logic [COUNTER_AW-1:0] counter_index;
   counter_t [(1 << COUNTER_AW)-1:0] count_view;
   logic [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_event;
@@ -256,6 +266,19 @@ module lnc_regs_file
     end
   end
 
+  // Read absent ports and registers as zero
+  for (genvar p = NUM_PORTS; p < PORT_SPAN; p++) begin : g_absent_slot_status
+    assign slot_status[p] = '0;
+  end
+
+  for (genvar p = 0; p < VC_PORT_SPAN; p++) begin : g_absent_depth_status
+    for (genvar r = 0; r < DEPTH_REG_SPAN; r++) begin : g_register
+      if (p >= NUM_PORTS || r >= DEPTH_REGS) begin : g_zero
+        assign depth_status[p][r] = '0;
+      end
+    end
+  end
+
   // Decode the access
   assign addr = bus.addr;
   assign wdata = bus.wdata;
@@ -263,9 +286,9 @@ module lnc_regs_file
   assign route_write = route_cfg_t'(wdata);
   assign bist_write = bist_cfg_t'(wdata);
   assign link_write = link_cfg_t'(wdata);
-  assign vc_port = int'(COORD_W'(addr[7:4] - ADDR_VC_DEPTH[7:4]));
-  assign vc_register = int'(addr[3:2]);
-  assign slot_port = int'(addr[4:2]);
+  assign vc_port = COORD_W'(addr[7:4] - ADDR_VC_DEPTH[7:4]);
+  assign vc_register = addr[3:2];
+  assign slot_port = addr[4:2];
   assign counter_index = (addr >= ADDR_PROBE_COUNTERS)
       ? COUNTER_AW'(LINK_COUNTERS) + COUNTER_AW'(addr[4:2]) : COUNTER_AW'(addr[4:2]);
 
@@ -370,16 +393,17 @@ module lnc_regs_file
           read_data[15:0] = STREAM ? stream_timeout_q : '0;
         end
         default: begin
-          if (STREAM && addr[ADDR_W-1:8] == ADDR_STREAM_REGION[ADDR_W-1:8]) begin
+          if (STREAM && addr >= ADDR_STREAM_REGION &&
+              addr < ADDR_STREAM_REGION + addr_t'(CHANNEL_BLOCKS) * CHANNEL_BLOCK_BYTES) begin
             mapped = 1'b1;
-            read_data = channel_view[addr[7:6]][addr[5:2]];
+            read_data = channel_view[addr[8:6]][addr[5:2]];
           end else if (addr >= ADDR_SLOT_STATUS &&
               addr < ADDR_SLOT_STATUS + addr_t'(NUM_PORTS) * SLOT_STATUS_STRIDE) begin
             mapped = 1'b1;
             read_data = slot_status[slot_port];
           end else if (addr >= ADDR_VC_DEPTH &&
                        addr < ADDR_VC_DEPTH + addr_t'(NUM_PORTS) * VC_DEPTH_PORT_STRIDE &&
-                       vc_register < DEPTH_REGS) begin
+                       int'(vc_register) < DEPTH_REGS) begin
             mapped = 1'b1;
             read_data = depth_status[vc_port][vc_register];
           end else if (addr >= ADDR_COUNTERS &&
@@ -505,7 +529,7 @@ module lnc_regs_file
   assign count_clear = (write_enable && addr == ADDR_CNT_CLEAR) ?
       {wdata[CLEAR_LATE_BIT], wdata[CLEAR_LOW_W-1:0]} : '0;
   assign channel_clear = (write_enable && addr == ADDR_CNT_CLEAR) ?
-      wdata[CLEAR_LOW_W+:CHANNEL_COUNTERS] : '0;
+      {wdata[CLEAR_DROPPED_BIT], wdata[CLEAR_LOW_W+:CHANNEL_COUNTERS-1]} : '0;
 
   // Step the saturating counters
   // The limit compares the old and new value of each counter, so a threshold
@@ -538,6 +562,7 @@ module lnc_regs_file
   assign channel_event[CHANNEL_SENT-1] = stream_sent;
   assign channel_event[CHANNEL_NOTICE-1] = stream_notice;
   assign channel_event[CHANNEL_SKIPPED-1] = stream_skipped;
+  assign channel_event[CHANNEL_DROPPED-1] = stream_dropped;
 
   if (STREAM) begin : g_channel_counters
     counter_t [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_q;
@@ -583,6 +608,12 @@ module lnc_regs_file
   assign channel_view[CHANNEL_SENT] = channel_count[CHANNEL_SENT-1];
   assign channel_view[CHANNEL_NOTICE] = channel_count[CHANNEL_NOTICE-1];
   assign channel_view[CHANNEL_SKIPPED] = channel_count[CHANNEL_SKIPPED-1];
+  assign channel_view[CHANNEL_DROPPED] = channel_count[CHANNEL_DROPPED-1];
+
+  // Read blocks past the last as zero
+  for (genvar b = CHANNEL_BLOCKS; b < (1 << CHANNEL_REGION_W); b++) begin : g_channel_spare
+    assign channel_view[b] = '0;
+  end
 
   // Set and clear interrupt status
   // An event wins over a write of 1 to its bit in the same cycle.

@@ -89,6 +89,7 @@ module lnc_tile_axis #(
   logic [STREAM_CHANNELS-1:0] status_sent;
   logic [STREAM_CHANNELS-1:0] status_notice;
   logic [STREAM_CHANNELS-1:0] status_skipped;
+  logic [STREAM_CHANNELS-1:0] status_dropped;
 
   lnc_flit_if #(.FLIT_W(FLIT_W)) inject ();
   lnc_flit_if #(.FLIT_W(FLIT_W)) eject ();
@@ -146,14 +147,15 @@ module lnc_tile_axis #(
   );
 
   // Gather channel status for the registers
-  // The channel event pulses ride in reserved status bits 4:2, which the
-  // core takes off before the status is read.
+  // The channel event pulses ride in reserved status bits 5:2, which the
+  // core and the register block take off before the status is read.
   always_comb begin
     stream_status = '0;
     for (int c = 0; c < STREAM_CHANNELS; c++) begin
       stream_status[c][31:24] = status_recv_seq[c];
       stream_status[c][23:16] = status_send_seq[c];
       stream_status[c][12:8] = status_credits[c];
+      stream_status[c][5] = status_dropped[c];
       stream_status[c][4] = status_skipped[c];
       stream_status[c][3] = status_notice[c];
       stream_status[c][2] = status_sent[c];
@@ -212,7 +214,8 @@ module lnc_tile_axis #(
       .status_gap        (status_gap),
       .status_sent       (status_sent),
       .status_notice     (status_notice),
-      .status_skipped    (status_skipped)
+      .status_skipped    (status_skipped),
+      .status_dropped    (status_dropped)
   );
 
 endmodule

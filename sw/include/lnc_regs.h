@@ -33,6 +33,7 @@
 #define LNC_STREAM_SENT(c)    (0x240u + 4u * (c))
 #define LNC_STREAM_NOTICES(c) (0x280u + 4u * (c))
 #define LNC_STREAM_SKIPPED(c) (0x2C0u + 4u * (c))
+#define LNC_STREAM_DROPPED(c) (0x300u + 4u * (c))
 #define LNC_CNT_PROBE         0x160u
 #define LNC_CNT_NACK          0x164u
 #define LNC_CNT_KILL          0x168u
@@ -156,11 +157,12 @@
 #define LNC_VC_DEPTH_MASK(i)          (0x1Fu << (8u * (i)))
 
 /* Counters */
-#define LNC_CNT_CLEAR_MASK            0x0001FFFFu
+#define LNC_CNT_CLEAR_MASK            0x0003FFFFu
 #define LNC_CNT_CLEAR_BIT(i)          ((i) < 13u ? 1u << (i) : 1u << ((i) + 3u))
 #define LNC_CNT_CLEAR_STREAM_SENT     (1u << 13)
 #define LNC_CNT_CLEAR_STREAM_NOTICES  (1u << 14)
 #define LNC_CNT_CLEAR_STREAM_SKIPPED  (1u << 15)
+#define LNC_CNT_CLEAR_STREAM_DROPPED  (1u << 17)
 #define LNC_CNT_THRESHOLD_RESET       0xFFFFFFFFu
 #define LNC_CNT_MAX                   0xFFFFFFFFu
 
