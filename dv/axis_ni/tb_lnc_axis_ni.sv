@@ -30,12 +30,16 @@ module tb_lnc_axis_ni;
   localparam logic [11:0] ADDR_STREAM_SENT = 12'h240;
   localparam logic [11:0] ADDR_STREAM_NOTICES = 12'h280;
   localparam logic [11:0] ADDR_STREAM_SKIPPED = 12'h2C0;
+  localparam logic [11:0] ADDR_STREAM_DROPPED = 12'h300;
   localparam logic [11:0] ADDR_CNT_CLEAR = 12'h120;
   localparam logic [11:0] ADDR_CNT_THRESHOLD = 12'h124;
   localparam logic [11:0] ADDR_INT_STATUS = 12'h140;
-  localparam logic [31:0] CLEAR_CHANNEL_COUNTERS = 32'h0000_E000;
+  localparam logic [31:0] CLEAR_CHANNEL_COUNTERS = 32'h0002_E000;
+  localparam logic [31:0] ROUTE_CFG_SHORT = 32'h0001_2608;
+  localparam logic [31:0] ROUTE_CFG_NO_DETOUR = 32'h0001_2008;
   localparam int COUNTER_LIMIT_BIT = 3;
   localparam int MAX_MSGS = 4096;
+  localparam int CROSSING_MARGIN = 16;
 
   logic clk_mesh = 1'b0;
   logic [NT-1:0] clk_tile = '0;
@@ -58,10 +62,21 @@ module tb_lnc_axis_ni;
   longint closed_at = -1;
   longint gap_start = -1;
   longint gap_length = -1;
+  longint skip_at = -1;
   int credit_limit = 0;
   int credit_peak = 0;
   logic [NT-1:0] fuse_tile_dead = '0;
   bit failed = 0;
+  bit stall[NT];
+  bit cut_channel[NT][CHANNELS];
+  longint cut_at = -1;
+  longint hold_start = -1;
+  longint hold_longest = 0;
+  longint hold_longest_at = -1;
+  int probes_sent = 0;
+  bit watch_channel_wait = 0;
+  bit channel_marked = 0;
+  int channel_waits = 0;
 
   logic [NT-1:0][63:0] s_axis_tdata;
   logic [NT-1:0][7:0] s_axis_tkeep;
@@ -302,6 +317,55 @@ module tb_lnc_axis_ni;
     sending_done[t] = 1;
   endtask
 
+  // Send part of one message, from beat first on
+  task automatic send_beats(int t, int ch, int msg, int first, int count);
+    @(posedge clk_tile[t]);
+    for (int b = first; b < first + count; b++) begin
+      s_axis_tvalid[t] <= 1'b1;
+      s_axis_tid[t] <= 4'(ch);
+      s_axis_tdest[t] <= 8'({4'(dest_of(t, ch) / MESH_X), 4'(dest_of(t, ch) % MESH_X)});
+      s_axis_tdata[t] <= beat_data(t, ch, msg, b);
+      s_axis_tkeep[t] <= beat_keep(t, ch, msg, b);
+      s_axis_tlast[t] <= (b == msg_length(t, ch, msg) - 1);
+      do @(posedge clk_tile[t]); while (!s_axis_tready[t]);
+    end
+    s_axis_tvalid[t] <= 1'b0;
+    if (first + count == msg_length(t, ch, msg)) sent_msgs[t][ch]++;
+  endtask
+
+  // Kill every link of a tile by holding the receivers' valid low
+  // Both ends then lose their heartbeat and declare the link dead.
+  task automatic cut_tile_links(int t);
+    $display("[%0d] cutting every link of tile %0d", mesh_cycle, t);
+    case (t)
+      0: begin
+        force u_mesh.g_row[0].g_column[0].u_tile.link_rx_valid[1] = 1'b0;
+        force u_mesh.g_row[0].g_column[0].u_tile.link_rx_valid[2] = 1'b0;
+        force u_mesh.g_row[0].g_column[1].u_tile.link_rx_valid[3] = 1'b0;
+        force u_mesh.g_row[1].g_column[0].u_tile.link_rx_valid[0] = 1'b0;
+      end
+      3: begin
+        force u_mesh.g_row[1].g_column[1].u_tile.link_rx_valid[0] = 1'b0;
+        force u_mesh.g_row[1].g_column[1].u_tile.link_rx_valid[3] = 1'b0;
+        force u_mesh.g_row[0].g_column[1].u_tile.link_rx_valid[2] = 1'b0;
+        force u_mesh.g_row[1].g_column[0].u_tile.link_rx_valid[1] = 1'b0;
+      end
+      default: begin
+        $display("FAIL %s: no link cut for tile %0d", name, t);
+        failed = 1;
+      end
+    endcase
+    cut_at = mesh_cycle;
+  endtask
+
+  // Kill the link between tiles 0 and 1
+  task automatic cut_link_0_1();
+    $display("[%0d] cutting the link between tiles 0 and 1", mesh_cycle);
+    force u_mesh.g_row[0].g_column[0].u_tile.link_rx_valid[1] = 1'b0;
+    force u_mesh.g_row[0].g_column[1].u_tile.link_rx_valid[3] = 1'b0;
+    cut_at = mesh_cycle;
+  endtask
+
   // Check every delivered beat
   task automatic check_beat(int r);
     int src;
@@ -402,7 +466,7 @@ module tb_lnc_axis_ni;
 
     always @(posedge clk_tile[r]) begin
       tile_cycle[r]++;
-      m_axis_tready[r] <= ($urandom_range(99) < ready_percent);
+      m_axis_tready[r] <= !stall[r] && ($urandom_range(99) < ready_percent);
       if (m_axis_tvalid[r] && m_axis_tready[r]) begin
         if (beats_at[r] == 0) first_beat_cycle[r] = tile_cycle[r];
         last_beat_cycle[r] = tile_cycle[r];
@@ -499,6 +563,22 @@ module tb_lnc_axis_ni;
     end
   endtask
 
+  // Check that every planned message has arrived
+  function automatic bit all_delivered();
+    for (int t = 0; t < NT; t++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (!fuse_tile_dead[t] && !fuse_tile_dead[dest_of(
+                t, c
+            )] && !cut_channel[t][c] && expect_msg[dest_of(
+                t, c
+            )][t][c] < plan_msgs[t][c]) begin
+          return 0;
+        end
+      end
+    end
+    return 1;
+  endfunction
+
   // Wait until every planned message has arrived, or a limit
   task automatic wait_delivered(longint limit);
     bit done;
@@ -509,7 +589,7 @@ module tb_lnc_axis_ni;
         for (int c = 0; c < CHANNELS; c++) begin
           if (!fuse_tile_dead[t] && !fuse_tile_dead[dest_of(
                   t, c
-              )] && expect_msg[dest_of(
+              )] && !cut_channel[t][c] && expect_msg[dest_of(
                   t, c
               )][t][c] < plan_msgs[t][c]) begin
             done = 0;
@@ -586,6 +666,7 @@ module tb_lnc_axis_ni;
     end
     if (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.skip[2] && gap_length < 0) begin
       gap_length = mesh_cycle - gap_start;
+      skip_at = mesh_cycle;
     end
   end
 
@@ -625,12 +706,14 @@ module tb_lnc_axis_ni;
     m_axis_tready = '0;
     for (int t = 0; t < NT; t++) begin
       sending_done[t] = 0;
+      stall[t] = 0;
       tile_cycle[t] = 0;
       syncs_sent[t] = 0;
       beats_at[t] = 0;
       for (int c = 0; c < CHANNELS; c++) begin
-        sent_msgs[t][c] = 0;
-        plan_msgs[t][c] = messages;
+        sent_msgs[t][c]   = 0;
+        plan_msgs[t][c]   = messages;
+        cut_channel[t][c] = 0;
         for (int s = 0; s < NT; s++) begin
           expect_msg[t][s][c] = 0;
           expect_beat[t][s][c] = 0;
@@ -988,6 +1071,243 @@ module tb_lnc_axis_ni;
           check_channel_counters(t, -1, 0);
         end
       end
+      "cut_open": begin
+        int length;
+        int half;
+        int bound;
+        int timeout;
+        longint wait_until;
+        logic [31:0] status;
+        loss_allowed = 1;
+        setup_registers(256);
+        for (int t = 0; t < NT; t++) begin
+          for (int c = 0; c < CHANNELS; c++) plan_msgs[t][c] = 0;
+        end
+        plan_msgs[0][2] = 1;
+        length = msg_length(0, 2, 0);
+        half = length / 2;
+
+        // Half a message reaches tile 3, then its last routes are cut
+        send_beats(0, 2, 0, 0, half);
+        wait_until = mesh_cycle + 2000;
+        while (beats_at[3] < half && mesh_cycle < wait_until) @(posedge clk_mesh);
+        $display("[%0d] tile 3 took %0d of %0d beats before the cut", mesh_cycle, beats_at[3],
+                 length);
+        if (beats_at[3] != half) begin
+          $display("FAIL %s: tile 3 took %0d beats, expected %0d", name, beats_at[3], half);
+          failed = 1;
+        end
+        cut_tile_links(3);
+
+        // The source sends the rest of the message, or stops
+        if (!$test$plusargs("stop_after_cut")) begin
+          repeat (100) @(posedge clk_mesh);
+          send_beats(0, 2, 0, half, length - half);
+        end
+        timeout = (recv_timeout != 0) ? recv_timeout :
+            int'(u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.drain_bound);
+        bound = int'(u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.drain_bound) + 256 + timeout;
+        wait_delivered(cut_at + bound + 1000);
+        $display("%s: message ended %0d cycles after the cut, bound %0d, %0d added beats", name,
+                 closed_at - cut_at, bound, added_beats);
+        if (added_beats != 1 || closed_at < cut_at) begin
+          $display("FAIL %s: the open message was not ended by an added beat", name);
+          failed = 1;
+        end else if (closed_at - cut_at > longint'(bound) + CROSSING_MARGIN) begin
+          $display("FAIL %s: the open message ended %0d cycles after the cut, bound %0d", name,
+                   closed_at - cut_at, bound);
+          failed = 1;
+        end
+        repeat (500) @(posedge clk_mesh);
+        apb_read(0, ADDR_STREAM_STATUS + 12'(4 * 2), status);
+        $display("%s: tile 0 STREAM_STATUS2 %h", name, status);
+        if (!status[0]) begin
+          $display("FAIL %s: tile 0 channel 2 not marked unreachable", name);
+          failed = 1;
+        end
+      end
+      "drop": begin
+        int timeout;
+        longint wait_until;
+        logic [31:0] dropped;
+        logic [31:0] status;
+        loss_allowed = 1;
+        min_length   = 100;
+        setup_registers(256);
+        for (int t = 0; t < NT; t++) begin
+          for (int c = 0; c < CHANNELS; c++) plan_msgs[t][c] = 0;
+        end
+        plan_msgs[0][2] = 1;
+
+        // Fill the stalled receiver until a segment waits for its credit
+        stall[3] = 1;
+        fork
+          send_tile(0);
+        join_none
+        wait_until = mesh_cycle + 3000;
+        do begin
+          @(posedge clk_mesh);
+        end while (!(u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.open &&
+                     u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.beat_valid &&
+                     !u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.beat_ready &&
+                     u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.slot_valid[2] == '1) &&
+                   mesh_cycle < wait_until);
+        repeat (50) @(posedge clk_mesh);
+        apb_read(3, ADDR_STREAM_STATUS + 12'(4 * 2), status);
+        $display("[%0d] receiver full, tile 3 STREAM_STATUS2 %h, resetting tile 0", mesh_cycle,
+                 status);
+
+        // The segment left open by the reset is closed without a credit
+        @(posedge clk_tile[0]);
+        rst_tile_n[0] <= 1'b0;
+        repeat (10) @(posedge clk_tile[0]);
+        rst_tile_n[0] <= 1'b1;
+        repeat (300) @(posedge clk_mesh);
+        apb_read(3, ADDR_STREAM_DROPPED + 12'(4 * 2), dropped);
+        $display("[%0d] tile 3 STREAM_DROPPED2 %0d while stalled", mesh_cycle, dropped);
+        if (dropped != 1) begin
+          $display("FAIL %s: tile 3 STREAM_DROPPED2 %0d, expected 1", name, dropped);
+          failed = 1;
+        end
+
+        // The dropped segment is skipped like a lost one and the message marked
+        stall[3] = 0;
+        wait_delivered(mesh_cycle + 5000);
+        repeat (1000) @(posedge clk_mesh);
+        apb_read(3, ADDR_TIMEOUT_COUNT, value);
+        $display("%s: tile 3 CNT_TIMEOUT %0d, %0d TUSER marks, %0d added beats", name, value,
+                 user_marks, added_beats);
+        if (value != 1 || added_beats != 1) begin
+          $display("FAIL %s: expected one skip and one added beat, seen %0d and %0d", name, value,
+                   added_beats);
+          failed = 1;
+        end
+
+        // The skip comes one receive timeout into the gap and ends the message
+        timeout = int'(u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.drain_bound);
+        $display("%s: gap of %0d cycles, message ended %0d cycles after the skip", name,
+                 gap_length, closed_at - skip_at);
+        if (gap_length < timeout || gap_length > timeout + 2) begin
+          $display("FAIL %s: the gap lasted %0d cycles, receive timeout %0d", name, gap_length,
+                   timeout);
+          failed = 1;
+        end
+        if (skip_at < 0 || closed_at < skip_at || closed_at - skip_at > CROSSING_MARGIN) begin
+          $display("FAIL %s: message ended at %0d, skip at %0d", name, closed_at, skip_at);
+          failed = 1;
+        end
+        check_channel_counters(3, 2, 1);
+
+        // The channel carries its next message whole
+        plan_msgs[0][2] = 2;
+        send_tile(0);
+        wait_delivered(mesh_cycle + 5000);
+        apb_read(3, ADDR_STREAM_DROPPED + 12'(4 * 2), dropped);
+        if (dropped != 1) begin
+          $display("FAIL %s: tile 3 STREAM_DROPPED2 %0d at the end, expected 1", name, dropped);
+          failed = 1;
+        end
+        apb_write(3, ADDR_CNT_CLEAR, 32'h0002_0000);
+        apb_read(3, ADDR_STREAM_DROPPED + 12'(4 * 2), dropped);
+        if (dropped != 0) begin
+          $display("FAIL %s: STREAM_DROPPED2 %0d after CNT_CLEAR bit 17", name, dropped);
+          failed = 1;
+        end
+        check_credits_home();
+      end
+      "unreachable": begin
+        int hold_bound;
+        int drain;
+        int probes_before;
+        logic [31:0] status;
+        logic [31:0] status_other;
+        loss_allowed = 1;
+        setup_registers(256);
+        apb_write(0, ADDR_ROUTE_CFG, ROUTE_CFG_NO_DETOUR);
+        cut_link_0_1();
+        repeat (200) @(posedge clk_mesh);
+
+        // Channel 0 of tile 0 has no route to tile 1 without a detour
+        // Tile 1 sends nothing to tile 0, whose credit packets would need the
+        // detour too.
+        cut_channel[0][0] = 1;
+        plan_msgs[1][2] = 0;
+        watch_channel_wait = 1;
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        wait_delivered(mesh_cycle + 40000);
+        wait (sending_done[0]);
+        watch_channel_wait = 0;
+        if (!all_delivered()) begin
+          $display("FAIL %s: the reachable channels did not finish while channel 0 was cut", name);
+          failed = 1;
+        end
+        $display("%s: channel 0 of tile 0 waited %0d cycles at the front after its mark", name,
+                 channel_waits);
+        if (channel_waits != 0) begin
+          $display("FAIL %s: a marked channel held s_axis for %0d cycles", name, channel_waits);
+          failed = 1;
+        end
+        // NI_TIMEOUT + B_DECERR + 64 at PROBE_TTL 8 and BACKOFF_LIMIT 1
+        hold_bound = 256 + 8 * (MESH_X + MESH_Y - 2) + 28 * 8 + 2 * 1 + 16 + 64;
+        $display("%s: longest s_axis hold at tile 0 %0d mesh cycles from cycle %0d, bound %0d",
+                 name, hold_longest, hold_longest_at, hold_bound);
+        if (hold_longest > hold_bound) begin
+          $display("FAIL %s: tile 0 held s_axis %0d cycles, bound %0d", name, hold_longest,
+                   hold_bound);
+          failed = 1;
+        end
+        apb_read(0, ADDR_STREAM_STATUS, status);
+        apb_read(0, ADDR_STREAM_STATUS + 12'(4 * 2), status_other);
+        apb_read(0, ADDR_DECERR_COUNT, value);
+        $display("%s: tile 0 STREAM_STATUS0 %h, STREAM_STATUS2 %h, CNT_DECERR %0d, %0d probes",
+                 name, status, status_other, value, probes_sent);
+        if (!status[0] || status_other[0]) begin
+          $display("FAIL %s: only channel 0 should be marked unreachable", name);
+          failed = 1;
+        end
+        if (value != 32'(plan_msgs[0][0])) begin
+          $display("FAIL %s: tile 0 CNT_DECERR %0d, expected %0d", name, value, plan_msgs[0][0]);
+          failed = 1;
+        end
+
+        // Probes follow one drain bound apart while the route stays out
+        drain = int'(u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.drain_bound);
+        probes_before = probes_sent;
+        repeat (3 * drain + 100) @(posedge clk_mesh);
+        $display("%s: %0d probes in %0d cycles, drain bound %0d", name,
+                 probes_sent - probes_before, 3 * drain + 100, drain);
+        if (probes_sent - probes_before < 1 || probes_sent - probes_before > 4) begin
+          $display("FAIL %s: %0d probes from a marked channel in three drain bounds", name,
+                   probes_sent - probes_before);
+          failed = 1;
+        end
+
+        // A detour brings the route back, a probe clears the mark
+        apb_write(0, ADDR_ROUTE_CFG, ROUTE_CFG_SHORT);
+        repeat (3 * drain) @(posedge clk_mesh);
+        apb_read(0, ADDR_STREAM_STATUS, status);
+        $display("%s: tile 0 STREAM_STATUS0 %h after the detour was allowed", name, status);
+        if (status[0]) begin
+          $display("FAIL %s: channel 0 still marked after the route came back", name);
+          failed = 1;
+        end
+        cut_channel[0][0] = 0;
+        for (int c = 0; c < CHANNELS; c++) plan_msgs[0][c] += 4;
+        send_tile(0);
+        wait_delivered(mesh_cycle + 20000);
+        apb_read(0, ADDR_DECERR_COUNT, value);
+        if (value != 32'(plan_msgs[0][0] - 4)) begin
+          $display("FAIL %s: tile 0 CNT_DECERR %0d after the route came back, expected %0d", name,
+                   value, plan_msgs[0][0] - 4);
+          failed = 1;
+        end
+        check_credits_home();
+      end
       default: begin
         $display("FAIL %s: no such test", name);
         $finish;
@@ -998,7 +1318,7 @@ module tb_lnc_axis_ni;
       for (int c = 0; c < CHANNELS; c++) begin
         if (!fuse_tile_dead[t] && !fuse_tile_dead[dest_of(
                 t, c
-            )] && expect_msg[dest_of(
+            )] && !cut_channel[t][c] && expect_msg[dest_of(
                 t, c
             )][t][c] < plan_msgs[t][c]) begin
           $display("FAIL %s: tile %0d channel %0d delivered %0d of %0d messages", name, dest_of(
@@ -1015,6 +1335,48 @@ module tb_lnc_axis_ni;
       $display("PASS %s", name);
     end
     $finish;
+  end
+
+  // Time the longest hold of s_axis at tile 0, in mesh cycles
+  always @(posedge clk_mesh) begin
+    if (s_axis_tvalid[0] && !s_axis_tready[0] && rst_tile_n[0]) begin
+      if (hold_start < 0) hold_start = mesh_cycle;
+      if (mesh_cycle - hold_start > hold_longest) begin
+        hold_longest = mesh_cycle - hold_start;
+        hold_longest_at = hold_start;
+      end
+    end else begin
+      hold_start = -1;
+    end
+  end
+
+  // Count the cycles in which a beat of tile 0 channel 0 waits for its own
+  // channel once the channel has been marked unreachable
+  always @(posedge clk_mesh) begin
+    if (watch_channel_wait) begin
+      if (u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.unreachable[0]) begin
+        channel_marked = 1;
+      end
+      if (channel_marked && u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.beat_valid &&
+          !u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.beat_ready &&
+          u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.beat.id == 4'd0 &&
+          (!u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.open ||
+           u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.open_ch == 2'd0)) begin
+        channel_waits++;
+      end
+    end
+  end
+
+  // Count probe syncs of tile 0, syncs of a channel marked unreachable
+  always @(posedge clk_mesh) begin
+    if (u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.sync_valid &&
+        u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.sync_ready &&
+        u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.unreachable[
+            u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.sync_ch]) begin
+      probes_sent++;
+      $display("[%0d] tile 0: probe sync for channel %0d", mesh_cycle,
+               u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.sync_ch);
+    end
   end
 
 endmodule

@@ -16,3 +16,7 @@ $(call regression_test,axis_throughput,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_n
 $(call regression_test,axis_throughput_long,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=throughput +messages=20 +min_length=200 +name=axis_throughput_long)
 $(call ci_test,axis_lost_final,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_segment +lose_final +min_length=13 +messages=6 +name=axis_lost_final,2)
 $(call ci_test,axis_lost_final_timeout,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_segment +lose_final +min_length=13 +messages=6 +recv_timeout=150 +name=axis_lost_final_timeout)
+$(call ci_test,axis_cut_open,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=cut_open +min_length=30 +messages=1,2)
+$(call ci_test,axis_cut_open_stop,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=cut_open +stop_after_cut +min_length=30 +messages=1 +name=axis_cut_open_stop,2)
+$(call ci_test,axis_drop,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=drop +messages=1,2)
+$(call ci_test,axis_unreachable,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=unreachable +messages=8,2)

@@ -9,6 +9,14 @@ module tb_lnc_regs_stream;
   localparam logic [11:0] ADDR_STREAM_CFG = 12'h030;
   localparam logic [11:0] ADDR_STREAM_CREDITS = 12'h034;
   localparam logic [11:0] ADDR_STREAM_TIMEOUT = 12'h038;
+  localparam logic [11:0] ADDR_CNT_CLEAR = 12'h120;
+  localparam logic [11:0] ADDR_CNT_THRESHOLD = 12'h124;
+  localparam logic [11:0] ADDR_INT_STATUS = 12'h140;
+  localparam logic [11:0] ADDR_STREAM_STATUS = 12'h200;
+  localparam logic [11:0] ADDR_STREAM_SKIPPED = 12'h2C0;
+  localparam logic [11:0] ADDR_STREAM_DROPPED = 12'h300;
+  localparam int DROPPED_BIT = 5;
+  localparam int COUNTER_LIMIT_BIT = 3;
 
   logic clk_tile = 1'b0;
   logic clk_mesh = 1'b0;
@@ -26,6 +34,7 @@ module tb_lnc_regs_stream;
   logic [4:0] segment_len;
   logic [4:0] stream_credits;
   logic [15:0] stream_timeout;
+  logic [15:0][31:0] stream_status = '0;
   int tile_cycles = 0;
   int errors = 0;
 
@@ -80,7 +89,8 @@ module tb_lnc_regs_stream;
       .vc_depths       ('0),
       .segment_len     (segment_len),
       .stream_credits  (stream_credits),
-      .stream_timeout  (stream_timeout)
+      .stream_timeout  (stream_timeout),
+      .stream_status   (stream_status)
   );
 
   function automatic void fail(string text);
@@ -142,6 +152,85 @@ module tb_lnc_regs_stream;
     end
   endtask
 
+  // Raise the drop pulse of one channel for a number of mesh cycles
+  task automatic pulse_dropped(int channel, int cycles);
+    @(negedge clk_mesh);
+    stream_status[channel][DROPPED_BIT] = 1'b1;
+    repeat (cycles) @(negedge clk_mesh);
+    stream_status[channel][DROPPED_BIT] = 1'b0;
+    repeat (2) @(posedge clk_mesh);
+  endtask
+
+  // Read a register and compare it, PSLVERR included
+  task automatic expect_read(logic [11:0] addr, logic [31:0] value, bit refused, string what);
+    logic [31:0] rdata;
+    bit error;
+    access (1'b0, addr, '0, rdata, error);
+    if (error != refused || (!refused && rdata != value)) begin
+      fail($sformatf(
+           "%s at %h reads %h (PSLVERR %0d), expected %h (PSLVERR %0d)",
+           what,
+           addr,
+           rdata,
+           error,
+           value,
+           refused
+           ));
+    end
+  endtask
+
+  // Check the drop counters, their clear bit and their limit
+  task automatic check_dropped();
+    logic [31:0] rdata;
+    bit error;
+    $display("tb_lnc_regs_stream: STREAM_DROPPED counters");
+    for (int c = 0; c < 16; c++) begin
+      expect_read(ADDR_STREAM_DROPPED + 12'(4 * c), 0, 1'b0, "STREAM_DROPPED reset");
+    end
+    expect_read(ADDR_STREAM_DROPPED + 12'h040, 0, 1'b1, "address past STREAM_DROPPED15");
+    expect_read(ADDR_STREAM_DROPPED + 12'h0FC, 0, 1'b1, "address past STREAM_DROPPED15");
+
+    // Count one per mesh cycle of the pulse, and keep the bit out of the status
+    stream_status[3]  = 32'h1234_1F03;
+    stream_status[15] = 32'h0102_0401;
+    pulse_dropped(3, 5);
+    pulse_dropped(15, 2);
+    stream_status[7][DROPPED_BIT] = 1'b1;
+    expect_read(ADDR_STREAM_STATUS + 12'(4 * 7), 0, 1'b0, "STREAM_STATUS7 with the drop bit set");
+    @(negedge clk_mesh);
+    stream_status[7][DROPPED_BIT] = 1'b0;
+    expect_read(ADDR_STREAM_STATUS + 12'(4 * 3), 32'h1234_1F03, 1'b0, "STREAM_STATUS3");
+    expect_read(ADDR_STREAM_DROPPED + 12'(4 * 3), 5, 1'b0, "STREAM_DROPPED3");
+    expect_read(ADDR_STREAM_DROPPED + 12'(4 * 15), 2, 1'b0, "STREAM_DROPPED15");
+    expect_read(ADDR_STREAM_SKIPPED + 12'(4 * 3), 0, 1'b0, "STREAM_SKIPPED3");
+    access (1'b0, ADDR_STREAM_DROPPED + 12'(4 * 7), '0, rdata, error);
+    $display("tb_lnc_regs_stream: STREAM_DROPPED7 %0d after a held bit", rdata);
+    if (error || rdata == 0) fail("STREAM_DROPPED7 did not count a held drop bit");
+
+    // The other stream clear bits leave the drop counters alone
+    write_checked(ADDR_CNT_CLEAR, 32'h0001_E000, 1'b0, "CNT_CLEAR");
+    expect_read(ADDR_STREAM_DROPPED + 12'(4 * 3), 5, 1'b0, "STREAM_DROPPED3 after bits 13 to 16");
+    write_checked(ADDR_CNT_CLEAR, 32'h0002_0000, 1'b0, "CNT_CLEAR");
+    expect_read(ADDR_CNT_CLEAR, 0, 1'b0, "CNT_CLEAR");
+    for (int c = 0; c < 16; c++) begin
+      expect_read(ADDR_STREAM_DROPPED + 12'(4 * c), 0, 1'b0, "STREAM_DROPPED after bit 17");
+    end
+
+    // A drop counter raises COUNTER_LIMIT at the threshold
+    write_checked(ADDR_CNT_THRESHOLD, 32'd3, 1'b0, "CNT_THRESHOLD");
+    write_checked(ADDR_INT_STATUS, 32'h0000_001F, 1'b0, "INT_STATUS");
+    pulse_dropped(9, 2);
+    access (1'b0, ADDR_INT_STATUS, '0, rdata, error);
+    if (rdata[COUNTER_LIMIT_BIT]) fail("COUNTER_LIMIT set below the threshold");
+    pulse_dropped(9, 1);
+    access (1'b0, ADDR_INT_STATUS, '0, rdata, error);
+    if (!rdata[COUNTER_LIMIT_BIT])
+      fail("STREAM_DROPPED9 at the threshold did not set COUNTER_LIMIT");
+    expect_read(ADDR_STREAM_DROPPED + 12'(4 * 9), 3, 1'b0, "STREAM_DROPPED9");
+    write_checked(ADDR_CNT_THRESHOLD, 32'hFFFF_FFFF, 1'b0, "CNT_THRESHOLD");
+    stream_status = '0;
+  endtask
+
   initial begin
     repeat (5) @(posedge clk_tile);
     rst_tile_n <= 1'b1;
@@ -171,6 +260,8 @@ module tb_lnc_regs_stream;
 
     // The other stream field is untouched
     expect_value(ADDR_STREAM_CFG, SEGMENT_FLITS, "STREAM_CFG");
+
+    check_dropped();
 
     // A tile reset keeps the values, a mesh reset restores them
     rst_tile_n <= 1'b0;
