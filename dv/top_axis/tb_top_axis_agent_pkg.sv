@@ -25,10 +25,48 @@ package tb_top_axis_agent_pkg;
     longint unsigned  beats_taken;
     longint           last_taken                        = -1;
 
+    // Holds of one watched channel and the waits they cause on the others
+    int               watch_channel                     = -1;
+    longint           last_sample                       = -1;
+    longint           hold_start                        = -1;
+    longint           longest_hold;
+    longint           longest_hold_at                   = -1;
+    longint           watched_held;
+    longint           watch_from                        = -1;
+    longint           watch_first                       = -1;
+    longint           watch_last                        = -1;
+
     function new(int tile, tile_vif_t vif, stream_scoreboard scoreboard);
       this.tile = tile;
       this.vif = vif;
       this.scoreboard = scoreboard;
+    endfunction
+
+    // Count the cycle that ends as a wait for every message held up
+    // A message of another channel waits behind the watched channel while a
+    // beat of that channel is offered and not taken.
+    function void count_hold(longint step);
+      bit held_now = presenting >= 0 && vif.s_tvalid === 1'b1 && vif.s_tready !== 1'b1;
+      if (held_now) current[presenting].held += step;
+      if (!held_now || presenting != watch_channel) begin
+        hold_start = -1;
+        return;
+      end
+      watched_held += step;
+      if (hold_start < 0) hold_start = tb_clock::mesh_cycle - step;
+      if (watch_from >= 0 && hold_start >= watch_from) begin
+        if (watch_first < 0) watch_first = hold_start;
+        watch_last = tb_clock::mesh_cycle;
+      end
+      if (tb_clock::mesh_cycle - hold_start > longest_hold) begin
+        longest_hold = tb_clock::mesh_cycle - hold_start;
+        longest_hold_at = hold_start;
+      end
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (c == watch_channel) continue;
+        if (current[c] != null) current[c].held_behind += step;
+        for (int i = 0; i < pending[c].size(); i++) pending[c][i].held_behind += step;
+      end
     endfunction
 
     function void queue(stream_msg message);
@@ -68,11 +106,15 @@ package tb_top_axis_agent_pkg;
     // Take the handshake of the cycle that ends
     function void sample ();
       stream_msg message;
+      longint step = last_sample < 0 ? 0 : tb_clock::mesh_cycle - last_sample;
+      last_sample = tb_clock::mesh_cycle;
       if (!vif.rst_n) begin
         if (!in_reset) enter_reset();
+        hold_start = -1;
         return;
       end
       in_reset = 0;
+      count_hold(step);
       if (!(vif.s_tvalid && vif.s_tready)) return;
       message = current[presenting];
       if (beat[presenting] == 0) scoreboard.started(message);

@@ -19,6 +19,11 @@ package tb_top_axis_env_pkg;
     return 4 * (MESH_X + MESH_Y - 2) + route_cfg[7:0] * (route_cfg[23:16] + 12) + 87;
   endfunction
 
+  // DECERR bound on this mesh for a ROUTE_CFG value
+  function automatic int unsigned decerr_bound(bit [31:0] route_cfg);
+    return 8 * (MESH_X + MESH_Y - 2) + 28 * route_cfg[7:0] + 2 * route_cfg[23:16] + 16;
+  endfunction
+
   // Settings from plusargs
   class top_config;
     static int unsigned messages     = 12;
@@ -279,7 +284,31 @@ package tb_top_axis_env_pkg;
     endtask
 
     task automatic stream_status(int tile, int channel, output bit [31:0] value);
-      read_reg(tile, 12'h200 + 12'(4 * channel), value);
+      read_reg(tile, REG_STREAM_STATUS + 12'(4 * channel), value);
+    endtask
+
+    // Kill a link in both directions by holding each receiver's valid low
+    // Each side then dies by heartbeat loss.
+    task automatic kill_link(int tile, int index);
+      longint deadline = tb_clock::mesh_cycle + 1000;
+      link_force::kill_link(tile, index);
+      while (!link_force::killed(tile, index) && tb_clock::mesh_cycle < deadline) wait_mesh(1);
+      if (!link_force::killed(tile, index))
+        fail($sformatf(
+             "link of tile %0d port %0d carried no word to cut in 1000 cycles", tile, index));
+    endtask
+
+    // Wait until one source has taken every message queued at it
+    task automatic wait_source(int tile, longint limit);
+      longint deadline = tb_clock::mesh_cycle + limit;
+      while (sources[tile].waiting() != 0 && tb_clock::mesh_cycle < deadline) wait_mesh(8);
+      if (sources[tile].waiting() != 0)
+        fail($sformatf(
+             "tile %0d still has %0d messages waiting after %0d cycles",
+             tile,
+             sources[tile].waiting(),
+             limit
+             ));
     endtask
 
     // Shorten the probe budgets, and with them the drain bound, on every tile

@@ -31,6 +31,11 @@ package tb_top_axis_pkg;
   localparam bit [11:0] REG_CNT_SLVERR = 12'h118;
   localparam bit [11:0] REG_CNT_TIMEOUT = 12'h11C;
   localparam bit [11:0] REG_INT_STATUS = 12'h140;
+  localparam bit [11:0] REG_STREAM_STATUS = 12'h200;
+  localparam bit [11:0] REG_STREAM_SENT = 12'h240;
+  localparam bit [11:0] REG_STREAM_NOTICES = 12'h280;
+  localparam bit [11:0] REG_STREAM_SKIPPED = 12'h2C0;
+  localparam bit [11:0] REG_STREAM_DROPPED = 12'h300;
 
   // Mesh ports by mesh index
   localparam int unsigned NORTH = 0;
@@ -105,6 +110,10 @@ package tb_top_axis_pkg;
     bit                        may_lose;
     bit                        must_drop;
 
+    // Waits at s_axis, in mesh cycles
+    longint                    held               = 0;
+    longint                    held_behind        = 0;
+
     // Receive side
     int                        position;
     bit                        skipped;
@@ -112,6 +121,8 @@ package tb_top_axis_pkg;
     bit                        lost;
     bit                        marked;
     longint                    first_delivery     = -1;
+    longint                    done_at            = -1;
+    bit                        end_added;
 
     function new(int source, int target, int channel, int unsigned index);
       this.serial  = next_serial++;
@@ -247,8 +258,10 @@ package tb_top_axis_pkg;
       if (message.must_drop) begin
         fail($sformatf("%s was sent to an unreachable tile and still arrived", message.describe()));
       end
-      message.done   = 1;
-      message.marked = user === 1'b1;
+      message.done      = 1;
+      message.marked    = user === 1'b1;
+      message.done_at   = tb_clock::mesh_cycle;
+      message.end_added = added;
       if (added) end_beats_added++;
       if (message.skipped) begin
         delivered_marked++;
@@ -459,6 +472,9 @@ package tb_top_axis_pkg;
     static int           armed_seq   [NT][4];
     static int           armed_count [NT][4];
 
+    // Cut at the next word of any kind, heartbeats included
+    static bit           kill        [NT][4];
+
     // New stream heads per receiving tile, mesh index and message type
     static bit           seq_known   [NT][4];
     static bit     [3:0] seq_next    [NT][4];
@@ -477,6 +493,20 @@ package tb_top_axis_pkg;
                tb_clock::mesh_cycle, tile, index, count, msg.name(), source);
     endfunction
 
+    // Kill a link in both directions from its next word on
+    static function void kill_link(int tile, int index);
+      int far = neighbor(tile, index);
+      kill[tile][index] = 1;
+      if (far >= 0) kill[far][(index+2)%4] = 1;
+      $display("[%0d] link: tile %0d port %0d and its far side to be cut at their next word",
+               tb_clock::mesh_cycle, tile, index);
+    endfunction
+
+    static function bit killed(int tile, int index);
+      int far = neighbor(tile, index);
+      return cut[tile][index] && (far < 0 || cut[far][(index+2)%4]);
+    endfunction
+
     static function void forget_all();
       foreach (seq_known[t, p]) seq_known[t][p] = 0;
     endfunction
@@ -486,6 +516,13 @@ package tb_top_axis_pkg;
       lnc_pkg::head_t fields = lnc_pkg::head_t'(payload[63:0]);
       stream_chunk_t chunk = stream_chunk_t'(payload[127:64]);
       bit sequenced = ctl.has_flit || ctl.credit.op != lnc_pkg::CREDIT_NONE || ctl.circ.op != lnc_pkg::CIRC_NONE;
+      if (kill[tile][index]) begin
+        kill[tile][index] = 0;
+        cut[tile][index] = 1;
+        cut_cycle[tile][index] = tb_clock::mesh_cycle;
+        $display("[%0d] link: tile %0d port %0d cut", tb_clock::mesh_cycle, tile, index);
+        return 1;
+      end
       if (!sequenced) return 0;
 
       // Skip replayed words

@@ -28,6 +28,8 @@ package tb_top_axis_test_pkg;
         "mesh_reset": mesh_reset();
         "tile_reset": tile_reset();
         "perf": perf();
+        "decerr_end": decerr_end();
+        "uncredited_drop": uncredited_drop();
         default: env.fail($sformatf("no test named %s", env.name));
       endcase
     endtask
@@ -138,6 +140,16 @@ package tb_top_axis_test_pkg;
     localparam int FAULT_SOURCE = 5;
     localparam int FAULT_TARGET = 6;
     localparam int SYNC_TIMEOUT = 512;
+
+    // Mesh cycles from a receiver's decision to the m_axis handshake, with
+    // the sink always ready
+    localparam int DELIVERY_SLACK = 64;
+
+    // Longest time a channel whose destination becomes unreachable holds
+    // s_axis at zero load, from the first cycle one of its beats waits
+    function int unsigned unreachable_hold_bound(bit [31:0] route_cfg, int unsigned sync_timeout);
+      return sync_timeout + decerr_bound(route_cfg) + 64;
+    endfunction
 
     // The last credit packet of a burst is lost with the link it crosses
     task automatic credit_loss();
@@ -423,21 +435,47 @@ package tb_top_axis_test_pkg;
     endtask
 
     // A receiving tile loses its four links while traffic flows
+    // The source then sends to it on channel 0 in three batches: the first
+    // finds it unreachable, the second runs while the channel is marked, and
+    // the third comes after a drain bound, when the channel probes its route.
+    // The source's other channels send to reachable tiles in the first and
+    // third batch, and none of their messages may wait at s_axis behind
+    // channel 0 for longer than the hold bound.
     task automatic dest_cut();
       int target = tile_of(1, 2);
       int source = tile_of(3, 0);
-      int unsigned count = 12;
+      int unsigned count = 0;
+      int unsigned batch_size = 4;
+      bit [31:0] route_cfg = top_config::short_bounds ? SHORT_ROUTE_CFG : ROUTE_CFG_RESET;
+      int unsigned wait_bound;
+      int reachable[CHANNELS];
       longint cut_at;
       longint sent_at;
+      longint marked_at = -1;
+      longint worst_wait = 0;
+      int waited = 0;
       bit [31:0] value;
       bit [31:0] status;
       bit [31:0] decerr_before;
+      bit [31:0] batch_before;
+      bit [31:0] notices;
+      bit [31:0] notices_seen;
       stream_msg late[$];
+      stream_msg others[$];
+      bit timed_out;
       env.shape(10, 80, 0);
       if (top_config::short_bounds) env.short_bounds(512);
+      wait_bound = unreachable_hold_bound(route_cfg, env.sync_timeout);
       env.scoreboard.open_end_allowed = 1;
       env.excluded_source[source] = 1;
       for (int c = 0; c < CHANNELS; c++) env.owner[target][c] = source;
+
+      // Keep one reachable tile per other channel of the source
+      for (int c = 1; c < CHANNELS; c++) begin
+        reachable[c] = (source + 4 * c) % NT;
+        env.owner[reachable[c]][c] = source;
+        env.sinks[reachable[c]].ready_percent = 100;
+      end
       env.traffic(top_config::messages);
       env.wait_mesh(800);
 
@@ -453,17 +491,103 @@ package tb_top_axis_test_pkg;
       env.read_reg(target, REG_FAULT_MAP, value);
       env.note($sformatf("target FAULT_MAP %h", value));
 
-      // Messages to it are taken and dropped
+      // Send the first batch, which finds the target unreachable
+      env.sources[source].watch_channel = 0;
       env.read_reg(source, REG_CNT_DECERR, decerr_before);
       sent_at = tb_clock::mesh_cycle;
-      for (int i = 0; i < count; i++)
-        late.push_back(env.send(source, target, 0, $urandom_range(1, 40), 0));
-      env.wait_sources(20000);
+      late_batch(source, target, reachable, batch_size, 1, late, others);
+      count += batch_size;
+      env.wait_source(source, 20000);
+      env.note($sformatf(
+               "first batch to the cut tile taken in %0d cycles", tb_clock::mesh_cycle - sent_at));
+      do begin
+        env.stream_status(source, 0, status);
+        if (status[0]) marked_at = tb_clock::mesh_cycle;
+        else env.wait_mesh(50);
+      end while (marked_at < 0 && tb_clock::mesh_cycle < sent_at + decerr_bound(
+          route_cfg
+      ) + 2000);
+      if (marked_at < 0) env.fail("channel 0 not marked unreachable after the first batch");
+      env.note($sformatf(
+               "channel 0 marked unreachable %0d cycles after the first batch started",
+               marked_at - sent_at
+               ));
+
+      // Send the second batch while the channel is marked
+      // The other channels are delivered first, so that no segment of theirs
+      // waits for a credit in front of channel 0.
+      env.wait_delivered(others, 20000, timed_out);
+      if (timed_out) env.fail("messages to reachable tiles not delivered");
+      env.read_reg(source, REG_CNT_DECERR, batch_before);
+      late_batch(source, target, reachable, batch_size, 0, late, others);
+      count += batch_size;
+      env.wait_source(source, 20000);
+      env.wait_mesh(100);
+      env.read_reg(source, REG_CNT_DECERR, value);
+
+      // Allow the first batch's message in progress at the mark to be
+      // counted now, with a late notice for one of its segments
+      if (value - batch_before < batch_size || value - batch_before > batch_size + 1)
+        env.fail($sformatf(
+                 "source counted %0d DECERR for %0d messages dropped while marked",
+                 value - batch_before,
+                 batch_size
+                 ));
+      for (int i = late.size() - batch_size; i < late.size(); i++) begin
+        env.note(
+            $sformatf(
+            "%s dropped while marked, held %0d cycles at s_axis", late[i].describe(), late[i].held
+            ));
+        if (late[i].held != 0)
+          env.fail($sformatf(
+                   "%s was held %0d cycles at s_axis although its channel was marked",
+                   late[i].describe(),
+                   late[i].held
+                   ));
+      end
+
+      // Send the third batch once a drain bound has passed since the last notice
+      // The channel probes its route then, and the probe's own notice after a
+      // quiet drain bound ends the wait too.
+      env.read_reg(source, REG_STREAM_NOTICES, notices_seen);
+      begin
+        longint quiet_since = tb_clock::mesh_cycle;
+        longint give_up = tb_clock::mesh_cycle + 4 * drain_bound(route_cfg);
+        forever begin
+          env.wait_mesh(200);
+          env.read_reg(source, REG_STREAM_NOTICES, notices);
+          if (tb_clock::mesh_cycle - quiet_since >= drain_bound(route_cfg) + 200) break;
+          if (tb_clock::mesh_cycle >= give_up) begin
+            env.fail($sformatf(
+                     "notices for channel 0 kept coming for %0d cycles", 4 * drain_bound(route_cfg)
+                     ));
+            break;
+          end
+          if (notices != notices_seen) begin
+            if (tb_clock::mesh_cycle - quiet_since >= drain_bound(route_cfg)) break;
+            notices_seen = notices;
+            quiet_since  = tb_clock::mesh_cycle;
+          end
+        end
+      end
+      env.note("third batch, after a drain bound without a notice");
+      env.read_reg(source, REG_CNT_DECERR, batch_before);
+      late_batch(source, target, reachable, batch_size, 1, late, others);
+      count += batch_size;
+      env.wait_source(source, 20000);
+      env.wait_mesh(100);
+      env.read_reg(source, REG_CNT_DECERR, value);
+      if (value - batch_before != batch_size)
+        env.fail($sformatf(
+                 "source counted %0d DECERR for the %0d messages of the third batch",
+                 value - batch_before,
+                 batch_size
+                 ));
       env.note(
           $sformatf(
           "%0d messages to the cut tile taken in %0d cycles", count, tb_clock::mesh_cycle - sent_at
           ));
-      env.wait_mesh(2000);
+      env.wait_mesh(2000 > decerr_bound(route_cfg) ? 2000 : decerr_bound(route_cfg) + 500);
       env.read_reg(source, REG_CNT_DECERR, value);
       env.stream_status(source, 0, status);
       env.note($sformatf("source CNT_DECERR %0d, STREAM_STATUS0 %h", value - decerr_before, status
@@ -472,6 +596,38 @@ package tb_top_axis_test_pkg;
         env.fail($sformatf(
                  "source counted %0d DECERR for %0d messages", value - decerr_before, count));
       if (!status[0]) env.fail("channel not marked unreachable");
+      if (value - decerr_before != count)
+        env.fail($sformatf(
+                 "source CNT_DECERR %0d for %0d messages, expected one each",
+                 value - decerr_before,
+                 count
+                 ));
+
+      // Check the waits behind channel 0
+      foreach (env.scoreboard.all[i]) begin
+        stream_msg message = env.scoreboard.all[i];
+        if (message.source != source || message.channel == 0 || message.first_accept < sent_at)
+          continue;
+        waited++;
+        if (message.held_behind > worst_wait) worst_wait = message.held_behind;
+        if (message.held_behind > wait_bound)
+          env.fail($sformatf(
+                   "%s waited %0d cycles at s_axis behind channel 0, bound %0d",
+                   message.describe(),
+                   message.held_behind,
+                   wait_bound
+                   ));
+      end
+      env.note($sformatf(
+               "%0d messages to reachable tiles waited at most %0d cycles behind channel 0 (bound %0d); channel 0 held s_axis %0d cycles in all, at most %0d at once from cycle %0d",
+               waited,
+               worst_wait,
+               wait_bound,
+               env.sources[source].watched_held,
+               env.sources[source].longest_hold,
+               env.sources[source].longest_hold_at
+               ));
+      if (waited == 0) env.fail("no message to a reachable tile was sent beside channel 0");
 
       // The others finish
       env.excluded_source[source] = 0;
@@ -479,6 +635,351 @@ package tb_top_axis_test_pkg;
       foreach (late[i])
         if (late[i].done || late[i].position != 0)
           env.fail($sformatf("%s reached the cut tile", late[i].describe()));
+    endtask
+
+    // Queue one batch to the cut tile on channel 0, and two messages on each
+    // other channel of the source when asked
+    function void late_batch(int source, int target, int reachable[CHANNELS], int unsigned size,
+                             bit with_others, ref stream_msg late[$], ref stream_msg others[$]);
+      for (int i = 0; i < size; i++)
+      late.push_back(env.send(source, target, 0, $urandom_range(1, 40), 0));
+      if (!with_others) return;
+      for (int c = 1; c < CHANNELS; c++) begin
+        others.push_back(env.send(source, reachable[c], c, $urandom_range(1, 40)));
+        others.push_back(env.send(source, reachable[c], c, $urandom_range(1, 40)));
+      end
+    endfunction
+
+    // Longest time from the send of the last packet of a channel that reaches
+    // its receiver to the end of a message left open there, STREAM_TIMEOUT 0
+    function int unsigned open_end_bound(bit [31:0] route_cfg, int unsigned sync_timeout);
+      return drain_bound(route_cfg) + sync_timeout + drain_bound(route_cfg);
+    endfunction
+
+    // A message is half sent when its destination loses its last link
+    // The corner tile first loses its north link, so its west link is the last
+    // route. The channel sends nothing after the message, and the receiver
+    // must end the open message on its own. Every packet that reaches the
+    // receiver was sent before the cut, so the bound runs from the cut.
+    task automatic decerr_end();
+      int target = tile_of(MESH_X - 1, MESH_Y - 1);
+      int source = tile_of(MESH_X - 3, MESH_Y - 1);
+      int west = neighbor(target, WEST);
+      int channel = 2;
+      int unsigned length = 600;
+      bit [31:0] route_cfg = top_config::short_bounds ? SHORT_ROUTE_CFG : ROUTE_CFG_RESET;
+      int unsigned sync_timeout = top_config::short_bounds ? SYNC_TIMEOUT : 4096;
+      int unsigned bound;
+      int unsigned hold_bound;
+      stream_msg message;
+      longint cut_at;
+      longint deadline;
+      longint last_real = -1;
+      bit [31:0] status;
+      bit [31:0] value;
+      bit [31:0] decerr_before;
+      bit [31:0] notices_before;
+      bit [31:0] timeout_before;
+      env.shape(0, 100, 0);
+      if (top_config::short_bounds) env.short_bounds(SYNC_TIMEOUT);
+      bound = open_end_bound(route_cfg, sync_timeout);
+      hold_bound = unreachable_hold_bound(route_cfg, sync_timeout);
+      env.sources[source].watch_channel = channel;
+      env.read_reg(source, REG_CNT_DECERR, decerr_before);
+      env.read_reg(source, REG_STREAM_NOTICES + 12'(4 * channel), notices_before);
+      env.read_reg(target, REG_CNT_TIMEOUT, timeout_before);
+
+      // Leave the west link as the target's last route
+      env.kill_link(target, NORTH);
+      env.wait_mesh(400);
+      env.read_reg(target, REG_FAULT_MAP, value);
+      env.note($sformatf("target %0d FAULT_MAP %h with its north link dead", target, value));
+
+      // Cut the last route once half the message is taken
+      message  = env.send(source, target, channel, length, 10);
+      deadline = tb_clock::mesh_cycle + 20000;
+      while ((message.accepted < length / 2 || message.position == 0) &&
+             tb_clock::mesh_cycle < deadline)
+        env.wait_mesh(1);
+      if (message.position == 0) begin
+        env.fail("no beat of the message reached the target before the cut");
+        return;
+      end
+      env.scoreboard.allow_loss(source, target);
+      env.sources[source].watch_from = tb_clock::mesh_cycle;
+      env.kill_link(target, WEST);
+      cut_at = link_force::cut_cycle[target][WEST];
+      if (link_force::cut_cycle[west][EAST] > cut_at) cut_at = link_force::cut_cycle[west][EAST];
+      env.note($sformatf(
+               "last route cut with %0d of %0d beats taken and %0d delivered",
+               message.accepted,
+               length,
+               message.position
+               ));
+
+      // Wait for the end beat with the channel quiet
+      while (!message.done && tb_clock::mesh_cycle < cut_at + bound + 4000) begin
+        last_real = env.sinks[target].last_taken;
+        env.wait_mesh(1);
+      end
+      env.note($sformatf(
+               "last beat of the message %0d cycles after the cut, end beat at %0d, bound %0d",
+               last_real - cut_at,
+               message.done ? message.done_at - cut_at : -1,
+               bound
+               ));
+      if (!message.done)
+        env.fail($sformatf(
+                 "the message is still open %0d cycles after the cut, bound %0d",
+                 tb_clock::mesh_cycle - cut_at,
+                 bound
+                 ));
+      else if (!message.end_added || !message.marked)
+        env.fail("the message was not ended with the added beat (TKEEP 0, TLAST, TUSER)");
+      else if (message.done_at - cut_at > bound)
+        env.fail(
+            $sformatf(
+            "the end beat came %0d cycles after the cut, bound %0d", message.done_at - cut_at, bound
+            ));
+
+      // Check what the source saw
+      env.wait_source(source, hold_bound + 2 * length);
+      if (message.accepted != length)
+        env.fail($sformatf(
+                 "the source took %0d of %0d beats of the message", message.accepted, length));
+      if (env.sources[source].watch_first >= 0) begin
+        longint span = env.sources[source].watch_last - env.sources[source].watch_first;
+        env.note($sformatf(
+                 "channel %0d held s_axis from %0d to %0d cycles after the cut, bound %0d",
+                 channel,
+                 env.sources[source].watch_first - cut_at,
+                 env.sources[source].watch_last - cut_at,
+                 hold_bound
+                 ));
+        if (span > hold_bound)
+          env.fail($sformatf(
+                   "channel %0d held s_axis for %0d cycles after the cut, bound %0d",
+                   channel,
+                   span,
+                   hold_bound
+                   ));
+      end
+
+      // Wait for the count of the message, which can come with the channel's
+      // first probe when a sync's notice marked the channel
+      deadline = cut_at + hold_bound + drain_bound(route_cfg) + 500;
+      do begin
+        env.read_reg(source, REG_CNT_DECERR, value);
+        if (value == decerr_before) env.wait_mesh(100);
+      end while (value == decerr_before && tb_clock::mesh_cycle < deadline);
+      env.stream_status(source, channel, status);
+      env.note($sformatf(
+               "source STREAM_STATUS%0d %h, CNT_DECERR %0d %0d cycles after the cut",
+               channel,
+               status,
+               value - decerr_before,
+               tb_clock::mesh_cycle - cut_at
+               ));
+      if (!status[0]) env.fail("channel not marked unreachable");
+      env.read_reg(source, REG_STREAM_NOTICES + 12'(4 * channel), value);
+      if (value == notices_before)
+        env.fail($sformatf("source STREAM_NOTICES%0d did not count the notice", channel));
+      env.read_reg(target, REG_CNT_TIMEOUT, value);
+      env.note($sformatf("target CNT_TIMEOUT %0d", value - timeout_before));
+      env.drain(5000);
+      if (env.scoreboard.end_beats_added != 1)
+        env.fail($sformatf("%0d end beats added, expected 1", env.scoreboard.end_beats_added));
+      env.read_reg(source, REG_CNT_DECERR, value);
+      if (value - decerr_before != 1)
+        env.fail($sformatf(
+                 "source CNT_DECERR rose by %0d for one message, expected 1", value - decerr_before
+                 ));
+    endtask
+
+    // A segment sent without a credit finds no room at its receiver
+    // The receiver is stalled with every place of the channel taken and one
+    // segment open at the source. A tile reset of the source sends that
+    // segment without a credit, just past the receiver's window. The receiver
+    // must count the drop, skip the segment once the sink is released and end
+    // its message with the added beat. Later rounds repeat it in the new epoch.
+    task automatic uncredited_drop();
+      int source = FAULT_SOURCE;
+      int target = FAULT_TARGET;
+      int channel = 1;
+      int rounds = 1;
+      int unsigned drain = drain_bound(
+          top_config::short_bounds ? SHORT_ROUTE_CFG : ROUTE_CFG_RESET
+      );
+      int unsigned sync_timeout = top_config::short_bounds ? SYNC_TIMEOUT : 4096;
+      bit [11:0] dropped_reg = REG_STREAM_DROPPED + 12'(4 * channel);
+      bit [11:0] skipped_reg = REG_STREAM_SKIPPED + 12'(4 * channel);
+      bit [31:0] dropped_before;
+      bit [31:0] skipped_before;
+      bit [31:0] timeout_before;
+      bit [31:0] value;
+      void'($value$plusargs("rounds=%d", rounds));
+      env.shape(0, 100, 0);
+      if (top_config::short_bounds) env.short_bounds(SYNC_TIMEOUT);
+      env.excluded_source[source] = 1;
+      env.excluded_target[target] = 1;
+      env.read_reg(target, dropped_reg, dropped_before);
+      env.read_reg(target, skipped_reg, skipped_before);
+      env.read_reg(target, REG_CNT_TIMEOUT, timeout_before);
+      for (int round = 0; round < rounds; round++) begin
+        stream_msg cut;
+        stream_msg after[$];
+        longint unsigned taken_before;
+        longint reset_at;
+        longint deadline;
+        bit [31:0] source_status;
+        bit [31:0] target_status;
+        bit [31:0] sent_before;
+        bit [31:0] sent_after;
+        bit [31:0] dropped;
+        longint released;
+        int delivered_before;
+        int unsigned end_bound;
+        int past_reader;
+        bit timed_out;
+        env.note($sformatf("round %0d of %0d", round + 1, rounds));
+
+        // Fill the receiver with the sink stalled until s_axis holds
+        env.sinks[target].stall = 1;
+        cut = env.send(source, target, channel, 200, 10);
+        do begin
+          taken_before = env.sources[source].beats_taken;
+          env.wait_mesh(1000);
+        end while (env.sources[source].beats_taken != taken_before);
+        env.stream_status(source, channel, source_status);
+        env.stream_status(target, channel, target_status);
+        env.read_reg(source, REG_STREAM_SENT + 12'(4 * channel), sent_before);
+        past_reader = int'(8'(source_status[23:16] - target_status[31:24]));
+        env.note($sformatf(
+                 "source STREAM_STATUS%0d %h, target %h, %0d segments past the reader, %0d of 200 beats taken",
+                 channel,
+                 source_status,
+                 target_status,
+                 past_reader,
+                 cut.accepted
+                 ));
+        if (source_status[12:8] != 0 || past_reader < CHANNEL_SEGMENTS ||
+            past_reader > CHANNEL_SEGMENTS + 1)
+          env.fail($sformatf(
+                   "the receiver was not full: %0d credits held and %0d segments past its reader, expected 0 and %0d or %0d",
+                   source_status[12:8],
+                   past_reader,
+                   CHANNEL_SEGMENTS,
+                   CHANNEL_SEGMENTS + 1
+                   ));
+
+        // Reset the source with its segment open
+        env.scoreboard.allow_loss(source, target);
+        reset_at = tb_clock::mesh_cycle;
+        env.vifs[source].rst_n = 1'b0;
+        env.wait_mesh(30);
+        @(negedge env.vifs[source].clk);
+        env.vifs[source].rst_n = 1'b1;
+
+        // Check that the open segment leaves without a credit and is dropped
+        deadline = reset_at + 2000;
+        do begin
+          env.wait_mesh(50);
+          env.read_reg(source, REG_STREAM_SENT + 12'(4 * channel), sent_after);
+        end while (sent_after == sent_before && tb_clock::mesh_cycle < deadline);
+        env.note($sformatf(
+                 "source STREAM_SENT%0d rose by %0d %0d cycles after the reset",
+                 channel,
+                 sent_after - sent_before,
+                 tb_clock::mesh_cycle - reset_at
+                 ));
+        if (sent_after - sent_before != 1)
+          env.fail($sformatf(
+                   "source sent %0d segments at its reset, expected the open one",
+                   sent_after - sent_before
+                   ));
+        env.wait_mesh(drain);
+        env.read_reg(target, dropped_reg, dropped);
+        env.stream_status(target, channel, value);
+        env.note($sformatf(
+                 "target STREAM_DROPPED%0d %0d, STREAM_STATUS%0d %h",
+                 channel,
+                 dropped - dropped_before,
+                 channel,
+                 value
+                 ));
+        if (dropped - dropped_before != round + 1)
+          env.fail($sformatf(
+                   "target STREAM_DROPPED%0d %0d, expected %0d",
+                   channel,
+                   dropped - dropped_before,
+                   round + 1
+                   ));
+        if (value[31:24] != target_status[31:24])
+          env.fail("the receiver moved on while its sink was stalled");
+
+        // Release the sink and wait for the end of the cut message
+        // The dropped segment is the next to deliver once the buffered beats
+        // are out. It is skipped one receive timeout later, and the added beat
+        // follows the skip at once.
+        env.sinks[target].stall = 0;
+        released = tb_clock::mesh_cycle;
+        delivered_before = cut.position;
+        deadline = released + 2 * drain + sync_timeout + 2000;
+        while (!cut.done && tb_clock::mesh_cycle < deadline) env.wait_mesh(16);
+        end_bound = drain + 2 * (cut.position - delivered_before) + DELIVERY_SLACK;
+        env.note($sformatf(
+                 "%0d beats of the cut message delivered, ended %b with TUSER %b %0d cycles after the release, bound %0d",
+                 cut.position,
+                 cut.done,
+                 cut.marked,
+                 cut.done_at - released,
+                 end_bound
+                 ));
+        if (!cut.done || !cut.marked || !cut.end_added)
+          env.fail($sformatf(
+                   "%s lost a dropped segment and was not ended with the added beat (TKEEP 0, TLAST, TUSER) within %0d cycles",
+                   cut.describe(),
+                   deadline - released
+                   ));
+        else if (cut.done_at - released > end_bound)
+          env.fail($sformatf(
+                   "%s was ended %0d cycles after the release, bound %0d from the receive timeout and the beats delivered",
+                   cut.describe(),
+                   cut.done_at - released,
+                   end_bound
+                   ));
+        env.read_reg(target, skipped_reg, value);
+        if (value - skipped_before != round + 1)
+          env.fail($sformatf(
+                   "target STREAM_SKIPPED%0d %0d, expected %0d",
+                   channel,
+                   value - skipped_before,
+                   round + 1
+                   ));
+        env.read_reg(target, REG_CNT_TIMEOUT, value);
+        if (value - timeout_before != round + 1)
+          env.fail($sformatf(
+                   "target CNT_TIMEOUT %0d, expected %0d", value - timeout_before, round + 1));
+
+        // Send the next message, which must arrive whole
+        after.push_back(env.send(source, target, channel, $urandom_range(1, 40), 10));
+        env.wait_delivered(after, drain + 20000, timed_out);
+        if (timed_out) env.fail("the message after the reset was not delivered");
+        env.wait_mesh(500);
+      end
+      env.read_reg(target, dropped_reg, value);
+      env.note(
+          $sformatf(
+          "target STREAM_DROPPED%0d %0d after %0d rounds", channel, value - dropped_before, rounds
+          ));
+      if (value - dropped_before != rounds)
+        env.fail($sformatf(
+                 "target STREAM_DROPPED%0d %0d at the end, expected %0d",
+                 channel,
+                 value - dropped_before,
+                 rounds
+                 ));
+      env.drain(20000);
     endtask
 
     // Mesh reset in mid traffic

@@ -2,16 +2,18 @@
 # CI runs short variants; the fault tests there shorten the probe budgets, and
 # with them the drain bound, through ROUTE_CFG.
 $(call ci_test,top_axis_smoke,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=smoke)
-$(call ci_test,top_axis_random,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=random +messages=3,2 3)
-$(call ci_test,top_axis_credit_stall,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=credit_stall +messages=2)
+$(call regression_test,top_axis_random,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=random +messages=3,2 3)
+$(call regression_test,top_axis_credit_stall,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=credit_stall +messages=2)
 $(call ci_test,top_axis_credit_loss,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=credit_loss +short_bounds)
 $(call ci_test,top_axis_segment_loss,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=segment_loss +short_bounds)
 $(call ci_test,top_axis_quiet_loss,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=quiet_loss +short_bounds)
-$(call ci_test,top_axis_credit_limit,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=credit_limit)
+$(call regression_test,top_axis_credit_limit,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=credit_limit)
 $(call ci_test,top_axis_dest_cut,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=dest_cut +short_bounds +messages=3)
 $(call ci_test,top_axis_mesh_reset,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=mesh_reset +messages=3)
 $(call ci_test,top_axis_tile_reset,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=tile_reset +short_bounds +messages=3)
-$(call ci_test,top_axis_perf,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=perf)
+$(call regression_test,top_axis_perf,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=perf)
+$(call ci_test,top_axis_decerr_end,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=decerr_end +short_bounds)
+$(call ci_test,top_axis_uncredited_drop,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=uncredited_drop +short_bounds)
 
 # Long runs at the reset register values
 $(call regression_test,top_axis_random_long,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=random +name=top_axis_random_long +messages=40 +watchdog=400000,2 3,,3600)
@@ -21,3 +23,5 @@ $(call regression_test,top_axis_segment_loss_long,dv/top_axis/tb_top_axis.f,tb_t
 $(call regression_test,top_axis_dest_cut_long,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=dest_cut +name=top_axis_dest_cut_long +messages=12 +watchdog=400000,2,,3600)
 $(call regression_test,top_axis_mesh_reset_long,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=mesh_reset +name=top_axis_mesh_reset_long +messages=12 +watchdog=400000,2,,3600)
 $(call regression_test,top_axis_tile_reset_long,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=tile_reset +name=top_axis_tile_reset_long +messages=12 +watchdog=400000,2,,3600)
+$(call regression_test,top_axis_decerr_end_long,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=decerr_end +name=top_axis_decerr_end_long,2,,1800)
+$(call regression_test,top_axis_uncredited_drop_long,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=uncredited_drop +name=top_axis_uncredited_drop_long +rounds=2,2,,3600)
