@@ -126,7 +126,7 @@ tready  out         in          1
 Ports of one tile
 -----------------
 
-``lnc_tile_axi`` is the tile of the memory build and is placed NT times by ``lnc_mesh_axi``. It has one copy of every per-tile group above (``clk_tile``, ``rst_tile_n``, ``s_apb_*``, ``irq``), the mesh clock and reset, and the following. It has the flat ``s_axi_*`` and ``m_axi_*`` groups of one tile, and inside it ``lnc_axi_flat_to_if`` and ``lnc_axi_if_to_flat`` bind them to the NI's ``lnc_axi_if`` ports. ``lnc_tile_axis`` has the flat stream ports of one tile instead.
+``lnc_tile_axi`` is the tile of the memory build and is placed NT times by ``lnc_mesh_axi``. It has one copy of every per-tile group above (``clk_tile``, ``rst_tile_n``, ``s_apb_*``, ``irq``), the mesh clock and reset, and the following. It has the flat ``s_axi_*`` and ``m_axi_*`` groups of one tile, and inside it ``lnc_axi_ni_ports`` binds them to the NI's ``lnc_axi_if`` ports. ``lnc_tile_axis`` has the flat stream ports of one tile instead.
 
 =======================  ===  ====================  ======  ==========================================================================
 Signal                   Dir  Width                 Clock   Description
@@ -157,7 +157,7 @@ The destination tile of a request is ``addr[TILE_LSB +: 8]``, read as {y, x} wit
 Initiator port
 ~~~~~~~~~~~~~~
 
-Each NI maps the 8-bit AXI IDs onto 64 transaction tags, shared by reads and writes, so at most 64 transactions are outstanding at one ``s_axi`` port. The following rules apply.
+Each NI maps the 8-bit AXI IDs onto 64 transaction tags, shared by reads and writes, so at most 64 transactions are outstanding at one ``s_axi`` port. A transaction is outstanding from its AW or AR handshake until its B handshake or the handshake of its last R beat, and the NI holds AWREADY and ARREADY low while 64 are outstanding. The following rules apply.
 
 * Responses are returned in per-ID order. Responses with different IDs can be returned in any order.
 * A read burst is returned contiguously, with no beat of another burst between its first beat and RLAST. The NI sends a read into the network only when its reorder buffer can hold the whole response, and it releases a burst on R only once the whole response is in the buffer.
@@ -185,7 +185,7 @@ Response  Cause                                                               De
 ========  ==================================================================  =====================================================================
 DECERR    address outside the mesh                                            source NI, no packet is sent
 DECERR    this tile is fused off                                              source NI, no packet is sent
-DECERR    destination unreachable within the detour limit and the TTL         router where the request switched to circuit mode, by an error notice
+DECERR    destination cut off or unreachable within detour limit and TTL      router where the request switched to circuit mode, by an error notice
 SLVERR    NI timeout                                                          source NI
 SLVERR    response packet poisoned                                            source NI
 SLVERR    target received a poisoned request                                  target NI
@@ -196,14 +196,24 @@ SLVERR    passed through from the target slave                                ta
 DECERR    passed through from the target slave                                target slave
 ========  ==================================================================  =====================================================================
 
-A transaction completed with an error has no other effect at ``s_axi``. A write completed with DECERR by the source NI is answered after its last W beat. A read completed with an error returns ARLEN + 1 beats, every one with that response. A DECERR for an unreachable destination arrives within the DECERR bound of *Architecture* at zero load, also when the notice's first port at the switch router is dead, because the notice then goes by a circuit of its own. A link that dies under a packet after its head has crossed it shows as a poisoned request or response, or as a timeout if the head was lost. A packet none of whose flits had left on the link when it died is sent around the fault by a circuit and completes normally.
+A transaction completed with an error has no other effect at ``s_axi``. A write completed with DECERR by the source NI is answered after its last W beat. A read completed with an error returns ARLEN + 1 beats, every one with that response. A DECERR for an unreachable destination arrives within the DECERR bound of *Architecture* at zero load, also when the notice's first port at the switch router is dead, because the notice then goes by a circuit of its own. A destination is cut off when its router is dead or all its links are dead. Its DECERR comes from the fault map and not from a search. Under load it keeps to the DECERR bound, plus queueing, when the request switches to circuit mode at a router that knows the destination is cut off and the notice's XY path back is live. A router next to a fused-off tile knows it from reset, and the DECERR bound of *Architecture* gives the other cases. A link that dies under a packet after its head has crossed it shows as a poisoned request or response, or as a timeout if the head was lost. A packet none of whose flits had left on the link when it died is sent around the fault by a circuit and completes normally.
 
 Timeouts and tag reuse
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Every tag has a timer in the mesh clock, and the NI checks one tag per mesh cycle. A transaction whose tag has been outstanding for NI_TIMEOUT cycles therefore completes with SLVERR within 64 more cycles, and a response that arrives later is discarded. Tiles can have different values of NI_TIMEOUT. NI_TIMEOUT must be larger than the DECERR bound, or an unreachable destination will return SLVERR.
 
-Every use of a tag carries a 4-bit generation in its return handle, and a response or error notice completes a transaction only when its tag, write bit and generation match the open use. A use that ends without its answer, by a timeout or by a tile reset while it is open, marks its generation abandoned, and the next use of the tag takes a generation that is not abandoned. When the late answer of an abandoned use arrives, the NI discards it, clears the mark and counts it in CNT_LATE. A late answer therefore never completes a later transaction, whatever its delay. A tag is reused as soon as its transaction has completed. When every generation of a tag is abandoned, the NI does not use the tag until a late answer for it arrives or the mesh is reset, so the NI has one tag fewer. A mesh reset clears every mark, because it loses every packet.
+Every use of a tag carries a 4-bit epoch in its return handle, and a response or error notice completes a transaction only when its tag, write bit and epoch match the open use. Any other answer is discarded and counted in CNT_LATE. A tag is reused as soon as its transaction has completed. The epoch of a use is taken from the time its request enters the network, by the following rules.
+
+* The mesh side divides time into slices of 65,536 mesh cycles, which follow each other from the first cycle in which the NI is out of the mesh reset (after the tile's reset synchronizer), and numbers them modulo 16 from 0. The window of a tag in slice s is the 8 epochs s, s + 1, ..., s + 7, modulo 16.
+* A request takes the first epoch of its tag's window, in that order, that is not abandoned for the tag.
+* A use that ends without its answer, by a timeout or by a tile reset while it is open, is abandoned when the NI's scan next reaches its tag, within 64 cycles. Its epoch is then marked abandoned for the tag if it lies in the tag's window at that time.
+* An abandoned epoch is cleared when its late answer arrives or when it leaves the window at the end of its slice, whichever comes first. A late answer that arrives before its use is abandoned is discarded in the same way, and its use is then not abandoned.
+* A tag is not used while its use waits to be abandoned, or while all 8 epochs of its window are abandoned. At the next slice boundary a new epoch enters the window, so lost answers keep a tag out of use for at most 65,536 mesh cycles. A request that already holds such a tag waits at the mesh side.
+
+An answer can complete a use other than its own only after its epoch has come round into the window again, which takes more than 8 slices. An answer that reaches its initiator at most 524,288 mesh cycles after its request entered the network therefore never completes a later use of its tag, whatever the number of lost answers, timeouts and tile resets in between. The bound exceeds the drain bound of *Architecture* about 50 times at the default registers, so it also covers packets that retry or queue well past the drain bound. A packet that stays in the network for longer is not covered (see *Known issues*). A mesh reset loses every packet, ends every use and restarts the slices.
+
+An abandoned epoch whose answer is lost stays abandoned until its slice ends, and one epoch enters the window per slice. A tag can therefore lose the answers of 8 uses at once, and after that of one use per slice, while requests go to the other tags. A use that times out and whose answer is lost counts one in CNT_TIMEOUT and one in CNT_SLVERR. Every answer that arrives and completes no transaction counts one in CNT_LATE, whether its epoch is still abandoned or has left the window.
 
 New requests from the NI to every tile that had a transaction outstanding at the tile reset are held for one to two drain bounds, and after a write times out, new requests to that write's tile are held the same way. These holds make it rare for a later request to overtake an old one in the network. The ordering below does not rely on them.
 
@@ -246,13 +256,13 @@ Stream build operation
 
 A channel is the pair of a sending tile and a TID. A message is the beats up to and including TLAST, and every beat of a message must carry the TDEST and TID of its first beat. A channel's TDEST can change only between messages and only once every credit of the channel has returned. At any time, at most one sending channel may use a given TID toward a given receiving tile.
 
-The sending NI cuts each message into segments of at most SEGMENT_FLITS flits, numbers them per channel, and sends a segment only while it holds an end-to-end credit for that channel. A channel has the number of credits set in STREAM_CREDITS, CHANNEL_SEGMENTS at reset. A beat of a channel without credit holds ``s_axis`` for every channel. The receiving NI places segments by sequence number, so the network's reordering is undone, and delivers each message on ``m_axis`` in order within its channel, with TDATA, TKEEP and TLAST as sent, TID as sent and TDEST set to the sending tile. Beats of different channels interleave only at segment boundaries. TDATA bytes whose TKEEP bit is low are undefined at the receiver.
+The sending NI cuts each message into segments of at most SEGMENT_FLITS flits, numbers them per channel, and sends a segment only while it holds an end-to-end credit for that channel. A channel has the number of credits set in STREAM_CREDITS, CHANNEL_SEGMENTS at reset. A beat of a channel without credit holds ``s_axis`` for every channel, except in a channel whose destination is marked unreachable (below). The receiving NI places segments by sequence number, so the network's reordering is undone, and delivers each message on ``m_axis`` in order within its channel, with TDATA, TKEEP and TLAST as sent, TID as sent and TDEST set to the sending tile. Beats of different channels interleave only at segment boundaries. TDATA bytes whose TKEEP bit is low are undefined at the receiver.
 
-The receiver returns credits as running totals in class 1 packets, so a lost return is repaired by the next one. While a channel has credits outstanding, the sender sends a sync packet every NI_TIMEOUT cycles in which it has sent no segment. A sync needs no credit and carries the channel's last sequence number. The receiver answers a sync with its running total. It also learns from the sync whether trailing segments are missing and whether the last segment sent ended a message. A segment still missing one receive timeout after the receiver knew of the gap is skipped, and its credit is returned. The receive timeout is STREAM_TIMEOUT, or the drain bound while STREAM_TIMEOUT is 0. With these two rules neither a lost credit return nor a lost last segment can stop a channel.
+The receiver returns credits as running totals in class 1 packets, so a lost return is repaired by the next one. While a channel has credits outstanding or a message in progress, the sender sends a sync packet every NI_TIMEOUT cycles in which it has sent no segment. A sync needs no credit and carries the channel's last sequence number. The receiver answers a sync with its running total. It also learns from the sync whether trailing segments are missing and whether the last segment sent ended a message. A segment still missing one receive timeout after the receiver knew of the gap is skipped, and its credit is returned. The receive timeout is STREAM_TIMEOUT, or the drain bound while STREAM_TIMEOUT is 0. With these two rules neither a lost credit return nor a lost last segment can stop a channel.
 
-When a segment is skipped, the message that contained it is delivered with its surviving beats, and its last beat carries TUSER. If the skipped segment held the message's TLAST, the receiver ends the message with an added beat whose TKEEP is zero and TLAST and TUSER are set. It adds the beat before the next message's first segment, or, when the channel sends nothing more, as soon as it skips the segment. In that case the added beat is handed toward ``m_axis`` within NI_TIMEOUT + B_DRAIN + the receive timeout mesh cycles after the lost segment was sent, unless the sync is lost too.
+When a segment is skipped, the message that contained it is delivered with its surviving beats, and its last beat carries TUSER. If the skipped segment held the message's TLAST, the receiver ends the message with an added beat whose TKEEP is zero and TLAST and TUSER are set. It adds the beat before the next message's first segment, or, when the channel sends nothing more, as soon as it skips the segment. In that case the added beat is handed toward ``m_axis`` within NI_TIMEOUT + B_DRAIN + the receive timeout mesh cycles after the lost segment was sent, unless the sync is lost too. A message that stays open at the receiver while no segment or sync of its channel arrives for NI_TIMEOUT + the receive timeout is ended with the same added beat, whatever the sender does, so a message whose rest can never arrive (its segment with TLAST ended with DECERR, or the route was cut) is ended within B_DRAIN + NI_TIMEOUT + the receive timeout after the last of its channel's packets that reach the receiver was sent. NI_TIMEOUT should be alike on every tile of the stream build.
 
-An error notice for a segment (DECERR or SLVERR) is counted at the sender. While its channel's destination is unreachable, the sender accepts and drops that channel's beats up to each TLAST instead of holding ``s_axis``, and counts one DECERR per message.
+An error notice for a segment (DECERR or SLVERR) is counted at the sender. While its channel's destination is marked unreachable, the sender accepts that channel's beats at full rate and drops them up to each TLAST instead of holding ``s_axis``, and counts one DECERR per message. It probes the route with a sync one drain bound after the last notice, and the mark clears when the receiver answers. A channel whose destination becomes unreachable holds ``s_axis`` for the other channels for at most NI_TIMEOUT + B_DECERR + 64 mesh cycles at zero load, the rule and its bound being given in *Stream network interface*. A segment closed without a credit that finds no place at the receiver is dropped, counted in STREAM_DROPPED and marked on ``m_axis`` as a lost segment is.
 
 Resets
 ------
@@ -275,7 +285,7 @@ Tile reset alone
 * The tile's AXI or stream side, its APB side and ``irq`` restart. The registers keep their values.
 * The NI's mesh side ends every partly injected packet with a poisoned tail before it accepts new flits, and sinks the rest of every partly ejected packet. The stream NI injects only whole segments, so it never has a partly injected packet to end.
 * While the tile is in reset, the target side answers requests with SLVERR, and it answers the requests that were outstanding on ``m_axi`` at the reset with SLVERR.
-* Responses for transactions issued before the reset are dropped and counted in CNT_LATE. The NI recognizes them by the generation of their tag, as in `Timeouts and tag reuse`_, however many tile resets come in between.
+* Responses for transactions issued before the reset are dropped and counted in CNT_LATE. The NI recognizes them by the epoch of their tag, as in `Timeouts and tag reuse`_, however many tile resets come in between.
 * Destinations with transactions outstanding at the reset are held, and tag numbers are reused at once, as in `Timeouts and tag reuse`_. A request outstanding at the reset is performed, if at all, before every request that the NI sends after the reset to the same tile, as in `Order after a timeout`_.
 * In the stream build, the tile's sending channels restart at sequence number zero with full credits once the drain bound has passed, and its receiving channels discard partly received messages. A receiver resets its state for a sending channel when a segment or sync arrives with a new epoch of the sending tile.
 
@@ -341,9 +351,10 @@ Offset  Name                Access  Contents
 0x240   STREAM_SENT0-15     RO      segments sent by stream channel c (0x240 + 4c, stream build)
 0x280   STREAM_NOTICES0-15  RO      error notices taken for stream channel c (0x280 + 4c, stream build)
 0x2C0   STREAM_SKIPPED0-15  RO      segments skipped by stream channel c (0x2C0 + 4c, stream build)
+0x300   STREAM_DROPPED0-15  RO      segments dropped by stream channel c (0x300 + 4c, stream build)
 ======  ==================  ======  ======================================================
 
-STREAM_CFG, STREAM_CREDITS, STREAM_TIMEOUT, STREAM_STATUS and the channel counters (STREAM_SENT, STREAM_NOTICES, STREAM_SKIPPED) exist only in the stream build, and their fields are given in *Stream network interface*. In the memory build their addresses complete with PSLVERR. The registers of a channel at or above STREAM_CHANNELS read 0.
+STREAM_CFG, STREAM_CREDITS, STREAM_TIMEOUT, STREAM_STATUS and the channel counters (STREAM_SENT, STREAM_NOTICES, STREAM_SKIPPED, STREAM_DROPPED) exist only in the stream build, and their fields are given in *Stream network interface*. In the memory build their addresses complete with PSLVERR. The registers of a channel at or above STREAM_CHANNELS read 0.
 
 Ports are numbered as in ``lnc_pkg::port_e`` (0 local, 1 north, 2 east, 3 south, 4 west). Fields with one bit per mesh port use the mesh index (bit 0 north, 1 east, 2 south, 3 west). North is the neighbor at y - 1.
 
@@ -391,7 +402,7 @@ Bits   Field      Access  Reset      Description
 Configuration
 ~~~~~~~~~~~~~
 
-The reset values are those of ``lnc_pkg::MESH_CFG_RESET``. All times are in mesh clock cycles. The probe TTL, detour limit, backoff limit and K are applied by the router where a packet switches to circuit mode. The probe carries that router's K, and every hop of the circuit uses it, so the tiles may hold different values of K. A write of K takes effect at the next probe launch of the tile, including the next retry of a packet already in circuit mode, and circuits already being set up keep the K they were launched with. You can change K at any time.
+The reset values are those of ``lnc_pkg::MESH_CFG_RESET``. All times are in mesh clock cycles. The probe TTL, detour limit, backoff limit and K are applied by the router where a packet switches to circuit mode. The probe carries that router's K, and every hop of the circuit uses it, so the tiles may hold different values of K. A write of K takes effect at the next probe launch of the tile, including the next retry of a packet already in circuit mode, and circuits already being set up keep the K they were launched with. You can change K at any time. Keep PROBE_TTL and BACKOFF_LIMIT alike on every tile, because each router times the claims it holds from its own values, and a claim can lapse between the retries of a packet whose switch router has larger ones. While you write the tiles one by one, such lapses cost only the priority of the claimants. PROBE_TTL must be at least 8. A BACKOFF_LIMIT of 0 gives a backoff of one cycle.
 
 **ROUTE_CFG** (0x010, reset 0x0040_2680)
 
@@ -399,7 +410,7 @@ The reset values are those of ``lnc_pkg::MESH_CFG_RESET``. All times are in mesh
 Bits   Field          Access  Reset  Description
 =====  =============  ======  =====  ==================================================
 31:24  reserved       RO      0
-23:16  BACKOFF_LIMIT  RW      64     largest first backoff before a probe retry
+23:16  BACKOFF_LIMIT  RW      64     largest first backoff (later up to 4 times)
 15     reserved       RO      0
 14:12  K              RW      2      hops between probe front and released data, 0 to 4
 11:8   DETOUR_LIMIT   RW      6      non-productive hops allowed per probe
@@ -452,7 +463,7 @@ Bits   Field       Access  Reset  Description
 15:0   NI_TIMEOUT  RW      4096   cycles a transaction tag may stay outstanding (0 acts as 1)
 =====  ==========  ======  =====  ===========================================================
 
-In the stream build, NI_TIMEOUT is the number of cycles without a segment after which a channel with credits outstanding sends a sync. Values below the round-trip time of the network are accepted and make transactions time out. A HEARTBEAT_TIMEOUT below the replay timeout, or an ERROR_THRESHOLD of 0, will kill links that are healthy. A REPLAY_TIMEOUT below 8 causes replays on a healthy link, and an ERROR_WINDOW of 0 turns the error count off.
+In the stream build, NI_TIMEOUT is the number of cycles without a segment after which a channel with credits outstanding or a message in progress sends a sync, and it is part of the time after which a receiver ends a message whose channel has gone quiet (*Stream network interface*), so it should be alike on every tile. Values below the round-trip time of the network are accepted and make transactions time out. A HEARTBEAT_TIMEOUT below the replay timeout, or an ERROR_THRESHOLD of 0, will kill links that are healthy. A REPLAY_TIMEOUT below 8 causes replays on a healthy link, and an ERROR_WINDOW of 0 turns the error count off.
 
 Fault state
 ~~~~~~~~~~~
@@ -581,9 +592,10 @@ CNT_DECERR and CNT_SLVERR count one per transaction (one B, or one R burst), wha
 =====  ========  ======  =====  ============================================
 Bits   Field     Access  Reset  Description
 =====  ========  ======  =====  ============================================
-31:17  reserved  RO      0
+31:18  reserved  RO      0
+17     DROPPED   W1C     0      stream build: clears the STREAM_DROPPED counters, reads 0
 16     LATE      W1C     0      writing 1 clears CNT_LATE (counter 13), reads 0
-15:13  STREAM    W1C     0      stream build: clears the channel counters, reads 0
+15:13  STREAM    W1C     0      stream build: clears the other channel counters, reads 0
 12:0   CLEAR     W1C     0      writing 1 to bit i clears counter i, reads 0
 =====  ========  ======  =====  ============================================
 

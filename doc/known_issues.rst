@@ -232,6 +232,10 @@ Verification gaps
      - The testbench's request and the tap's force run at the same falling edge and meet only through a C array, so if the order differed between tiles a death would land a cycle off its plan. ``top_reroute_after`` failed once in that build (a read answered SLVERR by the NI timeout) and passes now at seeds 1 to 18, with logs that match the simulator's; the failure was not reproduced from committed sources. Deciding each death one falling edge ahead, latched by the tap at the rising edge, would remove the dependence.
    * - ``top_reroute_at`` and ``top_reroute_before`` never see the head win its VC
      - The link's dead flag rises one cycle before the fault map shows the death, so in both tests the head is refused before its VC grant. Only ``top_reroute_after`` exercises a head that gives back a VC it has won.
+   * - ``top_axis_dest_cut`` cuts its destination through FAULT_SET
+     - FAULT_SET is a product input, and the testbench should cut links by force on their wires. The newer stream tests (``top_axis_decerr_end``, ``top_axis_uncredited_drop``) use force, and ``top_axis_dest_cut`` keeps FAULT_SET so that its earlier checks and timing stay as they were.
+   * - The wait behind an unreachable stream channel is measured at the ports
+     - A held beat of the watched channel is charged to every waiting message of another channel, even when a segment of a third channel waiting for a credit is ahead of it in the crossing, and the bound is stated for zero load while ``top_axis_dest_cut`` runs under traffic.
    * - Synchronizer uncertainty is modelled only as a whole word resolved one cycle late
      - A testbench define selects it. There is no bit-level metastability model.
    * - Few reads of the crossing FIFO land in the first cycle after a side comes up

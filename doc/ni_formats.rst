@@ -19,13 +19,13 @@ qos             AxQOS[3] of the request, copied into its response
 age             0
 la_port         XY output port at the source router, set by the mesh side at injection
 ptype           ``PKT_DATA``, or ``PKT_NOTICE`` for a timeout notice
-ret             write bit, initiator tag and the tag's generation (``epoch`` field)
+ret             write bit, initiator tag and the use's epoch
 msg             ``MSG_READ_REQ``, ``MSG_WRITE_REQ``, ``MSG_READ_RESP`` or ``MSG_WRITE_RESP``
 resp            OKAY in requests, the response in write responses, refusals and notices
 probe fields    0 (ttl, detour, uncommitted, hold, fault_ahead, reserved)
 ==============  ==============================================================================
 
-A response packet carries the request's ``ret`` handle unchanged, so the initiator finds its tag and generation in it. The write bit of ``ret`` tells write and read responses apart, also in notices that a router builds.
+A response packet carries the request's ``ret`` handle unchanged, so the initiator finds its tag and epoch in it. The write bit of ``ret`` tells write and read responses apart, also in notices that a router builds.
 
 Requests
 --------
@@ -82,16 +82,16 @@ A poisoned flit anywhere after the head makes the whole packet poisoned. The tar
 Internal rules
 --------------
 
-Tags and generations
-~~~~~~~~~~~~~~~~~~~~
+Tags and epochs
+~~~~~~~~~~~~~~~
 
-The initiator gives every transaction one of 64 tags, reads from the lowest free tag and writes from the highest, and frees a tag as soon as its transaction has completed. The mesh side keeps a 4-bit generation for every tag and stamps it into the ``epoch`` field of the ``ret`` handle of every request it injects. It records the tag as open, with its start time and destination. A response or notice is accepted only while its tag is open, with the same write bit and the same generation, and accepting it closes the tag, so a tag completes once.
+The initiator gives every transaction one of 64 tags, reads from the lowest free tag and writes from the highest, and frees a tag as soon as its transaction has completed. The mesh side stamps an epoch into the ``epoch`` field of the ``ret`` handle of every request it injects, by the rules of *Interface*, and records the tag as open, with the epoch, its start time and its destination. A response or notice is accepted only while its tag is open, with the same write bit and the same epoch, and accepting it closes the tag, so a tag completes once.
 
 A scanner reads one tag per mesh cycle, so a tag that has been open for NI_TIMEOUT cycles is closed within 64 more cycles, and a timeout notice with SLVERR is passed to the initiator. A response that arrives in the same cycle as the scan wins. A tile reset closes every open tag, and the scanner reaches each of them within the 64-cycle sweep that follows.
 
-A use of a tag that times out or is open at a tile reset is marked, and the scanner abandons it when it next reaches the tag, within 64 cycles. The mesh side then sets the use's generation in the tag's 16-bit abandoned set and moves the tag to the next generation that is not in the set. A response or notice whose generation is in its tag's set is the late answer of that use. It is discarded, counted as a late response, and clears its bit one cycle later. A late answer that arrives while its use is marked is discarded in the same way, and its use is then not abandoned. A tag is unusable while it is marked and while every generation of it is in its set. The mesh side passes a vector of unusable tags to the initiator through a synchronizer, and the initiator gives out no unusable tag. A head that took a tag in the few cycles before its bit arrived waits at the mesh side. When every generation is in the set, the first late answer for the tag gives the tag that answer's generation. A mesh reset clears every set.
+A use of a tag that times out or is open at a tile reset is marked, and the scanner abandons it when it next reaches the tag, within 64 cycles. The mesh side keeps the abandoned epochs of every tag relative to the current slice, as an 8-bit set whose bit i stands for epoch s + i. It sets the bit of an abandoned use when its epoch lies in the window. At every slice boundary it shifts every set down by one place, which drops the epoch of the slice that ends and brings in a clear bit for the epoch that enters. A response or notice that matches no open use is discarded and counted as a late response, and one whose epoch has its bit set clears it one cycle later. A late answer that arrives while its use is marked ends the mark, and the use is then not abandoned. A request head takes the epoch s + i of the lowest clear bit i of its tag's set. The mesh side passes a vector of tags that are marked or whose set is full to the initiator through a synchronizer, and the initiator gives out no such tag. A head that took a tag in the few cycles before its bit arrived waits at the mesh side. A mesh reset clears every set and restarts the slices.
 
-This rule relies on every request being answered by at most one packet (a response, a refusal or a notice), which the network and the target keep. The cost is 16 abandoned bits and 4 generation bits per tag, 1,280 flops, and 128 flops that synchronize the unusable vector.
+This rule relies on every request being answered by at most one packet (a response, a refusal or a notice), which the network and the target keep. Because the slices are 65,536 cycles long and the window covers half of the 16 epochs, an epoch comes round into a window only more than 524,288 cycles after a request stamped with it entered the network. The cost is 8 abandoned bits and 4 epoch bits per tag (768 flops), a 20-bit slice counter, and 128 flops that synchronize the unusable vector.
 
 Holds
 ~~~~~
@@ -141,7 +141,7 @@ Pipeline stages
 
 Two stages keep the NI's long decisions off the crossing outputs and the tag table, at the cost of a cycle each on the way into the network.
 
-* The initiator stages the oldest AR and the oldest AW for a tile cycle before it gives them a tag. While a request is loaded into its stage, its ID (and for a read its destination) is compared with all 64 tags, and the result is kept up to date as tags are freed. The same-ID holds of *Interface* then read registered match vectors.
+* The initiator stages the oldest AR and the oldest AW for a tile cycle before it gives them a tag. Because the address FIFOs and stages sit ahead of the tags, the initiator counts the transactions open at ``s_axi`` and takes no AW or AR while 64 are open. With one place left, AR and AW take turns at it, one tile cycle each. While a request is loaded into its stage, its ID (and for a read its destination) is compared with all 64 tags, and the result is kept up to date as tags are freed. The same-ID holds of *Interface* then read registered match vectors.
 * The mesh side reads the three crossings toward the network (read requests, write requests, target responses) through a register stage of two entries each, so the injection arbiter decodes heads from registers. A stage is emptied while its crossing is down, so it passes on no word after a reset has reached the mesh side.
 
 Neither stage lies between ``inject`` and ``eject``, so the NI-to-NI figure of *Architecture* is unchanged.
@@ -156,7 +156,8 @@ Limits
 
 * A write costs its header flits on top of its data, so single-beat writes enter the network at one every two cycles at 256 bits.
 * At 64 bits every beat takes two flits, so W and R sustain about half a beat per tile cycle.
-* A tag whose late answers are lost (a dropped or poisoned packet) keeps its abandoned generations until the mesh reset. After 15 such losses on one tag, the initiator works with one tag fewer until the mesh reset.
+* A tag whose window holds 8 abandoned epochs is out of use until the next slice boundary, at most 65,536 mesh cycles.
+* An answer that reaches its initiator more than 524,288 mesh cycles after its request entered the network can complete a later use of its tag.
 * A source whose fence count has moved on by 32,768 or more since the target last delivered one of its requests is taken as stale there, until its count moves on again.
 * A request that carries a new count waits at its target until nothing is outstanding on ``m_axi``, and the requests behind it wait too.
 * The target pairs exclusive accesses of four initiator threads at a time. More threads that interleave exclusive sequences at one target take each other's entries, so their exclusive writes fail and must be retried.

@@ -145,12 +145,15 @@ The sender takes beats from the tile crossing in order, one per mesh cycle, and 
 * A segment holds beats of one channel. It ends after its last beat with TLAST, when it holds SEGMENT_LEN full units, when the next beat is of another channel, or when no beat has arrived for 16 mesh cycles.
 * A segment is sent only with a credit of its channel. The channel holds STREAM_CREDITS minus the segments it has sent that the running credit total does not yet cover. A segment is opened and filled before its credit has returned, so the time to fill it is not part of the credit loop, but the beat that would close it waits at the front of the crossing until the credit is there, and so does every other channel. A segment of a channel marked unreachable, or one still open when the sender restarts after a tile reset, is closed without a credit, because its credits may never return.
 * A beat that starts a message with a new TDEST waits until every credit of the channel has returned. The channel then moves on to the next generation and starts again at sequence number 0.
-* While a channel has credits outstanding, it sends a sync once NI_TIMEOUT cycles have passed without a segment or sync of the channel.
+* While a channel has credits outstanding or a message in progress (a beat without TLAST taken, and not yet the message's TLAST), it sends a sync once NI_TIMEOUT cycles have passed without a segment or sync of the channel. A source that stops in the middle of a message therefore keeps the message open at the receiver (see `Receiver`_). A channel marked unreachable sends only the probes below, and a sender that restarts after a tile reset sends no sync.
 * A credit packet is taken when its source, generation and epoch match the channel and its total lies between the running total and the next sequence number. Any other credit packet is dropped.
-* A DECERR notice marks the channel unreachable. While it is marked, the rest of the message in progress and every further message of the channel are taken and dropped up to each TLAST. The mark is cleared at the start of a message once one drain bound has passed since the last notice, or at the start of a message with another TDEST. The channel then starts a new generation with full credits. A SLVERR notice is counted in CNT_SLVERR and changes nothing else.
-* CNT_DECERR counts one per message that lost a segment to DECERR or was dropped. A notice is counted when its segment starts a message, or when the channel was not yet marked (the message's start got through). A dropped message is counted at its first beat. A notice for a sync marks the channel and is not counted.
+* A DECERR notice marks the channel unreachable. While it is marked, the rest of the message in progress and every further message of the channel to the same TDEST are taken at one beat per mesh cycle and dropped up to each TLAST, and no beat of the channel waits for a credit. A SLVERR notice is counted in CNT_SLVERR and changes nothing else.
+* A marked channel probes its route with a sync once one drain bound has passed since its last notice or probe and no segment of the channel is open. The first probe after the mark moves the channel to the next generation with full credits, so it carries ``seq`` 0 and ``last`` set, and the probes that follow repeat it in that generation. A probe needs no credit and no beat waits for it. A credit packet of the probe's generation, taken under the rule above, clears the mark, and the channel's next message is sent as usual. A DECERR notice for a probe keeps the mark, so a destination that stays unreachable gets one probe per drain bound.
+* The mark is also cleared at the start of a message with another TDEST. The channel then moves on to the next generation with full credits at once.
+* A beat that waits for a credit, or for the credits of a TDEST change, holds ``s_axis`` for every channel. A marked channel never waits. A channel whose destination becomes unreachable holds ``s_axis`` for at most NI_TIMEOUT + B_DECERR + 64 mesh cycles at zero load (7,936 on 4 x 4 at the reset registers), counted from the first cycle in which one of its beats waits. Each segment it has out either ends with DECERR within B_DECERR of its injection or has reached the receiver, and a credit that cannot come back is replaced by the sync that leaves within NI_TIMEOUT of the wait's start, because the channel's last segment was opened before it, and whose DECERR marks the channel. The 64 cycles cover the sync's wait behind a segment being injected and the taking of the notice. Busy retries can delay a DECERR further (see *Known issues*).
+* CNT_DECERR counts one per message that lost a segment to DECERR or was dropped. A notice is counted when its segment starts a message, or when the channel was not yet marked (the message's start got through). A dropped message is counted at its first beat. A notice for a sync marks the channel and is not counted itself. When it marks a channel that has a message in progress, whose rest is then dropped, that message is counted once, with the next notice for a segment of the channel, at the channel's next probe or at a message with another TDEST, whichever comes first.
 * A beat whose TID is STREAM_CHANNELS or above is taken and dropped, and its TLAST counts one DECERR. A fused-off tile takes and drops every beat in the same way.
-* After a tile reset the sender takes no beat for one drain bound, then starts every channel at sequence number 0 with full credits and the new epoch. A segment that was being filled when the reset reached the mesh side is closed and sent with what it holds, so no packet is cut in the network.
+* After a tile reset the sender takes no beat and sends no sync or probe for one drain bound, then starts every channel at sequence number 0 with full credits and the new epoch. A segment that was being filled when the reset reached the mesh side is closed and sent with what it holds, so no packet is cut in the network.
 
 Receiver
 --------
@@ -158,13 +161,15 @@ Receiver
 The receiver keeps, for every channel number, the key of the sending channel (source tile, epoch and generation), the next sequence number to deliver, a bit per buffer place, and the running total of freed segments. Segments are written into one buffer (``lnc_ram_1r1w``) with a region per channel, a place per segment and a word per unit. The place and unit counts are CHANNEL_SEGMENTS and SEGMENT_FLITS rounded up to powers of two, and a segment goes to place ``seq`` modulo the place count. The receiver (``lnc_axis_ni_recv``) parses packets, writes the buffer and keeps the channel state. It picks the next segment and hands it to the delivery unit (``lnc_axis_ni_deliver``). The delivery unit reads the segment's units from the buffer into a queue of four units, which also carries each unit's channel, source and marks, and serializes the queue into beats toward the tile crossing. The buffer place is freed when its last unit has been read, so the next segment is picked and read while the queue still holds beats of the one before, and beats of consecutive segments follow each other without a gap.
 
 * A segment or sync whose key differs from the stored one resets the channel to the new key, with sequence number 0 and total 0. A message that was partly delivered is ended with the added beat below.
-* A segment whose sequence number lies outside the window of CHANNEL_SEGMENTS from the next number to deliver, or whose place is taken, is dropped and counted nowhere, because only a stale packet can be there.
+* A segment whose sequence number lies outside the window of CHANNEL_SEGMENTS from the next number to deliver, or whose place is taken, is dropped and counted in STREAM_DROPPED. A segment sent with a credit always has its place, so only a stale packet or a segment closed without a credit (see `Sender`_) is dropped. When the dropped segment is the one just past the window (the next number to deliver plus CHANNEL_SEGMENTS), the receiver keeps its number. Once the segment enters the window it is known to be missing, as if from a sync that said it ended a message, so it is skipped under the timeout below and the message that held it is ended at once with the added beat (see the rule for the last known segment below). A segment closed without a credit is the last one its sender sends of that message, so nothing of the message can follow it.
 * Segments are delivered in sequence order, one whole segment at a time, with round-robin between channels that have their next segment. A freed segment (one whose units have all been read) adds one to the running total and asks for a credit packet. Requests of one channel are merged until the packet is sent.
 * A sync asks for a credit packet and raises the known end of the channel to its ``seq`` when that lies within the window.
 * While the next segment is missing and a later one has arrived or is known from a sync, a timer counts mesh cycles. When it reaches the receive timeout (STREAM_TIMEOUT, or the drain bound while STREAM_TIMEOUT is 0), the segment is skipped, its credit is returned, and CNT_TIMEOUT and the NI_TIMEOUT interrupt count it. The timer then starts again for the next missing segment.
 * The last beat of a message that lost a segment carries TUSER. If a segment that starts a message is delivered while the previous message has not ended, the receiver first delivers an added beat with TKEEP zero, TDATA zero, and TLAST and TUSER set.
 * When the skipped segment is the last one known and the segment or sync that made it known said that it ended a message, the receiver delivers the added beat at once, with no later message needed. A channel that goes quiet after losing the segment with TLAST therefore has its message ended within NI_TIMEOUT + B_DRAIN + the receive timeout mesh cycles after the segment was sent: the sender's sync leaves after NI_TIMEOUT, reaches the receiver within B_DRAIN, and the receiver skips the segment one receive timeout later. A lost sync is repeated after another NI_TIMEOUT.
+* A message is open at the receiver once a segment of it without TLAST has been delivered. When a channel has a message open, no segment ready to deliver and no gap, and no segment or sync of the channel has arrived for NI_TIMEOUT + the receive timeout mesh cycles (NI_TIMEOUT of the receiving tile), the receiver ends the message with the added beat. It then drops the channel's segments that do not start a message, until one that does. A sender syncs at least every NI_TIMEOUT while a message is in progress, and its packets arrive within B_DRAIN, so with NI_TIMEOUT alike on every tile and the receive timeout at the drain bound, only a message whose rest can never arrive is ended this way: its segment with TLAST ended with DECERR, every route from the sender was cut, or the sender was reset. The added beat is handed toward ``m_axis`` within B_DRAIN + NI_TIMEOUT + the receive timeout mesh cycles after the last segment or sync of the channel that reaches the receiver was sent, for example after the last route to the receiver was cut, whatever the sender does.
 * While the tile side is in reset, delivered beats are dropped, and afterwards the beats of every channel are dropped until a segment that starts a message.
+* Every segment dropped whole is counted in STREAM_DROPPED of its channel: on arrival, for lack of a place; when a segment or sync of a new key resets the channel, every segment the channel still holds; and at delivery, while the tile side is in reset, after it until a segment that starts a message, and while the channel drops the rest of a message that the receiver ended. A segment that was partly delivered when the tile side went into reset is not counted.
 
 Mesh reset
 ----------
@@ -232,7 +237,7 @@ Bits   Field        Access  Reset             Description
 
 The NI event counters and the NI_TIMEOUT interrupt of *Interface* count the stream events: CNT_DECERR and CNT_SLVERR the notices as described under `Sender`_, CNT_TIMEOUT the skipped segments.
 
-Every channel also has three event counters of its own. They are 32 bits wide and saturate at 0xFFFF_FFFF, and they behave as the tile's event counters do: CNT_THRESHOLD applies to them, each can raise COUNTER_LIMIT, and CNT_CLEAR clears them by kind (bits 13 to 15). Counters of a channel at or above STREAM_CHANNELS read 0.
+Every channel also has four event counters of its own. They are 32 bits wide and saturate at 0xFFFF_FFFF, and they behave as the tile's event counters do: CNT_THRESHOLD applies to them, each can raise COUNTER_LIMIT, and CNT_CLEAR clears them by kind (bits 13 to 15 and 17). Counters of a channel at or above STREAM_CHANNELS read 0.
 
 ==============================  ======================  ======  ======================================================================
 Register                        Address                 Access  Counts
@@ -240,15 +245,17 @@ Register                        Address                 Access  Counts
 STREAM_SENT0 to STREAM_SENT15   0x240 + 4c              RO      segments of sending channel c handed to the router
 STREAM_NOTICES0 to 15           0x280 + 4c              RO      error notices (DECERR and SLVERR) taken for sending channel c
 STREAM_SKIPPED0 to 15           0x2C0 + 4c              RO      segments skipped by receiving channel c, counted in CNT_TIMEOUT too
+STREAM_DROPPED0 to 15           0x300 + 4c              RO      segments dropped whole by receiving channel c, see `Receiver`_
 ==============================  ======================  ======  ======================================================================
 
-A segment is counted in STREAM_SENT when its head is injected, so a segment that is later lost or ends with DECERR is counted. Syncs and credit packets are not counted. A notice is counted in STREAM_NOTICES only when the sender takes it, that is when its epoch is the current one, so notices for segments sent before a tile reset are not counted. The counters of a channel count one event per mesh cycle each and are updated one mesh cycle after the event.
+A segment is counted in STREAM_SENT when its head is injected, so a segment that is later lost or ends with DECERR is counted. Syncs and credit packets are not counted. A notice is counted in STREAM_NOTICES only when the sender takes it, that is when its epoch is the current one, so notices for segments sent before a tile reset are not counted, and every notice for a probe is counted. A segment dropped on arrival just past the window is counted in STREAM_DROPPED when it arrives and in STREAM_SKIPPED when it is skipped. The counters of a channel count one event per mesh cycle each and are updated one mesh cycle after the event, and drops of one channel in the same cycle are counted in consecutive cycles.
 
 **CNT_CLEAR** bits in the stream build
 
 ====  =====================  ======  ============================================
 Bit   Field                  Access  Description
 ====  =====================  ======  ============================================
+17    CLEAR_STREAM_DROPPED   W1C     writing 1 clears every STREAM_DROPPED counter
 15    CLEAR_STREAM_SKIPPED   W1C     writing 1 clears every STREAM_SKIPPED counter
 14    CLEAR_STREAM_NOTICES   W1C     writing 1 clears every STREAM_NOTICES counter
 13    CLEAR_STREAM_SENT      W1C     writing 1 clears every STREAM_SENT counter
@@ -258,7 +265,8 @@ Limits
 ------
 
 * Sequence numbers, totals and generations wrap (8, 8 and 4 bits). A channel that changes its TDEST sixteen times and comes back to a receiver within one drain bound can meet a stale sync there. A segment that stays in the network longer than the drain bound, after 256 later segments of its channel, can be taken as new.
-* A whole message inside a skipped segment leaves no mark on ``m_axis``. It is seen only in CNT_TIMEOUT.
+* A whole message inside a skipped or dropped segment leaves no mark on ``m_axis``. It is seen only in CNT_TIMEOUT, STREAM_SKIPPED or STREAM_DROPPED.
+* A source that stops in the middle of a message for longer than NI_TIMEOUT + the receive timeout, while its syncs are lost, has the message ended at the receiver, and the rest of it is dropped.
 * Trailing segments lost together are skipped one drain bound apart.
 * One channel between neighbors carries 1.00 beats per tile cycle with messages of 200 to 222 beats at 256 bits (``axis_throughput_long``), 0.999 with 64-beat messages (``top_axis_perf``) and 0.96 to 0.98 with messages of 1 to 23 beats (``axis_throughput`` on two message shapes). Short messages are limited by the credit loop, because their segments are short.
 * A segment is sent only when it is closed, so a source that stops in the middle of a message delays its last beats by 16 mesh cycles.

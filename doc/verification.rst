@@ -16,7 +16,7 @@ The top-level tests are registered in ``dv/top/tests.mk``, one line each, and ru
    make test T=top_random SEED=7     # one seed
    make test-verilator T=top_smoke   # the same testbench built by Verilator
 
-A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. ``make test-verilator`` builds each file list once into ``build/verilator/model/<list>`` and runs every seed of the named tests. The tile has plain ports, so the memory-build testbench builds ``lnc_tile_axi`` once as a hierarchical block (``VERILATOR_HIER_tb_top``) and every tile instance shares its model. The block hides its inside, so the testbench's reads of the tile's local ports, of the router's VC grants, fault map and link state, and its forced link deaths go through a tap bound into the router (``scripts/verilator_tap.sv``). The credit checker of the links (``dv/checkers/lnc_credit_links.svh``) compares two routers, so the hierarchical build leaves it out and says so in its log. To keep it, build flat with ``VERILATOR_HIER_tb_top=``, which takes about half an hour and up to 17 GB for the 4 x 4 mesh, so give it ``JOBS=3`` or fewer. On the shared eight-core machine at a load of 40 to 50, the 4 x 4 testbench built with two compile jobs in 959 s (901 s of processor time, largest process 1.5 GB) from 79.7 MB of C++ for the tile and 9.7 MB for the rest, and ``top_random``, ``top_smoke``, ``top_ni_latency``, ``top_reroute_at`` and ``top_reroute_before`` passed with seed 1. ``top_reroute_after`` failed there with seed 1, where the read request whose link dies one cycle after its VC grant was answered SLVERR by the NI timeout, while it passes in the simulator. The 2 x 2 list built in 832 s with a largest process of 0.6 GB. The stream testbench builds ``lnc_tile_axis`` as a block in the same way (``VERILATOR_HIER_tb_top_axis``), with its reads and forces of the tile's link ports taken from the mesh's nets. It built in 383 s at a load near 20 (609 s of processor time, largest process 1.4 GB), and ``top_axis_smoke`` and ``top_axis_dest_cut`` passed with seed 1. The 8 x 8 list built in 528 s at a load near 25 (854 s of processor time, largest process 5.5 GB). ``top_uc1_fuses_8x8`` with ``+transactions=5`` completed all 640 transactions of both phases there and failed only its latency check (3.47 times the fault-free mean against at most 2). In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``. ``make coverage`` builds the same testbench with line, branch and cover-point coverage, runs the top-level CI tests (or ``T=``) and writes ``build/coverage/summary.txt`` with annotated sources. It has been run on ``common_crc16`` only.
+A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. ``make test-verilator`` builds each file list once into ``build/verilator/model/<list>`` and runs every seed of the named tests. The tile has plain ports, so the memory-build testbench builds ``lnc_tile_axi`` once as a hierarchical block (``VERILATOR_HIER_tb_top``) and every tile instance shares its model. The block hides its inside, so the testbench's reads of the tile's local ports, of the router's VC grants, fault map and link state, and its forced link deaths go through a tap bound into the router (``scripts/verilator_tap.sv``). The credit checker of the links (``dv/checkers/lnc_credit_links.svh``) compares two routers, so the hierarchical build leaves it out and says so in its log. To keep it, build flat with ``VERILATOR_HIER_tb_top=``, which takes about half an hour and up to 17 GB for the 4 x 4 mesh, so give it ``JOBS=3`` or fewer. The testbench asks for a link death at the falling edge, and the tap forces it at the same edge, so the link takes it at the next rising edge as it does in the simulator. Note that the order of the two processes at that edge is Verilator's choice. The build of the current sources runs the testbench's process first, and a build that ran the tap first would apply the deaths a cycle late, which shows as a force-to-map latency of 3 cycles in the log of the reroute tests. On the shared eight-core machine at a load of 40 to 50, the 4 x 4 testbench built with two compile jobs in 959 s (901 s of processor time, largest process 1.5 GB) from 79.7 MB of C++ for the tile and 9.7 MB for the rest, and ``top_random``, ``top_smoke`` and ``top_ni_latency`` passed with seed 1. A later build by ``make test-verilator T=top_reroute_after`` took 2,409 s with three compile jobs at a load of 25 to 40 (1,619 s of processor time, largest process 1.5 GB), which misses the target of 10 minutes. ``top_reroute_at``, ``top_reroute_after`` and ``top_reroute_before`` passed there with seeds 1 to 12 (``top_reroute_after`` with seeds 1 to 18). At seed 1 every round of the three tests showed the same force-to-map latency (2 cycles), grant offset and completion time as in the simulator. ``make regression`` runs these three tests in this build after the simulator runs and adds their results to its summary, and a build that fails counts their runs as failed. The 2 x 2 list built in 832 s with a largest process of 0.6 GB. The stream testbench builds ``lnc_tile_axis`` as a block in the same way (``VERILATOR_HIER_tb_top_axis``), with its reads and forces of the tile's link ports taken from the mesh's nets. It built in 383 s at a load near 20 (609 s of processor time, largest process 1.4 GB), and ``top_axis_smoke`` and ``top_axis_dest_cut`` passed with seed 1. The 8 x 8 list built in 528 s at a load near 25 (854 s of processor time, largest process 5.5 GB). ``top_uc1_fuses_8x8`` with ``+transactions=5`` completed all 640 transactions of both phases there and failed only its latency check (3.47 times the fault-free mean against at most 2). In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``. ``make coverage`` builds the same testbench with line, branch and cover-point coverage, runs the top-level CI tests (or ``T=``) and writes ``build/coverage/summary.txt`` with annotated sources. It has been run on ``common_crc16`` only.
 
 ``make test`` and CI run the tests registered with ``ci_test`` on their CI seeds. ``make regression`` adds the tests registered with ``regression_test`` and the regression seeds of every test, so the seeds in the tables below are those of the full regression. A run prints its progress every 10,000 mesh cycles and after every phase, and ends with ``PASS top_<test>``. A check that fails calls ``$error``, and the run ends with ``$fatal``. Two plusargs change the load of the random tests: ``+transactions=N`` sets the transactions per tile and ``+window=N`` the largest number in flight per initiator.
 
@@ -71,6 +71,7 @@ The scoreboard checks the following:
 * A write that completed with an error or was cut off by a tile reset reaches its target before any newer write from the same initiator to that target, or never.
 * A timed-out transaction answers SLVERR between NI_TIMEOUT - 8 and NI_TIMEOUT + 150 mesh cycles after its request was accepted, measured at its B or first R beat.
 * The target port never has two requests outstanding with one ID.
+* At most 64 transactions are open at one ``s_axi`` port. A transaction is open from its AW or AR handshake to its B or last R handshake, and the count is taken after every handshake of a tile clock edge.
 * Nothing is outstanding at the end of a test.
 
 The port assertions check that every VALID and its payload hold until accepted, that no ready is high and no new VALID is raised while the logic behind a port is in reset, that ``irq`` is low while either domain is in reset, and that outputs are known out of reset. Four tile cycles are allowed for either reset to take effect at a port, because both pass through synchronizers.
@@ -87,7 +88,7 @@ top_smoke                         one 4-beat write per tile and its read-back, o
 top_random                        40 transactions per tile to every tile, errors included, random backpressure everywhere                1 2
 top_random_init                   30 transactions per tile from a random initial state of the design                                     1
 top_same_id_reads                 eight reads with one ARID alternating between a slow far tile and fast tiles, six rounds               1
-top_fifo_order                    two to eight reads with one ARID to one FIFO register return 1, 2, 3 in issue order, eight rounds       1
+top_fifo_order                    two to eight reads with one ARID to one FIFO register return 1, 2, 3 in issue order, eight rounds      1
 top_same_awid_writes              16 writes of 16 beats on one AWID, measured, then random same-AWID writes to several tiles             1
 top_decerr                        out-of-mesh reads and writes interleaved with normal reads on the same IDs                             1
 top_slave_errors                  SLVERR and DECERR from the slave, per beat for reads, bursts that straddle the error boundary          1
@@ -120,6 +121,17 @@ top_stale_response                a response held past NI_TIMEOUT while its tag 
                                   counts the late one
 top_timeout_write_order           a slave holding a timed-out write, then a newer write to the same address: the order rule after a      1
                                   timeout, checked in the memory
+top_k_change_detours_short        the faults, load and K changes of ``top_k_change_detours`` (links 0-4, 3-7, 4-5 and 13-14, tile 4      1
+                                  with one live link) with 36 transactions per tile, for CI
+top_uc1_unreachable               an inner tile cut off by its four fused links under use case 1 load among the others, reads and        1
+                                  writes to it from four tiles: each ends with DECERR and never SLVERR, its notice within the DECERR
+                                  bound (printed with the worst time), CNT_DECERR per source, no timeout; ``_8x8`` from six tiles in
+                                  the regression
+top_tag_losses                    reads one at a time from tile 5 toward links cut on their wires: 8 answers lost on tag 0 fill its      1
+                                  window in the first slice, then one more after each slice boundary up to 17; a lone read takes
+                                  another tag while the window is full and tag 0 after the next boundary, the epoch of every use of tag
+                                  0, CNT_TIMEOUT, CNT_SLVERR, CNT_LATE and 64 reads open at once (about 720,000 mesh cycles,
+                                  regression)
 ================================  =====================================================================================================  =======
 
 The timeout, reset and error-counter tests write PROBE_TTL 32 and BACKOFF_LIMIT 16 into every tile. This shortens the drain period to 1,007 mesh cycles, and with it the NI's holds after timeouts and resets, while NI_TIMEOUT (600) stays above the DECERR bound (512). In ``top_reset_order`` the target's AW channel is stalled for 600 tile cycles, which is shorter than the drain period, so a correct hold keeps the newer write back until the old one has landed.
@@ -338,7 +350,7 @@ The model counterexamples run on 3 x 3 with one recovery VC per class, because t
 Case                        How the test makes it
 ==========================  ===========================================================================================
 busy_ttl_reachable          younger 1-flit and older 2-flit packet from (0,0) to (2,0) at ten offsets, the destination holding credits; both delivered
-busy_ttl_unreachable        (2,1) and (1,2) to the cut-off (2,2) at eight offsets; one notice each within NI_TIMEOUT, then a circuit from (1,2) to (2,1)
+busy_ttl_unreachable        (2,1) and (1,2) to the cut-off (2,2) at eight offsets; one notice each within B_DECERR, then a circuit from (1,2) to (2,1)
 cut_fragment_complete       link out of (1,1) cut as the head crosses it; one poisoned delivery
 pipe_no_bypass              circuits into (1,1) from the west and the south at 24 offsets, north of (1,1) a dead end, K = 1
 pipe_stall_only             the same with (2,1) a dead end east of (1,1), so the west circuit gets ACK(1) and NACK
@@ -455,12 +467,20 @@ top_axis_random                random all-to-all traffic with backpressure      
 top_axis_credit_stall          one channel's sink stalled until s_axis holds, other channels flowing                                  CI
 top_axis_credit_loss           the last credit return of a burst lost: repaired by the sync                                           CI
 top_axis_segment_loss          the last segment of a burst lost: skipped after the drain bound, CNT_TIMEOUT, NI_TIMEOUT interrupt     CI
-top_axis_dest_cut              a destination cut off with FAULT_SET: its messages accepted and dropped, CNT_DECERR one per message    CI
+top_axis_dest_cut              a destination cut off with FAULT_SET: its messages accepted and dropped, CNT_DECERR one per message,   CI
+                               at full rate while the channel is marked, and the source's other channels never waiting behind it
+                               for more than NI_TIMEOUT + B_DECERR + 64
 top_axis_mesh_reset            the mesh reset alone in mid traffic                                                                    CI
 top_axis_tile_reset            one tile reset alone in mid traffic                                                                    CI
 top_axis_perf                  latency at zero load and the rate of one channel between neighbors                                     CI
 top_axis_quiet_loss            the last segment lost on a channel that then goes quiet: the message ended within the stated bound     CI
 top_axis_credit_limit          STREAM_CREDITS at 1, 3 and 4 between messages: segments past the reader stay within the credits        CI
+top_axis_decerr_end            a corner tile's last link cut by force while a long message to it is half sent, the channel then       CI
+                               quiet: the added beat within B_DRAIN + NI_TIMEOUT + the receive timeout of the cut, CNT_DECERR 1,
+                               UNREACHABLE, ``s_axis`` held for at most NI_TIMEOUT + B_DECERR + 64
+top_axis_uncredited_drop       a source reset with a segment open while its receiver is stalled and full: the segment is sent         CI
+                               without a credit, STREAM_DROPPED 1, then skipped one receive timeout after the buffered beats
+                               (STREAM_SKIPPED, CNT_TIMEOUT) and its message ended at once with the added beat
 =============================  =====================================================================================================  ==========
 
 The ``_long`` variants of the ``top_axis`` tests run the reset register values and more messages in the regression. ``top_axis_perf`` measured 23 mesh cycles from the ``s_axis`` handshake to the ``m_axis`` handshake between adjacent tiles at zero load (42.5 on average from tile 0 to tile 15) and 0.974 beats per tile cycle on one channel with long messages. ``axis_throughput`` gives 0.79 beats per tile cycle with messages of 1 to 23 beats. Not checked: that ``m_axis`` interleaves channels only at segment boundaries, SLVERR notices, fuses in the stream build at 4 x 4, and other sizes and widths at the top level.
