@@ -581,22 +581,7 @@ module tb_lnc_axis_ni;
 
   // Wait until every planned message has arrived, or a limit
   task automatic wait_delivered(longint limit);
-    bit done;
-    do begin
-      @(posedge clk_mesh);
-      done = 1;
-      for (int t = 0; t < NT; t++) begin
-        for (int c = 0; c < CHANNELS; c++) begin
-          if (!fuse_tile_dead[t] && !fuse_tile_dead[dest_of(
-                  t, c
-              )] && !cut_channel[t][c] && expect_msg[dest_of(
-                  t, c
-              )][t][c] < plan_msgs[t][c]) begin
-            done = 0;
-          end
-        end
-      end
-    end while (!done && mesh_cycle < limit);
+    do @(posedge clk_mesh); while (!all_delivered() && mesh_cycle < limit);
   endtask
 
   // Shorten the drain bound and set the sync period on every tile

@@ -765,53 +765,45 @@ package tb_circuit_test_pkg;
     endtask
 
     // Requests from both neighbors of a cut-off tile at eight offsets, each answered within B_DECERR
-    // The wait goes on to NI_TIMEOUT, so a late notice is measured rather than missed.
     task case_busy_ttl_unreachable();
-      longint worst = 0;
       case_setup(0);
       faults.fuse_link_xy(2, 1, 2, 2);
       faults.fuse_link_xy(1, 2, 2, 2);
       reset_mesh();
-      limit = cycle + 40 * cfg.b_drain();
-      note($sformatf("DECERR bound %0d cycles, NI_TIMEOUT %0d", cfg.b_decerr(), cfg.route.ni_timeout));
-      for (int delay = 0; delay < 24; delay += 3) begin
-        tb_circuit_packet first;
-        tb_circuit_packet second;
-        first = send(tile(2, 1), tile(2, 2), 1'b0, 1);
-        wait_cycles(delay);
-        second = send(tile(1, 2), tile(2, 2), 1'b0, 1);
-        wait_for('{first, second}, cfg.route.ni_timeout, $sformatf("delay %0d", delay));
-        check_decerr_bound('{first, second}, $sformatf("delay %0d", delay), worst);
-      end
-      note($sformatf("worst DECERR %0d cycles, bound %0d", worst, cfg.b_decerr()));
+      decerr_pairs(tile(2, 1), tile(1, 2), tile(2, 2), "busy_ttl_unreachable");
       follow_up(tile(1, 2), tile(2, 1), "busy_ttl_unreachable");
       drain(cfg.b_drain(), "busy_ttl_unreachable");
     endtask
 
     // Two switch routers away from a cut-off tile, whose searches meet at its neighbors
-    // Each packet ends with one DECERR within B_DECERR, at eight offsets between the two.
     task case_cut_off_busy();
-      longint worst = 0;
       case_setup(0);
       faults.fuse_link_xy(2, 1, 2, 2);
       faults.fuse_link_xy(1, 2, 2, 2);
       faults.fuse_link_xy(2, 0, 2, 1);
       faults.fuse_link_xy(0, 0, 1, 0);
       reset_mesh();
+      decerr_pairs(tile(2, 0), tile(0, 0), tile(2, 2), "cut_off_busy");
+      follow_up(tile(0, 1), tile(2, 0), "cut_off_busy");
+      drain(cfg.b_drain(), "cut_off_busy");
+    endtask
+
+    // Send pairs of packets to an unreachable tile at eight offsets, each answered within B_DECERR
+    // The wait goes on to NI_TIMEOUT, so a late notice is measured rather than missed.
+    task decerr_pairs(int first_source, int second_source, int target, string what);
+      longint worst = 0;
       limit = cycle + 40 * cfg.b_drain();
       note($sformatf("DECERR bound %0d cycles, NI_TIMEOUT %0d", cfg.b_decerr(), cfg.route.ni_timeout));
       for (int delay = 0; delay < 24; delay += 3) begin
-        tb_circuit_packet older;
-        tb_circuit_packet younger;
-        older = send(tile(2, 0), tile(2, 2), 1'b0, 1);
+        tb_circuit_packet first;
+        tb_circuit_packet second;
+        first = send(first_source, target, 1'b0, 1);
         wait_cycles(delay);
-        younger = send(tile(0, 0), tile(2, 2), 1'b0, 1);
-        wait_for('{older, younger}, cfg.route.ni_timeout, $sformatf("delay %0d", delay));
-        check_decerr_bound('{older, younger}, $sformatf("delay %0d", delay), worst);
+        second = send(second_source, target, 1'b0, 1);
+        wait_for('{first, second}, cfg.route.ni_timeout, $sformatf("%s, delay %0d", what, delay));
+        check_decerr_bound('{first, second}, $sformatf("%s, delay %0d", what, delay), worst);
       end
       note($sformatf("worst DECERR %0d cycles, bound %0d", worst, cfg.b_decerr()));
-      follow_up(tile(0, 1), tile(2, 0), "cut_off_busy");
-      drain(cfg.b_drain(), "cut_off_busy");
     endtask
 
     // Check the notice of each packet against B_DECERR, from its head on inject to the notice on eject plus 2
