@@ -220,8 +220,8 @@ Verification gaps
 
    * - Issue
      - Reason
-   * - The CI time on two cores is estimated, not measured
-     - ``.ci/run`` on a clean clone with an empty HOME took 16 and 18 minutes in two runs with five jobs on eight cores (formal about 200 s of it, on one core) and used 89 and 107 minutes of CPU time, the second beside a synthesis run, which gives about 45 to 55 minutes on two cores, close to the limit of 60. No run was made on a two-core machine.
+   * - CI is not shown within 45 minutes on two cores
+     - ``.ci/run`` pinned to two cores with ``taskset`` on a clean clone with an empty HOME, while the other six cores ran other simulations at a load of 25 to 40, was stopped after 86 minutes in its test step, with five 4 x 4 top-level tests at their 600 s time-out after the simulator restarted in its slower mode. The simulator's threads and the job count now follow the cores the run may use, and the slower 4 x 4 memory-build and stream-build tests moved to the regression. The last ``.ci/run`` on a clean clone with an empty HOME, before three more tests moved (``top_apb_mesh_reset``, ``top_reroute_after``, ``top_axis_dest_cut``), passed in 1,379 s on eight cores with five jobs (lint 159, test 761, elab 4, formal 276 and mutants 179 s) and used 126 minutes of processor time, which is about 63 minutes on two cores. No two-core run of it was made, and coverage is not yet part of CI.
    * - The flop build of ``lnc_ram_1r1w`` and ``lnc_ibuf_vc`` read past their end at sizes that are not a power of two
      - ``make elab`` now fails on any read that can pass the end of an array, and no lint top has one. The flop build of the RAM wrapper reads past its end when the slot count is not a power of two (FLIT_W 64 in the 2 x 2 tests), and ``lnc_ibuf_vc`` reads past its ring arrays at VC depths that are not a power of two, which the specification allows but no test uses.
    * - The full regression has not been run as a whole

@@ -12,7 +12,7 @@ $(call regression_test,top_mesh_reset,dv/top/tb_top.f,tb_top,1,+test=mesh_reset,
 $(call regression_test,top_tile_reset,dv/top/tb_top.f,tb_top,1,+test=tile_reset,2)
 $(call regression_test,top_tile_reset_long_write,dv/top/tb_top.f,tb_top,1,+test=tile_reset_long_write)
 $(call regression_test,top_reset_order,dv/top/tb_top.f,tb_top,1,+test=reset_order)
-$(call ci_test,top_apb_mesh_reset,dv/top/tb_top.f,tb_top,1,+test=apb_mesh_reset)
+$(call regression_test,top_apb_mesh_reset,dv/top/tb_top.f,tb_top,1,+test=apb_mesh_reset)
 $(call regression_test,top_regs,dv/top/tb_top.f,tb_top,1,+test=regs)
 $(call regression_test,top_fused_tile,dv/top/tb_top.f,tb_top,1,+test=fused_tile)
 $(call regression_test,top_random_init,dv/top/tb_top.f,tb_top,1,+test=random_init,,lnc_mesh_axi)
@@ -33,7 +33,7 @@ $(call regression_test,top_uc3_crc_long,dv/top/tb_top.f,tb_top,1,+test=uc3_crc_l
 # Fault paths: a port that dies at a head's VC grant, notices at a dead port, K changed in operation,
 # late answers to reused tags and the order after a timed-out write
 $(call regression_test,top_reroute_at,dv/top/tb_top.f,tb_top,1,+test=reroute_at)
-$(call ci_test,top_reroute_after,dv/top/tb_top.f,tb_top,1,+test=reroute_after)
+$(call regression_test,top_reroute_after,dv/top/tb_top.f,tb_top,1,+test=reroute_after)
 $(call regression_test,top_reroute_before,dv/top/tb_top.f,tb_top,1,+test=reroute_before)
 $(call regression_test,top_notice_dead_port,dv/top/tb_top.f,tb_top,1,+test=notice_dead_port)
 $(call ci_test,top_k_change,dv/top/tb_top.f,tb_top,1,+test=k_change,2)

@@ -8,7 +8,7 @@ $(call ci_test,top_axis_credit_loss,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+tes
 $(call ci_test,top_axis_segment_loss,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=segment_loss +short_bounds)
 $(call ci_test,top_axis_quiet_loss,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=quiet_loss +short_bounds)
 $(call regression_test,top_axis_credit_limit,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=credit_limit)
-$(call ci_test,top_axis_dest_cut,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=dest_cut +short_bounds +messages=3)
+$(call regression_test,top_axis_dest_cut,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=dest_cut +short_bounds +messages=3)
 $(call ci_test,top_axis_mesh_reset,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=mesh_reset +messages=3)
 $(call ci_test,top_axis_tile_reset,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=tile_reset +short_bounds +messages=3)
 $(call regression_test,top_axis_perf,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=perf)
