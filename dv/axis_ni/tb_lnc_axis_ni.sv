@@ -563,17 +563,20 @@ module tb_lnc_axis_ni;
     end
   endtask
 
+  // Tell whether a live channel still owes planned messages
+  function automatic bit channel_short(int t, int c);
+    return !fuse_tile_dead[t] && !fuse_tile_dead[dest_of(
+            t, c
+        )] && !cut_channel[t][c] && expect_msg[dest_of(
+            t, c
+        )][t][c] < plan_msgs[t][c];
+  endfunction
+
   // Check that every planned message has arrived
   function automatic bit all_delivered();
     for (int t = 0; t < NT; t++) begin
       for (int c = 0; c < CHANNELS; c++) begin
-        if (!fuse_tile_dead[t] && !fuse_tile_dead[dest_of(
-                t, c
-            )] && !cut_channel[t][c] && expect_msg[dest_of(
-                t, c
-            )][t][c] < plan_msgs[t][c]) begin
-          return 0;
-        end
+        if (channel_short(t, c)) return 0;
       end
     end
     return 1;
@@ -1301,11 +1304,7 @@ module tb_lnc_axis_ni;
 
     for (int t = 0; t < NT; t++) begin
       for (int c = 0; c < CHANNELS; c++) begin
-        if (!fuse_tile_dead[t] && !fuse_tile_dead[dest_of(
-                t, c
-            )] && !cut_channel[t][c] && expect_msg[dest_of(
-                t, c
-            )][t][c] < plan_msgs[t][c]) begin
+        if (channel_short(t, c)) begin
           $display("FAIL %s: tile %0d channel %0d delivered %0d of %0d messages", name, dest_of(
                    t, c), c, expect_msg[dest_of(t, c)][t][c], plan_msgs[t][c]);
           failed = 1;
