@@ -78,7 +78,7 @@ for proof in "$@"; do
         fi
         ;;
       bounded* | cover*)
-        if grep -qE 'engine_0 \(smtbmc [a-z]+\) returned pass' "$log"; then
+        if grep -qE 'engine_0 \((smtbmc [a-z]+|abc bmc3)\) returned (pass|PASS)' "$log"; then
           result=PASS
         else
           result=UNPARSED
@@ -106,6 +106,7 @@ for row in "${rows[@]}"; do
   echo "$row"
 done
 printf '%-18s %-24s %-9s %8s\n' total "" "" "$total_cpu"
+echo "$(($# - failures)) passed, $failures failed"
 if [[ $failures -ne 0 ]]; then
   echo "formal: $failures of $# proofs did not pass" >&2
   exit 1

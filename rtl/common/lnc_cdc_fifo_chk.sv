@@ -118,4 +118,90 @@ module lnc_cdc_fifo_chk #(
   assert property (@(posedge rd_clk) disable iff (!rd_armed) $rose(rd_side_up) |-> (rd_ptr == '0))
   else $error("read side came up with pointer %0d", rd_ptr);
 
+  // Order across the crossing
+  // The queue holds the words written since it was last armed. A reset of
+  // either side disarms it, because words written around a reset may be read
+  // or dropped. It is armed again, empty, when both sides are up and the
+  // pointers meet.
+  logic [WIDTH-1:0] model_queue[$];
+  logic [WIDTH-1:0] model_front;
+  int unsigned model_count;
+  bit model_armed;
+
+  initial begin
+    model_front = '0;
+    model_count = 0;
+    model_armed = 1'b0;
+  end
+
+  function automatic void model_sample();
+    model_count = model_queue.size();
+    model_front = (model_count != 0) ? model_queue[0] : '0;
+  endfunction
+
+  always @(posedge wr_clk) begin
+    if (!wr_rst_n) begin
+      model_armed = 1'b0;
+      model_queue.delete();
+    end else if (!model_armed && wr_side_up && rd_side_up && (wr_ptr == rd_ptr)) begin
+      model_armed = 1'b1;
+      model_queue.delete();
+    end
+    if (wr_push && model_armed) begin
+      model_queue.push_back(wr_data);
+    end
+    model_sample();
+  end
+
+  always @(posedge rd_clk) begin
+    if (!rd_rst_n) begin
+      model_armed = 1'b0;
+      model_queue.delete();
+    end
+    if (rd_pop && model_armed && (model_count != 0)) begin
+      void'(model_queue.pop_front());
+    end
+    model_sample();
+  end
+
+  a_rd_order :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      rd_pop && model_armed |-> (model_count != 0) && (rd_data == model_front))
+  else
+    $error(
+        "read %h, expected the oldest word written %h (%0d owed)",
+        $sampled(
+            rd_data
+        ),
+        $sampled(
+            model_front
+        ),
+        $sampled(
+            model_count
+        )
+    );
+
+  // Fill of the true pointers while both sides are up
+  a_wr_fill :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      wr_side_up && rd_side_up |-> PTR_W'(wr_ptr - rd_ptr) <= PTR_W'(DEPTH))
+  else
+    $error(
+        "%0d words between write pointer %0d and read pointer %0d",
+        PTR_W'(wr_ptr - rd_ptr),
+        wr_ptr,
+        rd_ptr
+    );
+
+  a_rd_fill :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      wr_side_up && rd_side_up |-> PTR_W'(wr_ptr - rd_ptr) <= PTR_W'(DEPTH))
+  else
+    $error(
+        "%0d words between write pointer %0d and read pointer %0d",
+        PTR_W'(wr_ptr - rd_ptr),
+        wr_ptr,
+        rd_ptr
+    );
+
 endmodule

@@ -139,6 +139,42 @@ module lnc_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) error_count == window_sum)
   else $error("error count %0d differs from the sub-window sum %0d", error_count, window_sum);
 
+  // Time the oldest unacknowledged word
+  // A replay start is the only step that moves the send pointer away from the
+  // newest word. The replay timer fires at most 255 cycles after the last
+  // acknowledgment or the end of a replay, so the oldest word is acknowledged
+  // or replayed within BASE_WAIT cycles on any channel.
+  localparam int unsigned BASE_WAIT = 2 ** 8 + 2 * REPLAY_DEPTH;
+
+  logic [SEQ_W-1:0] unsent;
+  logic [SEQ_W-1:0] unsent_last;
+  logic [SEQ_W-1:0] base_last;
+  logic replay_seen;
+  logic [9:0] base_wait;
+
+  assign unsent = next_seq - send_seq;
+  assign replay_seen = unsent > unsent_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unsent_last <= '0;
+      base_last   <= '0;
+      base_wait   <= '0;
+    end else begin
+      unsent_last <= unsent;
+      base_last   <= base_seq;
+      if (dead || (outstanding == '0) || (base_seq != base_last) || replay_seen) begin
+        base_wait <= '0;
+      end else if (base_wait != '1) begin
+        base_wait <= base_wait + 1'b1;
+      end
+    end
+  end
+
+  a_oldest_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) base_wait <= 10'(BASE_WAIT))
+  else $error("word %0d unacknowledged and not replayed for %0d cycles", base_seq, base_wait);
+
   a_credit_room :
   assert property (@(posedge clk) disable iff (!rst_n) !credit_overflow)
   else $error("credit message lost: pending count full or VC out of range");
