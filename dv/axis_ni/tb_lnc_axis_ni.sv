@@ -75,6 +75,8 @@ module tb_lnc_axis_ni;
   longint hold_longest_at = -1;
   int probes_sent = 0;
   bit watch_channel_wait = 0;
+  bit reverse_notices = 0;
+  int notices_reversed = 0;
   bit channel_marked = 0;
   int channel_waits = 0;
 
@@ -523,6 +525,64 @@ module tb_lnc_axis_ni;
     end
   end
 
+  // Hand stream notices to each sender in reverse order
+  // Notices that reach a sender within a window of 64 cycles are held and
+  // then handed on last first, so the notice of a later segment overtakes
+  // the notice of the segment before it.
+  typedef struct packed {
+    logic [3:0] channel;
+    logic [3:0] epoch;
+    logic [2:0] slot;
+    logic sync;
+    lnc_pkg::resp_e resp;
+  } notice_t;
+
+  for (genvar y = 0; y < MESH_Y; y++) begin : g_reverse_row
+    for (genvar x = 0; x < MESH_X; x++) begin : g_reverse_column
+      notice_t held[$];
+      notice_t out_notice = '0;
+      logic out_valid = 1'b0;
+      longint window_end = -1;
+
+      initial begin
+        wait (mesh_cycle > 0);
+        if (reverse_notices) begin
+          force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_valid = out_valid;
+          force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_channel =
+              out_notice.channel;
+          force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_epoch =
+              out_notice.epoch;
+          force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_slot = out_notice.slot;
+          force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_sync = out_notice.sync;
+          force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_resp = out_notice.resp;
+        end
+      end
+
+      // Collect the notices of a window, then hand them on one per cycle
+      always @(posedge clk_mesh) begin
+        lnc_pkg::head_t head;
+        head = u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.back_head;
+        if (reverse_notices && u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.notice_in_valid) begin
+          notice_t notice;
+          notice.channel = head.ret.tag[3:0];
+          notice.epoch = head.ret.epoch;
+          notice.slot = {head.ret.write, head.ret.tag[5:4]};
+          notice.sync = (head.msg == lnc_pkg::MSG_STREAM_SYNC);
+          notice.resp = head.resp;
+          if (held.size() == 0) window_end = mesh_cycle + 64;
+          held.push_back(notice);
+        end
+        out_valid <= 1'b0;
+        if (held.size() != 0 && mesh_cycle >= window_end) begin
+          if (held.size() > 1) notices_reversed++;
+          out_notice <= held.pop_back();
+          out_valid  <= 1'b1;
+          window_end = mesh_cycle;
+        end
+      end
+    end
+  end
+
   // Compare the channel counters of a tile with the counts seen
   // A negative channel lets skips fall on any channel, and their sum must
   // then equal the tile's CNT_TIMEOUT.
@@ -565,11 +625,8 @@ module tb_lnc_axis_ni;
 
   // Tell whether a live channel still owes planned messages
   function automatic bit channel_short(int t, int c);
-    return !fuse_tile_dead[t] && !fuse_tile_dead[dest_of(
-            t, c
-        )] && !cut_channel[t][c] && expect_msg[dest_of(
-            t, c
-        )][t][c] < plan_msgs[t][c];
+    return !fuse_tile_dead[t] && !fuse_tile_dead[dest_of(t, c)] && !cut_channel[t][c] &&
+        expect_msg[dest_of(t, c)][t][c] < plan_msgs[t][c];
   endfunction
 
   // Check that every planned message has arrived
@@ -687,8 +744,9 @@ module tb_lnc_axis_ni;
     if (!$value$plusargs("shape=%d", seed)) seed = int'($urandom_range(1 << 20));
     void'($value$plusargs("messages=%d", messages));
     void'($value$plusargs("min_length=%d", min_length));
-    lose_last  = $test$plusargs("lose_last");
+    lose_last = $test$plusargs("lose_last");
     lose_final = $test$plusargs("lose_final");
+    reverse_notices = $test$plusargs("reverse_notices");
     void'($value$plusargs("recv_timeout=%d", recv_timeout));
     s_axis_tvalid = '0;
     m_axis_tready = '0;
@@ -1044,6 +1102,13 @@ module tb_lnc_axis_ni;
           wait (sending_done[t]);
         end
         repeat (2000) @(posedge clk_mesh);
+        if (reverse_notices) begin
+          $display("%s: %0d notices handed to their senders out of order", name, notices_reversed);
+          if (notices_reversed == 0) begin
+            $display("FAIL %s: no notice was reordered", name);
+            failed = 1;
+          end
+        end
         for (int t = 0; t < NT; t++) begin
           int expected;
           expected = 0;
@@ -1295,6 +1360,71 @@ module tb_lnc_axis_ni;
           failed = 1;
         end
         check_credits_home();
+      end
+      "lost_return": begin
+        int hold_bound;
+        int drain;
+        logic [31:0] status;
+        loss_allowed = 1;
+        setup_registers(256);
+
+        // Tile 1 may not detour, so its packets toward tile 0 die at the cut
+        // link, while segments from tile 0 to tile 1 take a detour
+        apb_write(1, ADDR_ROUTE_CFG, ROUTE_CFG_NO_DETOUR);
+        cut_link_0_1();
+        repeat (200) @(posedge clk_mesh);
+        cut_channel[0][0] = 1;
+        cut_channel[1][2] = 1;
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        wait_delivered(mesh_cycle + 60000);
+        for (int t = 0; t < NT; t++) begin
+          wait (sending_done[t]);
+        end
+        repeat (2000) @(posedge clk_mesh);
+        if (!all_delivered()) begin
+          $display("FAIL %s: the channels with a return route did not finish", name);
+          failed = 1;
+        end
+
+        // The channel whose credits cannot return gives up within the bound,
+        // 17 NI_TIMEOUT + 2 B_DRAIN + 64
+        drain = int'(u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.drain_bound);
+        hold_bound = 17 * 256 + 2 * drain + 64;
+        $display("%s: longest s_axis hold at tile 0 %0d mesh cycles from cycle %0d, bound %0d",
+                 name, hold_longest, hold_longest_at, hold_bound);
+        if (hold_longest > hold_bound) begin
+          $display("FAIL %s: tile 0 held s_axis %0d cycles, bound %0d", name, hold_longest,
+                   hold_bound);
+          failed = 1;
+        end
+        for (int t = 0; t < NT - 1; t++) begin
+          int expected;
+          expected = 0;
+          for (int c = 0; c < CHANNELS; c++) begin
+            apb_read(t, ADDR_STREAM_STATUS + 12'(4 * c), status);
+            if (status[0] != cut_channel[t][c]) begin
+              $display("FAIL %s: tile %0d channel %0d UNREACHABLE %0d, expected %0d", name, t, c,
+                       status[0], cut_channel[t][c]);
+              failed = 1;
+            end
+            if (cut_channel[t][c]) begin
+              $display("%s: tile %0d channel %0d delivered %0d of %0d messages whole", name, t, c,
+                       got_msgs[dest_of(t, c)][t][c], plan_msgs[t][c]);
+              expected += plan_msgs[t][c] - got_msgs[dest_of(t, c)][t][c];
+            end
+          end
+          apb_read(t, ADDR_DECERR_COUNT, value);
+          $display("%s: CNT_DECERR of tile %0d is %0d, expected %0d", name, t, value, expected);
+          if (value != 32'(expected)) begin
+            $display("FAIL %s: tile %0d CNT_DECERR %0d, expected %0d", name, t, value, expected);
+            failed = 1;
+          end
+        end
       end
       default: begin
         $display("FAIL %s: no such test", name);

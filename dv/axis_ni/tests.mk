@@ -20,3 +20,5 @@ $(call ci_test,axis_cut_open,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=
 $(call ci_test,axis_cut_open_stop,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=cut_open +stop_after_cut +min_length=30 +messages=1 +name=axis_cut_open_stop,2)
 $(call ci_test,axis_drop,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=drop +messages=1,2)
 $(call ci_test,axis_unreachable,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=unreachable +messages=8,2)
+$(call ci_test,axis_decerr_overtake,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=decerr +no_detour +reverse_notices +min_length=30 +messages=8 +name=axis_decerr_overtake,2)
+$(call ci_test,axis_lost_return,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_return +messages=12,2)

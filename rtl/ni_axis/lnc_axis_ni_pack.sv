@@ -70,7 +70,8 @@ module lnc_axis_ni_pack #(
     head.mclass = (msg == MSG_STREAM_CREDIT);
     head.ptype = PKT_DATA;
     head.msg = msg;
-    head.ret.tag = TAG_W'({packet.first, packet.channel});
+    head.ret.write = packet.slot[2];
+    head.ret.tag = TAG_W'({packet.slot[1:0], packet.channel});
     head.ret.epoch = packet.epoch;
     head.resp = RESP_OKAY;
     head.la_port = xy_port(here, packet.dst);

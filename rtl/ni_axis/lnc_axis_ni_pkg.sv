@@ -20,6 +20,17 @@ package lnc_axis_ni_pkg;
   // Idle cycles before an open segment is sent
   localparam int unsigned FLUSH_IDLE = 16;
 
+  // Sync periods a channel waits for an answer before it gives up its route
+  localparam int unsigned LOST_SYNC_SHIFT = 4;
+
+  // Message slots named by a segment and its error notice
+  // Slots 0 to MSG_SLOTS-1 name a message of several segments, so that
+  // notices of its segments count it once.
+  localparam int unsigned MSG_SLOT_W = 3;
+  localparam int unsigned MSG_SLOTS = 4;
+  localparam logic [MSG_SLOT_W-1:0] SLOT_SINGLE = 3'd4;
+  localparam logic [MSG_SLOT_W-1:0] SLOT_COUNTED = 3'd5;
+
   // Stream chunk, chunk 1 of every stream packet
   typedef struct packed {
     logic [49:0]           reserved;
@@ -57,6 +68,7 @@ package lnc_axis_ni_pkg;
     logic [SEQUENCE_W-1:0] seq;
     logic                  first;
     logic                  last;
+    logic [MSG_SLOT_W-1:0] slot;
     logic [LEN_W-1:0]      unit_count;
   } packet_desc_t;
 

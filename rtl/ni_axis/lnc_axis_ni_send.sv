@@ -9,6 +9,7 @@ module lnc_axis_ni_send #(
     localparam int LEN_W = lnc_axis_ni_pkg::LEN_W,
     localparam int SEQ_W = lnc_axis_ni_pkg::SEQUENCE_W,
     localparam int GEN_W = lnc_axis_ni_pkg::GEN_W,
+    localparam int SLOT_W = lnc_axis_ni_pkg::MSG_SLOT_W,
     localparam int TID_W = lnc_axis_ni_pkg::TID_W,
     localparam int DRAIN_W = lnc_ni_pkg::DRAIN_W,
     localparam int EPOCH_W = lnc_pkg::EPOCH_W
@@ -37,7 +38,7 @@ module lnc_axis_ni_send #(
     input logic                          notice_valid,
     input logic            [  TID_W-1:0] notice_channel,
     input logic            [EPOCH_W-1:0] notice_epoch,
-    input logic                          notice_first,
+    input logic            [ SLOT_W-1:0] notice_slot,
     input logic                          notice_sync,
     input lnc_pkg::resp_e                notice_resp,
 
@@ -75,7 +76,9 @@ module lnc_axis_ni_send #(
   localparam int CH_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int IDLE_W = $clog2(FLUSH_IDLE + 1);
   localparam int BACKLOG_W = 8;
-  localparam int DECERR_ADD_W = $clog2(CHANNELS + 4);
+  localparam int DECERR_ADD_W = $clog2(CHANNELS + 3);
+  localparam int SLOT_INDEX_W = $clog2(MSG_SLOTS);
+  localparam int ANSWER_W = 16 + LOST_SYNC_SHIFT + 2;
 
   // Channel table
   coord_t dest[CHANNELS];
@@ -89,12 +92,23 @@ module lnc_axis_ni_send #(
   logic [CHANNELS-1:0] notice_old;
   logic [CHANNELS-1:0] probed;
   logic [CHANNELS-1:0] probe_start;
-  logic [CHANNELS-1:0] owed;
   logic [DRAIN_W-1:0] notice_age[CHANNELS];
   logic [15:0] sync_timer[CHANNELS];
   logic [CHANNELS-1:0] sync_pending;
   logic [CHANNELS-1:0] sync_grant;
   logic [CHANNELS-1:0] closed_last;
+  logic [ANSWER_W-1:0] answer_limit;
+  logic [ANSWER_W-1:0] answer_timer[CHANNELS];
+  logic [CHANNELS-1:0] answer_wait;
+  logic [CHANNELS-1:0] route_lost;
+
+  // Message slots
+  logic [SLOT_INDEX_W-1:0] slot_next[CHANNELS];
+  logic [MSG_SLOTS-1:0] slot_used[CHANNELS];
+  logic [MSG_SLOTS-1:0] slot_counted[CHANNELS];
+  logic [SEQ_W-1:0] slot_start[CHANNELS][MSG_SLOTS];
+  logic [CHANNELS-1:0] slot_current;
+  logic [CHANNELS-1:0] slot_free;
 
   // Open segment
   logic open;
@@ -122,6 +136,7 @@ module lnc_axis_ni_send #(
   logic [LEN_W-1:0] limit;
   logic has_credit;
   logic open_credit;
+  logic close_ok_last;
   logic close_ok;
   logic would_end;
   logic dest_change;
@@ -150,7 +165,14 @@ module lnc_axis_ni_send #(
   logic [CH_W-1:0] credit_ch;
   logic [CH_W-1:0] sync_ch;
   logic notice_counts;
-  logic owe_start;
+  logic notice_decerr;
+  logic [CH_W-1:0] close_ch;
+  logic close_marked;
+  logic slot_assign;
+  logic [CHANNELS-1:0] msg_open_next;
+  logic [CHANNELS-1:0] mark;
+  logic [CHANNELS-1:0] mark_drop;
+  logic [CHANNELS-1:0] mark_count;
   logic [DECERR_ADD_W-1:0] decerr_add;
   logic [BACKLOG_W-1:0] decerr_backlog;
   logic [15:0] sync_period;
@@ -173,7 +195,9 @@ module lnc_axis_ni_send #(
   // or one left open by a tile reset, is closed without a credit, because its
   // credits may never return.
   assign open_credit = (SEQ_W'(seq[open_ch] - acked[open_ch]) <= SEQ_W'(limit));
-  assign close_ok = open_credit || unreachable[open_ch] || restarting;
+  assign close_ok_last = open_credit || unreachable[open_ch] || restarting;
+  assign close_ok = close_ok_last && (!open_first || slot_free[open_ch] || unreachable[open_ch] ||
+                                      restarting);
   assign dest_change = (beat.dest != dest[c]);
 
   // Choose one action per cycle
@@ -203,10 +227,10 @@ module lnc_axis_ni_send #(
           count_drop = 1'b1;
         end
       end else if (open) begin
-        take_seg = close_ok || !would_end;
+        take_seg = (beat.last ? close_ok_last : close_ok) || !would_end;
       end else if (msg_start && (!dest_valid[c] || beat.dest != dest[c])) begin
         act_switch = (outstanding == '0);
-      end else if ((has_credit || !would_end) &&
+      end else if (((has_credit && (beat.last || !msg_start || slot_free[c])) || !would_end) &&
                    (int'(unit_count) + int'(segment_len) <= UNIT_DEPTH) &&
                    (int'(desc_count) < DESC_DEPTH)) begin
         act_open = 1'b1;
@@ -266,6 +290,8 @@ module lnc_axis_ni_send #(
 
   // Close the segment
   assign desc_push = seg_end || act_close;
+  assign close_ch = open ? open_ch : c;
+  assign close_marked = unreachable[close_ch] || restarting;
 
   always_comb begin
     desc_in = '0;
@@ -277,6 +303,31 @@ module lnc_axis_ni_send #(
     desc_in.first = open ? open_first : msg_start;
     desc_in.last = take_seg && beat.last;
     desc_in.unit_count = (open ? open_units : '0) + LEN_W'(unit_push);
+
+    // Name the message for the count of its notices
+    if (close_marked) begin
+      desc_in.slot = SLOT_COUNTED;
+    end else if (desc_in.first && desc_in.last) begin
+      desc_in.slot = SLOT_SINGLE;
+    end else if (desc_in.first) begin
+      desc_in.slot = SLOT_W'(slot_next[close_ch]);
+    end else begin
+      desc_in.slot = SLOT_W'(slot_next[close_ch] - SLOT_INDEX_W'(1));
+    end
+  end
+
+  assign slot_assign = desc_push && desc_in.first && !desc_in.last && !close_marked;
+
+  // Reuse a slot only when its last message has no segment out
+  // Slots are taken in turn, so the message of the next slot started after
+  // every segment of the old one.
+  always_comb begin
+    for (int i = 0; i < CHANNELS; i++) begin
+      logic [SLOT_INDEX_W-1:0] after;
+      after = slot_next[i] + SLOT_INDEX_W'(1);
+      slot_free[i] = !slot_used[i][slot_next[i]] ||
+          (SEQ_W'(acked[i] - slot_start[i][after]) <= SEQ_W'(seq[i] - slot_start[i][after]));
+    end
   end
 
   lnc_axi_ni_fifo #(
@@ -408,6 +459,43 @@ module lnc_axis_ni_send #(
 
   assign sync_period = (ni_timeout == '0) ? 16'd1 : ni_timeout;
 
+  // Time the answer to a sync
+  // A receiver answers every sync with a credit packet. A channel with
+  // segments out that takes no credit packet for 16 NI_TIMEOUT + 2 B_DRAIN
+  // after a sync has lost its return route, and it is marked as after a
+  // DECERR. The sixteen sync periods let a shorter loss of credits be repaired.
+  always_comb begin
+    for (int i = 0; i < CHANNELS; i++) begin
+      route_lost[i] = answer_wait[i] && (answer_timer[i] >= answer_limit) && !unreachable[i] &&
+          !restarting;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_limit <= '1;
+      answer_wait  <= '0;
+      for (int i = 0; i < CHANNELS; i++) begin
+        answer_timer[i] <= '0;
+      end
+    end else begin
+      answer_limit <= (ANSWER_W'(ni_timeout) << LOST_SYNC_SHIFT) + ANSWER_W'({drain_bound, 1'b0});
+      for (int i = 0; i < CHANNELS; i++) begin
+        if ((credit_ok && credit_ch == CH_W'(i)) || seq[i] == acked[i] || unreachable[i] ||
+            restarting || ((act_switch || act_retry) && c == CH_W'(i))) begin
+          answer_wait[i]  <= 1'b0;
+          answer_timer[i] <= '0;
+        end else if (answer_wait[i]) begin
+          if (answer_timer[i] < answer_limit) begin
+            answer_timer[i] <= answer_timer[i] + ANSWER_W'(1);
+          end
+        end else if (sync_valid && sync_ready && sync_ch == CH_W'(i)) begin
+          answer_wait[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Probe the route of a marked channel
   // The probe waits for the channel's open segment, which still carries the
   // old generation, and for a notice or retry in the same cycle.
@@ -428,10 +516,16 @@ module lnc_axis_ni_send #(
       drop_msg <= '0;
       unreachable <= '0;
       probed <= '0;
-      owed <= '0;
       notice_old <= '0;
       sync_pending <= '0;
+      slot_current <= '0;
       for (int i = 0; i < CHANNELS; i++) begin
+        slot_next[i] <= '0;
+        slot_used[i] <= '0;
+        slot_counted[i] <= '0;
+        for (int k = 0; k < MSG_SLOTS; k++) begin
+          slot_start[i][k] <= '0;
+        end
         dest[i] <= '0;
         gen[i] <= '0;
         seq[i] <= '0;
@@ -445,9 +539,10 @@ module lnc_axis_ni_send #(
       drop_msg <= '0;
       unreachable <= '0;
       probed <= '0;
-      owed <= '0;
       sync_pending <= '0;
+      slot_current <= '0;
       for (int i = 0; i < CHANNELS; i++) begin
+        slot_used[i] <= '0;
         seq[i] <= '0;
         acked[i] <= '0;
         sync_timer[i] <= '0;
@@ -456,6 +551,9 @@ module lnc_axis_ni_send #(
       // Beat actions
       if (take_seg) begin
         in_msg[c] <= !beat.last;
+        if (beat.last) begin
+          slot_current[c] <= 1'b0;
+        end
       end
       if (take_drop && id_ok && !tile_dead) begin
         drop_msg[c] <= !beat.last;
@@ -466,6 +564,12 @@ module lnc_axis_ni_send #(
       if (desc_push) begin
         closed_last[CH_W'(desc_in.channel)] <= desc_in.last;
       end
+      if (slot_assign) begin
+        slot_next[close_ch] <= slot_next[close_ch] + SLOT_INDEX_W'(1);
+        slot_used[close_ch][slot_next[close_ch]] <= 1'b1;
+        slot_start[close_ch][slot_next[close_ch]] <= desc_in.seq;
+        slot_current[close_ch] <= 1'b1;
+      end
       if (act_switch || act_retry) begin
         closed_last[c] <= 1'b1;
         dest[c] <= beat.dest;
@@ -475,8 +579,9 @@ module lnc_axis_ni_send #(
         acked[c] <= '0;
         unreachable[c] <= 1'b0;
         probed[c] <= 1'b0;
-        owed[c] <= 1'b0;
         sync_pending[c] <= 1'b0;
+        slot_used[c] <= '0;
+        slot_current[c] <= 1'b0;
       end
 
       // Credits
@@ -499,16 +604,37 @@ module lnc_axis_ni_send #(
           notice_age[i] <= notice_age[i] + DRAIN_W'(1);
         end
       end
-      if (notice_ok && notice_resp == RESP_DECERR) begin
+      if (notice_decerr) begin
         unreachable[notice_ch]  <= 1'b1;
         notice_age[notice_ch]   <= '0;
         notice_old[notice_ch]   <= 1'b0;
         sync_pending[notice_ch] <= 1'b0;
-        if (in_msg[notice_ch] && !(take_seg && notice_ch == c && beat.last)) begin
-          drop_msg[notice_ch] <= 1'b1;
-          in_msg[notice_ch]   <= 1'b0;
+      end
+      for (int i = 0; i < CHANNELS; i++) begin
+        if (route_lost[i]) begin
+          unreachable[i]  <= 1'b1;
+          notice_age[i]   <= '0;
+          notice_old[i]   <= 1'b0;
+          sync_pending[i] <= 1'b0;
         end
-        owed[notice_ch] <= notice_sync ? (owed[notice_ch] || owe_start) : 1'b0;
+      end
+      if (notice_counts && notice_slot < SLOT_W'(MSG_SLOTS)) begin
+        slot_counted[notice_ch][SLOT_INDEX_W'(notice_slot)] <= 1'b1;
+      end
+
+      // Drop the rest of a message in progress at a mark
+      for (int i = 0; i < CHANNELS; i++) begin
+        if (mark_drop[i]) begin
+          drop_msg[i] <= 1'b1;
+          in_msg[i] <= 1'b0;
+          slot_current[i] <= 1'b0;
+          if (slot_current[i]) begin
+            slot_counted[i][slot_next[i]-SLOT_INDEX_W'(1)] <= 1'b1;
+          end
+        end
+      end
+      if (slot_assign) begin
+        slot_counted[close_ch][slot_next[close_ch]] <= mark_drop[close_ch];
       end
 
       // Send syncs, also while a message is in progress
@@ -535,9 +661,8 @@ module lnc_axis_ni_send #(
       // credits, and later ones repeat it.
       for (int i = 0; i < CHANNELS; i++) begin
         if (probe_start[i]) begin
-          owed[i] <= 1'b0;
-          notice_age[i] <= '0;
-          notice_old[i] <= 1'b0;
+          notice_age[i]   <= '0;
+          notice_old[i]   <= 1'b0;
           sync_pending[i] <= 1'b1;
           if (!probed[i]) begin
             probed[i] <= 1'b1;
@@ -545,6 +670,7 @@ module lnc_axis_ni_send #(
             seq[i] <= '0;
             acked[i] <= '0;
             closed_last[i] <= 1'b1;
+            slot_used[i] <= '0;
           end
         end
       end
@@ -552,19 +678,34 @@ module lnc_axis_ni_send #(
   end
 
   // Count DECERR once per message
-  // A notice counts when its segment starts a message, or when it is the
-  // first of a message whose start got through. A sync carries no message,
-  // but when its notice marks a channel in the middle of a message, that
-  // message is owed a count, paid by the next notice, the next probe or a
-  // change of TDEST.
-  assign notice_counts = notice_ok && (notice_resp == RESP_DECERR) && !notice_sync &&
-      (notice_first || !unreachable[notice_ch] || owed[notice_ch]);
-  assign owe_start = notice_sync && !unreachable[notice_ch] && in_msg[notice_ch] &&
-      !(take_seg && notice_ch == c && beat.last);
+  // A notice of a message's only segment counts. A message of several
+  // segments holds a slot, and the first notice naming the slot counts it. A
+  // mark that drops the rest of a message in progress counts that message at
+  // once, unless a notice has named its slot, and the segments it still sends
+  // name no slot.
+  assign notice_decerr = notice_ok && (notice_resp == RESP_DECERR);
+  assign notice_counts = notice_decerr && !notice_sync &&
+      ((notice_slot == SLOT_SINGLE) ||
+       ((notice_slot < SLOT_W'(MSG_SLOTS)) &&
+        !slot_counted[notice_ch][SLOT_INDEX_W'(notice_slot)]));
+
+  always_comb begin
+    for (int i = 0; i < CHANNELS; i++) begin
+      logic [SLOT_INDEX_W-1:0] current;
+      current = slot_next[i] - SLOT_INDEX_W'(1);
+      msg_open_next[i] = (take_seg && c == CH_W'(i)) ? !beat.last : in_msg[i];
+      mark[i] = (notice_decerr && notice_ch == CH_W'(i)) || route_lost[i];
+      mark_drop[i] = mark[i] && msg_open_next[i];
+      mark_count[i] = mark_drop[i] && (!slot_current[i] ||
+          (!slot_counted[i][current] &&
+           !(notice_decerr && !notice_sync && notice_slot == SLOT_W'(current))));
+    end
+  end
+
   assign decerr_add = DECERR_ADD_W'(count_drop) + DECERR_ADD_W'(notice_counts) +
       DECERR_ADD_W'($countones(
-      probe_start & owed
-  )) + DECERR_ADD_W'(act_retry && owed[c]);
+      mark_count
+  ));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

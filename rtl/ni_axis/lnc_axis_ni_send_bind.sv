@@ -28,5 +28,7 @@ bind lnc_axis_ni_send lnc_axis_ni_send_chk #(
     .sync_ready   (sync_ready),
     .front_marked (id_ok && !tile_dead && unreachable[c]),
     .act_retry    (act_retry),
-    .probe_start  (probe_start)
+    .probe_start  (probe_start),
+    .slot_assign  (slot_assign),
+    .slot_free    (slot_free[close_ch])
 );

@@ -28,7 +28,9 @@ module lnc_axis_ni_send_chk #(
     input logic                sync_ready,
     input logic                front_marked,
     input logic                act_retry,
-    input logic [CHANNELS-1:0] probe_start
+    input logic [CHANNELS-1:0] probe_start,
+    input logic                slot_assign,
+    input logic                slot_free
 );
 
   // Push only into queues with room
@@ -86,6 +88,11 @@ module lnc_axis_ni_send_chk #(
 
   c_probe :
   cover property (@(posedge clk) disable iff (!rst_n) probe_start != '0);
+
+  // Give a slot only when its last message has no segment out
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_assign |-> slot_free)
+  else $error("message slot taken while its last message has segments out");
 
   a_sync_held :
   assert property (@(posedge clk) disable iff (!rst_n) sync_valid && !sync_ready |=> sync_valid)
