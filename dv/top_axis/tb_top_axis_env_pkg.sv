@@ -96,6 +96,18 @@ package tb_top_axis_env_pkg;
         begin
           wait (tb_clock::mesh_cycle >= top_config::watchdog);
           $display("%s", scoreboard.summary());
+          scoreboard.report_open();
+          for (int t = 0; t < NT; t++) begin
+            if (sources[t].waiting() != 0)
+              $display(
+                  "[%0d] tile %0d: %0d messages still waiting at s_axis",
+                  tb_clock::mesh_cycle,
+                  t,
+                  sources[t].waiting()
+              );
+          end
+          $display("[%0d] %s: %0d channels still sending", tb_clock::mesh_cycle, name,
+                   active_channels);
           $fatal(1, "FAIL top_axis_%s: watchdog at mesh cycle %0d, %0d messages still open", name,
                  tb_clock::mesh_cycle, scoreboard.open_count());
         end

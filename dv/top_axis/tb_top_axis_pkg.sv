@@ -195,6 +195,7 @@ package tb_top_axis_pkg;
     int unsigned marked_at         [NT];
     longint      last_delivery                             = -1;
     bit          unreachable       [NT];
+    bit          cut_off           [NT];
     bit          open_end_allowed;
     int unsigned left_open;
 
@@ -207,8 +208,10 @@ package tb_top_axis_pkg;
     function void started(stream_msg message);
       messages_accepted++;
       message.first_accept = tb_clock::mesh_cycle;
-      if (unreachable[message.target]) begin
-        message.must_drop = 1;
+      // A cut-off tile reaches no other tile, so its sender drops every
+      // message to another tile as toward an unreachable one
+      if (unreachable[message.target] || cut_off[message.source]) begin
+        message.must_drop = message.source != message.target;
         message.may_lose  = 1;
       end
       expected[message.source][message.target][message.channel].push_back(message);
@@ -428,6 +431,22 @@ package tb_top_axis_pkg;
           lost_whole++;
         end
       end
+    endfunction
+
+    // List the messages not yet delivered, for a run that stops early
+    function void report_open(int unsigned limit = 40);
+      int unsigned shown = 0;
+      foreach (all[i]) begin
+        stream_msg message = all[i];
+        if (message.done || message.lost) continue;
+        if (shown++ >= limit) continue;
+        $display(
+            "[%0d] model: open %s, %0d beats taken, %0d delivered, may lose %b, must drop %b, first taken %0d, first delivered %0d",
+            tb_clock::mesh_cycle, message.describe(), message.accepted, message.position,
+            message.may_lose, message.must_drop, message.first_accept, message.first_delivery);
+      end
+      if (shown > limit)
+        $display("[%0d] model: %0d more open messages", tb_clock::mesh_cycle, shown - limit);
     endfunction
 
     function string summary();

@@ -488,6 +488,7 @@ package tb_top_axis_test_pkg;
       env.wait_mesh(300);
       env.scoreboard.allow_loss(-1, -1);
       env.scoreboard.unreachable[target] = 1;
+      env.scoreboard.cut_off[target] = 1;
       env.read_reg(target, REG_FAULT_MAP, value);
       env.note($sformatf("target FAULT_MAP %h", value));
 
@@ -630,11 +631,27 @@ package tb_top_axis_test_pkg;
       if (waited == 0) env.fail("no message to a reachable tile was sent beside channel 0");
 
       // The others finish
+      // Messages that the cut tile's own source started after the cut can
+      // reach no other tile, so its sender drops them as toward an
+      // unreachable tile.
       env.excluded_source[source] = 0;
       env.drain(top_config::watchdog);
       foreach (late[i])
         if (late[i].done || late[i].position != 0)
           env.fail($sformatf("%s reached the cut tile", late[i].describe()));
+      begin
+        int stranded = 0;
+        foreach (env.scoreboard.all[i]) begin
+          stream_msg message = env.scoreboard.all[i];
+          if (message.source == target && message.must_drop) begin
+            stranded++;
+            if (message.done || message.position != 0)
+              env.fail($sformatf("%s left the cut tile", message.describe()));
+          end
+        end
+        env.note($sformatf(
+                 "%0d messages of the cut tile started after the cut and were dropped", stranded));
+      end
     endtask
 
     // Queue one batch to the cut tile on channel 0, and two messages on each
