@@ -23,7 +23,7 @@ constexpr int kKinds = 3;
 constexpr int kMeshPorts = 4;
 
 bool watched[kMeshMax][kMeshMax][kKinds][kMeshPorts];
-bool forced_dead[kMeshMax][kMeshMax][kMeshPorts];
+bool decided_dead[kMeshMax][kMeshMax][kMeshPorts];
 
 // Stop on a coordinate outside the mesh, which would read another tile's copy
 PortCopy &port_at(int x, int y, int side) {
@@ -68,12 +68,12 @@ extern "C" svBit lnc_vl_tap_watch(int x, int y, int kind, int port) {
   return watched[y][x][kind][port];
 }
 
-extern "C" void lnc_vl_tap_force_dead(int x, int y, int port, svBit value) {
+extern "C" void lnc_vl_tap_decide_death(int x, int y, int port, svBit value) {
   check_router(x, y, 0, port);
-  forced_dead[y][x][port] = value != 0;
+  decided_dead[y][x][port] = value != 0;
 }
 
-extern "C" svBit lnc_vl_tap_forced_dead(int x, int y, int port) {
+extern "C" svBit lnc_vl_tap_decided_death(int x, int y, int port) {
   check_router(x, y, 0, port);
-  return forced_dead[y][x][port];
+  return decided_dead[y][x][port];
 }

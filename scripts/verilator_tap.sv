@@ -44,14 +44,14 @@ package lnc_vl_tap_pkg;
     input int port
   );
 
-  // Link deaths the testbench forces
-  import "DPI-C" function void lnc_vl_tap_force_dead(
+  // Link deaths the testbench decides, one falling edge ahead of the force
+  import "DPI-C" function void lnc_vl_tap_decide_death(
     input int x,
     input int y,
     input int port,
     input bit value
   );
-  import "DPI-C" function bit lnc_vl_tap_forced_dead(
+  import "DPI-C" function bit lnc_vl_tap_decided_death(
     input int x,
     input int y,
     input int port
@@ -103,6 +103,7 @@ module lnc_vl_router_tap (
   import lnc_vl_tap_pkg::*;
 
   for (genvar m = 0; m < 4; m++) begin : g_port
+    bit death;
     bit forced;
 
     // Copy the watched signals out whenever they change
@@ -118,16 +119,21 @@ module lnc_vl_router_tap (
       lnc_vl_tap_watch_set(int'(tile.x), int'(tile.y), WATCH_LINK_DEAD, m, link_dead[m]);
     end
 
-    // Force or release the link death the testbench asks for
-    // The testbench asks at the falling edge, and the force must be in place
-    // before the next rising edge, as a force from the testbench would be.
-    initial forced = 1'b0;
+    // Latch the death the testbench decided at the last falling edge
+    // The testbench writes the decision only at falling edges, so the read
+    // here never meets the write, whatever order Verilator gives the two.
+    always @(posedge clk) begin
+      death <= lnc_vl_tap_decided_death(int'(tile.x), int'(tile.y), m);
+    end
 
+    // Force or release the latched death
+    // The force is in place before the next rising edge, as the
+    // simulator's force from the testbench is.
     always @(negedge clk) begin
-      if (lnc_vl_tap_forced_dead(int'(tile.x), int'(tile.y), m) && !forced) begin
+      if (death && !forced) begin
         force lnc_router.link_ctl[m].force_dead = 1'b1;
         forced = 1'b1;
-      end else if (!lnc_vl_tap_forced_dead(int'(tile.x), int'(tile.y), m) && forced) begin
+      end else if (!death && forced) begin
         release lnc_router.link_ctl[m].force_dead;
         forced = 1'b0;
       end
