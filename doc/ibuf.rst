@@ -163,7 +163,7 @@ Cancel
   While a take waits for its swap, its SHRINK or its removal, ``take_cancel`` ends it with ``take_done`` and ``take_skipped``. A SHRINK that has already gone out is given back with a GROW before the done pulse. A take that already turned the lent slot into a spare leaves it there, and the next return gives the lending VC its depth back. Hold ``take_cancel`` with ``take_valid`` until the done pulse.
 
 Return
-  The slot fills the lowest missing entry of the VC with the fewest entries among those below their nominal depth (lowest number on a tie), and a GROW is sent. If no VC is short, it becomes a spare.
+  The slot fills the lowest missing entry of the VC with the fewest entries among those below their nominal depth (lowest number on a tie), and a GROW is sent. If no VC is short, it becomes a spare. The new entry is linked in just before the write entry. A write to the VC in the same cycle goes to the new entry's slot and the write entry stays, and otherwise the new entry becomes the write entry. The links are therefore the same with or without the write, and the late write valid only chooses the write pointer.
 
 Retire
   A slot out of service or spare is retired for good. Retire a slot in service by taking it first.

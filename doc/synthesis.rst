@@ -94,7 +94,7 @@ Missed stages
 
 Stage 2 misses by 289 ps. It was redesigned after two attempts that kept its structure (-175 ps before the probe unit was added). The class arbiter (``lnc_prio_rr_arb``) no longer searches its requests: it works out from the classes and pointers which input goes before which, so a grant is one AND across the requests, and it gives the grant's class. The output units take the VC and switch grants as one-hot vectors, the grant registers and the notice head load every cycle instead of on the late grant, and an idle VC loads its offered route in advance, so that the grant only sets its active bit. These changes took the stage from -254 to -187 ps with the other units unchanged, and the allocator's own endpoints are now at -170 to -226 ps. The worst endpoints are in the input buffer's VC state, which the late switch grant still drives. A trial in which the slot RAM read address is taken from the input arbiter's winner, so that the output grant only validates the read in stage 3, brought the RAM address to +143 ps. It needs a read-request signal in ``lnc_ivc_if`` and the input buffer's VC advance applied from a registered grant, which were not made.
 
-Stage 1 misses by 261 ps, where the late flit valid reaches the VC ring pointers through an insert's link choice. The sideband write, which missed by 538 ps before, is now made one cycle after its flit from a register. The probe unit misses by 523 ps inside its own pipeline, from the record stage to the claim timers. The slot pool misses by 65 ps in its lending, and the buffer test by 43 ps into its raw access, where the allocator's read grant arrives late. The fault map reaches the allocator through a registered dead-port mask, and the link monitor counts registered error pulses, which closes both of their earlier misses. *Known issues* lists the misses.
+Stage 1 missed by 261 ps, where the late flit valid reached the VC ring pointers through an insert's link choice. It now meets the clock (`Register block, read release and stage 1`_). The sideband write, which missed by 538 ps before, is now made one cycle after its flit from a register. The probe unit misses by 523 ps inside its own pipeline, from the record stage to the claim timers. The slot pool misses by 65 ps in its lending, and the buffer test by 43 ps into its raw access, where the allocator's read grant arrives late. The fault map reaches the allocator through a registered dead-port mask, and the link monitor counts registered error pulses, which closes both of their earlier misses. *Known issues* lists the misses.
 
 Network interface
 -----------------
@@ -216,7 +216,7 @@ Stage           ``make synth TOP=lnc_router_syn``     ``make synth TOP=lnc_tile_
 Layout estimate -66                                   -75                                   -292
 =============== ===================================== ===================================== ======================================
 
-Inside the memory build tile no router group is worse than in the router's own run by more than 60 ps (the buffer test), several come out better, and the estimates differ by 9 ps. Between two builds of the same RTL the router's own groups moved by up to 175 ps, so differences of that size carry no meaning. The NI's stages also come closer to the NI's own run (``tile_initiator`` -58 ps against +152 ps, ``mesh_deliver`` +26 ps against -14 ps). The worst tile-domain path is still the release of a completed read, a round-robin choice among 64 tags and the read of the chosen tag's entry within one tile cycle.
+Inside the memory build tile no router group is worse than in the router's own run by more than 60 ps (the buffer test), several come out better, and the estimates differ by 9 ps. Between two builds of the same RTL the router's own groups moved by up to 175 ps, so differences of that size carry no meaning. The NI's stages also come closer to the NI's own run (``tile_initiator`` -58 ps against +152 ps, ``mesh_deliver`` +26 ps against -14 ps). The worst tile-domain path of that run was the release of a completed read, a round-robin choice among 64 tags and the read of the chosen tag's entry within one tile cycle. The choice is now made a cycle ahead (`Register block, read release and stage 1`_).
 
 Stream build tile
 -----------------
@@ -259,7 +259,111 @@ Cell area (um\ :sup:`2`)               60,724
 Macro area (um\ :sup:`2`)              7,797
 =====================================  ========
 
-By the layout estimate in the synthesis log the mesh clock is missed by 292 ps, on the path from a link's input register to the probe unit's stage 1 that the router's own run misses by 66 ps. A run on the same tree before the flat build missed by 786 ps. The miss is just over 15% of the period, so synthesis still trades spare time for area on the mesh paths of this tile, and its router groups are up to 222 ps worse than in the router's own run (the buffer test). The register block misses by 364 ps on a path from the APB address of the crossing through the clear of a channel counter and its limit compare to the interrupt flop, and the stream NI's receiver by 169 ps. Every tile-clock path meets 2,500 ps.
+By the layout estimate in the synthesis log the mesh clock is missed by 292 ps, on the path from a link's input register to the probe unit's stage 1 that the router's own run misses by 66 ps. A run on the same tree before the flat build missed by 786 ps. The miss is just over 15% of the period, so synthesis still trades spare time for area on the mesh paths of this tile, and its router groups are up to 222 ps worse than in the router's own run (the buffer test). The register block misses by 364 ps on a path from the APB address of the crossing through the clear of a channel counter and its limit compare to the interrupt flop, and the stream NI's receiver by 169 ps. The limit compare no longer lies on that path (`Register block, read release and stage 1`_). Every tile-clock path meets 2,500 ps.
+
+Register block, read release and stage 1
+----------------------------------------
+
+Three paths were redesigned against the clock, and each top was synthesized on one tree before the changes and again after them. The tables give every group's worst slack before placement from those runs, in picoseconds. The "after" runs hold all three changes together, so a top's groups outside the changed units show only the run-to-run spread (up to about 350 ps, as ``tools/README.rst`` notes).
+
+The register block found a counter's limit crossing from the counter's next value, so the path to the interrupt flop ran from the event inputs through a 32-bit adder and two 32-bit compares, and in the stream build from the APB address through a channel counter's clear. Each counter now keeps a flag that it was below CNT_THRESHOLD, and the block keeps the threshold of the cycle before. A crossing is the flag together with a compare of the count against that copy, so both compares start at registers and COUNTER_LIMIT, and with it ``irq``, follows the crossing one mesh cycle later (*Interface*, CNT_THRESHOLD). The read multiplexer, which synthesis had built as one select after another from the APB address, is now an OR of the matched words. The counter step adds the carry of its three low bits to the upper bits through a prefix AND, because synthesis built the plain sum as a ripple once the limit compare was off the path.
+
+The read release chose among the 64 tags and read the chosen tag's entry in one tile cycle, and the grant's OR then enabled every register of the burst in progress. The arbiter now loads a next-tag register while the burst before it is sent, and the tag table is read from that register. The burst in progress loads from the table in the cycle its predecessor's last beat issues, and the arbiter chooses again in that cycle, so bursts of different IDs follow each other without an idle cycle. Two cycle counts change at ``s_axi``. A read that finds the release idle gives its first R beat one tile cycle later, and a read that follows one of the same ARID waits two tile cycles after its predecessor's last beat instead of one, because the tag table makes it ready only once that beat is released. The NI-to-NI latency of ``top_ni_latency`` is measured inside the mesh and does not change. The write response release tests its requests instead of its arbiter's grant, which gives the same result one OR earlier.
+
+In stage 1 an insert of a slot into a VC ring linked the new entry after the write entry when a flit was written in the same cycle and before it otherwise, so the late flit valid chose the ring links and the read and free pointers that follow them. The new entry is now always linked just before the write entry (*Input slot pool*, Return). A flit written in the same cycle goes to the new entry's slot, and only the write pointer and the entry's occupancy wait for the valid. The hop stays at four cycles.
+
+The ``regs`` group shows only its worst path, so the tile stage files now also hold ``regs_irq`` (paths into the interrupt flop and INT_STATUS) and ``regs_read`` (the APB read data into the crossing), and the stage files of the NI and the memory build tile hold ``tile_release`` (every path into the release). They were added after the runs below, which report none of them.
+
+The router was run with ``make synth TOP=lnc_router_syn``. Stage 1 now meets the clock, and its worst path runs from the link's input register to a VC's priority (``prio_q``) through the front state. Before, it ended in a VC's read pointer (``read_q``).
+
+===============  =======  =======
+Group            Before   After
+===============  =======  =======
+1_bw_rc          -57      +107
+2_va_sa          -273     -183
+3_st             +143     +168
+4_lt             +111     +204
+4_lt_capture     +135     +134
+5_bist           -38      +41
+5_fmgr           +80      +28
+5_link           +183     +200
+5_pool           -37      +77
+5_probe          -453     -371
+Layout estimate  -108     -109
+Cells            348,040  346,813
+===============  =======  =======
+
+The memory build tile was run with ``make synth TOP=lnc_tile_axi_syn``. Before, the ``regs`` group's worst path ran from an event count through the limit compare to INT_STATUS, and after it is a counter's own step. The ``tile_initiator`` group ends in the read release's arbiter after the change, on the arbiter's own path from the tag table's ready flags through the grant to its pointer.
+
+===============  ============================  =========================
+Group            Before                        After
+===============  ============================  =========================
+1_bw_rc          -23                           +36
+2_va_sa          -378                          -281
+3_st             +206                          +236
+4_lt             +96                           +184
+4_lt_capture     +133                          +134
+5_bist           -183                          -89
+5_fmgr           -30                           +67
+5_link           +14                           +150
+5_pool           -213                          +17
+5_probe          -518                          -294
+cross_data       +861                          +888
+cross_gray       +1,736                        +1,736
+mesh_deliver     -36                           +7
+mesh_eject       +295                          +334
+mesh_inject      +144                          +131
+regs             -179                          +56
+tile_initiator   +12                           -26
+tile_tags        +60                           +60
+tile_target      +125                          +151
+Layout estimate  -446 (-187 with clock trees)  -172 (0 with clock trees)
+Cells            465,126                       461,155
+===============  ============================  =========================
+
+The stream build tile was run with ``make synth TOP=lnc_tile_axis_syn``. Before, the ``regs`` group's worst path was the read multiplexer from the APB address into the crossing's read data. After, it is a counter's own step.
+
+===============  =======  =======
+Group            Before   After
+===============  =======  =======
+1_bw_rc          +3       +97
+2_va_sa          -410     -257
+3_st             +150     +208
+4_lt             +175     +187
+4_lt_capture     +135     +135
+5_bist           -180     -90
+5_fmgr           +2       +95
+5_link           +10      +28
+5_pool           +41      +99
+5_probe          -453     -452
+cross_data       +0.7     -61
+cross_gray       +1,737   +1,737
+mesh_channels    -154     -229
+mesh_deliver     -154     -122
+mesh_eject       +351     +387
+mesh_inject      +582     +437
+regs             -230     -0.5
+tile_stream      +1,079   +742
+Layout estimate  -122     -128
+Cells            388,322  384,842
+===============  =======  =======
+
+The NI was run with ``make synth TOP=lnc_axi_ni_syn``. Before, the read release reached -88 ps into the registers of the burst in progress. After, the worst release path is the write response arbiter's own (-65 ps), from the tag table's ready flags through the grant to its pointer, which the change did not touch. The ``tile_initiator`` group's worst path before was the reorder buffer's used count (-96 ps).
+
+===============  =======  =======
+Group            Before   After
+===============  =======  =======
+cross_data       +874     +926
+cross_gray       +1,745   +1,745
+mesh_deliver     +113     +15
+mesh_eject       +334     +281
+mesh_inject      +75      +82
+tile_initiator   -96      -65
+tile_tags        +39      +108
+tile_target      +24      +44
+Layout estimate  +17      +6
+Cells            109,444  108,605
+===============  =======  =======
 
 Layout
 ------
@@ -310,4 +414,5 @@ What was not run
 * Parameter sets other than the default.
 * Equivalence of the netlist with the RTL.
 * The mesh top (``lnc_mesh_axi``), which holds one tile per position and adds only wires.
-* The NI's own run and the layout (``make pnr``) since every top is built flat, so their figures above come from the earlier build.
+* The layout (``make pnr``) since every top is built flat, so its figures above come from the earlier build. The NI's table under *Network interface* also comes from the earlier build, and its run on the flat build is in `Register block, read release and stage 1`_.
+* A ``make synth`` run with the stage groups ``regs_irq``, ``regs_read`` and ``tile_release``.

@@ -68,6 +68,7 @@ module tb_lnc_ibuf;
   string full_name;
   int swap_with_write;
   int swap_onto_write;
+  int insert_with_write;
 
   // Generate the clock
   initial begin
@@ -89,6 +90,13 @@ module tb_lnc_ibuf;
           dut.g_vc[0].g_ring.u_vc.next_q[dut.write_index[0]] == dut.ring_index) begin
         swap_onto_write++;
       end
+    end
+  end
+
+  // Count inserts that meet a write on the same VC
+  always @(posedge clk) begin
+    if (tb_if.rst_n && dut.ring_op == RING_INSERT && in_if.valid && in_if.sb.vc == dut.ring_vc) begin
+      insert_with_write++;
     end
   end
 
@@ -676,6 +684,7 @@ module tb_lnc_ibuf;
     full_name = {"ibuf_", TB_CONFIG, test_name};
     swap_with_write = 0;
     swap_onto_write = 0;
+    insert_with_write = 0;
     env = new(in_if, out_if, ivc_if, credit_if, bist_if, tb_if, circuit_if);
     $display("test %s: %0d VCs, %0d slots, word %0d bits", test_name, TB_NVC, TB_SLOTS, TB_WORD_W);
     env.reset_dut(4);
@@ -697,6 +706,7 @@ module tb_lnc_ibuf;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     env.report("end");
+    $display("inserts with a write on the VC %0d", insert_with_write);
     if (dut.u_chk.failures != 0) begin
       $fatal(1, "FAIL %s: %0d assertion failures", full_name, dut.u_chk.failures);
     end

@@ -39,10 +39,12 @@ module lnc_rr_arb #(
   assign grant = (masked_req != '0) ? masked_grant : plain_grant;
 
   // Move pointer past the winner
+  // A grant exists exactly when a request does, so the enable tests the
+  // requests and stays off the grant's wide OR.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       above_last <= '1;
-    end else if (advance && (grant != '0)) begin
+    end else if (advance && (req != '0)) begin
       above_last <= ones_above_lowest(grant);
     end
   end

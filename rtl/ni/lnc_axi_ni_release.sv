@@ -89,13 +89,18 @@ module lnc_axi_ni_release #(
   logic current_error;
   resp_e current_resp;
   logic [LEN_W-1:0] beat;
+  logic next_valid;
+  logic [NUM_TAGS-1:0] next_grant;
+  logic [TAG_W-1:0] next_tag;
 
   logic [NUM_TAGS-1:0] r_request;
   logic [NUM_TAGS-1:0] r_grant;
   logic [NUM_TAGS-1:0] b_grant;
   logic r_issue;
   logic r_last_issue;
-  logic r_load;
+  logic r_free_slot;
+  logic r_take;
+  logic r_choose;
   logic stage_valid;
   r_stage_t stage;
   r_beat_t r_push;
@@ -125,9 +130,12 @@ module lnc_axi_ni_release #(
     return index;
   endfunction
 
-  // Choose the next complete read, never the one in progress
-  // The tag in progress is also held one-hot, so no decoder sits in front of the arbiter.
-  assign r_request = r_ready & ~(active ? current_grant : '0);
+  // Choose the next complete read a cycle ahead, never one already chosen
+  // The chosen and the running tag are held one-hot and cleared when empty,
+  // so no decoder sits in front of the arbiter. The arbiter's grant only
+  // reaches the next-tag register, and the tag table is read from that
+  // register, so arbitration and lookup fall in different cycles.
+  assign r_request = r_ready & ~current_grant & ~next_grant;
 
   lnc_rr_arb #(
       .N(NUM_TAGS)
@@ -135,17 +143,38 @@ module lnc_axi_ni_release #(
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (r_request),
-      .advance(r_load),
+      .advance(r_choose),
       .grant  (r_grant)
   );
 
-  assign r_info_tag = encode(r_grant);
+  assign r_info_tag = next_tag;
 
   // Issue one beat a cycle while the output has room
   assign r_issue = active && (r_count + R_COUNT_W'(stage_valid) < R_COUNT_W'(R_DEPTH));
   assign r_last_issue = r_issue && (beat == current_len);
-  assign r_load = (!active || r_last_issue) && (r_grant != '0);
   assign rob_rd_en = r_issue && !current_error;
+
+  // Start the chosen read with the last beat of the one before
+  // The next choice is made in the same cycle, so bursts follow each other
+  // without an idle cycle.
+  assign r_free_slot = !active || r_last_issue;
+  assign r_take = r_free_slot && next_valid;
+  assign r_choose = (!next_valid || r_take) && (r_request != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_valid <= 1'b0;
+      next_grant <= '0;
+      next_tag   <= '0;
+    end else if (r_choose) begin
+      next_valid <= 1'b1;
+      next_grant <= r_grant;
+      next_tag   <= encode(r_grant);
+    end else if (r_take) begin
+      next_valid <= 1'b0;
+      next_grant <= '0;
+    end
+  end
 
   // Drive the buffer from a register, because the address fans out to every macro
   assign rob_rd_addr = read_addr;
@@ -159,14 +188,17 @@ module lnc_axi_ni_release #(
     if (!rst_n) begin
       active <= 1'b0;
       beat <= '0;
+      current_grant <= '0;
       stage_valid <= 1'b0;
     end else begin
       stage_valid <= r_issue;
-      if (r_load) begin
+      if (r_take) begin
         active <= 1'b1;
-        beat   <= '0;
+        beat <= '0;
+        current_grant <= next_grant;
       end else if (r_last_issue) begin
         active <= 1'b0;
+        current_grant <= '0;
       end else if (r_issue) begin
         beat <= beat + LEN_W'(1);
       end
@@ -174,9 +206,8 @@ module lnc_axi_ni_release #(
   end
 
   always_ff @(posedge clk) begin
-    if (r_load) begin
-      current_tag <= r_info_tag;
-      current_grant <= r_grant;
+    if (r_take) begin
+      current_tag <= next_tag;
       current_id <= r_info_id;
       current_len <= r_info_len;
       current_region <= r_info_rob_region;
@@ -244,8 +275,10 @@ module lnc_axi_ni_release #(
       .grant  (b_grant)
   );
 
+  // Release a write response while one is ready and the FIFO has room
+  // The release tests the requests, not the grant, so it does not wait for the arbiter.
   assign b_info_tag = encode(b_grant);
-  assign b_free_valid = (b_grant != '0) && b_push_ready;
+  assign b_free_valid = (b_ready != '0) && b_push_ready;
   assign b_push = '{id: b_info_id, resp: b_info_resp};
 
   lnc_axi_ni_fifo #(

@@ -136,6 +136,35 @@ module lnc_regs_file
     CHANNEL_DROPPED = 4
   } channel_block_e;
 
+  // Registers the read port selects
+  typedef enum int unsigned {
+    READ_ID             = 0,
+    READ_TILE_INFO      = 1,
+    READ_BUILD_INFO     = 2,
+    READ_ROUTE_CFG      = 3,
+    READ_BIST_CFG       = 4,
+    READ_LINK_CFG       = 5,
+    READ_ERROR_WINDOW   = 6,
+    READ_NI_TIMEOUT     = 7,
+    READ_FAULT_MAP      = 8,
+    READ_FAULT_SET      = 9,
+    READ_FAULT_STATUS   = 10,
+    READ_FAULT_ENABLE   = 11,
+    READ_CNT_CLEAR      = 12,
+    READ_CNT_THRESHOLD  = 13,
+    READ_INT_STATUS     = 14,
+    READ_INT_ENABLE     = 15,
+    READ_STREAM_CFG     = 16,
+    READ_STREAM_CREDITS = 17,
+    READ_STREAM_TIMEOUT = 18,
+    READ_CHANNEL        = 19,
+    READ_SLOT_STATUS    = 20,
+    READ_VC_DEPTH       = 21,
+    READ_COUNTER        = 22
+  } read_e;
+
+  localparam int unsigned NUM_READS = 23;
+
   // Interrupt bits
   typedef enum int unsigned {
     INT_LINK_DIED     = 0,
@@ -186,6 +215,8 @@ module lnc_regs_file
   logic [NUM_COUNTERS-1:0] count_clear;
   logic [NUM_COUNTERS-1:0] limit_reached;
   counter_t threshold_q;
+  counter_t threshold_prev_q;
+  logic [NUM_COUNTERS-1:0] below_q;
   logic [NUM_INTERRUPTS-1:0] status_q;
   logic [NUM_INTERRUPTS-1:0] status_next;
   logic [NUM_INTERRUPTS-1:0] status_set;
@@ -205,6 +236,8 @@ module lnc_regs_file
   logic refused;
   logic write_enable;
   data_t read_data;
+  logic [NUM_READS-1:0] read_hit;
+  data_t [NUM_READS-1:0] read_word;
   route_cfg_t route_write;
   bist_cfg_t bist_write;
   link_cfg_t link_write;
@@ -230,6 +263,27 @@ module lnc_regs_file
       total = total + INCREMENT_W'(bits[i]);
     end
     return total;
+  endfunction
+
+  // Add a small step to a counter, with the carry out
+  // The upper bits take the carry through a prefix AND of log depth, because
+  // synthesis built the plain sum as a ripple about twenty cells deep.
+  function automatic logic [COUNTER_W:0] add_step(counter_t value, logic [INCREMENT_W-1:0] step);
+    localparam int unsigned UPPER_W = COUNTER_W - INCREMENT_W;
+    logic [INCREMENT_W:0] low;
+    logic [  UPPER_W-1:0] upper;
+    logic [  UPPER_W-1:0] ones_below;
+    low = {1'b0, value[INCREMENT_W-1:0]} + (INCREMENT_W + 1)'(step);
+    upper = value[COUNTER_W-1:INCREMENT_W];
+    ones_below = {upper[UPPER_W-2:0], 1'b1};
+    for (int span = 1; span < UPPER_W; span *= 2) begin
+      ones_below &= (ones_below << span) | UPPER_W'((1 << span) - 1);
+    end
+    return {
+      low[INCREMENT_W] && (&upper),
+      upper ^ (ones_below & {UPPER_W{low[INCREMENT_W]}}),
+      low[INCREMENT_W-1:0]
+    };
   endfunction
 
   // Depth a VC can have in a port pool
@@ -296,127 +350,90 @@ module lnc_regs_file
   assign count_view = (COUNTER_W << COUNTER_AW)'(count_q);
   assign fault_state = {7'd0, router_dead, fault_map};
 
-  // Read the addressed register
+  // Match each register's address
+  // The ranges do not overlap, so at most one match is set.
+  assign read_hit[READ_ID] = addr == ADDR_ID;
+  assign read_hit[READ_TILE_INFO] = addr == ADDR_TILE_INFO;
+  assign read_hit[READ_BUILD_INFO] = addr == ADDR_BUILD_INFO;
+  assign read_hit[READ_ROUTE_CFG] = addr == ADDR_ROUTE_CFG;
+  assign read_hit[READ_BIST_CFG] = addr == ADDR_BIST_CFG;
+  assign read_hit[READ_LINK_CFG] = addr == ADDR_LINK_CFG;
+  assign read_hit[READ_ERROR_WINDOW] = addr == ADDR_ERROR_WINDOW;
+  assign read_hit[READ_NI_TIMEOUT] = addr == ADDR_NI_TIMEOUT;
+  assign read_hit[READ_FAULT_MAP] = addr == ADDR_FAULT_MAP;
+  assign read_hit[READ_FAULT_SET] = addr == ADDR_FAULT_SET;
+  assign read_hit[READ_FAULT_STATUS] = addr == ADDR_FAULT_STATUS;
+  assign read_hit[READ_FAULT_ENABLE] = addr == ADDR_FAULT_ENABLE;
+  assign read_hit[READ_CNT_CLEAR] = addr == ADDR_CNT_CLEAR;
+  assign read_hit[READ_CNT_THRESHOLD] = addr == ADDR_CNT_THRESHOLD;
+  assign read_hit[READ_INT_STATUS] = addr == ADDR_INT_STATUS;
+  assign read_hit[READ_INT_ENABLE] = addr == ADDR_INT_ENABLE;
+  assign read_hit[READ_STREAM_CFG] = STREAM && (addr == ADDR_STREAM_CFG);
+  assign read_hit[READ_STREAM_CREDITS] = STREAM && (addr == ADDR_STREAM_CREDITS);
+  assign read_hit[READ_STREAM_TIMEOUT] = STREAM && (addr == ADDR_STREAM_TIMEOUT);
+  assign read_hit[READ_CHANNEL] = STREAM && (addr >= ADDR_STREAM_REGION) &&
+      (addr < ADDR_STREAM_REGION + addr_t'(CHANNEL_BLOCKS) * CHANNEL_BLOCK_BYTES);
+  assign read_hit[READ_SLOT_STATUS] = (addr >= ADDR_SLOT_STATUS) &&
+      (addr < ADDR_SLOT_STATUS + addr_t'(NUM_PORTS) * SLOT_STATUS_STRIDE);
+  assign read_hit[READ_VC_DEPTH] = (addr >= ADDR_VC_DEPTH) &&
+      (addr < ADDR_VC_DEPTH + addr_t'(NUM_PORTS) * VC_DEPTH_PORT_STRIDE) &&
+      (int'(vc_register) < DEPTH_REGS);
+  assign read_hit[READ_COUNTER] = ((addr >= ADDR_COUNTERS) &&
+      (addr < ADDR_COUNTERS + addr_t'(LINK_COUNTERS) * COUNTER_STRIDE)) ||
+      ((addr >= ADDR_PROBE_COUNTERS) &&
+      (addr < ADDR_PROBE_COUNTERS + addr_t'(NUM_COUNTERS - LINK_COUNTERS) * COUNTER_STRIDE));
+
+  // Form each register's read word
   always_comb begin
-    mapped = 1'b0;
+    read_word = '0;
+    read_word[READ_ID] = ID_VALUE;
+    read_word[READ_TILE_INFO][16] = STREAM;
+    read_word[READ_TILE_INFO][15:12] = COORD_W'(MESH_Y - 1);
+    read_word[READ_TILE_INFO][11:8] = COORD_W'(MESH_X - 1);
+    read_word[READ_TILE_INFO][7:4] = tile.y;
+    read_word[READ_TILE_INFO][3:0] = tile.x;
+    read_word[READ_BUILD_INFO][28:24] = 5'(RVC_DEPTH);
+    read_word[READ_BUILD_INFO][20:16] = 5'(VC_DEPTH);
+    read_word[READ_BUILD_INFO][15:14] = 2'(NUM_RVC);
+    read_word[READ_BUILD_INFO][13:12] = 2'(NUM_VC);
+    read_word[READ_BUILD_INFO][9:0] = 10'(FLIT_W);
+    read_word[READ_ROUTE_CFG][23:16] = cfg_q.backoff_limit;
+    read_word[READ_ROUTE_CFG][14:12] = cfg_q.k_distance;
+    read_word[READ_ROUTE_CFG][11:8] = cfg_q.detour_limit;
+    read_word[READ_ROUTE_CFG][7:0] = cfg_q.probe_ttl;
+    read_word[READ_BIST_CFG][31] = cfg_q.bist_enable;
+    read_word[READ_BIST_CFG][23:16] = cfg_q.bist_retention;
+    read_word[READ_BIST_CFG][15:0] = cfg_q.bist_period;
+    read_word[READ_LINK_CFG][23:16] = cfg_q.error_threshold;
+    read_word[READ_LINK_CFG][15:8] = cfg_q.replay_timeout;
+    read_word[READ_LINK_CFG][7:0] = cfg_q.heartbeat_timeout;
+    read_word[READ_ERROR_WINDOW][15:0] = cfg_q.error_window;
+    read_word[READ_NI_TIMEOUT][15:0] = cfg_q.ni_timeout;
+    read_word[READ_FAULT_MAP] = fault_state;
+    read_word[READ_FAULT_SET][3:0] = fault_set_q;
+    read_word[READ_FAULT_STATUS][0] = fault_status_q;
+    read_word[READ_FAULT_ENABLE][0] = fault_enable_q;
+    read_word[READ_CNT_THRESHOLD] = threshold_q;
+    read_word[READ_INT_STATUS][NUM_INTERRUPTS-1:0] = status_q;
+    read_word[READ_INT_ENABLE][NUM_INTERRUPTS-1:0] = enable_q;
+    read_word[READ_STREAM_CFG][4:0] = segment_len_q;
+    read_word[READ_STREAM_CREDITS][4:0] = stream_credits_q;
+    read_word[READ_STREAM_TIMEOUT][15:0] = stream_timeout_q;
+    read_word[READ_CHANNEL] = channel_view[addr[8:6]][addr[5:2]];
+    read_word[READ_SLOT_STATUS] = slot_status[slot_port];
+    read_word[READ_VC_DEPTH] = depth_status[vc_port][vc_register];
+    read_word[READ_COUNTER] = count_view[counter_index];
+  end
+
+  // Read the addressed register
+  // The matched word is taken by an OR over all words, which synthesis builds
+  // as a tree. A case statement here became one select after another, about
+  // thirty cells deep from the APB address.
+  always_comb begin
+    mapped = aligned && (read_hit != '0);
     read_data = '0;
-    if (aligned) begin
-      case (addr)
-        ADDR_ID: begin
-          mapped = 1'b1;
-          read_data = ID_VALUE;
-        end
-        ADDR_TILE_INFO: begin
-          mapped = 1'b1;
-          read_data[16] = STREAM;
-          read_data[15:12] = COORD_W'(MESH_Y - 1);
-          read_data[11:8] = COORD_W'(MESH_X - 1);
-          read_data[7:4] = tile.y;
-          read_data[3:0] = tile.x;
-        end
-        ADDR_BUILD_INFO: begin
-          mapped = 1'b1;
-          read_data[28:24] = 5'(RVC_DEPTH);
-          read_data[20:16] = 5'(VC_DEPTH);
-          read_data[15:14] = 2'(NUM_RVC);
-          read_data[13:12] = 2'(NUM_VC);
-          read_data[9:0] = 10'(FLIT_W);
-        end
-        ADDR_ROUTE_CFG: begin
-          mapped = 1'b1;
-          read_data[23:16] = cfg_q.backoff_limit;
-          read_data[14:12] = cfg_q.k_distance;
-          read_data[11:8] = cfg_q.detour_limit;
-          read_data[7:0] = cfg_q.probe_ttl;
-        end
-        ADDR_BIST_CFG: begin
-          mapped = 1'b1;
-          read_data[31] = cfg_q.bist_enable;
-          read_data[23:16] = cfg_q.bist_retention;
-          read_data[15:0] = cfg_q.bist_period;
-        end
-        ADDR_LINK_CFG: begin
-          mapped = 1'b1;
-          read_data[23:16] = cfg_q.error_threshold;
-          read_data[15:8] = cfg_q.replay_timeout;
-          read_data[7:0] = cfg_q.heartbeat_timeout;
-        end
-        ADDR_ERROR_WINDOW: begin
-          mapped = 1'b1;
-          read_data[15:0] = cfg_q.error_window;
-        end
-        ADDR_NI_TIMEOUT: begin
-          mapped = 1'b1;
-          read_data[15:0] = cfg_q.ni_timeout;
-        end
-        ADDR_FAULT_MAP: begin
-          mapped = 1'b1;
-          read_data = fault_state;
-        end
-        ADDR_FAULT_SET: begin
-          mapped = 1'b1;
-          read_data[3:0] = fault_set_q;
-        end
-        ADDR_FAULT_STATUS: begin
-          mapped = 1'b1;
-          read_data[0] = fault_status_q;
-        end
-        ADDR_FAULT_ENABLE: begin
-          mapped = 1'b1;
-          read_data[0] = fault_enable_q;
-        end
-        ADDR_CNT_CLEAR: begin
-          mapped = 1'b1;
-        end
-        ADDR_CNT_THRESHOLD: begin
-          mapped = 1'b1;
-          read_data = threshold_q;
-        end
-        ADDR_INT_STATUS: begin
-          mapped = 1'b1;
-          read_data[NUM_INTERRUPTS-1:0] = status_q;
-        end
-        ADDR_INT_ENABLE: begin
-          mapped = 1'b1;
-          read_data[NUM_INTERRUPTS-1:0] = enable_q;
-        end
-        ADDR_STREAM_CFG: begin
-          mapped = STREAM;
-          read_data[4:0] = STREAM ? segment_len_q : '0;
-        end
-        ADDR_STREAM_CREDITS: begin
-          mapped = STREAM;
-          read_data[4:0] = STREAM ? stream_credits_q : '0;
-        end
-        ADDR_STREAM_TIMEOUT: begin
-          mapped = STREAM;
-          read_data[15:0] = STREAM ? stream_timeout_q : '0;
-        end
-        default: begin
-          if (STREAM && addr >= ADDR_STREAM_REGION &&
-              addr < ADDR_STREAM_REGION + addr_t'(CHANNEL_BLOCKS) * CHANNEL_BLOCK_BYTES) begin
-            mapped = 1'b1;
-            read_data = channel_view[addr[8:6]][addr[5:2]];
-          end else if (addr >= ADDR_SLOT_STATUS &&
-              addr < ADDR_SLOT_STATUS + addr_t'(NUM_PORTS) * SLOT_STATUS_STRIDE) begin
-            mapped = 1'b1;
-            read_data = slot_status[slot_port];
-          end else if (addr >= ADDR_VC_DEPTH &&
-                       addr < ADDR_VC_DEPTH + addr_t'(NUM_PORTS) * VC_DEPTH_PORT_STRIDE &&
-                       int'(vc_register) < DEPTH_REGS) begin
-            mapped = 1'b1;
-            read_data = depth_status[vc_port][vc_register];
-          end else if (addr >= ADDR_COUNTERS &&
-                       addr < ADDR_COUNTERS + addr_t'(LINK_COUNTERS) * COUNTER_STRIDE) begin
-            mapped = 1'b1;
-            read_data = count_view[counter_index];
-          end else if (addr >= ADDR_PROBE_COUNTERS && addr < ADDR_PROBE_COUNTERS +
-                       addr_t'(NUM_COUNTERS - LINK_COUNTERS) * COUNTER_STRIDE) begin
-            mapped = 1'b1;
-            read_data = count_view[counter_index];
-          end
-        end
-      endcase
+    for (int r = 0; r < NUM_READS; r++) begin
+      read_data = read_data | (read_word[r] & {DATA_W{aligned && read_hit[r]}});
     end
   end
 
@@ -532,12 +549,10 @@ module lnc_regs_file
       {wdata[CLEAR_DROPPED_BIT], wdata[CLEAR_LOW_W+:CHANNEL_COUNTERS-1]} : '0;
 
   // Step the saturating counters
-  // The limit compares the old and new value of each counter, so a threshold
-  // written below a count already reached raises nothing.
   always_comb begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       logic [COUNTER_W:0] sum;
-      sum = {1'b0, count_q[i]} + (COUNTER_W + 1)'(increment[i]);
+      sum = add_step(count_q[i], increment[i]);
       if (count_clear[i]) begin
         count_next[i] = '0;
       end else if (sum[COUNTER_W]) begin
@@ -545,8 +560,6 @@ module lnc_regs_file
       end else begin
         count_next[i] = sum[COUNTER_W-1:0];
       end
-      limit_reached[i] = !count_clear[i] && (count_q[i] < threshold_q) &&
-          (count_next[i] >= threshold_q);
     end
   end
 
@@ -555,6 +568,30 @@ module lnc_regs_file
       count_q <= '0;
     end else begin
       count_q <= count_next;
+    end
+  end
+
+  // Find limit crossings one cycle after the step
+  // A counter crosses when it was below the threshold before the step and is
+  // at or above that same threshold after it, so a threshold written below a
+  // count already reached raises nothing. Both compares take registers only,
+  // to keep the increment and the clear decode off the path to irq. A cleared
+  // counter is 0, which is never at or above a threshold it was below.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      threshold_prev_q <= '1;
+      below_q <= '0;
+    end else begin
+      threshold_prev_q <= threshold_q;
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        below_q[i] <= count_q[i] < threshold_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      limit_reached[i] = below_q[i] && (count_q[i] >= threshold_prev_q);
     end
   end
 
@@ -568,20 +605,21 @@ module lnc_regs_file
     counter_t [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_q;
     counter_t [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_next;
     logic [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] reached;
+    logic [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_below_q;
 
     // Step the saturating channel counters
     always_comb begin
       for (int k = 0; k < CHANNEL_COUNTERS; k++) begin
         for (int c = 0; c < STREAM_CHANNELS_MAX; c++) begin
+          logic [COUNTER_W:0] sum;
+          sum = add_step(channel_q[k][c], INCREMENT_W'(1));
           if (channel_clear[k]) begin
             channel_next[k][c] = '0;
-          end else if (channel_event[k][c] && channel_q[k][c] != '1) begin
-            channel_next[k][c] = channel_q[k][c] + COUNTER_W'(1);
+          end else if (channel_event[k][c] && !sum[COUNTER_W]) begin
+            channel_next[k][c] = sum[COUNTER_W-1:0];
           end else begin
             channel_next[k][c] = channel_q[k][c];
           end
-          reached[k][c] = !channel_clear[k] && (channel_q[k][c] < threshold_q) &&
-              (channel_next[k][c] >= threshold_q);
         end
       end
     end
@@ -591,6 +629,27 @@ module lnc_regs_file
         channel_q <= '0;
       end else begin
         channel_q <= channel_next;
+      end
+    end
+
+    // Find limit crossings one cycle after the step, as for the tile counters
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        channel_below_q <= '0;
+      end else begin
+        for (int k = 0; k < CHANNEL_COUNTERS; k++) begin
+          for (int c = 0; c < STREAM_CHANNELS_MAX; c++) begin
+            channel_below_q[k][c] <= channel_q[k][c] < threshold_q;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int k = 0; k < CHANNEL_COUNTERS; k++) begin
+        for (int c = 0; c < STREAM_CHANNELS_MAX; c++) begin
+          reached[k][c] = channel_below_q[k][c] && (channel_q[k][c] >= threshold_prev_q);
+        end
       end
     end
 
@@ -654,7 +713,7 @@ module lnc_regs_file
 
   // Register the interrupt from next-state values
   // This keeps the line a flop output for the tile synchronizer without adding
-  // a mesh cycle of delay.
+  // a mesh cycle of delay beyond the one of the limit crossings.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status_q <= '0;

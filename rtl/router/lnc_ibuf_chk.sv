@@ -323,12 +323,14 @@ module lnc_ibuf_chk
   end
 
   // Keep the datapath on used slots
-  // A write that meets the swap of its entry goes to the new slot
+  // A write that meets the swap of its entry, or an insert into its VC, goes to
+  // the new slot
   a_write_used_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid |-> slot_state[ram_write_slot] == SLOT_USED
         || (ring_op == RING_SWAP && in_vc == ring_vc && ram_write_slot == ring_slot
-          && write_index[ring_vc] == ring_op_index))
+          && write_index[ring_vc] == ring_op_index)
+        || (ring_op == RING_INSERT && in_vc == ring_vc && ram_write_slot == ring_slot))
   else begin
     failures++;
     $error("datapath write to slot %0d, which is not in service", ram_write_slot);

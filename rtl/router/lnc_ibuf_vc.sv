@@ -105,6 +105,7 @@ module lnc_ibuf_vc
   logic tail_held_q;
   index_t insert_after;
   index_t insert_before;
+  index_t write_entry;
   index_t op_index;
   logic [ENTRIES-1:0] removable;
   index_t remove_index;
@@ -189,7 +190,12 @@ module lnc_ibuf_vc
   assign target_empty = on_q[op_index] && !occupied_q[op_index];
   assign swap_go = (ring_request == RING_SWAP) && target_empty;
   assign swap_write = swap_go && (write_q == op_index);
-  assign write_slot_now = swap_write ? ring_slot : map_q[write_q];
+
+  // Write into the new entry during an insert
+  // The entry an insert links in holds no flit and stands just before the
+  // write entry, so a write in the same cycle can take it whatever the valid.
+  assign write_entry = insert_go ? op_index : write_q;
+  assign write_slot_now = (swap_write || insert_go) ? ring_slot : map_q[write_q];
 
   always_comb begin
     ring_op = RING_NONE;
@@ -228,8 +234,8 @@ module lnc_ibuf_vc
     prev_d = prev_q;
     on_d = on_q;
     map_d = map_q;
-    insert_after = write_valid ? write_q : prev_q[write_q];
-    insert_before = write_valid ? next_q[write_q] : write_q;
+    insert_after = prev_q[write_q];
+    insert_before = write_q;
     ring_size_d = ring_size_q;
     if (swap_go) begin
       map_d[op_index] = ring_slot;
@@ -241,7 +247,7 @@ module lnc_ibuf_vc
       ring_size_d = ring_size_q - 1'b1;
     end
 
-    // Link the new entry in as the write entry, so it is never inside the occupied run
+    // Link the new entry in just before the write entry, so it is never inside the occupied run
     if (insert_go) begin
       next_d[insert_after] = op_index;
       prev_d[op_index] = insert_after;
@@ -254,8 +260,8 @@ module lnc_ibuf_vc
   end
 
   // Form the write pointer after a write without the write valid
-  // A write never meets an insert's link change here, because an insert makes
-  // the new entry the write entry.
+  // A write never meets an insert's link change here, because a write during
+  // an insert goes to the new entry and leaves the write entry in place.
   always_comb begin
     write_next = next_q[write_q];
     if (remove_go && (prev_q[op_index] == write_q)) begin
@@ -297,12 +303,16 @@ module lnc_ibuf_vc
     if (write_valid) begin
       write_d = write_next;
     end
+
+    // Point at the new entry where it joins a run that ends at the write entry
+    // Only the write pointer waits for the valid, which decides whether the
+    // new entry is written or becomes the write entry.
     if (insert_go) begin
-      write_d = op_index;
-      if ((unread_q == '0) && !write_valid) begin
+      write_d = write_valid ? write_q : op_index;
+      if ((unread_q == '0) && !rewinding) begin
         read_d = op_index;
       end
-      if (pointer_empty && !write_valid) begin
+      if (pointer_empty) begin
         base_d = op_index;
       end
     end
@@ -325,7 +335,7 @@ module lnc_ibuf_vc
       occupied_d[base_q] = 1'b0;
     end
     if (write_valid) begin
-      occupied_d[write_q] = 1'b1;
+      occupied_d[write_entry] = 1'b1;
     end
 
     count_d = count_q + DEPTH_W'(write_valid) - DEPTH_W'(free);
