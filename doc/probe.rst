@@ -145,25 +145,50 @@ KILL             entry
 
 Up to four messages and four probes are flagged per cycle, and none is lost. The checker asserts every bound.
 
-Every record, switch context and output entry then raises at most one event request, chosen by a fixed order within the entry, and one event per cycle runs through three stages.
+Every record, switch context and output entry then raises at most one event request, chosen by a fixed order within the entry, and one event per cycle runs through four stages.
 
 =====  ======  =================================================================================
 Stage  Name    Work
 =====  ======  =================================================================================
-1      pick    round-robin choice among the requests of all 74 entries, registered
+1      pick    choice of one request, records with a probe arrival first, registered
 2      locate  record of the event, destination, reroute cache lookup, registered
-3      decide  read the record and the output tables, decide, write at the end of the cycle
+3      read    the record, probe or context head and message flags of the step, registered
+4      decide  decide, write at the end of the cycle
 =====  ======  =================================================================================
 
-Stage 3 reads the flops directly, so every step sees the writes of every earlier step, which is what the bypass of rule 20 gives. The entry of each step is masked from stage 1 while the step is in stages 2 and 3 and for one cycle after it, until a switch context has seen its outcome. Stage 3 waits while any message queue has room for fewer than two messages, and its step then repeats with the tables as they are.
+Stage 4 decides on the entries that stage 3 registered and reads the output VC table, the claims and the datapath monitors directly. When stage 3 reads the record that stage 4 writes in the same cycle, it takes the written value instead, which is the bypass of rule 20, so every step sees the writes of every earlier step. The entry of each step is masked from stage 1 while the step is in stages 2 to 4 and for one cycle after it, until a switch context has seen its outcome. Stage 4 waits while any message queue has room for fewer than two messages. The whole pipeline then holds, nothing is written, and the step repeats on its registered entries.
 
 ============  ========================================================================
 Entry         Events, first one first
 ============  ========================================================================
-record        ABORT, input link dead, drain done, release, PROBE
+record        ABORT, input link dead, drain done (no probe waiting), release, PROBE
 switch        launch
 output entry  ACK, COMPLETE or NACK or KILL, output link dead, ABORT due, release
 ============  ========================================================================
+
+A record whose drain is done and that holds a probe arrival takes the probe in the step that ends the drain. The discard of a draining VC ends as soon as the drain is done, without waiting for that step, because at the destination the step binds the VC at once and the allocator registers the discard. A flit that shows up in the VC before the step turns the discard on again.
+
+Order of steps
+~~~~~~~~~~~~~~
+
+Stage 1 has two round-robin arbiters. One serves the input records that hold a probe arrival, the arrival of the current cycle included, whatever event they raise. The other serves every other request. Records with an arrival go first, but after ``ARRIVAL_RUN`` (8) of their steps in a row while other requests wait, the next step goes to the other arbiter.
+
+With N_IN input records (24), N entries (74) and P stages (4), the waits below hold by construction. They count the cycles in which stage 3 does not wait for queue room.
+
+===================================  ===================================================  ========
+Wait                                 Bound in cycles                                      Defaults
+===================================  ===================================================  ========
+S_A, a record with an arrival,       (N_IN - 1) + floor((N_IN - 1) / ARRIVAL_RUN) + 1     26
+from its request to its pick
+S_O, any other request, from its     (N - 1) + N ARRIVAL_RUN                              665
+request to its pick
+B_ARRIVAL, a probe arrival, from     2 S_A + DRAIN_CYCLES + 2 P - 1                       62
+the cycle after it to its step
+===================================  ===================================================  ========
+
+Each other record with an arrival is picked at most once before a waiting one, because the arbiter's pointer must pass the waiting record to return. The other arbiter gets at most one step at the start and one after every ``ARRIVAL_RUN`` arrival steps, which gives S_A. A request of the other arbiter sees each of the other N - 1 entries picked once at most, and each of those steps and its own follows at most ``ARRIVAL_RUN`` arrival steps, which gives S_O.
+
+A probe arrives only after the upstream router has freed the hop, so the record's previous circuit has by then passed its tail and COMPLETE, sent NACK, or been killed. The arrival therefore needs at most two steps of its record: the one that frees it (release, ABORT or input link dead), when it is still held, and the probe step. Between them lie the P - 1 cycles from pick to decision, the drain of ``DRAIN_CYCLES`` cycles and one cycle for the drain timer to show zero. The probe step then takes P - 1 cycles more, which gives B_ARRIVAL. B_ARRIVAL does not count the cycles in which the record waits for the ABORT of its killed circuit, its VC still shows flits after the drain, or its input link is dead, because none of these depends on the pipeline. The checker asserts the three bounds (``a_arrival_step``, ``a_other_step`` and ``a_probe_taken``), and the pipeline model checks them at small sizes (*Protocol models*).
 
 Message handling
 ----------------
@@ -324,7 +349,7 @@ Deadlock edges
 
 The unit keeps the edges of *Architecture*, "Deadlock freedom", and its checkers assert them.
 
-* A probe never waits. A search either takes a VC or refuses, and a waiting probe arrival is taken within 64 cycles (``a_probe_taken``).
+* A probe never waits. A search either takes a VC or refuses, and a waiting probe arrival is taken within B_ARRIVAL cycles (``a_probe_taken``, see `Order of steps`_).
 * DECERR is given only on a verdict. A KILL(unreachable) is sent only for a destination that the fault map or a cut-off entry shows cut off, and every DECERR outcome of a switch record comes from such a destination, from KILL(unreachable), or from a search step that met no busy refusal in its attempt (``a_verdict``).
 * A claim is replaced only by a packet of higher rank, and a packet of lower rank never takes the last free VC of a claimed port and class while the claimant holds none there (``a_claim_order``, ``a_claim_hold``). The claim timeout exceeds the longest interval between two steps of one packet at one port as given in `Backoff and claim timeout`_, and no backoff exceeds 4 BACKOFF_LIMIT (``a_claim_outlasts``, ``a_backoff_cap``). The first is checked on the register values, not on the packets, because a claimant's steps happen at other routers.
 * Only normal VCs are bound to recovery VCs at a switch router, and only of their own class (``a_bind_target``). Recovery VCs are bound only to recovery VCs of their class, and hold, rewind, sink and release touch normal VCs only (``a_bind_recovery``, ``a_normal_only``).
@@ -338,15 +363,16 @@ Datapath assumptions
 --------------------
 
 * ``discard`` takes precedence over an active binding of the VC and must clear it. A circuit that ends with no tail in the VC (KILL or ABORT before any flit arrived, or a cut) leaves the VC bound otherwise, and the next circuit's ``bind_load`` finds it active.
+* The allocator registers ``discard``, so a ``bind_load`` takes effect only when ``discard`` was already low in the cycle before it.
 * ``rewind`` clears the VC's active state, and ``hold`` may drop in a later cycle without ``release_held``, after which reads of the rewound flits free them.
 * ``credit_full`` is low from the cycle after a switch grant of the VC until the credit returns.
 
 Timing
 ------
 
-Stage 3 is the long path: the record multiplexer, the owner compare against the recovery VCs of four ports, the candidate choice and the table write decode. Stage 1 is a 74-input round-robin arbiter fed by the arrival decode of the cycle, and stage 2 holds the 16-entry cache compare.
+Stage 4 is the long path: the owner compare against the recovery VCs of four ports, the candidate choice, the claim update and the table write decode. Stage 3 holds the record multiplexer and the bypass, stage 2 the 16-entry cache compare, and stage 1 a 24-input and a 74-input round-robin arbiter side by side, fed by the arrival decode of the cycle.
 
-Every table that stage 3 reads is padded to the full range of its pointer (64 records, 32 output VC entries), and the queues read through a multiplexer of their entries, so no index can pass the end of an array.
+Every table that stages 3 and 4 read by index is padded to the full range of its pointer (64 records, 32 output VC entries), and the queues read through a multiplexer of their entries, so no index can pass the end of an array.
 
 Synthesis of the unit alone at the ASAP7 slow corner, through a flat wrapper with the default parameters, gave these results for the design with one switch context per port and class and the arrival flags registered before stage 1. The current design has not been synthesized alone.
 
@@ -360,57 +386,60 @@ worst slack, ideal clock and wires  -187 ps, stage 3 (record select to output VC
 clock with the layout estimate      met, 59 ps to spare at 1,876 ps
 ==================================  =====================================================
 
-The margin is thin. If layout misses the clock, register the record read in stage 2 with a bypass of the stage 3 write, as rule 20 describes.
+In the router, ``make synth TOP=lnc_router_syn`` times the unit as path group 5_probe at 1,876 ps. With the record read registered in stage 3, the path from the record index through the record multiplexer and the decision to the tables is gone. Before placement the unit then misses by 341 ps on the arrival decode through stage 1 into ``s1_id``, and by 310 ps on the decision from the registered step to the record and message queue writes.
 
 Verification
 ------------
 
 ``dv/probe`` holds a testbench of ``lnc_probe`` alone at tile (1,1) of a 4 x 4 mesh. It plays the four neighbors, the input units, the allocator and the output units from scripts and compares every message, probe, bind, hold, rewind, sink and notice with the specification. Run a test with ``make test T=<name> BUILD=build/<you>``.
 
-=======================  ========================================================================
-Test                     What it checks
-=======================  ========================================================================
-probe_k0                 K = 0: ACK(0) at once, bind on ACK(0), COMPLETE, release of both ends
-probe_k2                 K = 2: no ACK below K, ACK(1) passed back as ACK(0), ACK(K) at u = K
-probe_nack               NACK to the next productive port, a detour, backtracking with NACK
-probe_busy_claim         busy refusal, claim, claimant served, younger packets refused
-probe_complete_cache     cache fill by COMPLETE, cached port first, flush on a fault map change
-probe_kill_retry         switch router: bind with hold, KILL, rewind, ABORT, retry in hold mode
-probe_switch_complete    switch router: release of held copies on COMPLETE, hop freed by the tail
-probe_kill_cut           KILL marked cut: rewind, then sink, no notice
-probe_busy_retry         refusals at the switch router's own ports, doubling backoff, claim
-probe_ttl_hold           TTL spent in hold mode: DECERR without busy, retry with busy
-probe_decerr             notice for class 0, drop for class 1, a notice circuit at a dead notice port, drop when it finds no path
-probe_notice_circuit     a notice withdrawn when its port dies before its grant, then sent by a circuit
-probe_turn_back          a switch router's probe leaves by the packet's input port
-probe_parallel           two VCs of one port and class launch, bind and complete circuits at once
-probe_handover           a context takes the next head of its VC while another VC's circuit is open
-probe_wait               a launch refused by the router's own circuits waits, then takes the freed VC
-probe_destination        local recovery VCs, COMPLETE, busy at the destination, reuse
-probe_dead_uncommitted   output death under an uncommitted hop searches on
-probe_dead_committed     output death under a committed hop: KILL cut, discard until ABORT
-probe_input_dead         input death: ABORT forward on COMPLETE, absorbed COMPLETE after a flit
-probe_identity           two packets of one switch router share a port, a loop of one launch is
-                         refused as dead, the next launch of the same packet is busy
-probe_k_carried          hops follow the K of the probe at a tile of another K, a launch takes
-                         the K of the switch router, a retry after a change of K takes the new K
-probe_verdict_launch     a launch for a cut-off neighbor ends with DECERR and no probe, also with
-                         its ports busy, and a neighbor with one live link is searched
-probe_verdict_kill       a probe for a cut-off neighbor is answered with KILL(unreachable), the
-                         switch router gives DECERR on it after a busy refusal, and the cut-off
-                         entry answers the next launches at once, also after a flush
-probe_verdict_bound      KILL(unreachable) after ACK(0) bound the VC: rewind, hold dropped, notice
-probe_dead_end           a busy port to a dead-end neighbor is refused as dead, with no busy
-                         flag and no claim, and a dead end at the destination is not one
-probe_claim_kept         a claim survives the claimant's grant and NACK, holds back the last VC
-                         from a younger packet only while the claimant holds none, is replaced
-                         by an older one, cleared by COMPLETE
-probe_backoff_cap        busy failures in a row: backoffs within 4 BACKOFF_LIMIT, claims renewed
-                         by every retry with a growing rank age, none lapses
-probe_wait_limit         the fifth wait in a row for the router's own circuits backs off
-model_pipe_no_bypass     two circuits race for one output VC in back-to-back steps
-model_pipe_stall_only    the same behind ACK(1), as in ``dv/tests/cases``
-=======================  ========================================================================
+========================  ========================================================================
+Test                      What it checks
+========================  ========================================================================
+probe_k0                  K = 0: ACK(0) at once, bind on ACK(0), COMPLETE, release of both ends
+probe_k2                  K = 2: no ACK below K, ACK(1) passed back as ACK(0), ACK(K) at u = K
+probe_nack                NACK to the next productive port, a detour, backtracking with NACK
+probe_busy_claim          busy refusal, claim, claimant served, younger packets refused
+probe_complete_cache      cache fill by COMPLETE, cached port first, flush on a fault map change
+probe_kill_retry          switch router: bind with hold, KILL, rewind, ABORT, retry in hold mode
+probe_switch_complete     switch router: release of held copies on COMPLETE, hop freed by the tail
+probe_kill_cut            KILL marked cut: rewind, then sink, no notice
+probe_busy_retry          refusals at the switch router's own ports, doubling backoff, claim
+probe_ttl_hold            TTL spent in hold mode: DECERR without busy, retry with busy
+probe_decerr              notice for class 0, drop for class 1, a notice circuit at a dead notice port, drop when it finds no path
+probe_notice_circuit      a notice withdrawn when its port dies before its grant, then sent by a circuit
+probe_turn_back           a switch router's probe leaves by the packet's input port
+probe_parallel            two VCs of one port and class launch, bind and complete circuits at once
+probe_handover            a context takes the next head of its VC while another VC's circuit is open
+probe_wait                a launch refused by the router's own circuits waits, then takes the freed VC
+probe_destination         local recovery VCs, COMPLETE, busy at the destination, reuse
+probe_dead_uncommitted    output death under an uncommitted hop searches on
+probe_dead_committed      output death under a committed hop: KILL cut, discard until ABORT
+probe_input_dead          input death: ABORT forward on COMPLETE, absorbed COMPLETE after a flit
+probe_identity            two packets of one switch router share a port, a loop of one launch is
+                          refused as dead, the next launch of the same packet is busy
+probe_k_carried           hops follow the K of the probe at a tile of another K, a launch takes
+                          the K of the switch router, a retry after a change of K takes the new K
+probe_verdict_launch      a launch for a cut-off neighbor ends with DECERR and no probe, also with
+                          its ports busy, and a neighbor with one live link is searched
+probe_verdict_kill        a probe for a cut-off neighbor is answered with KILL(unreachable), the
+                          switch router gives DECERR on it after a busy refusal, and the cut-off
+                          entry answers the next launches at once, also after a flush
+probe_verdict_bound       KILL(unreachable) after ACK(0) bound the VC: rewind, hold dropped, notice
+probe_dead_end            a busy port to a dead-end neighbor is refused as dead, with no busy
+                          flag and no claim, and a dead end at the destination is not one
+probe_claim_kept          a claim survives the claimant's grant and NACK, holds back the last VC
+                          from a younger packet only while the claimant holds none, is replaced
+                          by an older one, cleared by COMPLETE
+probe_backoff_cap         busy failures in a row: backoffs within 4 BACKOFF_LIMIT, claims renewed
+                          by every retry with a growing rank age, none lapses
+probe_wait_limit          the fifth wait in a row for the router's own circuits backs off
+model_pipe_no_bypass      two circuits race for one output VC in back-to-back steps
+model_pipe_stall_only     the same behind ACK(1), as in ``dv/tests/cases``
+model_pipe_arrival_first  24 circuits end within six cycles and new probes reach all 24 records
+                          while their releases wait, every probe taken within B_ARRIVAL, three
+                          of them bound to the local output in the step that ends the drain
+========================  ========================================================================
 
 The use case 1 runs of ``dv/circuit`` (``circuit_use_case1``, ``circuit_use_case1_window`` and ``circuit_use_case1_short``) follow every switch context through the probe unit's hierarchy and split the latency of each switched packet delivered in the window into the steps below. They also print the spread of the context wait and of the total, the retries, the NACKs and KILLs per probe hop (the refusal rate), and the eight hops whose recovery VCs were held most.
 

@@ -1,11 +1,30 @@
 -- Probe pipeline of one router, cycle by cycle
 
 const
+  -- 0 two circuits through the read and decide stages, 1 stage 1 choice and waits
+  PART: 0;
+
   -- 0 no stall or bypass, 1 stall a same-circuit message, 2 bypass the write
   HAZARD_RULE: 2;
   K: 1;
   QCAP: 3;
   NONE: 4;
+
+  -- 0 one round robin and a separate drain step, 1 records with an arrival first
+  PICK_RULE: 1;
+  RECORDS: 3;
+  OTHERS: 2;
+  RUN: 1;
+  STAGES: 4;
+  DRAIN: 3;
+  -- observe 0 the arrivals at record 0, 1 the steps of record 0, 2 the last other entry
+  OBSERVE: 0;
+
+  ENTRIES: RECORDS + OTHERS;
+  STEP_ARRIVAL: (RECORDS - 1) + (RECORDS - 1) / RUN + 1;
+  STEP_OTHER: (ENTRIES - 1) + ENTRIES * RUN;
+  WAIT_ARRIVAL: 2 * STEP_ARRIVAL + DRAIN + 2 * STAGES - 1;
+  COUNT_MAX: 2 * STEP_OTHER + 4 * STAGES + 2 * DRAIN;
 
 type
   circuit_t: 0..1;
@@ -60,6 +79,13 @@ type
     m: array [0..QCAP-1] of msg_t;
   end;
 
+  entry_t: 0..ENTRIES-1;
+  record_t: 0..RECORDS-1;
+  slot_t: 0..ENTRIES;
+  stage_index_t: 1..STAGES;
+  count_t: 0..COUNT_MAX;
+  phase_t: enum { FREE, HELD, ENDED, DRAINING };
+
 var
   tab: tables_t;
   ref: tables_t;
@@ -69,6 +95,20 @@ var
   waiting: array [circuit_t] of outp_t;
   abort_due: array [circuit_t] of boolean;
   probes_left: array [circuit_t] of boolean;
+
+  -- stage 1 choice: record 0 and entry ENTRIES - 1 carry the observers
+  phase: array [record_t] of phase_t;
+  timer: array [record_t] of 0..DRAIN;
+  arrival: array [record_t] of boolean;
+  other_request: array [entry_t] of boolean;
+  pipe: array [stage_index_t] of slot_t;
+  last_arrival: record_t;
+  last_other: entry_t;
+  run: 0..RUN;
+  fresh: boolean;
+  waited: count_t;
+  arrival_waited: count_t;
+  other_waited: count_t;
 
 -- circuit 0 enters on W and tries E, N, S; circuit 1 enters on S and tries N, E, W
 function in_port(c: circuit_t): port_t;
@@ -238,7 +278,7 @@ end;
 -- one clock cycle; pick names the input port that wins stage 1, NONE for a bubble
 ruleset pick: outp_t do
   rule "clock"
-    (pick = NONE | q[pick].cnt > 0) & !(pick = NONE & pipe_empty())
+    PART = 0 & (pick = NONE | q[pick].cnt > 0) & !(pick = NONE & pipe_empty())
   ==>
   var
     after: tables_t;
@@ -294,7 +334,7 @@ end;
 -- neighbors answer what this router sent
 ruleset c: circuit_t do
   rule "upstream sends probe"
-    probes_left[c] & q[in_port(c)].cnt < QCAP
+    PART = 0 & probes_left[c] & q[in_port(c)].cnt < QCAP
   ==>
   begin
     probes_left[c] := false;
@@ -302,7 +342,7 @@ ruleset c: circuit_t do
   end;
 
   rule "upstream answers KILL with ABORT"
-    abort_due[c] & q[in_port(c)].cnt < QCAP
+    PART = 0 & abort_due[c] & q[in_port(c)].cnt < QCAP
   ==>
   begin
     abort_due[c] := false;
@@ -311,7 +351,7 @@ ruleset c: circuit_t do
 
   ruleset r: reply_t do
     rule "downstream answers probe"
-      waiting[c] != NONE & q[waiting[c]].cnt < QCAP - 1
+      PART = 0 & waiting[c] != NONE & q[waiting[c]].cnt < QCAP - 1
       & (r != R_ACK_NACK | ref.rec[c].u >= 1)
     ==>
     var p: port_t;
@@ -335,10 +375,203 @@ ruleset c: circuit_t do
 end;
 
 rule "router idle"
-  pipe_empty() & queues_empty()
+  PART = 0 & pipe_empty() & queues_empty()
   & forall c: circuit_t do waiting[c] = NONE & !abort_due[c] & !probes_left[c] end
 ==>
 begin
+end;
+
+-- Stage 1 choice and the waits it gives
+
+function in_flight(e: entry_t): boolean;
+begin
+  for i: stage_index_t do
+    if pipe[i] = e then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- the request of an entry at the start of a cycle
+function requesting(e: entry_t): boolean;
+var r: record_t;
+begin
+  if in_flight(e) then
+    return false;
+  end;
+  if e >= RECORDS then
+    return other_request[e];
+  end;
+  r := e;
+  switch phase[r]
+  case ENDED: return true;
+  case DRAINING: return timer[r] = 0;
+  case FREE: return arrival[r];
+  else return false;
+  end;
+end;
+
+function arrival_class(e: entry_t): boolean;
+begin
+  return PICK_RULE = 1 & e < RECORDS & requesting(e) & arrival[e];
+end;
+
+function other_class(e: entry_t): boolean;
+begin
+  return requesting(e) & !arrival_class(e);
+end;
+
+-- round robin: the first request after the last winner
+function next_arrival(): slot_t;
+var r: record_t;
+begin
+  for i: 1..RECORDS do
+    r := (last_arrival + i) % RECORDS;
+    if arrival_class(r) then
+      return r;
+    end;
+  end;
+  return ENTRIES;
+end;
+
+function next_other(): slot_t;
+var e: entry_t;
+begin
+  for i: 1..ENTRIES do
+    e := (last_other + i) % ENTRIES;
+    if other_class(e) then
+      return e;
+    end;
+  end;
+  return ENTRIES;
+end;
+
+-- the step of an entry in the decide stage
+procedure decide(e: entry_t);
+var r: record_t;
+begin
+  if e >= RECORDS then
+    other_request[e] := false;
+  else
+    r := e;
+    switch phase[r]
+    case ENDED:
+      phase[r] := DRAINING;
+      timer[r] := DRAIN;
+    case DRAINING:
+      if PICK_RULE = 1 & arrival[r] then
+        arrival[r] := false;
+        phase[r] := HELD;
+      else
+        phase[r] := FREE;
+      end;
+    case FREE:
+      arrival[r] := false;
+      phase[r] := HELD;
+    else
+      error "step of a record with no request";
+    end;
+  end;
+end;
+
+rule "stage 1 clock"
+  PART = 1
+==>
+var
+  arrival_pick: slot_t;
+  other_pick: slot_t;
+  picked: slot_t;
+  take_arrival: boolean;
+  was_draining: array [record_t] of boolean;
+begin
+  -- pick among the requests of this cycle
+  arrival_pick := next_arrival();
+  other_pick := next_other();
+  take_arrival := arrival_pick != ENTRIES & (other_pick = ENTRIES | run < RUN);
+  picked := (take_arrival ? arrival_pick : other_pick);
+
+  -- count the waits of the observed entries
+  if OBSERVE = 0 & arrival[0] & !fresh then
+    waited := waited + 1;
+    assert waited <= WAIT_ARRIVAL "probe arrival waited longer than the bound";
+  end;
+  fresh := false;
+  if OBSERVE = 1 & arrival_class(0) & picked != 0 then
+    arrival_waited := arrival_waited + 1;
+    assert arrival_waited <= STEP_ARRIVAL "step of a record with an arrival waited longer than the bound";
+  else
+    arrival_waited := 0;
+  end;
+  if OBSERVE = 2 & other_class(ENTRIES - 1) & picked != ENTRIES - 1 then
+    other_waited := other_waited + 1;
+    assert other_waited <= STEP_OTHER "step of another entry waited longer than the bound";
+  else
+    other_waited := 0;
+  end;
+
+  -- move the pointers and the run of arrival steps
+  if picked != ENTRIES then
+    if take_arrival then
+      last_arrival := picked;
+    else
+      last_other := picked;
+    end;
+  end;
+  if other_pick != ENTRIES then
+    run := (take_arrival ? run + 1 : 0);
+  end;
+
+  -- decide the step in the last stage, then let the drain timers run
+  for r: record_t do
+    was_draining[r] := phase[r] = DRAINING & timer[r] > 0;
+  end;
+  if pipe[STAGES - 1] != ENTRIES then
+    decide(pipe[STAGES - 1]);
+  end;
+  for r: record_t do
+    if was_draining[r] then
+      timer[r] := timer[r] - 1;
+    end;
+  end;
+  if !arrival[0] then
+    waited := 0;
+  end;
+
+  -- advance the pipeline
+  for i: 2..STAGES do
+    pipe[STAGES + 2 - i] := pipe[STAGES + 1 - i];
+  end;
+  pipe[1] := picked;
+end;
+
+ruleset r: record_t do
+  rule "probe arrives"
+    PART = 1 & !arrival[r] & phase[r] != HELD
+  ==>
+  begin
+    arrival[r] := true;
+    if OBSERVE = 0 & r = 0 then
+      fresh := true;
+      waited := 0;
+    end;
+  end;
+
+  rule "circuit ends"
+    PART = 1 & phase[r] = HELD
+  ==>
+  begin
+    phase[r] := ENDED;
+  end;
+end;
+
+ruleset e: entry_t do
+  rule "entry requests"
+    PART = 1 & e >= RECORDS & !other_request[e] & !in_flight(e)
+  ==>
+  begin
+    other_request[e] := true;
+  end;
 end;
 
 startstate "router out of reset"
@@ -360,9 +593,28 @@ begin
   s1.full := false;
   undefine s2;
   s2.full := false;
+  for r: record_t do
+    phase[r] := FREE;
+    timer[r] := 0;
+    arrival[r] := false;
+  end;
+  for e: entry_t do
+    other_request[e] := false;
+  end;
+  for i: stage_index_t do
+    pipe[i] := ENTRIES;
+  end;
+  last_arrival := 0;
+  last_other := 0;
+  run := 0;
+  fresh := false;
+  waited := 0;
+  arrival_waited := 0;
+  other_waited := 0;
 end;
 
 invariant "one owner per output VC"
+  PART != 0 |
   forall p: port_t do
     tab.ovc[p].valid ->
       (tab.rec[tab.ovc[p].own].valid & tab.rec[tab.ovc[p].own].outp = p)

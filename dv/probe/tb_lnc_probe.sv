@@ -79,6 +79,8 @@ module tb_lnc_probe;
   probe_t probe_seen[4][$];
   bind_t bind_seen[$];
   int rewinds[5][NVC];
+  // Discard of the cycle before, as the allocator registers it
+  logic discard_seen[5][NVC];
   int sinks[5][NVC];
   int releases[5][NVC];
   int count_launched;
@@ -185,6 +187,10 @@ module tb_lnc_probe;
             bind_seen.push_back('{port: p, vc: VC_W'(v), out_port: pin[p].bind_port[v],
                                 out_vc: pin[p].bind_vc[v]});
           end
+          if (pin[p].bind_load[v] && (pin[p].discard[v] || discard_seen[p][v])) begin
+            fail($sformatf("port %0d VC %0d bound while its discard is on", p, v));
+          end
+          discard_seen[p][v] <= pin[p].discard[v];
           if (pin[p].rewind[v]) rewinds[p][v]++;
           if (pin[p].sink_packet[v]) sinks[p][v]++;
           if (pin[p].release_held[v]) releases[p][v]++;
@@ -462,6 +468,7 @@ module tb_lnc_probe;
     end
     bind_seen.delete();
     rewinds = '{default: 0};
+    discard_seen = '{default: 1'b0};
     sinks = '{default: 0};
     releases = '{default: 0};
     count_launched = 0;
@@ -525,6 +532,7 @@ module tb_lnc_probe;
 
   `include "tb_lnc_probe_claim_tests.svh"
   `include "tb_lnc_probe_tests.svh"
+  `include "tb_lnc_probe_pipe_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "probe_k0";

@@ -978,6 +978,7 @@ task automatic run_test(string name);
     "probe_wait": test_probe_wait();
     "model_pipe_no_bypass": test_probe_pipe_race(1'b0);
     "model_pipe_stall_only": test_probe_pipe_race(1'b1);
+    "model_pipe_arrival_first": test_probe_arrival_first();
     "probe_notice_circuit": test_probe_notice_circuit();
     "probe_verdict_launch": test_probe_verdict_launch();
     "probe_verdict_kill": test_probe_verdict_kill();

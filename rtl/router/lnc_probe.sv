@@ -197,24 +197,31 @@ module lnc_probe #(
   logic stall;
   logic fire;
 
+  // Input records that hold a probe arrival
+  logic [NREC_IN-1:0] arrival_waiting;
+  logic [NREC_IN-1:0] rec_front;
+  logic [NREC_IN-1:0] drained;
+
   for (genvar r = 0; r < NREC_IN; r++) begin : g_rec_request
     localparam int unsigned M = r / NRV;
     localparam int unsigned RV = r % NRV;
     localparam logic [VC_W-1:0] VC = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
-    logic front;
-    assign front = front_valid[M+1][VC];
+    assign rec_front[r] = front_valid[M+1][VC];
+    assign drained[r] = rec[r].drain && drain_timer[r] == '0 && !rec_front[r];
+    assign arrival_waiting[r] = arrival_valid[r] || probe_arrive[r];
 
+    // A drained record with a probe waiting takes the probe in the same step.
     always_comb begin
       request_kind[r] = EV_NONE;
       if (abort_flag[r] || abort_arrive[r]) begin
         request_kind[r] = EV_ABORT;
       end else if (rec[r].valid && !rec[r].indead && own_dead[M]) begin
         request_kind[r] = EV_INDEAD;
-      end else if (rec[r].drain && drain_timer[r] == '0 && !front) begin
+      end else if (drained[r] && !arrival_waiting[r]) begin
         request_kind[r] = EV_DRAIN;
       end else if (rec[r].valid && !rec[r].killed && rec[r].cpl && tail_out[r]) begin
         request_kind[r] = EV_RELEASE;
-      end else if ((arrival_valid[r] || probe_arrive[r]) && !rec[r].valid && !rec[r].drain) begin
+      end else if (arrival_waiting[r] && !rec[r].valid && (!rec[r].drain || drained[r])) begin
         request_kind[r] = EV_PROBE;
       end
     end
@@ -261,16 +268,54 @@ module lnc_probe #(
   event_e s1_kind;
   logic [REQ_W-1:0] pick_id;
   event_e pick_kind;
+  logic [NREC_IN-1:0] arrival_request;
+  logic [NREQ-1:0] other_request;
+  logic [NREC_IN-1:0] arrival_pick;
+  logic [NREQ-1:0] other_pick;
+  logic take_arrival;
+  logic [ARRIVAL_RUN_W-1:0] arrival_run;
+
+  // Split the requests into records with an arrival and all others
+  always_comb begin
+    other_request = request;
+    for (int r = 0; r < NREC_IN; r++) begin
+      arrival_request[r] = request[r] && arrival_waiting[r];
+      other_request[r]   = request[r] && !arrival_waiting[r];
+    end
+  end
+
+  lnc_rr_arb #(
+      .N(NREC_IN)
+  ) u_arrival_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (arrival_request),
+      .advance(!stall && take_arrival),
+      .grant  (arrival_pick)
+  );
 
   lnc_rr_arb #(
       .N(NREQ)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (request),
-      .advance(!stall),
-      .grant  (pick)
+      .req    (other_request),
+      .advance(!stall && !take_arrival),
+      .grant  (other_pick)
   );
+
+  // Take arrivals first, but let the others in after ARRIVAL_RUN arrival steps
+  assign take_arrival = arrival_request != '0
+      && (other_request == '0 || arrival_run < ARRIVAL_RUN_W'(ARRIVAL_RUN));
+  assign pick = take_arrival ? NREQ'(arrival_pick) : other_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_run <= '0;
+    end else if (!stall && other_request != '0) begin
+      arrival_run <= take_arrival ? arrival_run + 1'b1 : '0;
+    end
+  end
 
   always_comb begin
     pick_id   = '0;
@@ -378,19 +423,130 @@ module lnc_probe #(
     end
   end
 
-  // Mask an entry until its step has landed
-  // A switch context sees the outcome of its step one cycle after the step, so
-  // the entry of the step just taken stays masked for one more cycle.
+  // ---------------------------------------------------------------- stage 3: read
+
+  decision_t decision;
+  rec_t read_rec;
+  logic [2:0] read_rec_port;
+  logic read_rec_class;
+  logic [VC_W-1:0] read_rec_vc;
+  head_t read_arrival;
+  head_t read_context_head;
+  logic [LAUNCH_SEQ_W-1:0] read_context_seq;
+  logic read_context_hold;
+  logic [2:0] read_out_port;
+  logic [VC_W-1:0] read_out_vc;
+  logic [2:0] read_ack_d;
+  circ_msg_t read_term;
+
+  lnc_probe_read #(
+      .NUM_VC (NUM_VC),
+      .NUM_RVC(NUM_RVC)
+  ) u_read (
+      .rec_index     (s2_rec),
+      .out_index     (s2_out),
+      .rec           (rec),
+      .rec_port      (rec_port),
+      .rec_class     (rec_class),
+      .rec_vc        (rec_vc),
+      .arrival_head  (arrival_head),
+      .switch_head   (switch_head),
+      .switch_seq    (switch_seq),
+      .switch_hold   (switch_hold),
+      .out_port      (out_port),
+      .out_vc        (out_vc),
+      .ack_next_d    (ack_next_d),
+      .term_msg      (term_msg),
+      .rec_read      (read_rec),
+      .rec_port_read (read_rec_port),
+      .rec_class_read(read_rec_class),
+      .rec_vc_read   (read_rec_vc),
+      .arrival_read  (read_arrival),
+      .context_head  (read_context_head),
+      .context_seq   (read_context_seq),
+      .context_hold  (read_context_hold),
+      .out_port_read (read_out_port),
+      .out_vc_read   (read_out_vc),
+      .ack_d_read    (read_ack_d),
+      .term_read     (read_term)
+  );
+
+  // Register the entries of the step
+  // The step in stage 4 writes its record at the end of this cycle, so a read
+  // of the same record takes the written value instead (rule 20).
   logic s3_valid;
   logic [REQ_W-1:0] s3_id;
+  event_e s3_kind;
+  logic [REC_W-1:0] s3_rec;
+  logic [OVC_W-1:0] s3_out;
+  logic s3_cached;
+  logic [1:0] s3_cached_index;
+  logic s3_cached_cut;
+  rec_t s3_rec_read;
+  logic [2:0] s3_rec_port;
+  logic s3_rec_class;
+  logic [VC_W-1:0] s3_rec_vc;
+  head_t s3_arrival;
+  head_t s3_context_head;
+  logic [LAUNCH_SEQ_W-1:0] s3_context_seq;
+  logic s3_context_hold;
+  logic [2:0] s3_out_port;
+  logic [VC_W-1:0] s3_out_vc;
+  logic [2:0] s3_ack_d;
+  circ_msg_t s3_term;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s3_valid <= 1'b0;
       s3_id <= '0;
-    end else begin
-      s3_valid <= fire;
+      s3_kind <= EV_NONE;
+      s3_rec <= '0;
+      s3_out <= '0;
+      s3_cached <= 1'b0;
+      s3_cached_index <= '0;
+      s3_cached_cut <= 1'b0;
+    end else if (!stall) begin
+      s3_valid <= s2_valid;
       s3_id <= s2_id;
+      s3_kind <= s2_kind;
+      s3_rec <= s2_rec;
+      s3_out <= s2_out;
+      s3_cached <= s2_cached;
+      s3_cached_index <= s2_cached_index;
+      s3_cached_cut <= s2_cached_cut;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!stall) begin
+      s3_rec_read <= (fire && decision.rec_we && s3_rec == s2_rec) ? decision.rec_data : read_rec;
+      s3_rec_port <= read_rec_port;
+      s3_rec_class <= read_rec_class;
+      s3_rec_vc <= read_rec_vc;
+      s3_arrival <= read_arrival;
+      s3_context_head <= read_context_head;
+      s3_context_seq <= read_context_seq;
+      s3_context_hold <= read_context_hold;
+      s3_out_port <= read_out_port;
+      s3_out_vc <= read_out_vc;
+      s3_ack_d <= read_ack_d;
+      s3_term <= read_term;
+    end
+  end
+
+  // Mask an entry until its step has landed
+  // A switch context sees the outcome of its step one cycle after the step, so
+  // the entry of the step just taken stays masked for one more cycle.
+  logic s4_valid;
+  logic [REQ_W-1:0] s4_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid <= 1'b0;
+      s4_id <= '0;
+    end else begin
+      s4_valid <= fire;
+      s4_id <= s3_id;
     end
   end
 
@@ -399,76 +555,43 @@ module lnc_probe #(
     if (s1_valid) in_flight[s1_id] = 1'b1;
     if (s2_valid) in_flight[s2_id] = 1'b1;
     if (s3_valid) in_flight[s3_id] = 1'b1;
+    if (s4_valid) in_flight[s4_id] = 1'b1;
   end
 
-  // ---------------------------------------------------------------- stage 3: decide
-
-  decision_t decision;
+  // ---------------------------------------------------------------- stage 4: decide
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   protocol_error_t protocol_error;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic s2_switch;
+  logic s3_switch;
   logic [NUM_MESH_PORTS-1:0][TXQ_COUNT_W-1:0] txq_count;
   logic [NUM_MESH_PORTS-1:0] txq_room;
 
-  assign s2_switch = s2_rec >= REC_W'(NREC_IN);
+  assign s3_switch = s3_rec >= REC_W'(NREC_IN);
 
-  // Read the entries of the step
-  rec_t s2_rec_read;
-  logic [2:0] s2_rec_port;
-  logic s2_rec_class;
-  logic [VC_W-1:0] s2_rec_vc;
-  logic s2_got;
-  logic s2_tail_out;
-  head_t s2_arrival;
-  head_t s2_context_head;
-  logic [LAUNCH_SEQ_W-1:0] s2_context_seq;
-  logic s2_context_hold;
-  logic [2:0] s2_out_port;
-  logic [VC_W-1:0] s2_out_vc;
-  logic s2_flit_sent;
-  logic [2:0] s2_ack_d;
-  circ_msg_t s2_term;
+  // Read the datapath monitors of the step as they are now
+  localparam int unsigned NREC_PAD = 1 << REC_W;
+  localparam int unsigned NOVC_PAD = 1 << OVC_W;
+  logic [NREC_PAD-1:0] got_pad;
+  logic [NREC_PAD-1:0] tail_out_pad;
+  logic [NOVC_PAD-1:0] flit_sent_pad;
+  logic s3_got;
+  logic s3_tail_out;
+  logic s3_flit_sent;
 
-  lnc_probe_read #(
-      .NUM_VC (NUM_VC),
-      .NUM_RVC(NUM_RVC)
-  ) u_read (
-      .rec_index      (s2_rec),
-      .out_index      (s2_out),
-      .rec            (rec),
-      .rec_port       (rec_port),
-      .rec_class      (rec_class),
-      .rec_vc         (rec_vc),
-      .got            (got),
-      .tail_out       (tail_out),
-      .arrival_head   (arrival_head),
-      .switch_head    (switch_head),
-      .switch_seq     (switch_seq),
-      .switch_hold    (switch_hold),
-      .out_port       (out_port),
-      .out_vc         (out_vc),
-      .flit_sent      (flit_sent),
-      .ack_next_d     (ack_next_d),
-      .term_msg       (term_msg),
-      .rec_read       (s2_rec_read),
-      .rec_port_read  (s2_rec_port),
-      .rec_class_read (s2_rec_class),
-      .rec_vc_read    (s2_rec_vc),
-      .got_read       (s2_got),
-      .tail_out_read  (s2_tail_out),
-      .arrival_read   (s2_arrival),
-      .context_head   (s2_context_head),
-      .context_seq    (s2_context_seq),
-      .context_hold   (s2_context_hold),
-      .out_port_read  (s2_out_port),
-      .out_vc_read    (s2_out_vc),
-      .flit_sent_read (s2_flit_sent),
-      .ack_d_read     (s2_ack_d),
-      .term_read      (s2_term)
-  );
+  always_comb begin
+    got_pad = '0;
+    tail_out_pad = '0;
+    flit_sent_pad = '0;
+    got_pad[NREC_IN-1:0] = got;
+    tail_out_pad[NREC_IN-1:0] = tail_out;
+    flit_sent_pad[NOVC-1:0] = flit_sent;
+  end
+
+  assign s3_got = got_pad[s3_rec];
+  assign s3_tail_out = tail_out_pad[s3_rec];
+  assign s3_flit_sent = flit_sent_pad[s3_out];
 
   lnc_probe_decide #(
       .NUM_VC (NUM_VC),
@@ -482,28 +605,28 @@ module lnc_probe #(
       .own_dead            (own_dead),
       .neighbor_router_dead(faults.map.neighbor_router_dead),
       .neighbor_dead       (faults.map.neighbor_dead),
-      .kind                (s2_kind),
-      .is_switch           (s2_switch),
-      .rec_index           (s2_rec),
-      .rec_read            (s2_rec_read),
-      .rec_port            (s2_rec_port),
-      .rec_class           (s2_rec_class),
-      .rec_vc              (s2_rec_vc),
-      .rec_got             (s2_got),
-      .rec_tail_out        (s2_tail_out),
-      .arrival             (probe_head_t'(s2_arrival)),
-      .context_head        (s2_context_head),
-      .context_seq         (s2_context_seq),
-      .context_hold        (s2_context_hold),
-      .out_index           (s2_out),
-      .out_port            (s2_out_port),
-      .out_vc              (s2_out_vc),
-      .out_flit_sent       (s2_flit_sent),
-      .ack_d               (s2_ack_d),
-      .term                (s2_term),
-      .cached              (s2_cached),
-      .cached_index        (s2_cached_index),
-      .cached_cut          (s2_cached_cut),
+      .kind                (s3_kind),
+      .is_switch           (s3_switch),
+      .rec_index           (s3_rec),
+      .rec_read            (s3_rec_read),
+      .rec_port            (s3_rec_port),
+      .rec_class           (s3_rec_class),
+      .rec_vc              (s3_rec_vc),
+      .rec_got             (s3_got),
+      .rec_tail_out        (s3_tail_out),
+      .arrival             (probe_head_t'(s3_arrival)),
+      .context_head        (s3_context_head),
+      .context_seq         (s3_context_seq),
+      .context_hold        (s3_context_hold),
+      .out_index           (s3_out),
+      .out_port            (s3_out_port),
+      .out_vc              (s3_out_vc),
+      .out_flit_sent       (s3_flit_sent),
+      .ack_d               (s3_ack_d),
+      .term                (s3_term),
+      .cached              (s3_cached),
+      .cached_index        (s3_cached_index),
+      .cached_cut          (s3_cached_cut),
       .table_out           (out),
       .table_port          (out_port),
       .table_vc            (out_vc),
@@ -521,8 +644,8 @@ module lnc_probe #(
     end
   end
 
-  assign stall = s2_valid && (txq_room != '1);
-  assign fire  = s2_valid && !stall;
+  assign stall = s3_valid && (txq_room != '1);
+  assign fire  = s3_valid && !stall;
 
   // ---------------------------------------------------------------- table writes
 
@@ -530,7 +653,7 @@ module lnc_probe #(
     if (!rst_n) begin
       rec <= '0;
     end else if (fire && decision.rec_we) begin
-      rec[s2_rec] <= decision.rec_data;
+      rec[s3_rec] <= decision.rec_data;
     end
   end
 
@@ -557,8 +680,8 @@ module lnc_probe #(
       .probe_vc        (probe_vc),
       .probe_head      (probe_head),
       .fire            (fire),
-      .s2_rec          (s2_rec),
-      .s2_out          (s2_out),
+      .step_rec        (s3_rec),
+      .step_out        (s3_out),
       .clear_arrival   (decision.clear_arrival),
       .clear_abort     (decision.clear_abort),
       .consume_ack_step(decision.consume_ack),
@@ -600,7 +723,7 @@ module lnc_probe #(
       .clk          (clk),
       .rst_n        (rst_n),
       .fire         (fire),
-      .s2_rec       (s2_rec),
+      .step_rec     (s3_rec),
       .decision     (decision),
       .rec_valid    (rec_valid),
       .rec_drain    (rec_drain),
@@ -657,9 +780,9 @@ module lnc_probe #(
       action_vc_q <= '0;
     end else begin
       action_hot_q <= '0;
-      if (fire && decision.act && s2_switch) begin
+      if (fire && decision.act && s3_switch) begin
         for (int c = 0; c < NSW; c++) begin
-          if (s2_rec == REC_W'(NREC_IN + c)) action_hot_q[c] <= 1'b1;
+          if (s3_rec == REC_W'(NREC_IN + c)) action_hot_q[c] <= 1'b1;
         end
         action_q <= decision.act_kind;
         action_port_q <= decision.act_port;
@@ -745,7 +868,7 @@ module lnc_probe #(
       record_bind_vc   <= '0;
     end else begin
       record_bind_load <= '0;
-      if (fire && decision.bind_valid && !s2_switch) begin
+      if (fire && decision.bind_valid && !s3_switch) begin
         record_bind_load[decision.bind_in_port][decision.bind_in_vc] <= 1'b1;
         record_bind_port[decision.bind_in_port][decision.bind_in_vc] <= decision.bind_out_port;
         record_bind_vc[decision.bind_in_port][decision.bind_in_vc]   <= decision.bind_out_vc;
@@ -755,11 +878,14 @@ module lnc_probe #(
 
   logic [NUM_PORTS-1:0][NVC-1:0] discard_next;
 
+  // End the discard once the drain is done
+  // A probe step can end the drain and, at the destination, bind the VC at once.
+  // The allocator registers the discard, so it must fall before that step.
   always_comb begin
     discard_next = '0;
     for (int r = 0; r < NREC_IN; r++) begin
       discard_next[r/NRV+1][recovery_vc(1'((r%NRV)/NUM_RVC), (r%NRV)%NUM_RVC, NUM_VC, NUM_RVC)] |=
-          rec[r].killed || rec[r].drain;
+          rec[r].killed || (rec[r].drain && !drained[r]);
     end
   end
 

@@ -8,14 +8,23 @@ module lnc_probe_chk #(
     localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV,
     localparam int unsigned NREC = NREC_IN + lnc_pkg::NUM_PORTS * lnc_pkg::NUM_CLASSES * NUM_VC,
     localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV,
+    localparam int unsigned NREQ = NREC + NOVC,
     parameter int unsigned TXQ_DEPTH = 4,
-    parameter int unsigned ARRIVAL_WAIT_MAX = 64
+    localparam int unsigned ARRIVAL_STEP_MAX = lnc_probe_pkg::arrival_step_max(NREC_IN),
+    localparam int unsigned OTHER_STEP_MAX = lnc_probe_pkg::other_step_max(NREQ),
+    localparam int unsigned ARRIVAL_WAIT_MAX = lnc_probe_pkg::arrival_wait_max(NREC_IN)
 ) (
     // A checker reads only the fields and bits that its rules need.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n,
     input logic fire,
+    input logic stall,
+    input logic [NREQ-1:0] request,
+    input logic [NREQ-1:0] pick,
+    input logic [NREC_IN-1:0] arrival_waiting,
+    input logic [NREC_IN-1:0] rec_front,
+    input logic [NREC_IN-1:0][$clog2(lnc_probe_pkg::DRAIN_CYCLES+1)-1:0] drain_timer,
     input lnc_probe_pkg::decision_t decision,
     input lnc_probe_pkg::protocol_error_t protocol_error,
     input lnc_probe_pkg::rec_t [NREC-1:0] rec,
@@ -34,9 +43,9 @@ module lnc_probe_chk #(
     input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] discard_q,
     input lnc_pkg::coord_t tile,
     input lnc_pkg::fault_map_t fault_map,
-    input lnc_probe_pkg::event_e s2_kind,
-    input lnc_pkg::circ_msg_t s2_term,
-    input logic s2_cached_cut,
+    input lnc_probe_pkg::event_e step_kind,
+    input lnc_pkg::circ_msg_t step_term,
+    input logic step_cached_cut,
     input lnc_probe_pkg::claim_t [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES-1:0] claim,
     input logic [NOVC-1:0] out_credit_full
     /* verilator lint_on UNUSEDSIGNAL */
@@ -158,17 +167,53 @@ module lnc_probe_chk #(
     else $error("message queue of port %0d overflowed", m);
   end
 
-  // A probe is taken within a few cycles: it never waits for a resource
+  // A probe arrival is taken within ARRIVAL_WAIT_MAX cycles: it never waits for a resource
+  // Cycles in which stage 3 waits for queue room, the record waits for the ABORT of its
+  // killed circuit, or its VC still holds flits after the drain, or the input link is dead,
+  // are not the pipeline's and are not counted.
   for (genvar r = 0; r < NREC_IN; r++) begin : g_wait
+    localparam int unsigned M = r / NRV;
     int waited;
+    logic counted;
+    assign counted = !stall && !fault_map.own_dead[M]
+        && !(rec[r].valid && rec[r].killed && !abort_flag[r])
+        && !(rec[r].drain && drain_timer[r] == '0 && rec_front[r]);
+
     always_ff @(posedge clk) begin
       if (!rst_n || !arrival_valid[r]) waited <= 0;
-      else waited <= waited + 1;
+      else waited <= waited + int'(counted);
     end
 
     a_probe_taken :
-    assert property (@(posedge clk) disable iff (!rst_n) waited < ARRIVAL_WAIT_MAX)
+    assert property (@(posedge clk) disable iff (!rst_n) waited <= int'(ARRIVAL_WAIT_MAX))
     else $error("probe of record %0d waited %0d cycles", r, waited);
+  end
+
+  // Every request is picked within the wait of its class
+  for (genvar i = 0; i < NREQ; i++) begin : g_step_wait
+    logic arrival_class;
+    int arrival_waited;
+    int other_waited;
+    if (i < NREC_IN) begin : g_record
+      assign arrival_class = arrival_waiting[i];
+    end else begin : g_other
+      assign arrival_class = 1'b0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !request[i] || !arrival_class || (pick[i] && !stall)) arrival_waited <= 0;
+      else if (!stall) arrival_waited <= arrival_waited + 1;
+      if (!rst_n || !request[i] || arrival_class || (pick[i] && !stall)) other_waited <= 0;
+      else if (!stall) other_waited <= other_waited + 1;
+    end
+
+    a_arrival_step :
+    assert property (@(posedge clk) disable iff (!rst_n) arrival_waited <= int'(ARRIVAL_STEP_MAX))
+    else $error("entry %0d with an arrival waited %0d cycles for stage 1", i, arrival_waited);
+
+    a_other_step :
+    assert property (@(posedge clk) disable iff (!rst_n) other_waited <= int'(OTHER_STEP_MAX))
+    else $error("entry %0d waited %0d cycles for stage 1", i, other_waited);
   end
 
   // Recovery resources wait only on recovery resources
@@ -235,9 +280,9 @@ module lnc_probe_chk #(
   logic step_kill_unreachable;
   logic kill_unreachable_sent;
 
-  assign step_cut = cut_off_here(tile, fault_map, decision.rec_data.owner.dst) || s2_cached_cut;
-  assign step_kill_unreachable = s2_kind == EV_TERM && s2_term.op == CIRC_KILL
-      && kill_kind_e'(s2_term.info[1:0]) == KILL_UNREACHABLE;
+  assign step_cut = cut_off_here(tile, fault_map, decision.rec_data.owner.dst) || step_cached_cut;
+  assign step_kill_unreachable = step_kind == EV_TERM && step_term.op == CIRC_KILL
+      && kill_kind_e'(step_term.info[1:0]) == KILL_UNREACHABLE;
   assign kill_unreachable_sent = (decision.up_first && decision.up_first_msg.op == CIRC_KILL
       && kill_kind_e'(decision.up_first_msg.info[1:0]) == KILL_UNREACHABLE)
       || (decision.up_second && decision.up_second_msg.op == CIRC_KILL
@@ -246,14 +291,14 @@ module lnc_probe_chk #(
   // DECERR only on a verdict
   a_verdict_kill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fire && kill_unreachable_sent |-> step_kill_unreachable || s2_kind == EV_PROBE && step_cut)
+      fire && kill_unreachable_sent |-> step_kill_unreachable || step_kind == EV_PROBE && step_cut)
   else $error("KILL(unreachable) for a destination that is not cut off here");
 
   a_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire && decision.act && decision.act_kind == ACT_DECERR
         |-> step_cut || step_kill_unreachable
-          || !decision.rec_data.busy && !(s2_kind == EV_TERM && s2_term.cause.busy))
+          || !decision.rec_data.busy && !(step_kind == EV_TERM && step_term.cause.busy))
   else $error("DECERR without a verdict");
 
   // A grant leaves a claimant of higher rank one free VC

@@ -19,8 +19,8 @@ module lnc_probe_flags #(
 
     // Pipeline step that takes flags
     input logic fire,
-    input logic [lnc_probe_pkg::REC_W-1:0] s2_rec,
-    input logic [lnc_probe_pkg::OVC_W-1:0] s2_out,
+    input logic [lnc_probe_pkg::REC_W-1:0] step_rec,
+    input logic [lnc_probe_pkg::OVC_W-1:0] step_out,
     input logic clear_arrival,
     input logic clear_abort,
     input logic consume_ack_step,
@@ -70,7 +70,7 @@ module lnc_probe_flags #(
     assign abort_here = rx_valid[M] && rx_msg[M].op == CIRC_ABORT && rv_of(
         rx_msg[M].vc
     ) == RV_W'(RV);
-    assign consumed = fire && s2_rec == REC_W'(r);
+    assign consumed = fire && step_rec == REC_W'(r);
     assign probe_arrive[r] = probe_here;
     assign abort_arrive[r] = abort_here;
 
@@ -112,7 +112,7 @@ module lnc_probe_flags #(
 
     assign ack_arrive[e] = ack_here;
     assign term_arrive[e] = term_here;
-    assign consume_ack = fire && s2_out == OVC_W'(e) && consume_ack_step;
+    assign consume_ack = fire && step_out == OVC_W'(e) && consume_ack_step;
     assign count_after = ack_count[e] - ACK_COUNT_W'(consume_ack);
 
     always_ff @(posedge clk) begin
@@ -131,7 +131,7 @@ module lnc_probe_flags #(
         if (term_here) begin
           term_valid[e] <= 1'b1;
           term_msg[e]   <= rx_msg[(Q==0)?0 : Q-1];
-        end else if (fire && s2_out == OVC_W'(e) && clear_term) begin
+        end else if (fire && step_out == OVC_W'(e) && clear_term) begin
           term_valid[e] <= 1'b0;
         end
       end

@@ -19,6 +19,26 @@ package lnc_probe_pkg;
   localparam int unsigned WAIT_LIMIT = 4;
   localparam int unsigned WAIT_SLACK = 8;
 
+  // Stage 1 takes at most ARRIVAL_RUN arrival steps in a row while other entries wait
+  localparam int unsigned ARRIVAL_RUN = 8;
+  localparam int unsigned ARRIVAL_RUN_W = $clog2(ARRIVAL_RUN + 1);
+  localparam int unsigned PIPE_STAGES = 4;
+
+  // Longest wait of a record with an arrival for one step, in cycles that advance
+  function automatic int unsigned arrival_step_max(int unsigned records);
+    return records - 1 + (records - 1) / ARRIVAL_RUN + 1;
+  endfunction
+
+  // Longest wait of any other request for its step
+  function automatic int unsigned other_step_max(int unsigned entries);
+    return entries - 1 + entries * ARRIVAL_RUN;
+  endfunction
+
+  // Longest wait of a probe arrival: a step that frees the record, the drain, the probe step
+  function automatic int unsigned arrival_wait_max(int unsigned records);
+    return 2 * arrival_step_max(records) + DRAIN_CYCLES + 2 * PIPE_STAGES - 1;
+  endfunction
+
   // Packet of a circuit: its switch context and destination
   typedef struct packed {
     logic                        mclass;

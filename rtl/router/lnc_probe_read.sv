@@ -17,15 +17,12 @@ module lnc_probe_read #(
     input logic [NREC-1:0][2:0] rec_port,
     input logic [NREC-1:0] rec_class,
     input logic [NREC-1:0][lnc_pkg::VC_W-1:0] rec_vc,
-    input logic [NREC_IN-1:0] got,
-    input logic [NREC_IN-1:0] tail_out,
     input lnc_pkg::head_t [NREC_IN-1:0] arrival_head,
     input lnc_pkg::head_t [NSW-1:0] switch_head,
     input logic [NSW-1:0][lnc_pkg::LAUNCH_SEQ_W-1:0] switch_seq,
     input logic [NSW-1:0] switch_hold,
     input logic [NOVC-1:0][2:0] out_port,
     input logic [NOVC-1:0][lnc_pkg::VC_W-1:0] out_vc,
-    input logic [NOVC-1:0] flit_sent,
     input logic [NOVC-1:0][2:0] ack_next_d,
     input lnc_pkg::circ_msg_t [NOVC-1:0] term_msg,
 
@@ -34,15 +31,12 @@ module lnc_probe_read #(
     output logic [2:0] rec_port_read,
     output logic rec_class_read,
     output logic [lnc_pkg::VC_W-1:0] rec_vc_read,
-    output logic got_read,
-    output logic tail_out_read,
     output lnc_pkg::head_t arrival_read,
     output lnc_pkg::head_t context_head,
     output logic [lnc_pkg::LAUNCH_SEQ_W-1:0] context_seq,
     output logic context_hold,
     output logic [2:0] out_port_read,
     output logic [lnc_pkg::VC_W-1:0] out_vc_read,
-    output logic flit_sent_read,
     output logic [2:0] ack_d_read,
     output lnc_pkg::circ_msg_t term_read
 );
@@ -57,15 +51,12 @@ module lnc_probe_read #(
   logic [NREC_PAD-1:0][2:0] rec_port_pad;
   logic [NREC_PAD-1:0] rec_class_pad;
   logic [NREC_PAD-1:0][VC_W-1:0] rec_vc_pad;
-  logic [NREC_PAD-1:0] got_pad;
-  logic [NREC_PAD-1:0] tail_out_pad;
   head_t [NREC_PAD-1:0] arrival_pad;
   head_t [NREC_PAD-1:0] switch_head_pad;
   logic [NREC_PAD-1:0][LAUNCH_SEQ_W-1:0] switch_seq_pad;
   logic [NREC_PAD-1:0] switch_hold_pad;
   logic [NOVC_PAD-1:0][2:0] out_port_pad;
   logic [NOVC_PAD-1:0][VC_W-1:0] out_vc_pad;
-  logic [NOVC_PAD-1:0] flit_sent_pad;
   logic [NOVC_PAD-1:0][2:0] ack_next_d_pad;
   circ_msg_t [NOVC_PAD-1:0] term_msg_pad;
 
@@ -75,8 +66,6 @@ module lnc_probe_read #(
     rec_port_pad = '0;
     rec_class_pad = '0;
     rec_vc_pad = '0;
-    got_pad = '0;
-    tail_out_pad = '0;
     arrival_pad = '0;
     switch_head_pad = '0;
     switch_seq_pad = '0;
@@ -88,8 +77,6 @@ module lnc_probe_read #(
       rec_vc_pad[r] = rec_vc[r];
     end
     for (int r = 0; r < NREC_IN; r++) begin
-      got_pad[r] = got[r];
-      tail_out_pad[r] = tail_out[r];
       arrival_pad[r] = arrival_head[r];
     end
     for (int c = 0; c < NSW; c++) begin
@@ -102,13 +89,11 @@ module lnc_probe_read #(
   always_comb begin
     out_port_pad = '0;
     out_vc_pad = '0;
-    flit_sent_pad = '0;
     ack_next_d_pad = '0;
     term_msg_pad = '0;
     for (int e = 0; e < NOVC; e++) begin
       out_port_pad[e] = out_port[e];
       out_vc_pad[e] = out_vc[e];
-      flit_sent_pad[e] = flit_sent[e];
       ack_next_d_pad[e] = ack_next_d[e];
       term_msg_pad[e] = term_msg[e];
     end
@@ -118,15 +103,12 @@ module lnc_probe_read #(
   assign rec_port_read = rec_port_pad[rec_index];
   assign rec_class_read = rec_class_pad[rec_index];
   assign rec_vc_read = rec_vc_pad[rec_index];
-  assign got_read = got_pad[rec_index];
-  assign tail_out_read = tail_out_pad[rec_index];
   assign arrival_read = arrival_pad[rec_index];
   assign context_head = switch_head_pad[rec_index];
   assign context_seq = switch_seq_pad[rec_index];
   assign context_hold = switch_hold_pad[rec_index];
   assign out_port_read = out_port_pad[out_index];
   assign out_vc_read = out_vc_pad[out_index];
-  assign flit_sent_read = flit_sent_pad[out_index];
   assign ack_d_read = ack_next_d_pad[out_index];
   assign term_read = term_msg_pad[out_index];
 

@@ -13,7 +13,7 @@ module lnc_probe_track #(
     input logic clk,
     input logic rst_n,
     input logic fire,
-    input logic [lnc_probe_pkg::REC_W-1:0] s2_rec,
+    input logic [lnc_probe_pkg::REC_W-1:0] step_rec,
     // Only the table write fields of a decision are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input lnc_probe_pkg::decision_t decision,
@@ -51,7 +51,7 @@ module lnc_probe_track #(
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         drain_timer[r] <= '0;
-      end else if (fire && decision.rec_we && s2_rec == REC_W'(r) && decision.rec_data.drain
+      end else if (fire && decision.rec_we && step_rec == REC_W'(r) && decision.rec_data.drain
                    && !rec_drain[r]) begin
         drain_timer[r] <= DRAIN_W'(DRAIN_CYCLES);
       end else if (drain_timer[r] != '0) begin
@@ -87,7 +87,7 @@ module lnc_probe_track #(
       if (!rst_n) begin
         got[r] <= 1'b0;
         tail_out[r] <= 1'b0;
-      end else if (fire && s2_rec == REC_W'(r) && decision.init_rec) begin
+      end else if (fire && step_rec == REC_W'(r) && decision.init_rec) begin
         got[r] <= 1'b0;
         tail_out[r] <= 1'b0;
       end else if (rec_valid[r]) begin
