@@ -97,7 +97,7 @@ Bits      Field          Meaning
 3:0       dst.x
 ========  =============  ==============================================================================
 
-Probe fields are zero in data packets. A probe flit carries its switch router, switch context, launch sequence number and K in the bits of the data head's identity fields, as ``probe_head_t`` in *Probe unit* shows. The ``la_port`` of a head entering router R names R's output port. R computes the port for the next router (XY from that neighbor) in stage 1 and writes it back, together with the incremented age.
+In a data packet or notice of the memory build, bits 63:48 hold the stamp, the slice in which the request entered the network (`Packet lifetime`_, ``lnc_pkg::head_stamp``). They are zero in stream packets, and the other probe fields are zero in every data packet. A probe flit carries its switch router, switch context, launch sequence number and K in the bits of the data head's identity fields, as ``probe_head_t`` in *Probe unit* shows. The ``la_port`` of a head entering router R names R's output port. R computes the port for the next router (XY from that neighbor) in stage 1 and writes it back, together with the incremented age.
 
 VCs are numbered per port. Class c owns numbers c * (NUM_VC + NUM_RVC) onward, normal VCs first and recovery VCs after them (``lnc_pkg::normal_vc`` and ``recovery_vc``). With the defaults, VCs 0 and 1 are normal and 2 to 4 recovery in class 0, and 5 and 6 normal and 7 to 9 recovery in class 1. The local input port has the recovery numbers but no slots for them, because NIs never inject into the recovery class. The NI has ejection buffers for every VC of both classes.
 
@@ -107,15 +107,15 @@ Packet formats
 =================  =====  =======  ============================  ===========================================================
 Packet             Class  ptype    msg                           Head fields used, payload
 =================  =====  =======  ============================  ===========================================================
-read request       0      DATA     ``MSG_READ_REQ``              ret (write 0); AXI AR fields in the payload
-write request      0      DATA     ``MSG_WRITE_REQ``             ret (write 1); AXI AW fields, data beats and strobes
-read response      1      DATA     ``MSG_READ_RESP``             ret, resp of the burst, data beats and per-beat responses
-write response     1      DATA     ``MSG_WRITE_RESP``            ret, resp; single flit
+read request       0      DATA     ``MSG_READ_REQ``              ret (write 0), stamp; AXI AR fields in the payload
+write request      0      DATA     ``MSG_WRITE_REQ``             ret (write 1), stamp; AXI AW fields, data beats and strobes
+read response      1      DATA     ``MSG_READ_RESP``             ret, stamp, resp of the burst, data beats and per-beat responses
+write response     1      DATA     ``MSG_WRITE_RESP``            ret, stamp, resp; single flit
 stream data        0      DATA     ``MSG_STREAM_DATA``           channel, sequence number, message marks, beats and TKEEP
 stream credit      1      DATA     ``MSG_STREAM_CREDIT``         channel, running total of freed segments
 stream sync        0      DATA     ``MSG_STREAM_SYNC``           channel, last sequence number sent, needs no credit
 probe              0, 1   PROBE    msg of the packet             ttl, detour, uncommitted, hold, dst, src, mclass, single flit on a recovery VC
-notice             1      NOTICE   msg of the failed packet      dst is the failed packet's src, resp and ret copied, single flit
+notice             1      NOTICE   msg of the failed packet      dst is the failed packet's src, resp, ret and stamp copied, single flit
 =================  =====  =======  ============================  ===========================================================
 
 The payload layout of each NI packet (AXI fields, beat packing, strobes) and the packet lengths are given in *NI packet formats*. Routers read only ``head_t`` and the sideband.
@@ -386,3 +386,23 @@ The drain bound is the longest time a packet can stay in the network, from injec
   B_DRAIN = 4 (MESH_X + MESH_Y - 2) + PROBE_TTL (BACKOFF_LIMIT + 12) + F_MAX
 
 The second term covers two attempts of at most 6 PROBE_TTL cycles each and backoffs of up to PROBE_TTL times BACKOFF_LIMIT cycles in all. A packet that needs more attempts, because busy refusals keep sending it back, can stay longer (see *Known issues*). F_MAX is the longest packet in flits, a 256-beat write with its strobes: 87 at 256 bits, and 515, 258 and 38 at 64, 128 and 512 bits (*NI packet formats*). At the default registers and 256 bits, B_DRAIN is 9,839 cycles on 4 x 4 and 9,935 on 16 x 16. The AXI NI uses B_DRAIN for the destination holds of *Interface*, which make overtaking rare but on which no ordering rule depends, and the stream receiver uses it, while STREAM_TIMEOUT is 0, to time out a missing segment.
+
+Packet lifetime
+~~~~~~~~~~~~~~~
+
+Every packet of the memory build carries a stamp, the number modulo 65,536 of the slice in which its request entered the network. A response, a refusal and an error notice carry the stamp of the request they answer. A slice is 65,536 mesh cycles (2^SLICE_W, ``lnc_pkg::SLICE_W``). Every router and every NI mesh side counts slices from the release of the mesh reset, so all agree on the current slice. A stamp is fresh while the current slice is at most STAMP_LIFE - 1 = 3 past it, and expired after that. A packet whose stamp has expired is never used.
+
+The stamp is checked at the following points.
+
+* A router checks every memory build head as it is read from an input VC, for the switch, as a notice or on a peek. An expired head is poisoned, so the NI that ejects it sinks it without an answer. A switching head that shows expired on its first peek is sunk by the switch router, as a poisoned head is. The router changes no credit, claim, held copy or circuit for it, because the poison bit is the only change.
+* The target NI sinks an expired request without issuing it, while the request waits at the front of its ejection buffer.
+* The target NI scans its 64 slots, one per cycle, and marks a slot whose stamp has expired. When the slave answers, the slot is freed and the answer is dropped.
+* The initiator NI discards an expired answer and counts it in CNT_LATE. An expired answer clears no abandoned epoch.
+
+An answer therefore completes a use only if it reaches its initiator less than 4 slices (262,144 cycles) after its request entered the network. The epoch of a use comes round into its tag's window only more than 8 slices after that (*Interface*, "Timeouts and tag reuse"), so no late answer completes a later use of its tag. An answer that arrives less than 3 slices (196,608 cycles) after its request entered is always fresh. That is more than the largest NI_TIMEOUT plus the 64-cycle scan, so the check discards only answers of uses that have already timed out, and it never turns a response into SLVERR. A discarded request or answer is answered by the initiator's timeout, counted in CNT_TIMEOUT and CNT_SLVERR at the initiator. A router and a target count no discard of their own.
+
+Legitimate waits need no exception. A switching head that backs off, the packets queued behind it, a link replay and a circuit in setup hold a packet far less than 3 slices (at the defaults the drain bound is 9,839 cycles on 4 x 4, and B_PROGRESS 6,720 cycles for one competing claim). A packet held past its lifetime belongs to a use that its initiator has already completed with SLVERR, so its discard ends as that timeout did. A head that waits longer before a check is still caught when it is read, because its stamp stays expired until it wraps.
+
+The stamp compares modulo 65,536 slices, so it looks fresh again 2^32 cycles after its request entered the network (8.05 s at 533 MHz). An expired head escapes the checks only if it stays at least 2^32 - 4 x 65,536 cycles between two checks, from its write into one router input VC to its read, or in one NI's injection stage. The ejection decision and the slot scan check continuously. A stay of that length in one buffer is a hang, which the network must not have under any fault set, because every packet must drain in bounded time.
+
+In a testbench, ``LNC_SLICE_W`` shortens the slices of every router and NI alike. NI_TIMEOUT + 64 must then stay below 3 slices.

@@ -164,7 +164,7 @@ Each NI maps the 8-bit AXI IDs onto 64 transaction tags, shared by reads and wri
 * A write is held while an earlier write with the same AWID is outstanding. Because W data follows AW order, a held write also holds the writes behind it, whatever their IDs. A master that streams writes on one AWID therefore gets one burst per network round trip (the measured figure is given in the README). Pipelining of same-ID writes is later work.
 * A read is held while an earlier read with the same ARID to the same tile is outstanding, so reads with one ID reach one target in order. Reads with one ID to different tiles can be outstanding together. Reads enter the network in AR order, so a held read also holds the reads behind it.
 * A request is also held while no tag is free, while the destination is in a hold after a tile reset or a timed-out write (see `Timeouts and tag reuse`_), and during a reset (see `Resets`_).
-* Apart from these holds, every channel accepts or delivers one beat per tile clock cycle.
+* Apart from these holds, every channel accepts or delivers one beat per tile clock cycle. The exception is R between two read bursts with the same ARID, where it stays idle for two tile clock cycles, because the second burst can be chosen for release only once the last beat of the first has been released.
 * AxQOS[3] is the packet's QoS bit (1 is high priority). The other AxQOS bits are only passed to the target.
 * Every transaction gets exactly one response (one B, or one R burst with RLAST).
 
@@ -175,7 +175,7 @@ Target port
 
 The NI's target side issues requests on ``m_axi`` in the order their packets arrive, each with its own 6-bit ID, so at most 64 transactions are outstanding on one ``m_axi`` port and the slave can complete them in any order. A write is issued only after its whole request packet has arrived, so a poisoned write is never partly performed. The target side answers a poisoned request with SLVERR without issuing it. A request whose head flit is poisoned cannot be trusted to name its source, so the target side drops it and the initiator's timeout answers SLVERR. It passes OKAY, EXOKAY, SLVERR and DECERR from the slave back unchanged, per beat for reads.
 
-The slave must answer every request. A response that the slave returns after its initiator has completed the transaction with SLVERR from the timeout is still sent, and the initiator discards it.
+The slave must answer every request. A response that the slave returns after its initiator has completed the transaction with SLVERR from the timeout is still sent while its stamp is fresh, and the initiator discards it. Once the request's stamp has expired, the target drops the response, and it drops a request that arrives with an expired stamp without issuing it.
 
 Error responses
 ~~~~~~~~~~~~~~~
@@ -190,6 +190,7 @@ SLVERR    NI timeout                                                          so
 SLVERR    response packet poisoned                                            source NI
 SLVERR    target received a poisoned request                                  target NI
 SLVERR    request or response whose head flit was poisoned                    source NI, by the timeout
+SLVERR    request or response dropped for an expired stamp                    source NI, by the timeout
 SLVERR    transaction outstanding at a mesh reset                             source NI, once the mesh side is back
 SLVERR    target tile in reset when the request arrived or while it was open  target NI
 SLVERR    passed through from the target slave                                target slave
@@ -208,12 +209,12 @@ Every use of a tag carries a 4-bit epoch in its return handle, and a response or
 * The mesh side divides time into slices of 65,536 mesh cycles, which follow each other from the first cycle in which the NI is out of the mesh reset (after the tile's reset synchronizer), and numbers them modulo 16 from 0. The window of a tag in slice s is the 8 epochs s, s + 1, ..., s + 7, modulo 16.
 * A request takes the first epoch of its tag's window, in that order, that is not abandoned for the tag.
 * A use that ends without its answer, by a timeout or by a tile reset while it is open, is abandoned when the NI's scan next reaches its tag, within 64 cycles. Its epoch is then marked abandoned for the tag if it lies in the tag's window at that time.
-* An abandoned epoch is cleared when its late answer arrives or when it leaves the window at the end of its slice, whichever comes first. A late answer that arrives before its use is abandoned is discarded in the same way, and its use is then not abandoned.
+* An abandoned epoch is cleared when its late answer arrives with a fresh stamp or when it leaves the window at the end of its slice, whichever comes first. A late answer that arrives before its use is abandoned is discarded in the same way, and its use is then not abandoned.
 * A tag is not used while its use waits to be abandoned, or while all 8 epochs of its window are abandoned. At the next slice boundary a new epoch enters the window, so lost answers keep a tag out of use for at most 65,536 mesh cycles. A request that already holds such a tag waits at the mesh side.
 
-An answer can complete a use other than its own only after its epoch has come round into the window again, which takes more than 8 slices. An answer that reaches its initiator at most 524,288 mesh cycles after its request entered the network therefore never completes a later use of its tag, whatever the number of lost answers, timeouts and tile resets in between. The bound exceeds the drain bound of *Architecture* about 50 times at the default registers, so it also covers packets that retry or queue well past the drain bound. A packet that stays in the network for longer is not covered (see *Known issues*). A mesh reset loses every packet, ends every use and restarts the slices.
+An answer can complete a use other than its own only after its epoch has come round into the window again, which takes more than 8 slices. Every packet also carries a stamp, the slice in which its request entered the network, and no request is issued and no answer is taken once 4 slices have begun since then (*Architecture*, "Packet lifetime"). A late answer therefore never completes a later use of its tag, whatever the number of lost answers, timeouts and tile resets in between, and however long the answer stayed in the network or at its target slave. The one exception is a packet that stays in one buffer until its stamp wraps, 2^32 mesh cycles, which is a hang. An answer that arrives less than 3 slices (196,608 mesh cycles) after its request entered the network is never discarded for its age, so the stamp changes only the fate of answers to uses that have already timed out. A mesh reset loses every packet, ends every use and restarts the slices.
 
-An abandoned epoch whose answer is lost stays abandoned until its slice ends, and one epoch enters the window per slice. A tag can therefore lose the answers of 8 uses at once, and after that of one use per slice, while requests go to the other tags. A use that times out and whose answer is lost counts one in CNT_TIMEOUT and one in CNT_SLVERR. Every answer that arrives and completes no transaction counts one in CNT_LATE, whether its epoch is still abandoned or has left the window.
+An abandoned epoch whose answer is lost stays abandoned until its slice ends, and one epoch enters the window per slice. A tag can therefore lose the answers of 8 uses at once, and after that of one use per slice, while requests go to the other tags. A use that times out and whose answer is lost counts one in CNT_TIMEOUT and one in CNT_SLVERR. Every answer that arrives and completes no transaction counts one in CNT_LATE, whether its epoch is still abandoned or has left the window, and also when its stamp has expired. An expired answer clears no abandoned epoch. A request that the target drops for an expired stamp is counted only by the initiator's timeout.
 
 New requests from the NI to every tile that had a transaction outstanding at the tile reset are held for one to two drain bounds, and after a write times out, new requests to that write's tile are held the same way. These holds make it rare for a later request to overtake an old one in the network. The ordering below does not rely on them.
 
@@ -609,7 +610,7 @@ Bits  Field      Access  Reset       Description
 31:0  THRESHOLD  RW      0xFFFFFFFF  counter value that raises COUNTER_LIMIT
 ====  =========  ======  ==========  =======================================
 
-COUNTER_LIMIT is set in the cycle in which any event counter, the stream channel counters included, goes from below THRESHOLD to THRESHOLD or above. A THRESHOLD of 0 never raises it.
+COUNTER_LIMIT is set one mesh cycle after any event counter, the stream channel counters included, goes from below THRESHOLD to THRESHOLD or above, so ``irq`` follows such a crossing one mesh cycle later than the other events. The crossing is judged against the THRESHOLD of the cycle in which the count changed. A THRESHOLD of 0 never raises it.
 
 Interrupts
 ~~~~~~~~~~

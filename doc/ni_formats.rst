@@ -20,12 +20,13 @@ age             0
 la_port         XY output port at the source router, set by the mesh side at injection
 ptype           ``PKT_DATA``, or ``PKT_NOTICE`` for a timeout notice
 ret             write bit, initiator tag and the use's epoch
+bits 63:48      stamp, the slice of the request's entry into the network, set by the mesh side at injection
 msg             ``MSG_READ_REQ``, ``MSG_WRITE_REQ``, ``MSG_READ_RESP`` or ``MSG_WRITE_RESP``
 resp            OKAY in requests, the response in write responses, refusals and notices
-probe fields    0 (ttl, detour, uncommitted, hold, fault_ahead, reserved)
+other fields    0 (fault_ahead, busy, attempt)
 ==============  ==============================================================================
 
-A response packet carries the request's ``ret`` handle unchanged, so the initiator finds its tag and epoch in it. The write bit of ``ret`` tells write and read responses apart, also in notices that a router builds.
+A response packet carries the request's ``ret`` handle and stamp unchanged, so the initiator finds its tag, epoch and the age of its request in it. A router that builds an error notice copies both from the request. The write bit of ``ret`` tells write and read responses apart, also in notices that a router builds.
 
 Requests
 --------
@@ -91,7 +92,19 @@ A scanner reads one tag per mesh cycle, so a tag that has been open for NI_TIMEO
 
 A use of a tag that times out or is open at a tile reset is marked, and the scanner abandons it when it next reaches the tag, within 64 cycles. The mesh side keeps the abandoned epochs of every tag relative to the current slice, as an 8-bit set whose bit i stands for epoch s + i. It sets the bit of an abandoned use when its epoch lies in the window. At every slice boundary it shifts every set down by one place, which drops the epoch of the slice that ends and brings in a clear bit for the epoch that enters. A response or notice that matches no open use is discarded and counted as a late response, and one whose epoch has its bit set clears it one cycle later. A late answer that arrives while its use is marked ends the mark, and the use is then not abandoned. A request head takes the epoch s + i of the lowest clear bit i of its tag's set. The mesh side passes a vector of tags that are marked or whose set is full to the initiator through a synchronizer, and the initiator gives out no such tag. A head that took a tag in the few cycles before its bit arrived waits at the mesh side. A mesh reset clears every set and restarts the slices.
 
-This rule relies on every request being answered by at most one packet (a response, a refusal or a notice), which the network and the target keep. Because the slices are 65,536 cycles long and the window covers half of the 16 epochs, an epoch comes round into a window only more than 524,288 cycles after a request stamped with it entered the network. The cost is 8 abandoned bits and 4 epoch bits per tag (768 flops), a 20-bit slice counter, and 128 flops that synchronize the unusable vector.
+This rule relies on every request being answered by at most one packet (a response, a refusal or a notice), which the network and the target keep. Because the slices are 65,536 cycles long and the window covers half of the 16 epochs, an epoch comes round into a window only more than 524,288 cycles after a request stamped with it entered the network. The stamp keeps every older answer out, as described below. The cost is 8 abandoned bits and 4 epoch bits per tag (768 flops), a 16-bit cycle counter, four 16-bit slice numbers, and 128 flops that synchronize the unusable vector.
+
+Stamps
+~~~~~~
+
+The mesh side keeps the numbers of the current slice and of the three before it, and a stamp is fresh while it equals one of them. It writes the current slice number into bits 63:48 of every request head it injects.
+
+* A response or notice from the network completes a use only if its stamp is fresh. An expired one is discarded, counted in CNT_LATE and leaves the abandoned sets unchanged, because its epoch may already belong to a later abandoned use.
+* A request whose stamp has expired when it reaches the front of the target's ejection buffer is sunk without a slot and without an answer, as a request with a poisoned head is.
+* The slot table keeps each request's stamp. A scan reads one slot per mesh cycle and marks an open slot whose stamp has expired, so every slot is marked within 64 cycles of its expiry. The slave's answer to a marked slot frees the slot and is dropped. The walk after a tile reset frees a marked slot without a refusal.
+* A refusal and a response carry the stamp of their request. The stamps and marks cost 1,088 flops in the slot table.
+
+Routers poison an expired head as they read it (*Architecture*, "Packet lifetime"), so an expired answer that reaches the initiator is usually poisoned already. It is discarded either way.
 
 Holds
 ~~~~~
@@ -122,7 +135,7 @@ A count is lower when the entry minus the count, modulo 65,536, lies between 1 a
 Target slots
 ~~~~~~~~~~~~
 
-The mesh side gives every request it passes to the target one of 64 slots and keeps the request's source, ``ret`` handle and QoS bit there. The slot number travels to the target in the head's ``ttl`` field and is also the ID on ``m_axi``, except for a paired exclusive write (see `Exclusive access`_). The target answers with the slot number in the same field, and the mesh side rebuilds the response head from the slot, clears the field and frees the slot when the head is injected. A response is sent however late it is, because the initiator needs it to end an abandoned use of its tag. While the tile is in reset, the mesh side answers new requests itself, and after a tile reset it sends a refusal for every slot still open. A slot is not reused while the target still uses its ID, which covers slave responses that are still due after a mesh reset.
+The mesh side gives every request it passes to the target one of 64 slots and keeps the request's source, ``ret`` handle and QoS bit there. The slot keeps the request's stamp, and the slot number travels to the target in the head's ``ttl`` field and is also the ID on ``m_axi``, except for a paired exclusive write (see `Exclusive access`_). The target answers with the slot number in the same field, and the mesh side rebuilds the response head from the slot, with the request's stamp, and frees the slot when the head is injected. A response is sent however late it is while its stamp is fresh, because the initiator needs it to end an abandoned use of its tag. While the tile is in reset, the mesh side answers new requests itself, and after a tile reset it sends a refusal for every slot still open. A slot is not reused while the target still uses its ID, which covers slave responses that are still due after a mesh reset.
 
 Exclusive access
 ~~~~~~~~~~~~~~~~
@@ -157,7 +170,7 @@ Limits
 * A write costs its header flits on top of its data, so single-beat writes enter the network at one every two cycles at 256 bits.
 * At 64 bits every beat takes two flits, so W and R sustain about half a beat per tile cycle.
 * A tag whose window holds 8 abandoned epochs is out of use until the next slice boundary, at most 65,536 mesh cycles.
-* An answer that reaches its initiator more than 524,288 mesh cycles after its request entered the network can complete a later use of its tag.
+* A packet that stays 2^32 mesh cycles or more in one router input VC or in the injection stage carries a stamp that looks fresh again. A later use of its tag can then take its answer.
 * A source whose fence count has moved on by 32,768 or more since the target last delivered one of its requests is taken as stale there, until its count moves on again.
 * A request that carries a new count waits at its target until nothing is outstanding on ``m_axi``, and the requests behind it wait too.
 * The target pairs exclusive accesses of four initiator threads at a time. More threads that interleave exclusive sequences at one target take each other's entries, so their exclusive writes fail and must be retried.

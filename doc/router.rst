@@ -118,7 +118,7 @@ release_held    every held slot is freed and its credit returned
 rewind          the read position returns to the held head, and the VC's route state is cleared at the same edge
 sink_packet     the VC's flits are read and dropped through the tail
 discard         every flit at the VC's front is read and dropped while the level is high
-notice          the head requests a class 1 normal VC at ``notice_port`` and is replaced in stage 3 by ``notice_head`` as a SINGLE flit, the output VC is freed as after a tail, and the rest of a multi-flit packet is sunk. A bound head is replaced in the same way and leaves on its bound recovery VC. No VC is requested at a dead ``notice_port``
+notice          the head requests a class 1 normal VC at ``notice_port`` and is replaced in stage 3 by ``notice_head`` as a SINGLE flit that keeps the head's stamp, the output VC is freed as after a tail, and the rest of a multi-flit packet is sunk. A bound head is replaced in the same way and leaves on its bound recovery VC. No VC is requested at a dead ``notice_port``
 ==============  ============================================================================================
 
 ``lnc_alloc`` registers the peek, notice and discard requests of the probe unit before they reach arbitration, so a request is served at the earliest in the cycle after it is raised. A waiting peek masks the port's switch requests for one cycle, so it cannot starve. The peek and notice substitution sit in the router's read tap between ``lnc_ibuf`` and ``lnc_xbar``. The tap registers ``notice_head`` in every cycle and uses it in the cycle after ``notice_sent``, so it holds the head of the grant cycle even when the probe unit changes it in the next cycle.
@@ -129,6 +129,11 @@ Waiting age
 A head gains one age step per hop, which ``lnc_route`` adds in stage 1, and one per 16 cycles that it waits at the front of its VC. The allocator counts the waiting time of every front head, and the count restarts when the VC is read or rewound. When a head leaves by a switch read, its step count goes to stage 3 with the read, and the read tap adds it to the head's ``age`` field, saturating at 15. The input unit counts the same steps for its own ``front_prio``, so the class that a head had here is the class it starts with downstream, and a packet that waited long keeps its priority at the next router. A peek shows the head as it was written.
 
 When an output port dies, every active input VC routed to it has the rest of its packet read and dropped through its tail, unless the VC is held or its head is still at the front after a VC grant. A held VC waits for ``lnc_probe`` to rewind it, or to release it and let it drop. A head still at the front switches to a circuit as described in `Allocation`_.
+
+Stamp check
+-----------
+
+The router counts mesh cycles from the release of its reset in slices of 2^SLICE_W cycles, as every NI does, and keeps the numbers of the current slice and of the three before it. The read tap compares the stamp of every head of a memory build message (``msg`` below ``MSG_STREAM_DATA``) with these four numbers as it leaves an input VC, and sets the poison bit of a head that matches none. The same check applies to a notice, which carries the stamp of the request it replaces, and to ``peek_poison``, so the probe unit sinks a switching head that has expired by its first peek. The check is four 16-bit equality compares in stage 3, after the slot read and correction, and adds no cycle. Stream packets are never checked. The bound that the check enforces is given in *Architecture*, "Packet lifetime".
 
 Verification
 ------------

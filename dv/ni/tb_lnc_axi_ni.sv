@@ -13,6 +13,9 @@ module tb_lnc_axi_ni;
   localparam int WINDOW = 8;
   localparam int LOST_TARGET = 17;
 
+  // Tile cycles a slave keeps an answer, past the 4 slices of a stamp
+  localparam int LIFETIME_HOLD = 300000;
+
   logic clk_mesh = 1'b0;
   logic [NT-1:0] clk_tile = '0;
   logic rst_mesh_request_n = 1'b1;
@@ -807,6 +810,81 @@ module tb_lnc_axi_ni;
     report("late answers near the slice end");
   endtask
 
+  // Hold a read's answer for 16 slices, until its epoch opens its tag's window again
+  // A new read then takes the same tag and epoch. The old answer arrives while
+  // the new read is open, and its stamp, 16 slices old, must keep it from
+  // completing that read. The new read's request is held too, so its own
+  // answer comes after the old one.
+  task automatic expired_answer();
+    ni_txn old_txn;
+    ni_txn new_txn;
+    longint slice;
+    longint arrival;
+    longint issued;
+    keep_clear(3000);
+    slice = slice_of(mesh_cycle);
+    arrival = mesh_start + (slice + 16) * SLICE_CYCLES + 1200;
+    old_txn = fixed_txn(0, 1'b0, 1, 16, 8'h10, 8'd1);
+    add_rule(1, 0, 1, 0, FAULT_DELAY, int'(arrival - mesh_cycle - 40));
+    old_txn.allowed = ALLOW_SLVERR;
+    masters[0].issue(old_txn);
+    wait_txn(old_txn, 5000);
+    check_use(old_txn, 0, slice, "held read");
+    $display("[%0d] answer of transaction %0d held until about cycle %0d", mesh_cycle,
+             old_txn.serial, arrival);
+
+    // Wait for the epoch to come round, then read another line on the same tag
+    wait_until(mesh_start + (slice + 16) * SLICE_CYCLES + 200);
+    new_txn = fixed_txn(0, 1'b0, 1, 17, 8'h10, 8'd1);
+    add_rule(0, 1, 0, 0, FAULT_DELAY, 1500);
+    issued = mesh_cycle;
+    masters[0].issue(new_txn);
+    wait_txn(new_txn, 5000);
+    check_use(new_txn, 0, slice + 16, "read on the epoch of the held answer");
+    check_okay(new_txn, "read on the epoch of the held answer");
+    if (late_cycle[0] < issued) begin
+      board.fail($sformatf("held answer arrived at cycle %0d, before the new read at %0d",
+                           late_cycle[0], issued));
+    end
+    check_late(0, 1, "held answer");
+    wait_idle(5000);
+    report("answer held for 16 slices");
+  endtask
+
+  // Keep a read and a write at the slave until their stamps have expired
+  // Both time out at the initiator. The target marks their slots expired, and
+  // when the slave answers, it frees the slots and sends nothing, so the
+  // initiator counts no late answer. Later requests to the tile wait for the
+  // slave to finish the held ones and then complete.
+  task automatic slave_past_lifetime();
+    ni_txn held[2];
+    ni_txn later;
+    longint start;
+    start = mesh_cycle;
+    for (int w = 0; w < 2; w++) begin
+      slaves[1].hold_line[16+w] = LIFETIME_HOLD;
+      held[w] = fixed_txn(0, 1'(w), 1, 16 + w, 8'(w), 8'd3);
+      held[w].allowed = ALLOW_SLVERR;
+      masters[0].issue(held[w]);
+    end
+    foreach (held[w]) wait_txn(held[w], 5000);
+    $display("[%0d] held read and write timed out, slave answers after %0d tile cycles", mesh_cycle,
+             LIFETIME_HOLD);
+
+    // Wait past the slave's answers, then use the tile again
+    wait_until(start + 5 * SLICE_CYCLES + 100000);
+    check_late(0, 0, "answers after the lifetime");
+    for (int w = 0; w < 2; w++) begin
+      later = fixed_txn(0, 1'(w), 1, 20 + w, 8'(4 + w), 8'd3);
+      masters[0].issue(later);
+      wait_txn(later, 5000);
+      check_okay(later, "request after the held ones");
+    end
+    check_late(0, 0, "requests after the held ones");
+    wait_idle(5000);
+    report("slave answers after the lifetime");
+  endtask
+
   // Keep more requests ready than there are tags, with slow slaves
   task automatic open_limit();
     ni_txn txn;
@@ -1397,6 +1475,16 @@ module tb_lnc_axi_ni;
         set_order_config(2000);
         timeouts_expected = 1'b1;
         late_window();
+      end
+      "expired_answer": begin
+        set_order_config(2000);
+        timeouts_expected = 1'b1;
+        expired_answer();
+      end
+      "slave_past_lifetime": begin
+        set_order_config(2000);
+        timeouts_expected = 1'b1;
+        slave_past_lifetime();
       end
       "open_limit": begin
         set_quick_config();

@@ -1352,6 +1352,7 @@ package tb_ni_pkg;
           head.mclass = 1'b1;
           head.ptype = PKT_NOTICE;
           head.ret = packet.head.ret;
+          head = with_stamp(head, head_stamp(packet.head));
           head.resp = notice_resp;
           notice.flits.push_back('{kind: FLIT_SINGLE, poison: 1'b0, data: FLIT_W'(head)});
           notice.head = head;

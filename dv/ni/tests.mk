@@ -29,4 +29,6 @@ $(call regression_test,ni_timeout_write_order_w64,dv/ni/tb_lnc_axi_ni_w64.f,tb_l
 $(call regression_test,ni_timeout_write_order_w128,dv/ni/tb_lnc_axi_ni_w128.f,tb_lnc_axi_ni,1,+test=timeout_write_order +name=ni_timeout_write_order_w128)
 $(call ci_test,ni_lost_answers,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=lost_answers +watchdog=1200000)
 $(call ci_test,ni_late_window,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=late_window,2)
+$(call ci_test,ni_expired_answer,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=expired_answer +watchdog=1300000)
+$(call ci_test,ni_slave_past_lifetime,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=slave_past_lifetime +watchdog=900000)
 $(call ci_test,ni_open_limit,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=open_limit,2 3)

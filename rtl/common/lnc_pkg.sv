@@ -104,7 +104,25 @@ package lnc_pkg;
     logic [EPOCH_W-1:0] epoch;
   } ret_handle_t;
 
-  // Bits 63:0 of a head flit; probe fields are zero in data packets
+  // Mesh time in slices of 2**SLICE_W cycles
+  // A testbench can define LNC_SLICE_W to shorten the slices of every router
+  // and NI alike.
+`ifdef LNC_SLICE_W
+  localparam int unsigned SLICE_W = `LNC_SLICE_W;
+`else
+  localparam int unsigned SLICE_W = 16;
+`endif
+  localparam int unsigned STAMP_W = 16;
+
+  // A stamp is fresh while the slice count is at most STAMP_LIFE - 1 past it
+  localparam int unsigned STAMP_LIFE = 4;
+
+  typedef logic [STAMP_W-1:0] stamp_t;
+  typedef stamp_t [STAMP_LIFE-1:0] stamp_window_t;
+
+  // Bits 63:0 of a head flit
+  // Memory build packets carry their stamp in ttl, detour, uncommitted and
+  // hold (see head_stamp). The other probe fields are zero in data packets.
   typedef struct packed {
     logic [TTL_W-1:0]         ttl;
     logic [DETOUR_W-1:0]      detour;
@@ -395,6 +413,35 @@ package lnc_pkg;
   function automatic int unsigned pool_slots(int unsigned num_vc, int unsigned num_rvc,
                                              int unsigned depth, int unsigned rdepth);
     return NUM_CLASSES * (num_vc * depth + num_rvc * rdepth) + SPARE_SLOTS;
+  endfunction
+
+  // Memory build messages, the ones that carry a stamp
+  function automatic logic is_axi_msg(msg_e msg);
+    return !msg[MSG_W-1];
+  endfunction
+
+  // Stamp of a memory build head, bits 63:48
+  function automatic stamp_t head_stamp(head_t head);
+    return {head.ttl, head.detour, head.uncommitted, head.hold};
+  endfunction
+
+  function automatic head_t with_stamp(head_t head, stamp_t stamp);
+    head_t result;
+    result = head;
+    {result.ttl, result.detour, result.uncommitted, result.hold} = stamp;
+    return result;
+  endfunction
+
+  // Whether a stamp lies in the window of the last STAMP_LIFE slices
+  // The window holds the slice numbers themselves, so the check is a set of
+  // equality compares and no subtraction.
+  function automatic logic stamp_fresh(stamp_t stamp, stamp_window_t window);
+    logic fresh;
+    fresh = 1'b0;
+    for (int i = 0; i < STAMP_LIFE; i++) begin
+      fresh |= (stamp == window[i]);
+    end
+    return fresh;
   endfunction
 
   // Link word: control, payload, CRC over both

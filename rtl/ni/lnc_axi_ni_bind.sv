@@ -171,7 +171,12 @@ bind lnc_axi_ni_mesh lnc_axi_ni_mesh_chk #(
     .alloc_ok      (alloc_ok),
     .free_fire     (u_slots.free_fire),
     .free_slot     (u_slots.lookup_slot),
-    .slot_valid    (u_slots.valid)
+    .slot_valid    (u_slots.valid),
+    .register_stamp(stamp_window[0]),
+    .accept_tag    (response_head.ret.tag),
+    .accept_stamp  (lnc_pkg::head_stamp(response_head)),
+    .response_fresh(response_fresh),
+    .request_fresh (request_fresh)
 );
 
 bind lnc_axi_ni_tracker lnc_axi_ni_tracker_chk u_tracker_chk (

@@ -85,9 +85,11 @@ module lnc_axi_ni_mesh #(
     coord_t      dst;
     ret_handle_t ret;
     logic        qos;
+    stamp_t      stamp;
   } refusal_t;
 
   logic [TIME_W-1:0] now;
+  stamp_window_t stamp_window;
 
   logic [SOURCES-1:0] src_valid;
   flit_kind_e [SOURCES-1:0] src_kind;
@@ -131,6 +133,12 @@ module lnc_axi_ni_mesh #(
   coord_t looked_src;
   ret_handle_t looked_ret;
   logic looked_qos;
+  logic looked_expired;
+  stamp_t lookup_stamp;
+  stamp_t looked_stamp;
+  logic lookup_expired;
+  logic request_fresh;
+  logic response_fresh;
 
   refusal_t refusal_in;
   refusal_t refusal;
@@ -142,6 +150,8 @@ module lnc_axi_ni_mesh #(
   coord_t walk_src;
   ret_handle_t walk_ret;
   logic walk_qos;
+  stamp_t walk_stamp;
+  logic walk_expired;
   head_t refusal_head;
 
   logic [NUM_CLASSES-1:0] class_valid;
@@ -223,15 +233,15 @@ module lnc_axi_ni_mesh #(
     return (index == INDEX_W'(ATTR_FLIT)) ? with_attr(data, attr) : data;
   endfunction
 
-  // Stamp request heads with their epoch and the first output port
+  // Stamp request heads with their epoch, slice and first output port
   assign rdq_head = head_t'(rdq_data[HEAD_W-1:0]);
   assign wrq_head = head_t'(wrq_data[HEAD_W-1:0]);
 
   always_comb begin
-    rdq_patched = rdq_head;
+    rdq_patched = with_stamp(rdq_head, stamp_window[0]);
     rdq_patched.ret.epoch = rd_generation;
     rdq_patched.la_port = xy_port(tile, rdq_head.dst);
-    wrq_patched = wrq_head;
+    wrq_patched = with_stamp(wrq_head, stamp_window[0]);
     wrq_patched.ret.epoch = wr_generation;
     wrq_patched.la_port = xy_port(tile, wrq_head.dst);
   end
@@ -303,6 +313,7 @@ module lnc_axi_ni_mesh #(
       .tile_up(tile_up),
       .cfg(cfg),
       .now(now),
+      .stamp_window(stamp_window),
       .rd_tag(rdq_head.ret.tag),
       .rd_generation(rd_generation),
       .rd_usable(rd_usable),
@@ -353,15 +364,17 @@ module lnc_axi_ni_mesh #(
 
   always_ff @(posedge clk) begin
     if (!looked_up) begin
-      looked_valid <= lookup_valid;
-      looked_src   <= lookup_src;
-      looked_ret   <= lookup_ret;
-      looked_qos   <= lookup_qos;
+      looked_valid   <= lookup_valid;
+      looked_src     <= lookup_src;
+      looked_ret     <= lookup_ret;
+      looked_qos     <= lookup_qos;
+      looked_stamp   <= lookup_stamp;
+      looked_expired <= lookup_expired;
     end
   end
 
   always_comb begin
-    rsp_patched = '0;
+    rsp_patched = with_stamp(head_t'('0), looked_stamp);
     rsp_patched.dst = looked_src;
     rsp_patched.src = tile;
     rsp_patched.mclass = 1'b1;
@@ -373,12 +386,14 @@ module lnc_axi_ni_mesh #(
     rsp_patched.resp = rsp_head.resp;
   end
 
-  // Drop a response whose request is gone
-  // A response after the initiator's timeout is still sent, so that the
-  // initiator learns that the abandoned use of its tag has ended.
+  // Drop a response whose request is gone or whose stamp has expired
+  // A response after the initiator's timeout is still sent while its stamp is
+  // fresh, so that the initiator learns that the abandoned use of its tag has
+  // ended. Once the stamp has expired, the initiator would discard it.
   assign rsp_drop_head = rsp_valid && is_head(
       rsp_kind
-  ) && looked_up && !rsp_dropping && tile_up && !src_active[SOURCE_TARGET] && !looked_valid;
+  ) && looked_up && !rsp_dropping && tile_up && !src_active[SOURCE_TARGET] &&
+      (!looked_valid || looked_expired);
   assign src_valid[SOURCE_TARGET] = rsp_valid && !rsp_dropping && !rsp_drop_head && (!is_head(
       rsp_kind
   ) || looked_up);
@@ -407,25 +422,35 @@ module lnc_axi_ni_mesh #(
       .alloc_src(request_head.src),
       .alloc_ret(request_head.ret),
       .alloc_qos(request_head.qos),
+      .alloc_stamp(head_stamp(request_head)),
+      .stamp_window(stamp_window),
       .lookup_slot(rsp_slot),
       .lookup_valid(lookup_valid),
       .lookup_src(lookup_src),
       .lookup_ret(lookup_ret),
       .lookup_qos(lookup_qos),
+      .lookup_stamp(lookup_stamp),
+      .lookup_expired(lookup_expired),
       .free_fire((src_take[SOURCE_TARGET] || rsp_drop_head) && is_head(rsp_kind) && looked_valid),
       .walk_valid(walk_valid),
       .walk_ready(walk_ready),
       .walk_src(walk_src),
       .walk_ret(walk_ret),
-      .walk_qos(walk_qos)
+      .walk_qos(walk_qos),
+      .walk_stamp(walk_stamp),
+      .walk_expired(walk_expired)
   );
 
   // Answer refused requests with SLVERR
-  assign refusal_push = refuse_now || walk_valid;
-  assign walk_ready = !refuse_now && refusal_push_ready;
-  assign refusal_in = refuse_now ?
-      '{dst: request_head.src, ret: request_head.ret, qos: request_head.qos} :
-      '{dst: walk_src, ret: walk_ret, qos: walk_qos};
+  // The walk frees a slot whose stamp has expired without an answer.
+  assign refusal_push = refuse_now || (walk_valid && !walk_expired);
+  assign walk_ready = !refuse_now && (refusal_push_ready || walk_expired);
+  assign refusal_in = refuse_now ? '{
+          dst: request_head.src,
+          ret: request_head.ret,
+          qos: request_head.qos,
+          stamp: head_stamp(request_head)
+      } : '{dst: walk_src, ret: walk_ret, qos: walk_qos, stamp: walk_stamp};
 
   lnc_axi_ni_fifo #(
       .WIDTH($bits(refusal_t)),
@@ -444,7 +469,7 @@ module lnc_axi_ni_mesh #(
   );
 
   always_comb begin
-    refusal_head = '0;
+    refusal_head = with_stamp(head_t'('0), refusal.stamp);
     refusal_head.dst = refusal.dst;
     refusal_head.src = tile;
     refusal_head.mclass = 1'b1;
@@ -504,6 +529,7 @@ module lnc_axi_ni_mesh #(
   // Deliver requests to the target, or refuse them while the tile is in reset
   assign request_head = head_t'(class_data[0][HEAD_W-1:0]);
 
+  // Pass the slot number to the target in the ttl field
   always_comb begin
     request_patched = request_head;
     request_patched.ttl = TTL_W'(alloc_slot);
@@ -511,6 +537,10 @@ module lnc_axi_ni_mesh #(
     request_patched.uncommitted = '0;
     request_patched.hold = 1'b0;
   end
+
+  // Check the stamps of arriving heads
+  assign request_fresh = stamp_fresh(head_stamp(request_head), stamp_window);
+  assign response_fresh = stamp_fresh(head_stamp(response_head), stamp_window);
 
   // Judge the timeout count of every request against its source's last
   assign request_flit = (request_state == DELIVER_IDLE) ? with_head(
@@ -542,7 +572,7 @@ module lnc_axi_ni_mesh #(
     case (request_state)
       DELIVER_IDLE: begin
         if (class_valid[0]) begin
-          if (class_poison[0] || (request_head.ptype != PKT_DATA)) begin
+          if (class_poison[0] || (request_head.ptype != PKT_DATA) || !request_fresh) begin
             class_ready[0] = 1'b1;
           end else if (tile_up) begin
             tgt_valid = alloc_ok && tgt_ready;
@@ -630,14 +660,14 @@ module lnc_axi_ni_mesh #(
           ini_poison = 1'b0;
           ini_data   = FLIT_W'(notice_head);
         end else if (class_valid[1]) begin
-          if (tile_up && !class_poison[1] && check_match &&
+          if (tile_up && !class_poison[1] && check_match && response_fresh &&
               (response_head.ptype != PKT_PROBE)) begin
             ini_valid = ini_ready;
             accept = ini_ready;
             class_ready[1] = ini_ready;
           end else begin
             class_ready[1] = 1'b1;
-            discard = !class_poison[1] && (response_head.ptype != PKT_PROBE);
+            discard = !class_poison[1] && response_fresh && (response_head.ptype != PKT_PROBE);
             late_event = tile_up;
           end
         end

@@ -39,7 +39,14 @@ module lnc_axi_ni_mesh_chk #(
     input logic                 alloc_ok,
     input logic                 free_fire,
     input logic [   SLOT_W-1:0] free_slot,
-    input logic [NUM_SLOTS-1:0] slot_valid
+    input logic [NUM_SLOTS-1:0] slot_valid,
+
+    // Stamps
+    input lnc_pkg::stamp_t  register_stamp,
+    input logic [TAG_W-1:0] accept_tag,
+    input lnc_pkg::stamp_t  accept_stamp,
+    input logic             response_fresh,
+    input logic             request_fresh
 );
 
   import lnc_pkg::*;
@@ -74,6 +81,28 @@ module lnc_axi_ni_mesh_chk #(
   a_register_free :
   assert property (@(posedge clk) disable iff (!rst_n) register_valid |-> !tag_valid[register_tag])
   else $error("request sent with tag %0d, which is still open", register_tag);
+
+  // Take only the answer of the open use, stamped in its own slice
+  lnc_pkg::stamp_t opened[NUM_TAGS];
+
+  always_ff @(posedge clk) begin
+    if (register_valid) begin
+      opened[register_tag] <= register_stamp;
+    end
+  end
+
+  a_accept_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> response_fresh)
+  else $error("answer taken with an expired stamp");
+
+  a_accept_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> accept_stamp == opened[accept_tag])
+  else $error("answer for tag %0d carries stamp %0d, its use was sent in slice %0d", accept_tag,
+              accept_stamp, opened[accept_tag]);
+
+  a_slot_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> request_fresh)
+  else $error("request with an expired stamp given a target slot");
 
   a_slot_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> alloc_ok)

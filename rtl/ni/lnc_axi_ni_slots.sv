@@ -16,6 +16,10 @@ module lnc_axi_ni_slots #(
     input  lnc_pkg::coord_t                   alloc_src,
     input  lnc_pkg::ret_handle_t              alloc_ret,
     input  logic                              alloc_qos,
+    input  lnc_pkg::stamp_t                   alloc_stamp,
+
+    // Slices in which a stamp is fresh
+    input lnc_pkg::stamp_window_t stamp_window,
 
     // Look up a response from the target
     input  logic                 [SLOT_W-1:0] lookup_slot,
@@ -23,6 +27,8 @@ module lnc_axi_ni_slots #(
     output lnc_pkg::coord_t                   lookup_src,
     output lnc_pkg::ret_handle_t              lookup_ret,
     output logic                              lookup_qos,
+    output lnc_pkg::stamp_t                   lookup_stamp,
+    output logic                              lookup_expired,
     input  logic                              free_fire,
 
     // Answer every open request once the tile resets
@@ -30,7 +36,9 @@ module lnc_axi_ni_slots #(
     input  logic                 walk_ready,
     output lnc_pkg::coord_t      walk_src,
     output lnc_pkg::ret_handle_t walk_ret,
-    output logic                 walk_qos
+    output logic                 walk_qos,
+    output lnc_pkg::stamp_t      walk_stamp,
+    output logic                 walk_expired
 );
 
   import lnc_pkg::*;
@@ -39,6 +47,7 @@ module lnc_axi_ni_slots #(
     coord_t      src;
     ret_handle_t ret;
     logic        qos;
+    stamp_t      stamp;
   } slot_t;
 
   logic [NUM_SLOTS-1:0] valid;
@@ -50,6 +59,9 @@ module lnc_axi_ni_slots #(
   slot_t entry[NUM_SLOTS];
   logic tile_up_q;
   logic tile_down;
+  logic [NUM_SLOTS-1:0] expired;
+  logic [SLOT_W-1:0] scan_slot;
+  logic scan_expire;
 
   // Keep the lowest set bit
   // The prefix OR doubles its span each step, so the depth grows with log N
@@ -95,6 +107,8 @@ module lnc_axi_ni_slots #(
   assign lookup_src = entry[lookup_slot].src;
   assign lookup_ret = entry[lookup_slot].ret;
   assign lookup_qos = entry[lookup_slot].qos;
+  assign lookup_stamp = entry[lookup_slot].stamp;
+  assign lookup_expired = expired[lookup_slot];
 
   // Walk the slots open at a tile reset
   assign walk_onehot = lowest_one(walk_pending);
@@ -103,6 +117,36 @@ module lnc_axi_ni_slots #(
   assign walk_src = entry[walk_slot].src;
   assign walk_ret = entry[walk_slot].ret;
   assign walk_qos = entry[walk_slot].qos;
+  assign walk_stamp = entry[walk_slot].stamp;
+  assign walk_expired = expired[walk_slot];
+
+  // Scan one slot per cycle for a stamp that has left the window
+  // A stamp leaves the window only at a slice end, so every open slot is
+  // marked within NUM_SLOTS cycles of its expiry, long before the stamp could
+  // come round into the window again. A slave that answers late therefore
+  // never sends an answer with a stamp that looks fresh.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_slot <= '0;
+    end else begin
+      scan_slot <= scan_slot + 1'b1;
+    end
+  end
+
+  assign scan_expire = valid[scan_slot] && !stamp_fresh(entry[scan_slot].stamp, stamp_window);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expired <= '0;
+    end else begin
+      if (scan_expire) begin
+        expired[scan_slot] <= 1'b1;
+      end
+      if (alloc_fire) begin
+        expired[alloc_slot] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -126,7 +170,7 @@ module lnc_axi_ni_slots #(
 
   always_ff @(posedge clk) begin
     if (alloc_fire) begin
-      entry[alloc_slot] <= '{src: alloc_src, ret: alloc_ret, qos: alloc_qos};
+      entry[alloc_slot] <= '{src: alloc_src, ret: alloc_ret, qos: alloc_qos, stamp: alloc_stamp};
     end
   end
 

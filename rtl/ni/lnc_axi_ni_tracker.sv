@@ -18,6 +18,9 @@ module lnc_axi_ni_tracker #(
     input lnc_pkg::mesh_cfg_t              cfg,
     input logic               [TIME_W-1:0] now,
 
+    // Slice numbers of the current slice and the STAMP_LIFE - 1 before it
+    output lnc_pkg::stamp_window_t stamp_window,
+
     // Epochs of the tags at the heads of the request queues
     input  logic [   TAG_W-1:0] rd_tag,
     output logic [ EPOCH_W-1:0] rd_generation,
@@ -143,22 +146,29 @@ module lnc_axi_ni_tracker #(
     return place;
   endfunction
 
-  // Count epoch slices
+  // Count slices
   // Slice s opens the window of epochs s to s + WINDOW - 1. An epoch comes
-  // back into a window only 16 - WINDOW slices after it left one, which is
-  // what keeps the answers of abandoned uses from completing later ones.
+  // back into a window only 16 - WINDOW slices after it left one, and no
+  // answer whose stamp is older than STAMP_LIFE slices is taken, so the
+  // answers of abandoned uses cannot complete later ones.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slice_cycle <= '0;
-      slice <= '0;
+      for (int i = 0; i < STAMP_LIFE; i++) begin
+        stamp_window[i] <= stamp_t'(-i);
+      end
     end else begin
       slice_cycle <= slice_cycle + SLICE_W'(1);
       if (slice_end) begin
-        slice <= slice + EPOCH_W'(1);
+        stamp_window[0] <= stamp_window[0] + 1'b1;
+        for (int i = 1; i < STAMP_LIFE; i++) begin
+          stamp_window[i] <= stamp_window[i-1];
+        end
       end
     end
   end
 
+  assign slice = stamp_window[0][EPOCH_W-1:0];
   assign slice_end = (slice_cycle == '1);
 
   // Notice the start of a tile reset

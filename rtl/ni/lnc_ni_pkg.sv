@@ -18,8 +18,7 @@ package lnc_ni_pkg;
   localparam int unsigned TIME_W = 17;
   localparam int unsigned DRAIN_W = 18;
 
-  // Epoch slices of the initiator's tags
-  localparam int unsigned SLICE_W = 16;
+  // Epochs of the initiator's tags, one slice of lnc_pkg::SLICE_W each
   localparam int unsigned EPOCH_WINDOW = 8;
 
   // Payload chunks

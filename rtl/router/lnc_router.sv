@@ -91,6 +91,28 @@ module lnc_router #(
   logic [NUM_MESH_PORTS-1:0] force_late;
   logic [NUM_MESH_PORTS-1:0] link_died;
   probe_events_t probe_events;
+  logic [SLICE_W-1:0] slice_cycle;
+  stamp_window_t stamp_window;
+
+  // Keep the last slice numbers of the mesh time
+  // Every router and NI counts from the release of the mesh reset, so all
+  // agree on the slice. Entry i is the current slice minus i.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slice_cycle <= '0;
+      for (int i = 0; i < STAMP_LIFE; i++) begin
+        stamp_window[i] <= stamp_t'(-i);
+      end
+    end else begin
+      slice_cycle <= slice_cycle + 1'b1;
+      if (slice_cycle == '1) begin
+        stamp_window[0] <= stamp_window[0] + 1'b1;
+        for (int i = 1; i < STAMP_LIFE; i++) begin
+          stamp_window[i] <= stamp_window[i-1];
+        end
+      end
+    end
+  end
 
   // Keep the fault state
   lnc_fmgr u_fmgr (
@@ -288,27 +310,41 @@ module lnc_router #(
       end
     end
 
-    assign pin[p].peek_head_valid = peek_q;
-    assign pin[p].peek_head = head_t'(read_out[p].data[HEAD_W-1:0]);
-    assign pin[p].peek_poison = read_out[p].sb.poison;
-
     // Add the waiting time of a head that leaves to its age
     head_t read_head;
+    head_t notice_out;
+    logic  expired;
 
     always_comb begin
       read_head = head_t'(read_out[p].data[HEAD_W-1:0]);
       read_head.age = age_add(read_head.age, read_age[p]);
     end
 
+    // Poison a memory build head whose stamp has left the window
+    // The NI that ejects it sinks it without an answer, and a switching head
+    // that shows poisoned on its peek is sunk here.
+    assign expired = read_out[p].sb.kind[0] && is_axi_msg(read_head.msg)
+        && !stamp_fresh(head_stamp(read_head), stamp_window);
+
+    assign pin[p].peek_head_valid = peek_q;
+    assign pin[p].peek_head = head_t'(read_out[p].data[HEAD_W-1:0]);
+    assign pin[p].peek_poison = read_out[p].sb.poison || expired;
+
+    // Keep the request's stamp in its notice
+    assign notice_out = with_stamp(notice_head_q, head_stamp(read_head));
+
     always_comb begin
       switched[p].valid = read_out[p].valid;
       switched[p].sb = read_out[p].sb;
       switched[p].data = read_out[p].data;
-      if (read_out[p].sb.kind[0]) switched[p].data[HEAD_W-1:0] = HEAD_W'(read_head);
+      if (read_out[p].sb.kind[0]) begin
+        switched[p].data[HEAD_W-1:0] = HEAD_W'(read_head);
+        switched[p].sb.poison = read_out[p].sb.poison || expired;
+      end
       if (notice_q) begin
         switched[p].sb.kind = FLIT_SINGLE;
-        switched[p].sb.poison = 1'b0;
-        switched[p].data = FLIT_W'(notice_head_q);
+        switched[p].sb.poison = expired;
+        switched[p].data = FLIT_W'(notice_out);
       end
     end
   end

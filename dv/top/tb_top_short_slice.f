@@ -1,0 +1,2 @@
++define+LNC_SLICE_W=12
+-f dv/top/tb_top.f
