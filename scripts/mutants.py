@@ -11,12 +11,18 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 ENABLED = ROOT / "dv/mutants/enabled_units.txt"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
+PROOFS = ROOT / "dv/mutants/proofs.tsv"
+REGRESSION_ROWS = ROOT / "dv/mutants/regression_rows.txt"
+ROW_SETS = ("ci", "regression", "all")
+PROOF_COLUMNS = ["id", "method", "top", "lists", "parameters", "unmatched", "reason"]
+PROOF_METHODS = ("match", "reach")
 WORK = ROOT / "build/mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "seed"]
 MAX_WAIVERS = 2
@@ -35,11 +41,11 @@ UNIT_TESTS = {
     "lnc_sync": "common_cdc_fifo",
     "lnc_reset_sync": "ni_tile_reset",
     "lnc_ibuf": "ibuf_random",
-    "lnc_bist": "ibuf_random",
+    "lnc_bist": "bist_faults bist_coupling",
     "lnc_route": "router_random",
     "lnc_alloc": "alloc_random",
-    "lnc_xbar": "router_random",
-    "lnc_link": "link_random",
+    "lnc_xbar": "router_circuit_bind router_random",
+    "lnc_link": "link_random link_crc_replay",
     "lnc_probe": "probe_unit",
     "lnc_fmgr": "fmgr_boot fmgr_causes fmgr_exchange fmgr_router_death",
     "lnc_router": "router_random",
@@ -63,6 +69,14 @@ UNIT_TESTS = {
     "lnc_mesh_axi": "ni_mesh_smoke",
 }
 
+# Files whose own tests differ from their unit's
+# The reroute cache belongs to the route unit by name but sits in the probe unit.
+FILE_TESTS = {
+    "lnc_route_cache": "route_cache probe_complete_cache probe_decerr",
+}
+
+# A line is control logic when its code holds a condition, a state or a
+# handshake, count or grant name
 CONTROL = re.compile(
     r"\b(if|case|unique|priority)\b|state|valid|ready|credit|count|full|empty"
     r"|grant|req|ack|busy|stall|retire|enable|_en\b")
@@ -178,6 +192,10 @@ def unit_of(path):
     return max(matches, key=len) if matches else stem
 
 
+def tests_of(file):
+    return FILE_TESTS.get(Path(file).stem) or UNIT_TESTS[unit_of(Path(file))]
+
+
 def unit_files():
     files = []
     for path in sorted((ROOT / "rtl").rglob("*.sv")):
@@ -223,15 +241,43 @@ def shuffled(entries, count, seed):
     return output.splitlines()
 
 
+# Share the draw out over the units
+# Each unit gets an equal share of the rows, and half of its share, rounded
+# down, comes from its control lines. Units with an odd share then take one
+# more control line each, in a seeded order, until half the draw is control.
+def spread_draw(control, other, units, count, seed):
+    order = shuffled(sorted(units), len(units), seed + ":units")
+    base, extra = divmod(count, len(order))
+    shares = {unit: base + (1 if index < extra else 0) for index, unit in enumerate(order)}
+    control_shares = {unit: share // 2 for unit, share in shares.items()}
+    odd = [unit for unit in order if shares[unit] % 2]
+    for unit in odd[:max(count // 2 - sum(control_shares.values()), 0)]:
+        control_shares[unit] += 1
+
+    picked = []
+    for unit in sorted(units):
+        own_control = [entry for entry in control if entry.split("\t")[0] == unit]
+        own_other = [entry for entry in other if entry.split("\t")[0] == unit]
+        picked += shuffled(own_control, control_shares[unit], f"{seed}:{unit}:control")
+        picked += shuffled(own_other, shares[unit] - control_shares[unit], f"{seed}:{unit}:other")
+    return picked
+
+
 # Table
+# The table opens with comment lines, then the header
+TABLE_NOTE = ("# Each row is a deliberate bug for the tests to find. It is applied only to a copy of the tree "
+              "in the build folder, and the design has no switch for it.")
+
+
 def read_table():
     if not TABLE.exists():
         return []
-    lines = TABLE.read_text().splitlines()
+    every_line = TABLE.read_text().splitlines()
+    lines = [line for line in every_line if not line.startswith("#")]
     if not lines or lines[0].split("\t") != COLUMNS:
         sys.exit(f"ERROR: {TABLE.relative_to(ROOT)} does not start with the header {' '.join(COLUMNS)}")
     rows = []
-    for number, line in enumerate(lines[1:], 2):
+    for number, line in enumerate(lines[1:], 2 + len(every_line) - len(lines)):
         fields = line.split("\t")
         if len(fields) != len(COLUMNS):
             sys.exit(f"ERROR: {TABLE.relative_to(ROOT)}:{number}: expected {len(COLUMNS)} columns")
@@ -241,7 +287,7 @@ def read_table():
 
 def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
-    lines = ["\t".join(COLUMNS)] + ["\t".join(row[column] for column in COLUMNS) for row in rows]
+    lines = [TABLE_NOTE, "\t".join(COLUMNS)] + ["\t".join(row[column] for column in COLUMNS) for row in rows]
     TABLE.write_text("\n".join(lines) + "\n")
 
 
@@ -276,17 +322,22 @@ def draw(arguments):
         sys.exit(f"ERROR: seed '{base_seed}' may hold only letters, digits, '.', '-' and '_'")
     print(f"draw: seed {base_seed}, {len(rows)} rows in the table"
           + (f", units {' '.join(sorted(units))}" if units else ", every unit"))
+    if arguments.spread and len(units) < 2:
+        sys.exit("ERROR: a spread draw needs two or more units")
     control, other = candidate_lines(drawn, units)
     seed = f"{base_seed}:{len(rows)}"
-    picked = (shuffled(control, arguments.count // 2, seed + ":control")
-              + shuffled(other, arguments.count - arguments.count // 2, seed + ":other"))
+    if arguments.spread:
+        picked = spread_draw(control, other, units, arguments.count, seed)
+    else:
+        picked = (shuffled(control, arguments.count // 2, seed + ":control")
+                  + shuffled(other, arguments.count - arguments.count // 2, seed + ":other"))
     if len(picked) < arguments.count:
         sys.exit(f"ERROR: only {len(picked)} lines can be drawn, {arguments.count} were asked for")
 
     unmapped = sorted({entry.split("\t")[0] for entry in picked} - UNIT_TESTS.keys())
     if unmapped:
         sys.exit(f"ERROR: no test is mapped for units {' '.join(unmapped)} in {Path(__file__).name}")
-    missing = sorted({test for entry in picked for test in UNIT_TESTS[entry.split("\t")[0]].split()}
+    missing = sorted({test for entry in picked for test in tests_of(entry.split("\t")[1]).split()}
                      - registered_tests())
     if missing:
         print(f"warning: tests not registered yet: {' '.join(missing)}")
@@ -298,7 +349,7 @@ def draw(arguments):
         indent = old[:len(old) - len(old.lstrip())]
         new = pick(mutations(old), f"{file}:{old}")
         row = {"id": f"m{next_number:03d}", "unit": unit, "file": file, "line": number,
-               "old": old.strip(), "new": new.strip(), "test": UNIT_TESTS[unit], "seed": base_seed}
+               "old": old.strip(), "new": new.strip(), "test": tests_of(file), "seed": base_seed}
         assert indent + row["new"] != old
         rows.append(row)
         next_number += 1
@@ -404,17 +455,174 @@ def run_one(row, timeout):
             break
     if any(result.startswith("FAIL") for result in results):
         # Keep the lines that killed it, since the copy goes
+        # A compile error in the simulation run is a build error and kills nothing.
+        built = True
         with open(log, "a") as handle:
             for test_log in sorted((copy / "build/test").glob("*.log")):
-                lines = [line for line in test_log.read_text(errors="replace").splitlines()
-                         if re.match(r"^(FAIL|%?Error|%?Fatal|\[\d+\] )", line)]
+                text = test_log.read_text(errors="replace").splitlines()
+                if any(re.match(r"^\S+:\d+: error:", line) for line in text):
+                    built = False
+                lines = [line for line in text if re.match(r"^(FAIL|ERROR|FATAL|%?Error|%?Fatal)", line)]
+                lines = lines or [line for line in text if re.match(r"^\[\d+\] ", line)]
                 for line in lines[:5]:
                     handle.write(f"{test_log.name}: {line}\n")
         shutil.rmtree(copy, ignore_errors=True)
-        return "killed"
+        return "killed" if built else "no build"
     if any(result.startswith("TIMEOUT") for result in results):
         return "time-out"
     return "survived"
+
+
+# Equivalence proofs
+# A row with a proof is proved instead of run against its tests. The unit is
+# read from the tree and from the mutated copy at every parameter set.
+# The match method splits both into bits, matches them by name and proves the
+# matched nets equal by induction. Bits that only the mutant has stay
+# unmatched, and so does each net named in the unmatched column.
+# The reach method builds a miter of the two with every register starting at
+# zero and proves by property-directed reachability that no input sequence
+# tells them apart. It suits a mutant whose register differs from the design's
+# in states where nothing reads it, which induction on matched nets cannot show.
+def read_proofs():
+    proofs = {}
+    if not PROOFS.exists():
+        return proofs
+    for number, line in enumerate(PROOFS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(PROOF_COLUMNS) or not all(field.strip() for field in fields):
+            sys.exit(f"ERROR: {PROOFS.relative_to(ROOT)}:{number}: expected {len(PROOF_COLUMNS)} filled columns")
+        proof = dict(zip(PROOF_COLUMNS, fields))
+        if proof["method"] not in PROOF_METHODS:
+            sys.exit(f"ERROR: {PROOFS.relative_to(ROOT)}:{number}: method '{proof['method']}' is none of "
+                     f"{' '.join(PROOF_METHODS)}")
+        proofs[fields[0]] = proof
+    return proofs
+
+
+def yosys(script, folder, log, timeout):
+    with open(log, "a") as handle:
+        handle.write(f"yosys in {folder}: {script}\n")
+        handle.flush()
+        try:
+            return subprocess.run(["yosys", "-q", "-p", script], cwd=folder, stdout=handle,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   env=dict(os.environ, TMPDIR="/tmp"), timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"yosys: no answer after {timeout} s\n")
+            return None
+
+
+def prove_one(row, proof, timeout):
+    log = WORK / f"{row['id']}.log"
+    log.unlink(missing_ok=True)
+    if shutil.which("yosys") is None or shutil.which("yosys-abc") is None:
+        return "no prover"
+    copy = make_copy(row)
+    if copy is None:
+        return "line gone"
+    work = WORK / f"{row['id']}.proof"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    blacklist = work / "unmatched.txt"
+    blacklist.write_text("" if proof["unmatched"].strip() == "-" else "\n".join(proof["unmatched"].split()) + "\n")
+    reads = " ".join(f"-f {name}" if name.endswith(".f") else name for name in proof["lists"].split())
+    split = "splitnets; " if proof["method"] == "match" else ""
+    top = proof["top"]
+    sets = [entry.strip() for entry in proof["parameters"].split(";")]
+    outcome = "proved"
+    for number, entry in enumerate(sets):
+        overrides = "" if entry == "-" else " ".join(f"-G {value}" for value in entry.split())
+        with open(log, "a") as handle:
+            handle.write(f"proof {number + 1} of {len(sets)}: {top} {entry}\n")
+
+        # Read the tree and the mutant
+        for side, tree in (("gold", ROOT), ("gate", copy)):
+            status = yosys(f"read_slang {reads} --top {top} {overrides}; prep -flatten -top {top}; "
+                           f"{split}rename {top} {side}; write_rtlil {work / side}.il", tree, log, timeout)
+            if status != 0:
+                outcome = "proof not built" if status is not None else "proof time-out"
+                break
+        if outcome != "proved":
+            break
+
+        if proof["method"] == "reach":
+            outcome = prove_reach(work, log, timeout)
+            if outcome != "proved":
+                break
+            continue
+
+        # Prove the matched nets equal
+        # Only an exit status of zero together with the prover's own verdict is a proof.
+        status_file = work / "status.txt"
+        status_file.unlink(missing_ok=True)
+        status = yosys(f"read_rtlil {work}/gold.il; read_rtlil {work}/gate.il; "
+                       f"equiv_make -blacklist {blacklist} gold gate equiv; hierarchy -top equiv; "
+                       f"equiv_simple -seq 5; equiv_induct -seq 5; tee -q -o {status_file} equiv_status -assert",
+                       work, log, timeout)
+        verdict = status_file.read_text() if status_file.exists() else ""
+        with open(log, "a") as handle:
+            handle.write("".join(line.strip() + "\n" for line in verdict.splitlines() if "cells" in line))
+        if status != 0 or "Equivalence successfully proven" not in verdict:
+            outcome = "proof failed" if status is not None else "proof time-out"
+            break
+    shutil.rmtree(copy, ignore_errors=True)
+    with open(log, "a") as handle:
+        handle.write(f"{outcome}\n")
+    return outcome
+
+
+# Prove a miter of gold and gate unreachable
+# Registers without a reset value start at zero in both, so the two start alike.
+def prove_reach(work, log, timeout):
+    aiger = work / "miter.aig"
+    aiger.unlink(missing_ok=True)
+    status = yosys(f"read_rtlil {work}/gold.il; read_rtlil {work}/gate.il; "
+                   "miter -equiv -flatten gold gate miter; hierarchy -top miter; async2sync; techmap; "
+                   "opt -fast; dffunmap; setundef -init -zero; opt_clean; aigmap; "
+                   f"write_aiger -zinit {aiger}", work, log, timeout)
+    if status != 0 or not aiger.exists():
+        return "proof not built" if status is not None else "proof time-out"
+    verdict_file = work / "verdict.txt"
+    with open(verdict_file, "w") as handle:
+        try:
+            status = subprocess.run(["yosys-abc", "-c", f"read_aiger {aiger}; strash; scorr; pdr"],
+                                    cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            status = None
+    verdict = verdict_file.read_text(errors="replace")
+    with open(log, "a") as handle:
+        handle.write("".join(line + "\n" for line in verdict.splitlines()
+                             if re.search(r"Property|asserted|Invariant|clauses", line))[-2000:])
+    if status is None:
+        return "proof time-out"
+    if status == 0 and re.search(r"^Property proved", verdict, re.M):
+        return "proved"
+    return "proof failed"
+
+
+def prove(arguments):
+    rows = {row["id"]: row for row in read_table()}
+    proofs = read_proofs()
+    wanted = arguments.rows.replace(",", " ").split() or sorted(proofs)
+    unknown = sorted(name for name in wanted if name not in proofs or name not in rows)
+    if unknown:
+        sys.exit(f"ERROR: rows without a proof or not in the table: {' '.join(unknown)}")
+    failed = 0
+    for name in wanted:
+        outcome = prove_one(rows[name], proofs[name], arguments.timeout or 600)
+        print(f"{name:5} {outcome:18} {proofs[name]['top']}  {proofs[name]['parameters']}", flush=True)
+        failed += outcome != "proved"
+    print(f"prove: {len(wanted) - failed} of {len(wanted)} rows proved")
+    return 1 if failed else 0
+
+
+def timed(function, *arguments):
+    start = time.monotonic()
+    outcome = function(*arguments)
+    return outcome, time.monotonic() - start
 
 
 def run(arguments):
@@ -423,6 +631,9 @@ def run(arguments):
         sys.exit(f"ERROR: {TABLE.relative_to(ROOT)} is missing or empty; draw it first")
     enabled = {entry[0] for entry in read_list(ENABLED, 1)}
     waivers = {entry[0]: entry[1].strip() if len(entry) > 1 else "" for entry in read_list(WAIVERS, 2)}
+    proofs = read_proofs()
+    if set(proofs) & set(waivers):
+        sys.exit(f"ERROR: rows both proved and waived: {' '.join(sorted(set(proofs) & set(waivers)))}")
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"ERROR: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
     for name, reason in waivers.items():
@@ -432,49 +643,71 @@ def run(arguments):
     if unknown:
         sys.exit(f"ERROR: enabled units without a mapped test: {' '.join(unknown)}")
 
+    # Keep the rows of the chosen set
+    # CI runs every row of an enabled unit that is not listed for the regression only.
+    regression_only = {entry[0] for entry in read_list(REGRESSION_ROWS, 1)}
+    unknown = sorted(regression_only - {row["id"] for row in rows})
+    if unknown:
+        sys.exit(f"ERROR: {REGRESSION_ROWS.relative_to(ROOT)} names rows not in the table: {' '.join(unknown)}")
     selected = [row for row in rows if row["unit"] in enabled]
+    if arguments.set == "ci":
+        selected = [row for row in selected if row["id"] not in regression_only]
+    elif arguments.set == "regression":
+        selected = [row for row in selected if row["id"] in regression_only]
+    if arguments.rows:
+        wanted = arguments.rows.replace(",", " ").split()
+        unknown = sorted(set(wanted) - {row["id"] for row in selected})
+        if unknown:
+            sys.exit(f"ERROR: rows not in the table or not of an enabled unit: {' '.join(unknown)}")
+        selected = [row for row in selected if row["id"] in wanted]
     unregistered = sorted({test for row in selected for test in row["test"].split()} - registered_tests())
     if unregistered:
         sys.exit(f"ERROR: enabled rows name tests that are not registered: {' '.join(unregistered)}")
-    print(f"mutants: {len(selected)} of {len(rows)} rows belong to {len(enabled)} enabled units")
+    print(f"mutants: {len(selected)} of {len(rows)} rows selected, set {arguments.set}, "
+          f"of {len(enabled)} enabled units")
     WORK.mkdir(parents=True, exist_ok=True)
     outcomes = {}
 
     # Check the tests on the tree without a mutant first
-    tests = {test for row in selected for test in row["test"].split()}
+    tests = {test for row in selected if row["id"] not in proofs for test in row["test"].split()}
     print(f"mutants: checking {len(tests)} tests without a mutant", flush=True)
     results_dir = Path(arguments.reference) if arguments.reference else None
     failing = run_reference(tests, arguments.jobs, arguments.timeout, results_dir)
     if failing:
         print(f"mutants: these tests fail without a mutant, see {WORK / 'reference.log'}: {' '.join(sorted(failing))}")
     for row in selected:
-        if set(row["test"].split()) & failing:
+        if row["id"] not in proofs and set(row["test"].split()) & failing:
             outcomes[row["id"]] = "test fails"
             print(f"{row['id']:5} {'test fails':18} {row['unit']:16} {row['file']}:{row['line']}  {row['test']}")
     runnable = [row for row in selected if row["id"] not in outcomes]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = {pool.submit(run_one, row, arguments.timeout): row for row in runnable}
+        futures = {pool.submit(timed, prove_one, row, proofs[row["id"]], arguments.timeout or 600)
+                   if row["id"] in proofs else pool.submit(timed, run_one, row, arguments.timeout): row
+                   for row in runnable}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            outcome = future.result()
+            outcome, seconds = future.result()
             if outcome in ("survived", "time-out") and row["id"] in waivers:
                 outcome += ", waived"
             outcomes[row["id"]] = outcome
-            print(f"{row['id']:5} {outcome:18} {row['unit']:16} {row['file']}:{row['line']}  {row['test']}",
-                  flush=True)
+            print(f"{row['id']:5} {outcome:18} {seconds:5.0f} s  {row['unit']:16} {row['file']}:{row['line']}  "
+                  + ("proof" if row["id"] in proofs else row["test"]), flush=True)
 
     # Summarize
     counts = {}
     for outcome in outcomes.values():
         counts[outcome] = counts.get(outcome, 0) + 1
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    bad = sorted(name for name, outcome in outcomes.items() if outcome not in ("killed",) and "waived" not in outcome)
+    bad = sorted(name for name, outcome in outcomes.items()
+                 if outcome not in ("killed", "proved") and "waived" not in outcome)
     for name in bad:
         log = WORK / f"{name}.log"
         print(f"mutants: {name} {outcomes[name]}" + (f", log {log}" if log.exists() else ""))
     if any(outcomes[name] in ("line gone", "no build") for name in bad):
         print("mutants: rows whose line is gone or that do not build leave the table: make mutants-prune")
+    print("mutants: a row killed, proved or waived counts as passed")
+    print(f"{len(outcomes) - len(bad)} passed, {len(bad)} failed")
     return 1 if bad else 0
 
 
@@ -509,18 +742,26 @@ def main():
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--seed", default="", help="draw seed, random when empty")
     draw_parser.add_argument("--units", default="", help="draw only from these units, by name")
+    draw_parser.add_argument("--spread", action="store_true",
+                             help="give every named unit an equal share, half of it control lines")
     run_parser = commands.add_parser("run", help="run the mutants of the enabled units")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=0, help="seconds per test run")
+    run_parser.add_argument("--rows", default="", help="run only these rows of the set, by id")
+    run_parser.add_argument("--set", default="ci", choices=ROW_SETS,
+                            help="rows run in CI, rows run in the regression only, or both")
     run_parser.add_argument("--reference", default="",
                             help="result folder of a test step on this tree, used instead of a reference run")
+    prove_parser = commands.add_parser("prove", help="run the equivalence proofs of rows")
+    prove_parser.add_argument("--rows", default="", help="prove only these rows, by id")
+    prove_parser.add_argument("--timeout", type=int, default=0, help="seconds per prover call")
     commands.add_parser("prune", help="remove rows whose line is gone or that do not build")
     arguments = parser.parse_args()
     global WORK
     if arguments.work:
         WORK = Path(arguments.work).resolve()
     WORK.mkdir(parents=True, exist_ok=True)
-    sys.exit({"draw": draw, "run": run, "prune": prune}[arguments.command](arguments))
+    sys.exit({"draw": draw, "run": run, "prove": prove, "prune": prune}[arguments.command](arguments))
 
 
 if __name__ == "__main__":

@@ -1,0 +1,3 @@
+rtl/common/lnc_pkg.sv
+rtl/router/lnc_route_cache.sv
+dv/router/tb_lnc_route_cache.sv
