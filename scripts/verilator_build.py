@@ -35,18 +35,17 @@ def watch_tap(kind, index="{}"):
                           f"lnc_vl_tap_pkg::{kind}, {index.format(match.group('index'))})")
 
 
-def force_tap(value):
-    return lambda match: (f"lnc_vl_tap_pkg::lnc_vl_tap_force_dead({match.group('x')}, {match.group('y')}, "
-                          f"{match.group('index')}, {value});")
-
-
 TAP_READS = [
     (re.compile(TILE_PATH + r"\.valid\b"), port_tap("lnc_vl_tap_valid")),
     (re.compile(TILE_PATH + r"\.sb\.kind" + HEAD_KINDS), port_tap("lnc_vl_tap_head")),
     (re.compile(TILE_PATH + r"\.data\[63:0\]"), port_tap("lnc_vl_tap_data")),
+    # The tap latches each death the testbench decides and forces it itself,
+    # so the testbench's own force and release of it are dropped
+    (re.compile(r"\brouter_watch::decide\("), lambda match: "lnc_vl_tap_pkg::lnc_vl_tap_decide_death("),
+    (re.compile(r"\brouter_watch::decided\("), lambda match: "lnc_vl_tap_pkg::lnc_vl_tap_decided_death("),
     (re.compile(r"\bforce\s+" + ROUTER_PATH + r"link_ctl" + MESH_PORT + r"\.force_dead\s*=\s*1'b1\s*;"),
-     force_tap("1'b1")),
-    (re.compile(r"\brelease\s+" + ROUTER_PATH + r"link_ctl" + MESH_PORT + r"\.force_dead\s*;"), force_tap("1'b0")),
+     lambda match: ";"),
+    (re.compile(r"\brelease\s+" + ROUTER_PATH + r"link_ctl" + MESH_PORT + r"\.force_dead\s*;"), lambda match: ";"),
     # The mesh holds the nets of the tile's link ports, by tile index
     (re.compile(r"dut\.g_row\[(?P<y>\w+)\]\.g_column\[(?P<x>\w+)\]\.u_tile\.(?P<net>link_(?:rx|tx)_(?:valid|word))\b"),
      lambda match: f"dut.{match.group('net')}[({match.group('y')}) * MESH_X + ({match.group('x')})]"),
@@ -163,12 +162,32 @@ def prepare_sources(arguments, out):
             testbench.append(entry)
         lines.append(entry)
 
+    # Plan from each block's header alone, and give its own verilation the real file back
+    stubs = {}
+    for block in arguments.hier:
+        index = next(index for index, line in enumerate(lines) if Path(line).name == f"{block}.sv")
+        stub = block_stub(block, ROOT / lines[index], out / "stub")
+        stubs[str(stub)] = lines[index]
+        lines[index] = str(stub)
+
     # Find the rewritten included files ahead of the originals
     if arguments.hier:
         lines.insert(0, f"+incdir+{source_dir}")
     file_list = out / "files.f"
     file_list.write_text("\n".join(lines) + "\n")
-    return file_list, testbench
+    return file_list, testbench, stubs
+
+
+# Write a block that has its header and nothing inside
+# Verilator links the inside of every instance before it cuts out the blocks,
+# which takes about 85 MB per tile of the memory build, so the verilation that
+# makes the plan sees each block bodiless.
+def block_stub(block, source, folder):
+    header = re.search(rf"^module\s+{block}\b.*?^\);", source.read_text(), re.M | re.S)
+    folder.mkdir(parents=True, exist_ok=True)
+    stub = folder / f"{block}.sv"
+    stub.write_text(f"// Header of {block} for the hierarchical plan\n\n{header.group()}\nendmodule\n")
+    return stub
 
 
 # Refuse a block with interface ports, which Verilator cannot put at a block boundary
@@ -244,6 +263,8 @@ def launch(argument_file):
         kept = [line for line in lines if line.strip() not in dropped]
         if len(kept) == len(lines) and dropped:
             fail(f"{argument_file} names none of the testbench files, so the block would see them")
+        stubs = dict(line.split("=", 1) for line in os.environ.get("LNC_VL_STUBS", "").split("\n") if line)
+        kept = [stubs.get(line.strip(), line) for line in kept]
     else:
         blocks = [lines[index + 1].strip() for index, line in enumerate(lines)
                   if line.strip() == "--hierarchical-block"]
@@ -295,7 +316,7 @@ def main():
             fail(f"tap source {source} is missing")
 
     # Assemble the command
-    file_list, testbench = prepare_sources(arguments, out)
+    file_list, testbench, stubs = prepare_sources(arguments, out)
     command = [arguments.verilator, "--binary", "--timing", "--assert", "-Wno-fatal", "-j", str(arguments.jobs)]
     if arguments.hier:
         command += ["--hierarchical", str(write_control(out, arguments.hier))] + [str(path) for path in TAP_SOURCES]
@@ -324,6 +345,7 @@ def main():
             "LNC_VL_LAUNCH": "1",
             "LNC_VL_VERILATOR": shutil.which(arguments.verilator),
             "LNC_VL_TESTBENCH": "\n".join(testbench),
+            "LNC_VL_STUBS": "\n".join(f"{stub}={source}" for stub, source in stubs.items()),
             "LNC_VL_OUT": str(out),
         })
     else:

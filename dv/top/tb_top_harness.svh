@@ -329,23 +329,37 @@
   // Watch VC grants and fault maps, and force link deaths
   // A death is forced on link_ctl[m].force_dead, which the link takes as the
   // fault manager's own request, so both the link and the map follow it. The
-  // force stays on until the test disarms it ahead of a mesh reset.
+  // force stays on until the test disarms it ahead of a mesh reset. Each
+  // death is decided a falling edge ahead and latched at the rising edge
+  // between, so no decision is written and read at the same edge. The tap of
+  // the hierarchical build latches the same decision at the same edge.
   for (genvar y = 0; y < MESH_Y; y++) begin : g_watch_row
     for (genvar x = 0; x < MESH_X; x++) begin : g_watch_column
       for (genvar m = 0; m < 4; m++) begin : g_watch_port
         localparam int T = y * MESH_X + x;
+        bit death;
+
+        // Latch the death decided at the last falling edge
+        always @(posedge clk_mesh) death <= router_watch::decided(x, y, m);
 
         always @(negedge clk_mesh) begin
-          // Apply or take off the forced death
-          if (router_watch::armed[T][m] && !router_watch::applied[T][m] &&
-              tb_clock::mesh_cycle >= router_watch::force_at[T][m]) begin
+          // Apply or take off the latched death
+          if (death && !router_watch::applied[T][m]) begin
             force dut.g_row[y].g_column[x].u_tile.u_core.u_router.link_ctl[m].force_dead = 1'b1;
             router_watch::applied[T][m] = 1;
             router_watch::applied_cycle[T][m] = tb_clock::mesh_cycle;
-          end else if (!router_watch::armed[T][m] && router_watch::applied[T][m]) begin
+            if (tb_clock::mesh_cycle != router_watch::force_at[T][m]) begin
+              tb_clock::assertion_failed($sformatf("death of tile %0d port %0d forced at cycle %0d, planned %0d", T,
+                                                   m, tb_clock::mesh_cycle, router_watch::force_at[T][m]));
+            end
+          end else if (!death && router_watch::applied[T][m]) begin
             release dut.g_row[y].g_column[x].u_tile.u_core.u_router.link_ctl[m].force_dead;
             router_watch::applied[T][m] = 0;
           end
+
+          // Decide the death for the next falling edge
+          router_watch::decide(x, y, m, router_watch::armed[T][m] &&
+                               tb_clock::mesh_cycle + 1 >= router_watch::force_at[T][m]);
 
           // Record grants toward the port and the first cycle it shows dead
           if (router_watch::enabled) begin

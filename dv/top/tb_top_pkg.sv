@@ -363,6 +363,7 @@ package tb_top_pkg;
     static longint force_at[NT][4];
     static bit     applied[NT][4];
     static longint applied_cycle[NT][4];
+    static bit     decision[NT][4];
 
     static function void clear();
       foreach (map_dead[t, m]) begin
@@ -380,6 +381,17 @@ package tb_top_pkg;
 
     static function void disarm_all();
       foreach (armed[t, m]) armed[t][m] = 0;
+    endfunction
+
+    // Hand a death to the next falling edge through the rising edge between
+    // The hierarchical Verilator build calls its tap here instead, which
+    // latches the death inside the router.
+    static function void decide(int x, int y, int direction, bit dead);
+      decision[tile_of(x, y)][direction] = dead;
+    endfunction
+
+    static function bit decided(int x, int y, int direction);
+      return decision[tile_of(x, y)][direction];
     endfunction
 
     // First VC grant toward a mesh port at or after a cycle, or -1

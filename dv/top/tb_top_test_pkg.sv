@@ -56,6 +56,33 @@ package tb_top_test_pkg;
     bit [31:0] writable;
   } reg_info_t;
 
+  // Cases of a head whose XY port dies near its VC grant
+  typedef enum {
+    REROUTE_ANY,
+    REROUTE_REFUSED,
+    REROUTE_WON,
+    REROUTE_LOST,
+    REROUTE_LEFT
+  } reroute_case_e;
+
+  // Name the death a reroute round plans by
+  // A string variable keeps both simulators from padding the shorter name.
+  function automatic string death_name(bit by_link);
+    string name = "death";
+    if (by_link) name = "link death";
+    return name;
+  endfunction
+
+  function automatic string reroute_case_name(reroute_case_e value);
+    case (value)
+      REROUTE_REFUSED: return "head refused before the grant";
+      REROUTE_WON: return "head that won its VC and gave it back";
+      REROUTE_LOST: return "head that won its VC and was lost with no flit past the link";
+      REROUTE_LEFT: return "head whose flits had left";
+      default: return "any case";
+    endcase
+  endfunction
+
   // Shared test settings
   class top_config;
     static int unsigned transactions = 0;
@@ -778,8 +805,10 @@ package tb_top_test_pkg;
         "uc3_crc", "uc3_crc_long": uc3_crc();
         "uc3_cut": uc3_cut();
         "reroute_at": reroute(0);
-        "reroute_after": reroute(1);
-        "reroute_before": reroute(-1);
+        "reroute_after": reroute(1, REROUTE_WON);
+        "reroute_before": reroute(-1, REROUTE_REFUSED);
+        "reroute_won": reroute(0, REROUTE_WON, 1);
+        "reroute_won_late": reroute(1, REROUTE_WON, 1);
         "notice_dead_port": notice_dead_port();
         "k_change", "k_change_long": k_change(0, 0);
         "k_change_one": k_change(1, 0);
@@ -789,7 +818,7 @@ package tb_top_test_pkg;
         "timeout_write_order": timeout_write_order();
         "k_change_detours_short": k_change(0, 1, 1);
         "uc1_unreachable": uc1_unreachable();
-        "tag_losses": tag_losses();
+        "tag_losses", "tag_losses_short": tag_losses();
         default: $fatal(1, "unknown test %s on the %0d x %0d build", name, MESH_X, MESH_Y);
       endcase
       env.finish();
@@ -2045,7 +2074,7 @@ package tb_top_test_pkg;
     endtask
 
     // Cycles from a forced death to the fault map, measured on a spare link
-    task automatic force_latency(output longint latency);
+    task automatic force_latency(output longint latency, output longint link_latency);
       int tile = tile_of(MESH_X - 1, MESH_Y - 1);
       longint planned;
       env.fresh_mesh();
@@ -2055,11 +2084,13 @@ package tb_top_test_pkg;
       env.wait_mesh(40);
       router_watch::enabled = 0;
       latency = router_watch::map_dead[tile][0] - router_watch::applied_cycle[tile][0];
+      link_latency = router_watch::link_dead[tile][0] - router_watch::applied_cycle[tile][0];
       env.note($sformatf("forced death of tile %0d north: forced at %0d, link dead at %0d, fault map at %0d",
                          tile, router_watch::applied_cycle[tile][0], router_watch::link_dead[tile][0],
                          router_watch::map_dead[tile][0]));
-      if (!router_watch::applied[tile][0] || router_watch::map_dead[tile][0] < 0) begin
-        env.fail("a forced link death never reached the fault map");
+      if (!router_watch::applied[tile][0] || router_watch::map_dead[tile][0] < 0 ||
+          router_watch::link_dead[tile][0] < 0) begin
+        env.fail("a forced link death never reached the link or the fault map");
         latency = -1;
       end
     endtask
@@ -2085,17 +2116,27 @@ package tb_top_test_pkg;
     // after that grant, where the death is the first cycle of the router's
     // fault map that shows it. No flit has then left on the link, so the packet
     // must switch to a circuit and complete with OKAY, exactly once.
-    task automatic reroute(int offset);
+    // With by_link the death is the first cycle of the router's link that shows
+    // it, which is one cycle ahead of the fault map and is the one the
+    // allocator acts on. Every round prints the case its head reached, and a
+    // round fails unless it reached wanted.
+    task automatic reroute(int offset, reroute_case_e wanted = REROUTE_ANY, bit by_link = 0);
       int source = tile_of(0, 0);
       int target = tile_of(MESH_X - 1, MESH_Y - 2);
       string kinds[4] = '{"read request", "write request", "read response", "write response"};
       longint latency;
+      longint link_latency;
+      int reached_count[reroute_case_e];
       if (MESH_X < 4 || MESH_Y < 3) $fatal(1, "the reroute tests need at least 4 x 3 tiles");
       env.reset_all();
       env.full_speed_ports();
-      force_latency(latency);
+      force_latency(latency, link_latency);
       if (latency < 0) return;
       env.note($sformatf("forced death reaches the fault map %0d cycles after the force", latency));
+      if (by_link) begin
+        env.note($sformatf("forced death reaches the link %0d cycles after the force", link_latency));
+        latency = link_latency;
+      end
       head_probe::enabled = 1;
       for (int kind = 0; kind < 4; kind++) begin
         bit write = kind[0];
@@ -2108,14 +2149,18 @@ package tb_top_test_pkg;
         int head_target = response ? source : target;
         lnc_pkg::msg_e msg = response ? (write ? lnc_pkg::MSG_WRITE_RESP : lnc_pkg::MSG_READ_RESP) :
             (write ? lnc_pkg::MSG_WRITE_REQ : lnc_pkg::MSG_READ_REQ);
-        string what = $sformatf("%s, %s port of tile %0d toward tile %0d, death %0d cycles after the VC grant",
-                                kinds[kind], direction == 1 ? "east" : "west", router, neighbor, offset);
+        string what = $sformatf("%s, %s port of tile %0d toward tile %0d, %s %0d cycles after the VC grant",
+                                kinds[kind], direction == 1 ? "east" : "west", router, neighbor,
+                                death_name(by_link), offset);
         axi_txn first;
         axi_txn second;
         longint injected;
         longint granted;
         longint lead;
         longint death;
+        longint shown;
+        longint head_grant;
+        reroute_case_e reached;
         bit [1:0] seen;
 
         // Time the head on a clean mesh
@@ -2165,13 +2210,38 @@ package tb_top_test_pkg;
         router_watch::enabled = 0;
 
         // Check that the death came as planned and nothing crossed the dead link
-        env.note($sformatf("%s: VC grants at%s cycles from the planned one, map dead at %0d (planned %0d), link at %0d",
-                           kinds[kind], router_watch::grants_near(router, direction, injected + lead),
-                           router_watch::map_dead[router][direction], death,
+        if (by_link) begin
+          env.note($sformatf("%s: VC grants at%s cycles from the planned one, link dead at %0d (planned %0d), map at %0d",
+                             kinds[kind], router_watch::grants_near(router, direction, injected + lead),
+                             router_watch::link_dead[router][direction], death,
+                             router_watch::map_dead[router][direction]));
+        end else begin
+          env.note($sformatf("%s: VC grants at%s cycles from the planned one, map dead at %0d (planned %0d), link at %0d",
+                             kinds[kind], router_watch::grants_near(router, direction, injected + lead),
+                             router_watch::map_dead[router][direction], death,
+                             router_watch::link_dead[router][direction]));
+        end
+        shown = by_link ? router_watch::link_dead[router][direction] : router_watch::map_dead[router][direction];
+        if (shown != death) begin
+          env.fail($sformatf("%s: the death showed at cycle %0d, planned %0d; the offset was not reached", what, shown,
+                             death));
+        end
+
+        // Name the case the head reached, from its grant, the flits past the link and the outcome
+        seen = second.got_resp.size() == 0 ? OKAY : second.got_resp[0];
+        foreach (second.got_resp[k]) if (second.got_resp[k] != OKAY) seen = second.got_resp[k];
+        head_grant = router_watch::first_grant(router, direction, injected);
+        if (link_watch::port_flits[neighbor][(direction+2)%4] != 0) reached = REROUTE_LEFT;
+        else if (head_grant < 0) reached = REROUTE_REFUSED;
+        else if (second.done && seen == OKAY && second.land_count == 1) reached = REROUTE_WON;
+        else reached = REROUTE_LOST;
+        reached_count[reached]++;
+        env.note($sformatf("%s: %s (VC grant %s, link dead at %0d)", kinds[kind], reroute_case_name(reached),
+                           head_grant < 0 ? "none" : $sformatf("at %0d", head_grant),
                            router_watch::link_dead[router][direction]));
-        if (router_watch::map_dead[router][direction] != death) begin
-          env.fail($sformatf("%s: the fault map showed the death at cycle %0d, planned %0d; the offset was not reached",
-                             what, router_watch::map_dead[router][direction], death));
+        if (wanted != REROUTE_ANY && reached != wanted) begin
+          env.fail($sformatf("%s: reached the case of a %s, not that of a %s", what, reroute_case_name(reached),
+                             reroute_case_name(wanted)));
         end
         if (link_watch::port_flits[neighbor][(direction+2)%4] != 0) begin
           env.fail($sformatf("%s: %0d flits reached tile %0d over the killed link, so the packet was not kept whole",
@@ -2179,8 +2249,6 @@ package tb_top_test_pkg;
         end
 
         // Check the outcome at the ports
-        seen = second.got_resp.size() == 0 ? OKAY : second.got_resp[0];
-        foreach (second.got_resp[k]) if (second.got_resp[k] != OKAY) seen = second.got_resp[k];
         if (!second.done || seen != OKAY || second.land_count != 1) begin
           env.fail($sformatf("%s: %s expected OKAY with its data once, seen %s at cycle %0d, performed %0d times",
                              what, second.describe(), second.done ? resp_name(seen) : "no response",
@@ -2191,6 +2259,14 @@ package tb_top_test_pkg;
         end
       end
       head_probe::enabled = 0;
+
+      // Report the cases over the four rounds
+      foreach (reached_count[value]) begin
+        env.note($sformatf("case reached in %0d of 4 rounds: %s", reached_count[value], reroute_case_name(value)));
+      end
+      if (wanted != REROUTE_ANY && !(reached_count.exists(wanted) && reached_count[wanted] == 4)) begin
+        env.fail($sformatf("the case of a %s was not reached in every round", reroute_case_name(wanted)));
+      end
     endtask
 
     // DECERR notices whose XY port at the switch router is dead
@@ -2853,7 +2929,7 @@ package tb_top_test_pkg;
     localparam bit [31:0] LOSS_LINK_CFG = 32'h00FF_18FF;
     localparam int unsigned LOSS_TIMEOUT = 16;
     localparam int EPOCH_WINDOW = 8;
-    localparam longint SLICE_CYCLES = 65536;
+    localparam longint SLICE_CYCLES = longint'(1) << lnc_pkg::SLICE_W;
 
     axi_txn loss_reads[$];
     int     loss_head[$];

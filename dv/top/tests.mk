@@ -35,6 +35,8 @@ $(call regression_test,top_uc3_crc_long,dv/top/tb_top.f,tb_top,1,+test=uc3_crc_l
 $(call regression_test,top_reroute_at,dv/top/tb_top.f,tb_top,1,+test=reroute_at)
 $(call regression_test,top_reroute_after,dv/top/tb_top.f,tb_top,1,+test=reroute_after)
 $(call regression_test,top_reroute_before,dv/top/tb_top.f,tb_top,1,+test=reroute_before)
+$(call regression_test,top_reroute_won,dv/top/tb_top.f,tb_top,1,+test=reroute_won)
+$(call regression_test,top_reroute_won_late,dv/top/tb_top.f,tb_top,1,+test=reroute_won_late)
 $(call regression_test,top_notice_dead_port,dv/top/tb_top.f,tb_top,1,+test=notice_dead_port)
 $(call ci_test,top_k_change,dv/top/tb_top.f,tb_top,1,+test=k_change,2)
 $(call regression_test,top_k_change_one,dv/top/tb_top.f,tb_top,1,+test=k_change_one,2)
@@ -42,6 +44,7 @@ $(call regression_test,top_k_change_long,dv/top/tb_top.f,tb_top,1,+test=k_change
 $(call regression_test,top_k_change_detours,dv/top/tb_top.f,tb_top,1,+test=k_change_detours,2)
 $(call regression_test,top_k_change_one_detours,dv/top/tb_top.f,tb_top,1,+test=k_change_one_detours,2)
 $(call ci_test,top_stale_response,dv/top/tb_top.f,tb_top,1,+test=stale_response)
+$(call ci_test,top_lifetime,dv/top/tb_top_lifetime.f,tb_top_lifetime,1,+test=lifetime)
 $(call regression_test,top_timeout_write_order,dv/top/tb_top.f,tb_top,1,+test=timeout_write_order)
 
 # The detour faults of top_k_change_detours with fewer transactions, and a tile cut off under use case 1 load
@@ -49,8 +52,9 @@ $(call ci_test,top_k_change_detours_short,dv/top/tb_top.f,tb_top,1,+test=k_chang
 $(call ci_test,top_uc1_unreachable,dv/top/tb_top.f,tb_top,1,+test=uc1_unreachable)
 $(call regression_test,top_uc1_unreachable_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_unreachable_8x8,,,5400)
 
-# More than 16 answers lost on one tag, and the tag in use again
+# More than 16 answers lost on one tag, and the tag in use again, at the full slice and at slices of 4,096 cycles
 $(call regression_test,top_tag_losses,dv/top/tb_top.f,tb_top,1,+test=tag_losses,,,86400)
+$(call regression_test,top_tag_losses_short,dv/top/tb_top_short_slice.f,tb_top,1,+test=tag_losses_short,,,1800)
 
 # The suite at the sizes and parameter extremes of the specification
 # The 2 x 2 build has FLIT_W 64, NUM_VC 1 and VC_DEPTH 4, the 3 x 5 build FLIT_W 512, NUM_VC 3 and VC_DEPTH 16,
