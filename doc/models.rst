@@ -103,44 +103,58 @@ the search verdict.
 Results
 ~~~~~~~
 
-The model has about 1,500 lines and a state vector of 12,378 bits. The table
-gives the states that ``model/run.sh`` explored on this machine (8 cores,
-24 GiB, at a load of 20 to 28) for every scenario and value of K. Scenario 7
-runs with ``YOUNG_FREE`` of 2, so its younger packet gets no early retries
-beyond the first two, and with a TTL of 8, because with more it ran past five
-minutes at K = 4. A cell that says "not run" has no result for the current
-rules.
+The model has about 1,500 lines and a state vector of 12,378 bits. The tables
+give, for every scenario and value of K, the states that ``model/run.sh``
+explored on this machine (8 cores, 24 GiB) and the time of the check. The runs
+of scenarios 1 to 5 at K = 1 to 4 and of the mixed-K pairs of scenarios 1 to 4
+ran on one thread each (``MODEL_JOBS=1``) at a load of 25 to 35. The runs
+marked with an asterisk were made earlier under the same rules, on every core
+at a load of 20 to 28. Scenario 7 runs with ``YOUNG_FREE`` of 2, so its younger
+packet gets no early retries beyond the first two, and with a TTL of 8, because
+with more it ran past five minutes at K = 4.
 
-=========  =========  =========  =========  =========  =========
-Scenario   K = 0      K = 1      K = 2      K = 3      K = 4
-=========  =========  =========  =========  =========  =========
-1          277,177    not run    not run    not run    not run
-2          56,066     not run    not run    not run    not run
-3          4          not run    not run    not run    not run
-4          60         not run    not run    not run    not run
-5          85,795     not run    not run    not run    not run
-6          187,410    178,140    78,795     12,276     6,890
-7          47,906     106,132    19,265     4,491      1,631
-=========  =========  =========  =========  =========  =========
+=========  ================  ================  ================  ================  ================
+Scenario   K = 0             K = 1             K = 2             K = 3             K = 4
+=========  ================  ================  ================  ================  ================
+1          277,177 in 30 s*  206,288 in 19 s   292,793 in 56 s   224,533 in 59 s   137,742 in 14 s
+2          56,066 in 10 s*   41,631 in 6 s     17,820 in 4 s     4,984 in 2 s      1,010 in 1 s
+3          4 in 0 s*         4 in 0 s          4 in 0 s          4 in 0 s          4 in 0 s
+4          60 in 0 s*        42 in 0 s         22 in 0 s         22 in 0 s         22 in 0 s
+5          85,795 in 15 s*   61,225 in 10 s    87,007 in 23 s    41,080 in 5 s     15,934 in 4 s
+6          187,410 in 49 s*  178,140 in 44 s*  78,795 in 22 s*   12,276 in 3 s*    6,890 in 2 s*
+7          47,906 in 4 s*    106,132 in 15 s*  19,265 in 5 s*    4,491 in 1 s*     1,631 in 0 s*
+=========  ================  ================  ================  ================  ================
 
 The runs with two values of K give packet 0 the first value and packet 1 the
-second.
+second. Scenario 5 has one packet, so it has no such runs.
 
 =========  ================  ================
 Scenario   K 0, K_SECOND 4   K 4, K_SECOND 1
 =========  ================  ================
-1 to 4     not run           not run
-6          24,705            47,176
-7          2,944             12,418
+1          229,979 in 62 s   164,840 in 64 s
+2          7,199 in 2 s      8,011 in 1 s
+3          4 in 0 s          4 in 0 s
+4          22 in 0 s         42 in 0 s
+6          24,705 in 4 s*    47,176 in 8 s*
+7          2,944 in 0 s*     12,418 in 2 s*
 =========  ================  ================
 
-Every run made passes. The longest, scenario 6 at K = 0, checked in 49 s.
-Each configuration took two to ten minutes to compile on the loaded machine,
-which is why the runs marked "not run" were left out. In scenarios 3 and 4 the
-switch routers give the cut-off verdict at the launch, so few states remain.
-The runs with replaced rules find their counterexamples within 34,000
-states, ``probe_no_verdict`` within 400. The link and probe pipeline models are
-unchanged, and their results below stand.
+Every run passes. The longest check, scenario 1 with K 4 and K_SECOND 1, took
+64 s on one thread. Generating and compiling a configuration took two to seven
+minutes at that load, which is most of the time of ``make model``. In
+scenarios 3 and 4 the switch routers give the cut-off verdict at the launch, so
+few states remain. The runs with replaced rules find their counterexamples, on
+one thread at the same load:
+
+================================  ======================================================  ================
+Run                               Counterexample                                          States and time
+================================  ======================================================  ================
+``probe_tail_frees_hop``          COMPLETE finds no circuit record                        1,420 in 0 s
+``probe_shared_ttl_unreachable``  SLVERR for a packet that no link death cut              60,417 in 28 s
+``probe_shared_ttl_reachable``    SLVERR for a packet that no link death cut              9,101 in 1 s
+``probe_no_verdict``              retried after reaching a neighbor of its cut-off        1,281 in 1 s
+                                  destination
+================================  ======================================================  ================
 
 What the probe model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -190,17 +204,22 @@ The model checks that every accepted word is the next one in order and was not
 accepted before, that the window stays within the replay buffer, that nothing is
 acknowledged before it arrived, and that from every state the link can reach a
 state in which every word is delivered and acknowledged with both sides alive,
-or both sides are dead. A second run with a 16-entry replay buffer must find a
-word accepted twice.
+or both sides are dead. A second run with a 16-entry replay buffer and one fault
+must find a word accepted twice.
 
 The model has about 300 lines.
 
 =====================  ==========  ========
 Run                    States      Time (s)
 =====================  ==========  ========
-link                   5,736,603   32
-link_window_too_deep   2,637,110   5
+link                   5,736,603   113
+link_window_too_deep   2,919,392   67
 =====================  ==========  ========
+
+Both runs were made on one thread (``MODEL_JOBS=1``) at a load of about 30.
+``link_window_too_deep`` with two faults found its word accepted twice only
+after 10,968,254 states and 459 s on one thread, past the time limit, so
+``model/run.sh`` runs it with one fault.
 
 What the link model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -216,12 +235,16 @@ What the link model leaves out
 Probe pipeline (``model/probe_pipe.m``)
 ---------------------------------------
 
-The model is one router's probe pipeline, cycle by cycle. One circuit message
-per cycle wins stage 1 from the input queues of the four ports, or the cycle
-has a bubble. Stage 1 reads the circuit record of the message's circuit and the
-output VC table. Stage 2 makes the decision of the message-level model on what
-stage 1 read, and its write lands at the end of the cycle. Two circuits enter
-on W and on S and try overlapping output ports. The neighbors answer what the
+The model is one router's probe pipeline, cycle by cycle, in two parts that
+``PART`` selects.
+
+The first part follows the tables through the read and decide stages (stages
+3 and 4 in *Probe unit*). One circuit message per cycle enters the read stage
+from the input queues of the four ports, in any order, or the cycle has a
+bubble. The read stage reads the circuit record of the message's circuit and
+the output VC table. The decide stage makes the decision of the message-level
+model on what was read, and its write lands at the end of the cycle. Two
+circuits enter on W and on S and try overlapping output ports. The neighbors answer what the
 router sent: a probe is answered with NACK, with ACK(1) then NACK, with ACK(0)
 then COMPLETE, or with KILL, and a KILL sent upstream is answered with ABORT.
 
@@ -230,17 +253,44 @@ order that messages leave stage 2. After every cycle the router's tables and
 the messages it sent must equal those of the reference, and every output VC
 must have one owner. The design's rule passes. Two more runs must fail: one
 with no stall and no bypass, and one that only stalls a message of the circuit
-in stage 2.
+in the decide stage.
 
-The model has about 400 lines.
+The second part checks the order of stage 1 and the waits that *Order of
+steps* in *Probe unit* states. It has ``RECORDS`` input records,
+``OTHERS`` other entries, ``STAGES`` stages with the masking of the design,
+and a drain of ``DRAIN`` cycles. A probe arrives at any record that is free,
+draining or waiting for the step that frees it, a held circuit ends at any
+time, and every other entry requests whenever it is not in flight, so every
+order of requests is tried. The model asserts B_ARRIVAL for the arrivals at
+record 0, S_A for the steps of record 0 and S_O for the last other entry, each
+from the formula of *Probe unit* at the model's sizes and each in a run of its
+own (``OBSERVE``). The runs have three records, two other entries and four
+stages, and a drain of one cycle instead of three, which the formulas take
+as a parameter, to stay within the time limit. ``probe_pipe_one_round_robin``
+goes back to one round robin over every entry with a separate drain step and
+must find an arrival that waits longer than B_ARRIVAL.
 
-======================  ======  ========================================
-Run                     States  Result
-======================  ======  ========================================
-probe_pipe              9,140   passes in under a second
-probe_pipe_no_bypass    156     finds a stale read of a freed output VC
-probe_pipe_stall_only   145     finds one output VC taken twice
-======================  ======  ========================================
+The model has about 620 lines.
+
+==========================  =========  =====================================================
+Run                         States     Result
+==========================  =========  =====================================================
+probe_pipe                  9,140      passes in under a second
+probe_pipe_no_bypass        203        finds tables that differ from the message-level model
+                                       after a stale read of a freed output VC
+probe_pipe_stall_only       228        finds a step that sends other messages than the
+                                       message-level model, after one output VC is taken
+                                       twice
+probe_pipe_order_arrival    1,893,520  passes in 65 s
+probe_pipe_order_step       830,011    passes in 34 s
+probe_pipe_order_other      894,090    passes in 30 s
+probe_pipe_order_run2       2,010,395  passes in 62 s
+probe_pipe_one_round_robin  1,045,226  finds an arrival that waits longer than B_ARRIVAL
+==========================  =========  =====================================================
+
+The states at which a run that must fail stops vary from run to run, because
+the search runs on several threads. The run times were taken with three
+threads on a loaded machine.
 
 What the pipeline model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -249,6 +299,17 @@ What the pipeline model leaves out
   pipeline.
 * More than two circuits and link deaths.
 * The path through the switch router's own record, which uses the same stages.
+* The pick and locate stages in the first part, which read no table that a
+  step writes. Any order of messages is tried instead of the design's order.
+* Tables in the second part. A step changes only the phase of its record
+  (release, end of the drain, probe taken) or clears an other entry's request.
+* Stalls of the decide stage, which the bounds do not count.
+* More than three records and two other entries. The bounds at the design's
+  sizes come from the same formulas. The runs show that no wait exceeds its
+  bound, and not that a wait reaches it.
+* The discard of a drained VC, which must have ended in the allocator before
+  the probe step binds the VC at the destination. ``model_pipe_arrival_first``
+  checks it.
 
 Rules settled by the models
 ---------------------------
@@ -379,10 +440,19 @@ Link death
 Probe pipeline
 ~~~~~~~~~~~~~~
 
-20. The record and output VC writes of stage 2 are bypassed to the stage 1 read
-    of the same cycle. No stall is needed. A stall of same-circuit messages
-    alone is not enough, because two circuits can take one output VC in
-    back-to-back cycles.
+20. The record and output VC writes of the decide stage are bypassed to the
+    read of the same cycle. No stall is needed. A stall of same-circuit
+    messages alone is not enough, because two circuits can take one output VC
+    in back-to-back cycles. ``lnc_probe`` registers only the record and the
+    step's own flags and heads in the read stage and reads the output VC
+    table in the decide stage itself.
+
+26. Stage 1 takes the records that hold a probe arrival first, in a round
+    robin of their own, and lets the other requests in after at most
+    ``ARRIVAL_RUN`` arrival steps in a row. A drained record with an arrival
+    takes the probe in the step that ends its drain. With one round robin over
+    every entry and a separate drain step, an arrival can wait for three full
+    rounds.
 
 Link replay
 ~~~~~~~~~~~

@@ -137,12 +137,25 @@ add probe_shared_ttl_reachable probe.m "SLVERR for a packet that no link death c
 
 # Link replay
 add link link.m pass
-add link_window_too_deep link.m "word accepted out of order or twice" REPLAY_DEPTH=16
+# One fault is enough to find it, and with two the search on one thread runs
+# past the time limit
+add link_window_too_deep link.m "word accepted out of order or twice" REPLAY_DEPTH=16 FAULTS=1
 
 # Probe pipeline
 add probe_pipe probe_pipe.m pass
 add probe_pipe_no_bypass probe_pipe.m "the message-level model" HAZARD_RULE=0
 add probe_pipe_stall_only probe_pipe.m "the message-level model" HAZARD_RULE=1
+
+# Stage 1 choice and the waits it gives, each wait in a run of its own, and the
+# replaced rule that must miss the arrival bound
+# The drain is cut to one cycle, which the bounds allow for, to keep the runs
+# within the time limit.
+add probe_pipe_order_arrival probe_pipe.m pass PART=1 DRAIN=1 OBSERVE=0
+add probe_pipe_order_step probe_pipe.m pass PART=1 DRAIN=1 OBSERVE=1
+add probe_pipe_order_other probe_pipe.m pass PART=1 DRAIN=1 OBSERVE=2
+add probe_pipe_order_run2 probe_pipe.m pass PART=1 DRAIN=1 OBSERVE=0 RUN=2
+add probe_pipe_one_round_robin probe_pipe.m "probe arrival waited longer than the bound" \
+  PART=1 DRAIN=1 OBSERVE=0 PICK_RULE=0
 
 # Build every configuration in parallel, then check them one at a time
 echo "model: building ${#names[@]} configurations, $jobs_max at a time"
