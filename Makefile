@@ -64,7 +64,8 @@ help:
 	@echo "  ci                  lint, test, elab and mutants, as CI runs them"
 	@echo "  lint                Verilator -Wall and slang on every lint top"
 	@echo "  test [T=name]       every CI test and seed, or one test"
-	@echo "  regression          the CI tests, the long runs of REGRESSION_TESTS and the reroute tests in Verilator"
+	@echo "  regression          the CI tests, the long runs of REGRESSION_TESTS, the reroute tests in Verilator"
+	@echo "                      and the mutant rows kept out of CI"
 	@echo "  test-verilator T=   tests built by Verilator, each file list built once"
 	@echo "  coverage [T=]       line, branch and cover-point coverage in Verilator, summary in $(BUILD)/coverage"
 	@echo "  elab                synthesis reads each lint top and checks drivers, loops, latches and array reads past the end"
@@ -72,7 +73,8 @@ help:
 	@echo "  mutants             mutants of the enabled units against their tests"
 	@echo "  mutants-draw N=     add N rows to the mutant table (UNITS= to choose units, MUTANT_SEED= to repeat a draw)"
 	@echo "  model               protocol models"
-	@echo "  formal              proofs of the slot table, credits, link replay and grants at small sizes"
+	@echo "  formal              proofs of the slot table, credits, link replay, grants and the crossing FIFO"
+	@echo "  formal-full         the longer proofs, which the regression runs"
 	@echo "  pnr                 layout of the memory build tile at WC and BC, reports in $(BUILD)/pnr/tile"
 
 # ---------------------------------------------------------------- tests
@@ -125,11 +127,13 @@ list-tests:
 	@echo $(TESTS)
 
 # Run the full regression: the CI tests and the long runs kept out of CI,
-# then the reroute tests built by Verilator
-# The two summaries are added up. A step that ends without a summary, such as
+# the reroute tests built by Verilator, the mutant rows kept out of CI and the
+# longer proofs
+# The summaries are added up. A step that ends without a summary, such as
 # a Verilator build that fails, counts every one of its runs as failed.
 REGRESSION_VERILATOR_TESTS := top_reroute_at top_reroute_after top_reroute_before
 REGRESSION_DIR := $(BUILD)/regression
+MUTANT_REGRESSION_ROWS := $(shell grep -v '^\#' dv/mutants/regression_rows.txt 2>/dev/null)
 full_runs = $(foreach test,$(1),$(addprefix $(test).,$(or $(SEED),$(strip $($(test)_SEEDS) $($(test)_REGRESSION_SEEDS)))))
 
 .PHONY: regression
@@ -137,9 +141,14 @@ regression:
 	@mkdir -p $(REGRESSION_DIR)
 	@$(MAKE) test FULL=1 2>&1 | tee $(REGRESSION_DIR)/test.log || true
 	@$(MAKE) test-verilator FULL=1 T="$(REGRESSION_VERILATOR_TESTS)" 2>&1 | tee $(REGRESSION_DIR)/verilator.log || true
+	@$(MAKE) mutants MUTANT_SET=regression MUTANT_REFERENCE=$(abspath $(TEST_DIR)) 2>&1 \
+	  | tee $(REGRESSION_DIR)/mutants.log || true
+	@$(MAKE) formal-full 2>&1 | tee $(REGRESSION_DIR)/formal.log || true
 	@passed=0; failed=0; \
 	for step in test:$(words $(call full_runs,$(ALL_TESTS))) \
-	  verilator:$(words $(call full_runs,$(REGRESSION_VERILATOR_TESTS))); do \
+	  verilator:$(words $(call full_runs,$(REGRESSION_VERILATOR_TESTS))) \
+	  mutants:$(if $(MUTANT_REGRESSION_ROWS),$(words $(MUTANT_REGRESSION_ROWS)),1) \
+	  formal:$(words $(FORMAL_FULL_PROOFS)); do \
 	  name=$${step%%:*}; runs=$${step#*:}; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(REGRESSION_DIR)/$$name.log | tail -n 1 || true); \
 	  if [ -z "$$line" ]; then \
@@ -186,10 +195,12 @@ case " $$built " in *" $(call verilator_model,$(1)) "*) ;; *) \
 endef
 
 # Run every seed of one test, with its coverage in its own file
+# The model's output is line-buffered, because a run stopped at its time-out
+# would otherwise lose every progress line still in the buffer.
 # $(1) test
 define verilator_run
 $(foreach seed,$(call seeds_of,$(1)),scripts/run_test.sh $(1).$(seed) $($(1)_TOP) $(VERILATOR_DIR)/$(1).$(seed).log \
-  $(call timeout_of,$(1)) -- $(call verilator_model,$(1))/obj/sim +verilator+seed+$(seed) \
+  $(call timeout_of,$(1)) -- stdbuf -oL $(call verilator_model,$(1))/obj/sim +verilator+seed+$(seed) \
   $(if $(strip $($(1)_RANDOM_INIT)),+verilator+rand+reset+2) \
   $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE_DIR)/data/$(1).$(seed).dat) $($(1)_PLUSARGS) || true;)
 endef
@@ -200,6 +211,7 @@ test-verilator:
 	@$(call check_tests,$(VERILATOR_TESTS))
 	@$(call require,$(VERILATOR),Verilator)
 	@$(call require,$(PYTHON),Python)
+	@$(call require,stdbuf,stdbuf)
 	@$(foreach test,$(VERILATOR_TESTS),$(call require_file,$($(test)_FLIST),file list of $(test));)
 	@mkdir -p $(VERILATOR_DIR) $(if $(COVERAGE),$(COVERAGE_DIR)/data)
 	@rm -f $(addprefix $(VERILATOR_DIR)/,$(addsuffix .result,$(VERILATOR_RUNS)))
@@ -318,10 +330,16 @@ synth:
 # ---------------------------------------------------------------- mutants
 
 # Draw N rows from UNITS (every unit when empty) with MUTANT_SEED (random when empty)
+# MUTANT_SPREAD=1 gives each of UNITS an equal share, half of it control lines.
 N ?= 30
 UNITS ?=
 MUTANT_SEED ?=
+MUTANT_SPREAD ?=
 MUTANT_TIMEOUT ?=
+# Rows of CI (ci), of the regression only (regression) or both (all), and row
+# ids to run instead of the whole set
+MUTANT_SET ?= ci
+MUTANT_ROWS ?=
 # A result folder of a test step on this same tree, so the mutant step need not
 # run its tests again without a mutant (CI passes its own test step's folder)
 MUTANT_REFERENCE ?=
@@ -332,7 +350,8 @@ MUTANT_SCRIPT := $(PYTHON) scripts/mutants.py --work $(MUTANT_DIR)
 mutants:
 	@$(call require,$(PYTHON),Python)
 	@start=$$SECONDS; status=0; \
-	$(MUTANT_SCRIPT) run --jobs $(JOBS) $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT)) \
+	$(MUTANT_SCRIPT) run --jobs $(JOBS) --set $(MUTANT_SET) $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT)) \
+	  $(if $(strip $(MUTANT_ROWS)),--rows "$(strip $(MUTANT_ROWS))") \
 	  $(if $(MUTANT_REFERENCE),--reference $(MUTANT_REFERENCE)) || status=$$?; \
 	echo "mutants: $$((SECONDS - start)) s on $(JOBS) jobs"; \
 	exit $$status
@@ -340,7 +359,8 @@ mutants:
 mutants-draw:
 	@$(call require,$(PYTHON),Python)
 	@$(call require,shuf,shuf)
-	@$(MUTANT_SCRIPT) draw $(N) $(if $(strip $(UNITS)),--units "$(strip $(UNITS))") $(if $(MUTANT_SEED),--seed $(MUTANT_SEED))
+	@$(MUTANT_SCRIPT) draw $(N) $(if $(strip $(UNITS)),--units "$(strip $(UNITS))") $(if $(MUTANT_SEED),--seed $(MUTANT_SEED)) \
+	  $(if $(MUTANT_SPREAD),--spread)
 
 mutants-prune:
 	@$(call require,$(PYTHON),Python)
@@ -348,7 +368,7 @@ mutants-prune:
 
 # ---------------------------------------------------------------- models and later checks
 
-.PHONY: model pnr formal
+.PHONY: model pnr formal formal-full
 model:
 	@$(call require_file,model/run.sh,model runner)
 	@bash model/run.sh
@@ -385,13 +405,25 @@ pnr:
 # Formal proofs at small sizes
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS ?= arb alloc_out alloc pool pool_local pool_cover credit credit_cover link_replay \
-  link_replay_cover
+  link_replay_cover cdc_fifo
+
+# Proofs too long for CI, run by the regression
+FORMAL_FULL_PROOFS ?= cdc_fifo_cover link_progress
+FORMAL_FULL_TIME_LIMIT ?= 3600
 
 formal:
 	@$(call require_file,formal/run.sh,formal runner)
 	@start=$$SECONDS; status=0; \
 	bash formal/run.sh $(abspath $(FORMAL_DIR)) $(FORMAL_PROOFS) || status=$$?; \
 	echo "formal: $$((SECONDS - start)) s"; \
+	exit $$status
+
+formal-full:
+	@$(call require_file,formal/run.sh,formal runner)
+	@start=$$SECONDS; status=0; \
+	FORMAL_TIME_LIMIT=$(FORMAL_FULL_TIME_LIMIT) bash formal/run.sh $(abspath $(FORMAL_DIR)) \
+	  $(FORMAL_FULL_PROOFS) || status=$$?; \
+	echo "formal-full: $$((SECONDS - start)) s"; \
 	exit $$status
 
 # ---------------------------------------------------------------- CI

@@ -16,7 +16,7 @@ The top-level tests are registered in ``dv/top/tests.mk``, one line each, and ru
    make test T=top_random SEED=7     # one seed
    make test-verilator T=top_smoke   # the same testbench built by Verilator
 
-A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. ``make test-verilator`` builds each file list once into ``build/verilator/model/<list>`` and runs every seed of the named tests. The tile has plain ports, so the memory-build testbench builds ``lnc_tile_axi`` once as a hierarchical block (``VERILATOR_HIER_tb_top``) and every tile instance shares its model. The block hides its inside, so the testbench's reads of the tile's local ports, of the router's VC grants, fault map and link state, and its forced link deaths go through a tap bound into the router (``scripts/verilator_tap.sv``). The credit checker of the links (``dv/checkers/lnc_credit_links.svh``) compares two routers, so the hierarchical build leaves it out and says so in its log. To keep it, build flat with ``VERILATOR_HIER_tb_top=``, which takes about half an hour and up to 17 GB for the 4 x 4 mesh, so give it ``JOBS=3`` or fewer. The testbench asks for a link death at the falling edge, and the tap forces it at the same edge, so the link takes it at the next rising edge as it does in the simulator. Note that the order of the two processes at that edge is Verilator's choice. The build of the current sources runs the testbench's process first, and a build that ran the tap first would apply the deaths a cycle late, which shows as a force-to-map latency of 3 cycles in the log of the reroute tests. On the shared eight-core machine at a load of 40 to 50, the 4 x 4 testbench built with two compile jobs in 959 s (901 s of processor time, largest process 1.5 GB) from 79.7 MB of C++ for the tile and 9.7 MB for the rest, and ``top_random``, ``top_smoke`` and ``top_ni_latency`` passed with seed 1. A later build by ``make test-verilator T=top_reroute_after`` took 2,409 s with three compile jobs at a load of 25 to 40 (1,619 s of processor time, largest process 1.5 GB), which misses the target of 10 minutes. ``top_reroute_at``, ``top_reroute_after`` and ``top_reroute_before`` passed there with seeds 1 to 12 (``top_reroute_after`` with seeds 1 to 18). At seed 1 every round of the three tests showed the same force-to-map latency (2 cycles), grant offset and completion time as in the simulator. ``make regression`` runs these three tests in this build after the simulator runs and adds their results to its summary, and a build that fails counts their runs as failed. The 2 x 2 list built in 832 s with a largest process of 0.6 GB. The stream testbench builds ``lnc_tile_axis`` as a block in the same way (``VERILATOR_HIER_tb_top_axis``), with its reads and forces of the tile's link ports taken from the mesh's nets. It built in 383 s at a load near 20 (609 s of processor time, largest process 1.4 GB), and ``top_axis_smoke`` and ``top_axis_dest_cut`` passed with seed 1. The 8 x 8 list built in 528 s at a load near 25 (854 s of processor time, largest process 5.5 GB). ``top_uc1_fuses_8x8`` with ``+transactions=5`` completed all 640 transactions of both phases there and failed only its latency check (3.47 times the fault-free mean against at most 2). In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``. ``make coverage`` builds the same testbench with line, branch and cover-point coverage, runs the top-level CI tests (or ``T=``) and writes ``build/coverage/summary.txt`` with annotated sources. It has been run on ``common_crc16`` only.
+A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. ``make test-verilator`` builds each file list once into ``build/verilator/model/<list>`` and runs every seed of the named tests. The tile has plain ports, so the memory-build testbench builds ``lnc_tile_axi`` once as a hierarchical block (``VERILATOR_HIER_tb_top``) and every tile instance shares its model. The block hides its inside, so the testbench's reads of the tile's local ports, of the router's VC grants, fault map and link state, and its forced link deaths go through a tap bound into the router (``scripts/verilator_tap.sv``). The credit checker of the links (``dv/checkers/lnc_credit_links.svh``) compares two routers, so the hierarchical build leaves it out and says so in its log. To keep it, build flat with ``VERILATOR_HIER_tb_top=``, which takes about half an hour and up to 17 GB for the 4 x 4 mesh, so give it ``JOBS=3`` or fewer. The testbench decides each forced link death at the falling edge one cycle ahead. The decision is latched at the rising edge between, by the testbench in the simulator and by the tap in this build, and forced at the next falling edge, so the link takes it at the rising edge after that in both. A decision is written only at falling edges and read only at rising edges, so the timing does not depend on the order in which Verilator runs the processes, and a death forced in another cycle than planned fails the run. On the shared eight-core machine at a load of 40 to 50, the 4 x 4 testbench built with two compile jobs in 959 s (901 s of processor time, largest process 1.5 GB) from 79.7 MB of C++ for the tile and 9.7 MB for the rest, and ``top_random``, ``top_smoke`` and ``top_ni_latency`` passed with seed 1. A later build by ``make test-verilator T=top_reroute_after`` took 2,409 s with three compile jobs at a load of 25 to 40 (1,619 s of processor time, largest process 1.5 GB), which misses the target of 10 minutes. ``top_reroute_at``, ``top_reroute_after`` and ``top_reroute_before`` passed there with seeds 1 to 12 (``top_reroute_after`` with seeds 1 to 18). At seed 1 every round of the three tests showed the same force-to-map latency (2 cycles), grant offset and completion time as in the simulator. With the deaths decided a cycle ahead, ``make test-verilator T="top_reroute_at top_reroute_after top_reroute_before"`` built the testbench with one compile job in 3,698 s at a load of 20 to 30 (1,092 s of processor time, largest process 1.5 GB), and the three tests passed with seeds 1 to 5 in 59 to 105 s each. Every round at every seed showed a force-to-map latency of 2 cycles, the planned death and the same case as in the simulator, and at seed 1 the completion times of the simulator's runs. ``make regression`` runs these three tests in this build after the simulator runs and adds their results to its summary, and a build that fails counts their runs as failed. The 2 x 2 list built in 832 s with a largest process of 0.6 GB. The stream testbench builds ``lnc_tile_axis`` as a block in the same way (``VERILATOR_HIER_tb_top_axis``), with its reads and forces of the tile's link ports taken from the mesh's nets. It built in 383 s at a load near 20 (609 s of processor time, largest process 1.4 GB), and ``top_axis_smoke`` and ``top_axis_dest_cut`` passed with seed 1. The 8 x 8 list built in 528 s at a load near 25 (854 s of processor time, largest process 5.5 GB), and with one compile job at a load of 20 to 30 in 1,851 s (1,348 s of processor time, largest process 5.6 GB). The largest process was the verilation that plans the blocks, because Verilator links the inside of every tile instance before it cuts the blocks out, which takes about 85 MB per tile. ``scripts/verilator_build.py`` therefore gives that verilation a copy of each block with its header alone, and the block's own verilation gets the real file. The plan of the 4 x 4 list then takes 81 MB instead of 1.5 GB, and that of the 16 x 16 list stays below 0.3 GB. The model writes its output through a buffer, so ``make test-verilator`` runs it line-buffered (``stdbuf -oL``), and a run stopped at its time-out keeps its progress lines. ``top_uc1_fuses_8x8`` with ``+transactions=5`` completed all 640 transactions of both phases in the 8 x 8 build and failed only its latency check (3.47 times the fault-free mean against at most 2). In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``. ``make coverage`` builds the same testbench with line, branch and cover-point coverage, runs the top-level CI tests (or ``T=``) and writes ``build/coverage/summary.txt`` with annotated sources. It has been run on ``common_crc16`` only.
 
 ``make test`` and CI run the tests registered with ``ci_test`` on their CI seeds. ``make regression`` adds the tests registered with ``regression_test`` and the regression seeds of every test, so the seeds in the tables below are those of the full regression. A run prints its progress every 10,000 mesh cycles and after every phase, and ends with ``PASS top_<test>``. A check that fails calls ``$error``, and the run ends with ``$fatal``. Two plusargs change the load of the random tests: ``+transactions=N`` sets the transactions per tile and ``+window=N`` the largest number in flight per initiator.
 
@@ -112,8 +112,13 @@ top_uc3_crc                       40 transactions per tile with a corrupted link
                                   equals the corrupted words, CNT_REPLAY counts the replays, no link dies
 top_uc3_cut                       a 256-beat write whose XY link dies under its body, then one whose detour hop dies under it: both end  1
                                   with SLVERR and never reach the target, later traffic routes around both, the drain bound
-top_reroute_at, _after, _before   a link forced dead in the cycle a head wins its VC toward it, one cycle later and one cycle before:    1
-                                  every transaction OKAY with its data, performed once
+top_reroute_at, _after, _before   a link forced dead in the cycle a head wins its VC toward it, one cycle later and one cycle before,    1
+                                  each counted from the first cycle the fault map shows the death: every transaction OKAY with its
+                                  data, performed once. The link shows a forced death a cycle before the map, so the head of _at and
+                                  _before is refused before its grant and that of _after wins its VC and gives it back. Every round
+                                  prints the case its head reached, and _before and _after fail on any other
+top_reroute_won, _won_late        the same with the death counted from the first cycle the router's link shows it, in the cycle of the   1
+                                  VC grant and one cycle later: in every round the head wins its VC and gives it back
 top_notice_dead_port              an unreachable tile whose notice port at the switch router is dead: DECERR within the DECERR bound     1
 top_k_change, top_k_change_one    K written in every tile, or in one, in mid-traffic under use case 1 load: no loss, no duplicate, per-  1
                                   ID order, no stall
@@ -402,7 +407,7 @@ A stuck-at or transition fault must be reported within T_DETECT = 2 N max(BIST_P
 Test                       Checks                                                                                               Seeds    Set
 =========================  ===================================================================================================  =======  ==========
 top_bist_off               random traffic with the test off, no retirement, every transaction exactly once                      1        CI
-top_bist_coupling          one coupling fault, no traffic: found only after the descending pass has tested the pair             1 2      CI
+top_bist_coupling          one coupling fault, no traffic: found only after the descending pass has tested the pair             1 2      regression
 bist_cost_4x4              throughput cost on 4 x 4 at 0.3 flits/node/cycle, 5,000-cycle window                                 1        regression
 top_bist_detect            one fault in a RAM word bit of each of six random pools under traffic: each reported within          1 2      regression
                            T_DETECT, no corrected or poisoned read afterwards, SPARES_FREE 1 with the test idle
@@ -436,7 +441,7 @@ Size   FLIT_W  NUM_VC  VC_DEPTH  Tests                                          
 16x16  256     2       8         smoke, random                                          not run                       regression
 =====  ======  ======  ========  =====================================================  ============================  ==========
 
-All runs are seed 1, ``make test T=<test>_<size>``. Use case 1 on these builds gave a latency ratio of 2.46 on 2 x 2 with one dead link and 5.02 on 3 x 5 with two. The 8 x 8 acceptance run ``top_uc1_fuses_8x8`` reached cycle 6,000 of its faulty phase with 2,110 of 2,560 requests completed, all OKAY, and then reached its time-out, so it printed no ratio. ``top_uc1_fuses_hotspot_8x8`` and ``top_uc1_kill_8x8`` were not run.
+All runs are seed 1, ``make test T=<test>_<size>``. Use case 1 on these builds gave a latency ratio of 2.46 on 2 x 2 with one dead link and 5.02 on 3 x 5 with two. The 16 x 16 list is built by Verilator only, because a 4 x 4 top already takes 3 to 4 GB in the simulator. With the plan made from the tile's header, no verilation of it takes more than 1.4 GB. The tile's verilation takes 0.8 GB and makes 75.7 MB of C++, as at 8 x 8, and the rest takes 1.4 GB and makes 136 MB of C++, against 37 MB for the 8 x 8 list. No build of the 16 x 16 list has been completed, so ``top_smoke_16x16`` and ``top_random_16x16`` have not been run. In the simulator, the 8 x 8 acceptance run ``top_uc1_fuses_8x8`` reached cycle 6,000 of its faulty phase with 2,110 of 2,560 requests completed, all OKAY, and then reached its time-out, so it printed no ratio. Built by Verilator (``make test-verilator T=top_uc1_fuses_8x8``), seed 1 runs whole in 724 s and 240 MB and fails its latency check. Each of the 2,560 transactions of both phases completed once with OKAY and its data, and the mean latency is 26.7 mesh cycles fault-free and 184.2 with the six dead links (worst 76 and 2,294), a ratio of 6.91 against at most 2. The links carried 8,856 probe hops in the faulty phase, with 317 busy and 20 other NACKs, 207 KILL, 207 ABORT and 8,312 COMPLETE messages. With ``+verilator+error+limit+100`` the run goes on past that check, and all eight requests to the fused-off tile and the cut-off tile completed with DECERR, the slowest 140 mesh cycles NI to NI (157 at the ports) against a bound of 3,840. ``top_uc1_fuses_hotspot_8x8`` and ``top_uc1_kill_8x8`` have not completed in either build.
 
 Stream build
 ------------
@@ -461,6 +466,11 @@ axis_decerr_detour             traffic around a fused-off tile on 2 x 2         
 axis_lost_final                the segment with TLAST lost on a channel that then goes quiet: the message ends with the added beat    CI
 axis_lost_final_timeout        the same with STREAM_TIMEOUT 150                                                                       CI
 axis_throughput                the rate of one channel with messages of 1 to 23 beats                                                 CI
+axis_decerr_overtake           the same as axis_decerr with every sender's notices handed on in reverse order within a window of      CI
+                               64 cycles, so a later segment's notice overtakes the first segment's: CNT_DECERR one per message
+axis_lost_return               a cut link and no detour at the receiving tile, so credits cannot return while segments arrive: the    CI
+                               channel marked UNREACHABLE, ``s_axis`` held for at most 17 NI_TIMEOUT + 2 B_DRAIN + 64, CNT_DECERR
+                               one per message not delivered whole
 regs_stream                    STREAM_CREDITS and STREAM_TIMEOUT fields, reset values and refused writes                              CI
 top_axis_smoke                 one message per channel, 4 x 4                                                                         CI
 top_axis_random                random all-to-all traffic with backpressure                                                            CI
@@ -470,8 +480,8 @@ top_axis_segment_loss          the last segment of a burst lost: skipped after t
 top_axis_dest_cut              a destination cut off with FAULT_SET: its messages accepted and dropped, CNT_DECERR one per message,   CI
                                at full rate while the channel is marked, and the source's other channels never waiting behind it
                                for more than NI_TIMEOUT + B_DECERR + 64
-top_axis_mesh_reset            the mesh reset alone in mid traffic                                                                    CI
-top_axis_tile_reset            one tile reset alone in mid traffic                                                                    CI
+top_axis_mesh_reset            the mesh reset alone in mid traffic                                                                    regression
+top_axis_tile_reset            one tile reset alone in mid traffic                                                                    regression
 top_axis_perf                  latency at zero load and the rate of one channel between neighbors                                     CI
 top_axis_quiet_loss            the last segment lost on a channel that then goes quiet: the message ended within the stated bound     CI
 top_axis_credit_limit          STREAM_CREDITS at 1, 3 and 4 between messages: segments past the reader stay within the credits        CI
@@ -488,50 +498,83 @@ The ``_long`` variants of the ``top_axis`` tests run the reset register values a
 Mutants
 -------
 
-``make mutants-draw N= UNITS= [MUTANT_SEED=]`` adds one-line mutants to ``dv/mutants/mutants.tsv``, and each row keeps its draw seed, so a draw can be repeated. ``make mutants`` checks every named test on the tree without a mutant first (CI takes these results from its own test step), then runs each mutant of an enabled unit in a copy of the tree, running the row's tests in turn until one fails. A surviving mutant is either a gap in the tests, which gets a test, or an equivalent mutant, which is waived with its reason (at most two waivers).
+A mutant is a one-line bug put into a copy of the RTL for the tests to find. It is applied only to a copy of the tree in the build folder, and the design has no switch for it. Each row of ``dv/mutants/mutants.tsv`` gives the unit, the file and line, the original and the changed line, the tests that should kill it and the seed of its draw. The table only grows, except that ``make mutants-prune`` removes rows whose line is gone or no longer builds.
+
+``make mutants-draw N= UNITS= [MUTANT_SEED=] [MUTANT_SPREAD=1]`` adds N rows, picked with ``shuf`` from the lines of the named units that a mutation operator can change. A file belongs to the unit with the longest name that begins the file's name, so ``lnc_link`` takes in ``lnc_link_tx``, ``lnc_link_rx`` and ``lnc_link_credit``. Checkers, binds, packages, interfaces, declarations, comments and lines that name a reset are never drawn. Half of the draw, rounded down, comes from control lines, which are lines with ``if``, ``case``, ``unique`` or ``priority``, or with a name that contains state, valid, ready, credit, count, full, empty, grant, req, ack, busy, stall, retire or enable. With ``MUTANT_SPREAD=1`` every named unit gets an equal share of the draw and half of its share, rounded down, from its control lines. Units with an odd share then take one more control line each, in an order set by the seed, until half the draw is control. The tests of a row are those that ``scripts/mutants.py`` maps to its unit, or to its file where they differ (``lnc_route_cache`` belongs to the route unit by name but sits in the probe unit, and ``route_cache`` tests it alone).
+
+``make mutants`` runs every named test on the tree without a mutant first (CI takes these results from its own test step), and a row whose test fails there is reported and fails the step. Then each row of an enabled unit (``dv/mutants/enabled_units.txt``) runs in its own copy of the tree, and its tests run in turn until one fails. Only a failing test kills a mutant, and the testbench's cycle watchdog counts as a failure. A build error, a missing result and a wall-clock time-out are reported and fail the step. Each row's line gives its outcome and time, and the step ends with a count in which a row killed, proved or waived counts as passed. ``MUTANT_ROWS=`` runs the listed rows alone.
+
+A surviving mutant is a gap in the tests, which gets a test that kills it, or an equivalent mutant, which gets a proof in ``dv/mutants/proofs.tsv``. A row with a proof is proved instead of run. Its unit is read from the tree and from the mutated copy at every parameter set of the row, and one of two methods is used:
+
+* ``match`` splits both into single-bit nets, matches them by name and proves the matched nets equal by induction in Yosys (``equiv_make``, ``equiv_simple`` and ``equiv_induct``). Bits that only the mutant has stay unmatched, and so do the nets that the row lists.
+* ``reach`` builds a miter of the two, starts every register of both at zero and proves with ABC (``scorr`` and ``pdr``) that no input sequence tells them apart. It suits a register that differs from the design's only in states in which nothing reads it, which induction on matched nets cannot show.
+
+Only a zero exit status together with the prover's own verdict counts as a proof. ``python3 scripts/mutants.py prove --rows <ids>`` runs proofs alone. Up to two rows may be waived with a reason in ``dv/mutants/waivers.tsv``, and none is waived now.
+
+=====  ==========================  ======  =============================================================  =====================================
+Row    Module                      Method  Why the mutant is equivalent                                   Parameter sets proved
+=====  ==========================  ======  =============================================================  =====================================
+m007   ``lnc_ibuf_pool``           match   The added slot table element is never read, because the        defaults, the local port, and 1 VC and
+                                           padded view and ``slot_state`` take the slots below SLOTS      1 RVC of depth 4
+m042   ``lnc_axi_ni_resp_unpack``  match   The line sets ``flit_end`` only at one chunk per flit, where   FLIT_W 64 to 512 in steps of 64
+                                           ``in_ready`` does not read it
+m051   ``lnc_bist``                reach   Every way from BIST_FLAGS into a state that reads              FLIT_W 64, 1 VC and 1 RVC of depth 4,
+                                           ``current_valid_q`` writes it first                            at a mesh port and the local port
+=====  ==========================  ======  =============================================================  =====================================
+
+The proof of m051 reads the engine through ``dv/mutants/lnc_bist_flat.sv``, which gives it flat ports.
+
+CI runs every row of an enabled unit that ``dv/mutants/regression_rows.txt`` does not list, and ``make regression`` runs the listed rows (``MUTANT_SET=regression``, or ``MUTANT_SET=all`` for every row). The listed rows are the proofs of m007 and m051, which take about eight minutes each, and m059 and m061, which need ``router_random``. One run of all 42 rows at one job (``make mutants MUTANT_SET=all JOBS=1``) took 2,854 s on a shared machine, with every row killed or proved. In that run the rows that CI now runs added up to 1,538 s, against 1,576 s for the 30 rows that CI ran before, counting m007 and m042 with the tests they ran then. The CI step itself has not been timed since, and it took 179 s before.
 
 
 Formal proofs
 -------------
 
-``make formal`` proves four properties of the router with SymbiYosys at small sizes. Each harness in ``formal/`` wraps the real units, drives their inputs with free values under the assumptions listed below and states the properties as immediate assertions, because Yosys proves only those. The target prints one line per proof with its method and processor time, then a summary. It fails when a proof fails or ends undecided, when it runs past ``FORMAL_TIME_LIMIT`` (300 s), when a tool is missing, or when a log holds no verdict. You find each log and any counterexample trace in ``build/formal/<proof>``, and ``FORMAL_PROOFS=<names>`` runs a subset.
+``make formal`` proves four properties of the router and one of the crossing FIFO with SymbiYosys at small sizes, and ``make formal-full``, which ``make regression`` runs, adds the progress of link replay and the cover run of the crossing FIFO, which take too long for CI. Each harness in ``formal/`` wraps the real units, drives their inputs with free values under the assumptions listed below and states the properties as immediate assertions, because Yosys proves only those. The target prints one line per proof with its method and processor time, then a summary. It fails when a proof fails or ends undecided, when it runs past ``FORMAL_TIME_LIMIT`` (300 s, and ``FORMAL_FULL_TIME_LIMIT`` of 3,600 s for ``make formal-full``), when a tool is missing, or when a log holds no verdict. You find each log and any counterexample trace in ``build/formal/<proof>``, and ``FORMAL_PROOFS=<names>`` runs a subset.
 
-Every proof is unbounded. k-induction needs the properties to be inductive, so each harness also asserts helper invariants (the ``h_`` assertions) that tie the units' internal state to the harness's counters, for example the tag of every replay buffer entry or the messages still owed in the credit queue. These are proved together with the properties.
+Every proof except link_progress is unbounded. k-induction needs the properties to be inductive, so each harness also asserts helper invariants (the ``h_`` assertions) that tie the units' internal state to the harness's counters, for example the tag of every replay buffer entry or the messages still owed in the credit queue. These are proved together with the properties.
 
-===========  ===================================================  ============================  =========================================  ====================  =======
-Proof        Property                                             Units                         Size                                       Method                CPU (s)
-===========  ===================================================  ============================  =========================================  ====================  =======
-pool         Every entry in service maps to a used slot that      ``lnc_ibuf_pool``,            mesh port, one normal and one recovery VC  k-induction, depth 3  10.2
-             names it, and every used slot is mapped by that      ``lnc_ibuf_vc``               per class, four rings of 4 entries, 18
-             entry, through take, cancel, return, retirement and                                slots
-             lending with SHRINK and GROW
-pool_local   The same at a local port, whose recovery VCs have    ``lnc_ibuf_pool``,            two rings of 4 entries, 10 slots           k-induction, depth 3  11.9
-             no entries, and a returned slot never finds both     ``lnc_ibuf_vc``
-             spare list entries taken
-credit       Per VC, sender credits plus owed credits plus flits  ``lnc_xbar_out``,             4 VCs of depth 4, depths from 1 to 16      k-induction, depth 3  23.7
-             in flight plus occupied slots equal the advertised   ``lnc_link_credit``
-             depth, the sender's depth plus owed depth changes
-             equals it, the counter stays within the depth, the
-             receiver is never overrun, and the credit queue
-             never overflows
-link_replay  Every flit, credit message and circuit message is    ``lnc_link_tx``,              5-bit flits, 8-entry replay buffer, 4-bit  k-induction, depth 2  121.3
-             delivered exactly once and in order over a channel   ``lnc_link_rx``               sequence numbers
-             that drops and corrupts words, the replay buffer
-             never holds more than 8 words and is never
-             overwritten, and the skid queue never overflows
-arb          Grants are one-hot, requested and work-conserving    ``lnc_rr_arb``,               5 inputs, 2-bit priority classes           k-induction, depth 4  0.9
-                                                                  ``lnc_prio_rr_arb``
-alloc_out    VC and switch grants of an output port are one-hot   ``lnc_alloc_out``             ``NUM_VC`` 2, ``NUM_RVC`` 1, 5 ports       k-induction, depth 2  2.5
-             and requested, the VC granted is free, and the
-             one-hot VC vectors match the VC numbers
-alloc        VC and switch grants of every output port are        ``lnc_alloc``,                ``NUM_VC`` 1, ``NUM_RVC`` 1, 5 ports       k-induction, depth 2  27.8
-             one-hot, no input is granted by two output ports,    ``lnc_alloc_in``,
-             and each input's read matches its switch grant       ``lnc_alloc_out``
-===========  ===================================================  ============================  =========================================  ====================  =======
+================  ===================================================  ============================  =========================================  ====================  =======
+Proof             Property                                             Units                         Size                                       Method                CPU (s)
+================  ===================================================  ============================  =========================================  ====================  =======
+pool              Every entry in service maps to a used slot that      ``lnc_ibuf_pool``,            mesh port, one normal and one recovery VC  k-induction, depth 3  10.2
+                  names it, and every used slot is mapped by that      ``lnc_ibuf_vc``               per class, four rings of 4 entries, 18
+                  entry, through take, cancel, return, retirement and                                slots
+                  lending with SHRINK and GROW
+pool_local        The same at a local port, whose recovery VCs have    ``lnc_ibuf_pool``,            two rings of 4 entries, 10 slots           k-induction, depth 3  11.9
+                  no entries, and a returned slot never finds both     ``lnc_ibuf_vc``
+                  spare list entries taken
+credit            Per VC, sender credits plus owed credits plus flits  ``lnc_xbar_out``,             4 VCs of depth 4, depths from 1 to 16      k-induction, depth 3  23.7
+                  in flight plus occupied slots equal the advertised   ``lnc_link_credit``
+                  depth, the sender's depth plus owed depth changes
+                  equals it, the counter stays within the depth, the
+                  receiver is never overrun, and the credit queue
+                  never overflows
+link_replay       Every flit, credit message and circuit message is    ``lnc_link_tx``,              5-bit flits, 8-entry replay buffer, 4-bit  k-induction, depth 2  121.3
+                  delivered exactly once and in order over a channel   ``lnc_link_rx``               sequence numbers
+                  that drops and corrupts words, the replay buffer
+                  never holds more than 8 words and is never
+                  overwritten, and the skid queue never overflows
+arb               Grants are one-hot, requested and work-conserving    ``lnc_rr_arb``,               5 inputs, 2-bit priority classes           k-induction, depth 4  0.9
+                                                                       ``lnc_prio_rr_arb``
+alloc_out         VC and switch grants of an output port are one-hot   ``lnc_alloc_out``             ``NUM_VC`` 2, ``NUM_RVC`` 1, 5 ports       k-induction, depth 2  2.5
+                  and requested, the VC granted is free, and the
+                  one-hot VC vectors match the VC numbers
+alloc             VC and switch grants of every output port are        ``lnc_alloc``,                ``NUM_VC`` 1, ``NUM_RVC`` 1, 5 ports       k-induction, depth 2  27.8
+                  one-hot, no input is granted by two output ports,    ``lnc_alloc_in``,
+                  and each input's read matches its switch grant       ``lnc_alloc_out``
+cdc_fifo          Every word read is the next one written, and the     ``lnc_cdc_fifo``,             8 entries of 5 bits, 2 synchronizer        k-induction, depth 4  2.6
+                  count between the pointers stays within 0 and the    ``lnc_cdc_reset_ctrl``,       stages
+                  depth, with both clocks free at unrelated rates      ``lnc_sync``
+link_progress     A word is accepted within 19 cycles of entering the  ``lnc_link_tx``,              1-bit flits, 8-entry replay buffer,        bounded to depth 22   97.5
+                  replay buffer when no fault follows, from every      ``lnc_link_rx``               4-bit sequence numbers, REPLAY_TIMEOUT
+                  state that the link_replay invariants allow, and                                   8
+                  the replay buffer never holds more than 8 words
+================  ===================================================  ============================  =========================================  ====================  =======
 
-The whole run, with the cover runs below, took 211.9 s of processor time and 228 s on the clock. The basecase and the induction step of a proof run as two processes at once.
+``make formal`` runs every proof in the table except link_progress, together with pool_cover, credit_cover and link_replay_cover. ``make formal-full`` runs link_progress and cdc_fifo_cover. The CI run before cdc_fifo was added, with its cover runs, took 211.9 s of processor time and 228 s on the clock. The basecase and the induction step of a proof run as two processes at once.
 
-A proof under assumptions that rule out the interesting cases would pass without showing anything, so three cover runs check that the harnesses reach them. Each must reach every cover statement of its harness within its depth, or the target fails.
+A proof under assumptions that rule out the interesting cases would pass without showing anything, so four cover runs check that the harnesses reach them. Each must reach every cover statement of its harness within its depth, or the target fails.
 
 =================  =====  ==================================================================================
 Cover run          Depth  Reached
@@ -540,28 +583,36 @@ pool_cover         16     a swap into a spare and a slot lent by a VC after a SH
 credit_cover       12     a GROW and a SHRINK applied at the sender, a VC without credit while its slots hold
                           flits (1.6 s)
 link_replay_cover  12     a flit, a credit message and a circuit message delivered after a CRC error (2.7 s)
+cdc_fifo_cover     22     a full FIFO, a read while it is full, and both pointers wrapped (12.4 s)
 =================  =====  ==================================================================================
 
 The harnesses make these assumptions:
 
 * pool and pool_local: the test engine issues one command at a time, holds it with its slot until the done pulse and drops it in the cycle after. A flit is written only while the sender model of ``lnc_ibuf_chk`` holds a credit for its VC, and a VC is read only with a front flit. Circuit holds, releases and rewinds stay low. The RAM, SECDED and the sideband are not part of the harness.
 * credit: the allocator grants a VC only with ``credit_ok``. The link is a lossless two-cycle wire for flits and for the credit messages that the link transmitter takes from the queue, because loss and replay are the subject of ``link_replay``. The input VC is a count of occupied slots and an advertised depth that follow the pool's rules: a RETURN or SHRINK frees an occupied slot, a SHRINK leaves at least one entry, a GROW stays at or below 16, and one message leaves per cycle. Probe flits are off.
-* link_replay: the channel drops any word or flips one bit of it, which stands for any error that the CRC detects. Acknowledgments and replay requests come back in order over a two-cycle path that can drop them, flits are granted two cycles ahead while ``tx_ready`` is high, and the link can die at any time. Each flit, credit message and circuit message carries the count of its own stream as a tag (in the payload, the credit VC field and the circuit info field), so a tag out of turn shows a loss, a repeat or a reordering. The proof covers safety only, and the link tests show that words keep arriving.
+* link_replay: the channel drops any word or flips one bit of it, which stands for any error that the CRC detects. Acknowledgments and replay requests come back in order over a two-cycle path that can drop them, flits are granted two cycles ahead while ``tx_ready`` is high, and the link can die at any time. Each flit, credit message and circuit message carries the count of its own stream as a tag (in the payload, the credit VC field and the circuit info field), so a tag out of turn shows a loss, a repeat or a reordering. The proof covers safety only, and link_progress covers progress.
+* cdc_fifo: the two clocks are free inputs, so each changes at any step of the proof, and they run at any rates and phases against each other. The proof starts where the reset handshake leaves the FIFO, with both sides up and every pointer and synchronizer stage cleared, and neither side is reset again. Writes and reads are offered at will, and each word carries the count of the words written before it. A synchronizer stage takes its whole input word at once, so the proof does not show why the pointers cross in Gray code, and the reset handshake is checked by ``common_cdc_fifo`` only.
+* link_progress: one sequenced word is watched from the cycle it enters the replay buffer until the receiver accepts it. The proof starts in any state that meets the invariants of link_replay on sequence numbers, on the words in the window and on the wire and on the acknowledgments on their way back. link_replay proves these for any traffic at 5-bit flits, and the payload reaches no control decision, so the bound holds at any time after reset, whatever faults came before. From there the channel loses or corrupts no word and loses no acknowledgment, which is the fairness assumption, and it may lose every replay request. Flits are the only traffic, the link stays alive, and REPLAY_TIMEOUT is 8, the least value at which :doc:`interface` expects no replays on a healthy link. A bound of 18 cycles fails. The proof does not bound the wait of a flit in the skid queue before its word enters the replay buffer. A limit on consecutive losses alone gives no bound, because a channel that loses only the words carrying the oldest sequence number never loses two words in a row and still stops go-back-N for good. With one lost or corrupted word after the word enters, 32 cycles are not enough: a run to depth 35 (134 s) found a word accepted after 33 cycles, where the fault hits the first word of a replay whose request the receiver has already made, so that only a second replay timeout recovers it. No run deep enough to give that bound was finished.
 * alloc_out: an input requests only a group with a free VC, as ``lnc_alloc_in`` does.
 * alloc: every input of the allocator is free, so the front flits, output VC state and circuit controls take any value in every cycle.
 
 The same properties run in simulation as concurrent assertions, in the bound checkers and in the credit checker of the testbenches:
 
-===========  ==================================================================================================
-Proof        Assertions in simulation
-===========  ==================================================================================================
-pool         ``lnc_ibuf_chk``: ``a_entry_maps_used_slot``, ``a_used_slot_owned``
-credit       ``lnc_credit_link_chk`` (``dv/checkers``) on every link direction, ``lnc_ibuf_chk``:
-             ``a_credit_invariant``, ``lnc_xbar_out_chk``: ``a_counter_range``, ``a_return_room``,
-             ``a_shrink_room``, ``lnc_link_chk``: ``a_credit_room``
-link_replay  ``lnc_link_chk``: ``a_window``, ``a_new_word_room``, ``a_send_in_window``, ``a_rx_in_order``,
-             ``a_skid_room``, and the scoreboard of ``dv/link``
-arb          ``lnc_arb_chk``: ``a_one_hot``, ``a_grant_requested``, ``a_work_conserving``
-alloc_out    ``lnc_alloc_out_chk``: ``a_va_hot``, ``a_st_hot``, ``a_va_free``
-alloc        ``lnc_alloc_chk``: ``a_va_one_hot``, ``a_st_one_hot``, ``a_input_once``, ``a_read_matches``
-===========  ==================================================================================================
+================  ==================================================================================================
+Proof             Assertions in simulation
+================  ==================================================================================================
+pool              ``lnc_ibuf_chk``: ``a_entry_maps_used_slot``, ``a_used_slot_owned``
+credit            ``lnc_credit_link_chk`` (``dv/checkers``) on every link direction, ``lnc_ibuf_chk``:
+                  ``a_credit_invariant``, ``lnc_xbar_out_chk``: ``a_counter_range``, ``a_return_room``,
+                  ``a_shrink_room``, ``lnc_link_chk``: ``a_credit_room``
+link_replay       ``lnc_link_chk``: ``a_window``, ``a_new_word_room``, ``a_send_in_window``, ``a_rx_in_order``,
+                  ``a_skid_room``, and the scoreboard of ``dv/link``
+arb               ``lnc_arb_chk``: ``a_one_hot``, ``a_grant_requested``, ``a_work_conserving``
+alloc_out         ``lnc_alloc_out_chk``: ``a_va_hot``, ``a_st_hot``, ``a_va_free``
+alloc             ``lnc_alloc_chk``: ``a_va_one_hot``, ``a_st_one_hot``, ``a_input_once``, ``a_read_matches``
+cdc_fifo          ``lnc_cdc_fifo_chk``: ``a_rd_order``, ``a_wr_fill``, ``a_rd_fill``, ``a_wr_no_overflow``,
+                  ``a_rd_no_underflow``
+link_progress     ``lnc_link_chk``: ``a_oldest_progress``, ``a_window``, ``a_new_word_room``
+================  ==================================================================================================
+
+``a_rd_order`` compares every word read with a queue of the words written. The queue is armed when both sides are up with equal pointers and disarmed by a reset of either side, because words written around a reset may be read or dropped. ``a_wr_fill`` and ``a_rd_fill`` check the count between the true pointers while both sides are up. A simulation does not know which faults the channel made, so ``a_oldest_progress`` checks the part of progress that holds on any channel: the oldest unacknowledged word is acknowledged or replayed within 272 cycles, the largest REPLAY_TIMEOUT of 255 plus two windows. ``common_cdc_fifo`` and the ``link_*`` tests pass with these assertions.

@@ -8,7 +8,7 @@ $(call regression_test,top_bist_detect_side,dv/top_bist/tb_top_bist.f,tb_top_bis
 $(call regression_test,top_bist_spares,dv/top_bist/tb_top_bist.f,tb_top_bist,1,+test=bist_spares +name=top_bist_spares +sites=ram $(TOP_BIST_SHORT))
 $(call regression_test,top_bist_port_fail,dv/top_bist/tb_top_bist.f,tb_top_bist,1,+test=bist_port_fail +name=top_bist_port_fail +sites=ram +cycles=4000 $(TOP_BIST_SHORT))
 $(call regression_test,top_bist_local_fail,dv/top_bist/tb_top_bist.f,tb_top_bist,1,+test=bist_local_fail +name=top_bist_local_fail +sites=ram +cycles=5000 $(TOP_BIST_SHORT))
-$(call ci_test,top_bist_coupling,dv/top_bist/tb_top_bist.f,tb_top_bist,1,+test=bist_coupling +name=top_bist_coupling $(TOP_BIST_SHORT),2)
+$(call regression_test,top_bist_coupling,dv/top_bist/tb_top_bist.f,tb_top_bist,1,+test=bist_coupling +name=top_bist_coupling $(TOP_BIST_SHORT),2)
 $(call regression_test,top_bist_tail,dv/top_bist/tb_top_bist.f,tb_top_bist,1,+test=bist_tail +name=top_bist_tail $(TOP_BIST_SHORT))
 $(call regression_test,bist_cost_4x4,dv/top_bist/tb_bist_cost_4x4.f,tb_bist_cost,1,+name=bist_cost_4x4 +period=1024 +load=300 +warmup=500 +window=5000)
 
