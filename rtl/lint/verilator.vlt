@@ -11,6 +11,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/lnc_pkg.sv"
 // the low bits that SLOT_STATUS.SPARES_FREE shows.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lnc_bist_if.sv" -match "*'spares_free'*"
 
+// The stamp of a head is four of its fields, so the function takes the whole
+// head and reads only those bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lnc_pkg.sv" -match "*'head'*"
+
 // Read only by the bound checkers.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'entry_free'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/lnc_ibuf.sv" -match "*'read_index'*"
