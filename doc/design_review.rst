@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, rows 36 to 43 faults that later tests, synthesis runs and reasoning found, rows 44 and 45 faults of the circuit protocol under load, and rows 46 to 55 the review of the changed circuit protocol, listed with their fixes in the same way.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, rows 36 to 43 faults that later tests, synthesis runs and reasoning found, rows 44 and 45 faults of the circuit protocol under load, rows 46 to 55 the review of the changed circuit protocol, and rows 56 to 69 faults that later tests, synthesis runs, a model and reading the RTL found, listed with their fixes in the same way.
 
 Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<name>``. Most ``lnc_ibuf`` tests are also registered for the local, minimum and maximum configurations (for example ``ibuf_local_retire``, ``ibuf_min_retire`` and ``ibuf_max_retire`` beside ``ibuf_retire``). Model runs are named as ``make model`` prints them, where ``probe_s<n>_k*`` stands for scenario n of the probe model at K = 0 to 4. The counterexample cases of ``dv/tests/cases`` run as the ``circuit_case_*`` tests. A test marked pending is not written yet. This table does not record results, and a failing test is listed in *Known issues*.
 
@@ -218,7 +218,7 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - Every retry toward an unreachable stream destination holds ``s_axis`` for up to a DECERR bound, so the source's other channels wait behind it.
      - medium
      - A channel marked unreachable takes its messages at one beat per cycle and drops them. One drain bound after the last notice, a sync of a new generation probes the route, and a credit answering it clears the mark.
-     - ``axis_unreachable``, ``a_marked_no_wait`` and ``top_axis_dest_cut_long`` (listed in *Known issues*)
+     - ``axis_unreachable``, ``a_marked_no_wait`` and ``top_axis_dest_cut_long``
    * - 42
      - A restarting stream sender sends new-epoch syncs with the old sequence count, so a receiver can skip segments that never existed and drop the first segments of the restarted channel.
      - medium
@@ -289,3 +289,73 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - low
      - The text is corrected, and PROBE_TTL must be at least 8.
      - none
+   * - 56
+     - A single round robin over the probe unit's 74 stage 1 entries makes a probe arrival wait for its record's release, drain, drain step and probe step, each behind every other entry: 65 to 73 cycles in ``top_k_change_detours_short`` and 87 in a unit test, against the 64 that ``a_probe_taken`` allowed.
+     - medium
+     - Records with a probe arrival go first in stage 1, with a run limit of 8 steps while others wait, and a drained record takes its probe in the step that ends the drain. The waits S_A = 26, S_O = 665 and B_ARRIVAL = 62 cycles are stated in *Probe unit* and asserted (``a_arrival_step``, ``a_other_step``, ``a_probe_taken``).
+     - ``model_pipe_arrival_first``, ``top_k_change_detours_short``, ``make model`` (``probe_pipe_order_*``, and ``probe_pipe_one_round_robin``, which restores the single round robin and must find its counterexample)
+   * - 57
+     - A drained record that takes a probe for its own tile binds its VC in the same step, and the allocator's registered discard of the draining VC then clears the binding, so the packet never reaches its target and the initiator answers SLVERR.
+     - high
+     - The discard of a draining VC ends when the drain is done, before any probe step.
+     - ``model_pipe_arrival_first`` (a bind is checked against the previous cycle's discard), ``top_uc1_unreachable``
+   * - 58
+     - The probe unit's path from the record index through the record multiplexer, the decision and the table writes misses the mesh clock by 453 to 557 ps.
+     - medium
+     - A read stage registers the step's record, its head and its flags, with the bypass of rule 20, and the decision moves to stage 4. Entries are masked over the four stages.
+     - ``make synth TOP=lnc_router_syn`` (the probe unit's worst path moved to stage 1), the probe unit tests and ``make model`` (``probe_pipe*``)
+   * - 59
+     - An answer held in the network for more than 8 slices (a stalled port, a switching head that keeps retrying) completes a later use of its tag whose epoch has come round, with another transaction's data.
+     - high
+     - Every memory build head carries the slice stamp of its request (*Packet lifetime* in *Architecture*). Routers poison expired heads as they are read from an input VC, the target sinks expired requests and the initiator takes no expired answer. A stay of 2^32 cycles in one buffer escapes the check and is listed in *Known issues*.
+     - ``top_lifetime``, ``ni_expired_answer``, ``a_accept_fresh`` and ``a_accept_stamp``
+   * - 60
+     - A slave answers more than 8 slices after the request entered the network, and the target forwards the answer, which can complete a later use.
+     - high
+     - The target's slot table keeps each request's stamp, a scan marks expired slots within 64 cycles, and the slave's answer then frees the slot and is dropped.
+     - ``ni_slave_past_lifetime``, ``a_slot_fresh``
+   * - 61
+     - A very late answer with the same epoch clears the abandoned mark of a younger use, whose own late answer can then complete a later use.
+     - medium
+     - An expired answer clears no abandoned epoch.
+     - none; found by reasoning
+   * - 62
+     - In ``top_axis_dest_cut_long`` the drain never ends. The cut tile's own channels wait for credits that cannot come back (row 64), and the testbench expects the messages that the cut tile's source starts after the cut to arrive.
+     - low
+     - The unanswered-sync rule of row 64 ends the wait, and the testbench expects such messages dropped, by the DECERR rule of the sender, and fails if one leaves the tile.
+     - ``top_axis_dest_cut_long`` (seed 1: drained at cycle 96,707, 12 messages to the cut tile dropped and counted, reachable channels waited at most 1,131 cycles against 7,936)
+   * - 63
+     - The notice of a later stream segment overtakes that of the message's first segment, and the message is counted twice in CNT_DECERR.
+     - medium
+     - Each data segment names its message in a slot of the return handle, which the router copies into its notice. The first notice naming a slot counts its message, and a slot is given again only once its old message has no segment out (``a_slot_free``).
+     - ``axis_decerr_overtake``, ``axis_decerr``, ``axis_decerr_detour``
+   * - 64
+     - A stream channel whose credits cannot return while its segments arrive holds ``s_axis`` without a bound, because DECERR marks only the forward path.
+     - high
+     - A sync left unanswered for 16 NI_TIMEOUT + 2 B_DRAIN marks the channel as after a DECERR, so ``s_axis`` is held for at most 17 NI_TIMEOUT + 2 B_DRAIN + 64 cycles.
+     - ``axis_lost_return``, ``axis_lost_credit``
+   * - 65
+     - The register block judged a counter's limit crossing from its next value, so the path to ``irq`` ran through the counter's adder and two compares and missed the mesh clock (-208 ps in the stream tile, -179 ps in the memory tile). Its read multiplexer was a chain of about 30 selects (-230 ps).
+     - medium
+     - The crossing is judged one cycle later from registers, so COUNTER_LIMIT and ``irq`` come one mesh cycle later, and the read data is an OR of the matched words.
+     - ``regs_counters``, ``regs_stream``, ``regs_access``, ``top_error_counters``, ``make synth TOP=lnc_tile_axis_syn`` and ``lnc_tile_axi_syn``
+   * - 66
+     - The initiator's read release arbitrates among 64 tags and looks up the chosen one in one tile cycle.
+     - medium
+     - The next tag is chosen a cycle ahead into a register, and the burst in progress loads from the tag table as its predecessor's last beat issues.
+     - the NI unit tests, ``top_ni_latency``, ``top_smoke``, ``make synth TOP=lnc_axi_ni_syn``
+   * - 67
+     - In stage 1 the late flit valid chooses the ring links of an input VC's insert, and the read and free pointers read through them.
+     - medium
+     - The new entry is always linked just before the write entry, and a flit written in the same cycle goes into the new entry's slot. Only the write pointer and the occupied bit wait for the valid.
+     - the ``ibuf`` unit tests (an insert that meets a write in 15 of 50 runs), the ``bist`` unit tests, ``mesh_zero_load``, ``make formal`` (pool proofs)
+   * - 68
+     - An insert in the cycle of a rewind, on a VC with no unread flit, moves the read pointer past the held flits, so a rewound circuit loses them.
+     - high
+     - The read pointer follows the rewind.
+     - none targeted; ``ibuf_circuit`` passes but is not shown to reach the case, listed in *Known issues*
+   * - 69
+     - A head wins its VC, and its link's own dead flag rises one cycle later, before the head leaves. Nothing crosses the link, yet the packet is lost and the initiator's timeout answers SLVERR.
+     - medium
+     - Not fixed. The head must be kept and routed again, or link deaths must get the grace that deaths through the fault manager get. Listed in *Known issues*.
+     - ``top_reroute_won_late`` (fails), ``top_reroute_won``

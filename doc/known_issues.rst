@@ -15,15 +15,15 @@ Features not yet built
    * - Coverage has been run on one unit test only
      - ``make coverage`` builds the testbench in Verilator with line, branch and cover-point coverage. It ran on ``common_crc16``. The tiles now build once as Verilator hierarchical blocks, but the coverage of the unit and top-level suites was not run.
    * - Formal proofs run at small sizes, with models at their edges
-     - ``make formal`` proves the redirection table, the credit invariant, link replay and one-hot grants (*Formal proofs* in *Verification*). The credit proof takes a model of the input VC and a lossless link, the replay proof covers safety and not progress, and the pool proof issues one test command at a time. Larger sizes rely on the simulation assertions.
+     - ``make formal`` proves the redirection table, the credit invariant, link replay, one-hot grants and the crossing FIFO's order (*Formal proofs* in *Verification*). The credit proof takes a model of the input VC and a lossless link, and the pool proof issues one test command at a time. ``link_progress`` (``make formal-full``) bounds replay progress at 19 cycles, to depth 22, only for a word after which no fault comes. With one fault the bound is above 32 cycles and was not found. The crossing FIFO proof starts after the reset handshake and takes each synchronizer word whole, so it does not show why the pointers cross in Gray code. Larger sizes rely on the simulation assertions.
    * - Layout runs on the memory build tile at 64-bit flits only
      - ``make pnr`` lays out ``lnc_tile_axi_syn`` with FLIT_W 64. The 2 x 2 mesh and the tile at 256-bit flits were not laid out, because the tile's detailed route alone peaked at 7 GB. The routed netlist is not checked for equivalence with the RTL, not simulated, and not checked for DRC and LVS in KLayout.
    * - The mesh tops are not synthesized
      - The router, the AXI NI and both tiles are (``make synth TOP=lnc_router_syn``, ``lnc_axi_ni_syn``, ``lnc_tile_axi_syn``, ``lnc_tile_axis_syn``).
    * - No 16 x 16 mesh has been simulated, and the stream build runs at 2 x 2 and 4 x 4 only
-     - The memory build's top-level suite ran at 2 x 2, 3 x 5, 16 x 2 and 4 x 4 (*Sizes and parameters* in *Verification*). ``top_smoke_16x16`` and ``top_random_16x16`` are registered in the regression and were not run, because no run had the memory free.
-   * - The mutant table has no rows for ``lnc_probe``, ``lnc_bist``, ``lnc_link``, ``lnc_xbar`` and ``lnc_route``
-     - Their lines were being rewritten when the rows were drawn, so the rows come from the common units, the input buffer, the registers and the NI's inner units. Two rows left the table because their lines are gone, and one row was drawn from ``lnc_alloc`` in their place, so it holds 30.
+     - ``top_smoke_16x16`` and ``top_random_16x16`` are registered in the regression and were not run. In the simulator a 4 x 4 top takes 3 to 4 GB. The Verilator build's planning step now reads only the tile's header, so every 16 x 16 verilation stays under 1.4 GB (it needed about 22 GB before), but the compile of 76 MB of C++ for the tile and 136 MB for the rest was not completed. The memory build's top-level suite ran at 2 x 2, 3 x 5, 16 x 2, 4 x 4 and 8 x 8 (*Sizes and parameters* in *Verification*).
+   * - The mutant table has no rows for ``lnc_probe`` and ``lnc_axis_ni``
+     - Their lines were being rewritten when the rows were drawn. The table holds 39 rows, 12 of them from ``lnc_bist``, ``lnc_link``, ``lnc_route`` and ``lnc_xbar``. Three rows left it because their lines are gone (m011, m034, m049). The proof of m051 covers FLIT_W 64 with one VC and one recovery VC of depth 4 only.
    * - ``lnc_axis_ni`` has no lint top of its own
      - slang refuses a top with interface ports, so it is linted inside ``lnc_tile_axis``.
 
@@ -39,23 +39,21 @@ Missed and unmeasured targets
    * - Use case 1 latency is 2.02 times the fault-free mean, against at most 2
      - ``circuit_use_case1_window`` (8 x 8, six dead links, 0.1 flits/node/cycle, 4-flit packets, a 1,000-cycle window, seed 1) measured 59.7 cycles against 29.6. Every normal VC now has its own switch context, but a VC carries one circuit at a time and a probe hop costs about 12 cycles round trip, so the next switching head of a VC waits for the COMPLETE of the packet ahead of it. The 3,000-cycle ``circuit_use_case1`` did not complete. On the memory build the ratio was 2.46 on 2 x 2 with one dead link and 5.02 on 3 x 5 with two, where the target does not apply.
    * - The router misses the mesh clock of 1,876 ps in several path groups
-     - The latest ``make synth TOP=lnc_router_syn`` gives -237 ps in stage 1, -165 ps in stage 2 (the allocator's notice flag to an input buffer's room flag), -43 ps in the link and -557 ps inside the probe unit (record stage to the claim timers), with stage 3, stage 4, the slot pool, the buffer test and the fault manager met. The layout estimate misses by 66 ps, on a path from the link's input register to the probe unit's stage 1. Stage 2 was redesigned after two earlier attempts and its figures move by up to about 350 ps from one build to the next after small changes. The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address passes (+143 ps in a trial) once the buffer reads from the input arbiter's early request, which needs a new signal in ``lnc_ivc_if``.
+     - ``make synth TOP=lnc_router_syn`` on the present tree gives stage 1 -249 ps (an input VC's priority register), stage 2 -287 ps (an input VC's room flag), slot pool -211, probe unit -289 and buffer test -14 ps, with stage 3, stage 4, the link and the fault manager met. The layout estimate misses by 204 ps, on the probe unit's path from a link's input register through the arrival-first stage 1 into ``s1_id``. The record stage's path to the claim timers (-557 ps) is gone since the probe unit gained a read stage, and the ring insert no longer waits for the flit valid (stage 1 at +107 ps in the run of that change alone). Runs of this router move by up to about 350 ps from one build to the next after small changes. Two next steps for the probe unit were not tried: an OR tree for the encoding of the picked entry, and a registered event kind for stage 4. The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address passes (+143 ps in a trial) once the buffer reads from the input arbiter's early request, which needs a new signal in ``lnc_ivc_if``.
    * - The memory build tile misses the mesh clock
-     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 75 ps short (202 ps with ideal clocks) on the router's own worst path, from a link's input register to the probe unit's stage 1. Before placement the probe unit is at -420, stage 2 at -195, the register block's event count to ``irq`` at -110, the initiator's read release at -58, the injection path at -57 and the tag table at -40 ps. The earlier miss of 896 ps came from synthesis building the repeated modules (input buffers, links, crossing FIFOs) apart against port budgets, which relaxed the whole mesh clock. Every top is now built flat (*Synthesis*). The layout figures of ``make pnr`` predate the flat build.
+     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 278 ps short with clock trees (408 ps with ideal clocks). Before placement the probe unit is at -459, stage 2 at -336, the NI's delivery at -172, the buffer test at -118 and the tag table at -80 ps. The register block's path to ``irq`` now meets the clock (+291 ps), as does the read release (+414 ps). Every top is built flat (*Synthesis*). The layout figures of ``make pnr`` predate the flat build.
    * - The stream build tile misses the mesh clock
-     - ``make synth TOP=lnc_tile_axis_syn`` gives a layout estimate 292 ps short. That is 15.6% of the period, above the point at which synthesis trades timing for area on every mesh path, so its groups are worse than the logic allows (stage 2 -373, register block -364, delivery -169 and buffer test -159 ps before placement). The register block's path runs from the APB address through a channel counter's clear and limit compare to ``irq``. Two rewrites of the limit compare (a headroom subtraction, a registered limit flag) made the tile worse and were not kept. Every tile-clock path meets 2,500 ps.
+     - ``make synth TOP=lnc_tile_axis_syn`` gives a layout estimate 231 ps short, with the probe unit at -373, stage 2 at -280, the register block's counter step at -199, the sender's channel state (``decerr_backlog``) at -186, the receiver's delivery at -133 and the buffer test at -53 ps before placement. The register block's ``irq`` meets the clock (+191 ps). The message slots of the DECERR count add an 8-bit compare to the sender's beat decision. Every tile-clock path meets 2,500 ps.
    * - Hold at BC misses on the link inputs after layout
      - ``make pnr`` gives -28 ps (total -125 ps) from ``link_rx_word`` into the link input register, because the minimum input delay is 0 against a receive window of 10% of the period at WC. A minimum input delay taken from the sending router's clock-to-output is needed.
-   * - The initiator's read release is one tile cycle of arbitration and lookup
-     - It is -384 ps in the tile run and +152 ps in the NI's own run. Choosing the next tag a cycle ahead would close it at the cost of one tile cycle between back-to-back reads.
-   * - The NI's own synthesis misses by 96 ps before placement
-     - ``make synth TOP=lnc_axi_ni_syn`` gives -96 ps in the initiator, from the AR stage to the reorder buffer's used count, and meets every mesh path (the injection path with the epoch choice at +75 ps). The layout estimate meets the clock with 17 ps to spare.
+   * - The NI's target misses by 1 ps before placement
+     - ``make synth TOP=lnc_axi_ni_syn`` gives -1 ps in the target (the read buffer's used count) and +1 ps in the delivery, and the layout estimate meets the clock with 24 ps to spare. The stamp check adds compares to the NI's ejection and slot paths.
    * - The Verilator build of the 4 x 4 top has not been shown within 10 minutes
      - The tiles have plain ports and build once as hierarchical blocks. ``make test-verilator T=top_reroute_after`` built the 4 x 4 memory top in 2,409 s (1,619 s of processor time, 1.5 GB) at a machine load of 25 to 44, and a build for ``top_smoke`` took 4,400 s at a load of about 30. No build was timed on an idle machine. The cross-tile credit checker is left out of the hierarchical builds, because it compares two routers.
    * - A slot test waits on a port without traffic once the spares are in use
      - No VC frees a credit to lend, so the take is cancelled after 1,023 cycles and the slot is tested in a later pass. A lending VC whose only empty entry is its write entry waits for its next read.
-   * - Use case 1 on the 8 x 8 memory build has no verdict
-     - ``top_uc1_fuses_8x8`` needs about 2,500 CPU seconds in the simulator and reached its time-out with 2,110 of 2,560 faulty-phase requests completed, all OKAY. From the Verilator build, a shortened run (``+transactions=5``) completed all 640 transactions of both phases and failed its ratio check at 3.47, which is no verdict on the full run. ``top_uc1_fuses_hotspot_8x8`` and ``top_uc1_kill_8x8`` were not run.
+   * - Use case 1 on the 8 x 8 memory build misses its latency target
+     - ``top_uc1_fuses_8x8`` gives a ratio of 6.91 against at most 2 (see *Failing tests*). The hotspot and kill variants have no verdict.
    * - The slot test's detection bound is computed, not simulated at the defaults
      - One sweep is 2 (S - 1) test periods, 116,736 cycles for a mesh port at the defaults. The unit tests run at BIST_RETENTION 4 and a 48-cycle period.
 
@@ -78,12 +76,12 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
      - PORT_FAILED came within the bound (5,777 of 7,688 cycles) and the link died, but the run did not complete.
    * - ``top_uc1_fuses_16x2`` (regression)
      - With links 1-17 and 26-27 fused at 0.031 requests per tile and cycle, 73 requests end with SLVERR from NI_TIMEOUT from cycle 5,880 on. The bisection of 16 x 2 is two links wide, and the circuits around the fused links do not carry the load.
-   * - ``top_k_change_detours_short``
-     - With the capped backoff, retries come sooner, and at seed 1 a probe arrival at tile (1,2) waits 65 to 73 cycles for the probe unit's pipeline, against the 64 that ``a_probe_taken`` allows. Every transaction completes OKAY. The stage 1 round robin over 74 entries has no 64-cycle bound by construction, so either the bound must be derived from the pipeline or arrivals must go first. ``top_k_change_detours`` and ``top_k_change_one_detours`` pass at their seeds.
    * - ``top_tag_losses`` (regression)
-     - Losing more than 16 answers on one tag takes at least nine 65,536-cycle slices, about 720,000 mesh cycles and 17 hours in the simulator here. Its first stage passed (8 answers lost in the first slice, a lone read then took another tag), and the run was not completed. ``ni_lost_answers`` loses 17 answers on one tag at the NI alone and passes.
-   * - ``top_axis_dest_cut_long`` (regression)
-     - The part the test checks first passes at seed 1: the messages toward the cut tile leave ``s_axis`` at full rate once it is marked, CNT_DECERR counts 12, and the reachable channels waited at most 1,539 cycles against the bound of 7,872. The final drain then misses the testbench's 400,000-cycle watchdog with 18 messages reported open, of which 12 are the dropped ones toward the cut tile. The cause was not found.
+     - Losing more than 16 answers on one tag takes at least nine 65,536-cycle slices, about 720,000 mesh cycles and 17 hours in the simulator here. Its first stage passed, and the run was not completed. ``top_tag_losses_short`` (regression) runs the same test with 4,096-cycle slices (``LNC_SLICE_W``). A run at 8,192-cycle slices reached its pass line at cycle 84,191 (17 answers lost on tag 0, 64 reads open at once), and the registered run at 4,096 cycles was not run. ``ni_lost_answers`` loses 17 answers on one tag at the NI alone and passes.
+   * - ``top_reroute_won_late`` (regression)
+     - A head that won its VC toward a link that dies on its own (heartbeat, error window, or the testbench's force of the link's dead flag) one cycle after the grant is lost with no flit past the link, and its read and its write end with SLVERR by the initiator's timeout (seed 1, grants at cycles 552 and 2,972). This is the departure *A head granted in the two cycles before its link detects its own death is lost*, now shown by a test. The head must be kept and routed again, or link deaths must get the grace that deaths through the fault manager get.
+   * - ``top_uc1_fuses_8x8`` (regression)
+     - From the Verilator build at seed 1, with links 14-15, 32-40, 39-47, 42-43, 50-51 and 52-60 fused: the faulty-phase mean latency is 184.2 mesh cycles (worst 2,294) against 26.7 fault-free, a ratio of 6.91 against at most 2. All 2,560 transactions of each phase completed once with OKAY, and the 8 requests to the two cut-off tiles ended with DECERR, the worst after 140 cycles against 3,840. The cause was not investigated. ``top_uc1_fuses_hotspot_8x8`` was stopped at cycle 5,000 with every completed transaction OKAY, and ``top_uc1_kill_8x8`` was not run.
 
 Departures from the specification
 ---------------------------------
@@ -146,16 +144,18 @@ Design limitations and open points
      - A source whose count moved on further since the target last took one of its requests is refused until the count moves on again.
    * - A stream segment closed without a credit can find no place at the receiver
      - A segment of an unreachable channel, or one left open when the sender restarts after a tile reset, is sent without a credit because its credits may never return. Without a place it is dropped, counted in STREAM_DROPPED, skipped one receive timeout after it enters the window, and its message ends with the added beat.
-   * - CNT_DECERR of the stream build can count a message twice
-     - A notice carries no segment number, so when the notice of a later segment overtakes that of the message's first segment, the message is counted twice. ``axis_decerr_detour`` saw 13 for 12 once, with a message shape that the registered stimulus no longer makes.
-   * - A stream channel whose credit returns cannot come back while its segments arrive holds ``s_axis``
-     - DECERR marks only the forward path, so such a channel is never marked and its source waits for credits indefinitely. It was seen in a run with DETOUR_LIMIT 0 on one tile only.
+   * - A stream notice that arrives after its channel moved to another TDEST marks the new destination
+     - Notices carry no generation of the channel. This was found by reasoning, and no test shows it.
+   * - A stream channel whose credits cannot come back holds ``s_axis`` for up to 17 NI_TIMEOUT + 2 B_DRAIN + 64 cycles
+     - That is 89,374 mesh cycles on 4 x 4 at the reset registers. A sync left unanswered for 16 NI_TIMEOUT + 2 B_DRAIN marks the channel as after a DECERR, and the sixteen sync periods let a shorter loss of credits be repaired (``axis_lost_credit`` drops every credit for 2,000 cycles). A credit loss longer than that also marks a reachable channel, which then drops its messages until a probe is answered.
+   * - With STREAM_CREDITS of 8 or more, the first segment of a message can wait for a free message slot
+     - A slot is given again only once its old message has no segment out. No test runs at that setting, and the throughput cost is not measured.
    * - NI_TIMEOUT must be alike on every tile of the stream build
      - A receiver ends a quiet message after its own NI_TIMEOUT plus the receive timeout, which covers the sender's sync interval only when both tiles have the same NI_TIMEOUT.
    * - More than four initiator threads interleaving exclusive sequences at one target can keep failing
      - They take each other's pairing entries, so progress is not guaranteed under sustained contention.
-   * - An answer that stays in the network for more than 524,288 mesh cycles can complete a later use of its tag
-     - The epoch of a use comes from a window of eight 65,536-cycle slices, so it comes round again, and the network enforces no packet lifetime. A test with an answer held back for 16 slices (outside the suite) saw it complete a newer read. Every other late answer is discarded and counted in CNT_LATE.
+   * - A packet that stays 2^32 mesh cycles in one buffer escapes the lifetime check
+     - The stamp counts slices modulo 65,536 (*Packet lifetime* in *Architecture*). Routers check it at every read from an input VC, the target continuously at ejection and every 64 cycles in its slot table, so only a stay of hang length in one buffer escapes. Discards for an expired stamp are counted only at the initiator (CNT_TIMEOUT, CNT_SLVERR, and CNT_LATE for an answer that arrives). Heads built by hand in the router, mesh, circuit and allocator testbenches carry stamp 0, which routers poison after 262,144 cycles; no registered run of those testbenches is that long.
    * - A tag takes eight lost answers at once and then one per slice
      - A tag whose whole window of epochs is abandoned stays out of use until the next slice begins, at most 65,536 mesh cycles, so the 64 tags together sustain one lost answer per 1,024 mesh cycles.
    * - A master streaming writes on one AWID gets one burst per round trip
@@ -197,13 +197,17 @@ Design limitations and open points
    * - The RAM macro's write mask is tied high
      - This assumes that a high mask bit means write, which the PDK does not state.
    * - ``lnc_probe.sv``, ``lnc_probe_decide.sv``, ``lnc_axi_ni_mesh.sv``, ``lnc_regs_file.sv``, ``lnc_axis_ni_recv.sv`` and ``lnc_axis_ni_send.sv`` are longer than about 600 lines
-     - Most of ``lnc_probe.sv`` and ``lnc_axi_ni_mesh.sv`` is the port wiring of their sub-units. The stream channel counters would be the next unit to split from ``lnc_regs_file``, and the sync and probe logic from the stream sender.
+     - Most of ``lnc_probe.sv`` (994 lines) and ``lnc_axi_ni_mesh.sv`` is the port wiring of their sub-units, and the probe unit's stage 1 and read stage are the next parts to split from it. The stream channel counters would be the next unit to split from ``lnc_regs_file`` (733 lines), and the sync and probe logic from the stream sender.
    * - A mesh port with every slot faulty fails only through a corrected error whose take runs out of time
      - Its idle recovery VCs can never lend, so retirement stops at 30 of 58 slots, and a take of a slot with a corrected error that times out with no spare left fails the port.
    * - The slot test's read right after its write checks the sideband write register
      - The sideband is written one cycle after its flit, from a register. The re-read after BIST_RETENTION checks the sideband flops.
    * - A waiting switch context gets a freed recovery VC ahead of younger packets only through its claim
      - A launch refused only by the router's own circuits waits and relaunches when an output VC is freed or after 64 cycles, and its claim lapses after C cycles. There is no other bound on the wait.
+   * - A probe arrival's bound B_ARRIVAL excludes three waits
+     - B_ARRIVAL (62 cycles at the defaults, *Order of steps* in *Probe unit*) does not count cycles spent waiting for the ABORT of a killed circuit, cycles in which the VC still holds flits after the drain, or cycles on a dead input link. Any other request of the probe unit now waits up to S_O = 665 cycles (73 with one round robin), because probe arrivals go first, and the per-hop times behind the claim timeout assume far less, as they did before.
+   * - A read that finds the release idle gives its first R beat one tile cycle later
+     - The next tag is chosen a cycle ahead. Bursts with different IDs still follow each other with no idle cycle, and two bursts with the same ARID have two idle tile cycles between them (one before), because the tag table makes the next read of an ID ready only after the previous one is released. NI to NI stays at 9 mesh cycles (``top_ni_latency``).
    * - Lint is clean at the default parameters only
      - At 2 x 2 with FLIT_W 64, NUM_VC 1 and VC_DEPTH 4, Verilator warns of VC indices truncated in ``lnc_ibuf``, ``lnc_alloc_in``, ``lnc_probe`` and ``lnc_probe_switch``, and of slices past the flit in ``lnc_axi_ni_req_unpack`` and ``lnc_axi_ni_resp_unpack``. The simulations at those parameters pass.
    * - Stream sequence numbers are 8 bits and generations 4 bits
@@ -228,10 +232,8 @@ Verification gaps
      - Its 8 x 8 memory-build runs (``top_uc1_fuses_8x8``, ``top_uc1_fuses_hotspot_8x8``, ``top_uc1_kill_8x8``), ``top_bist_acceptance``, ``top_bist_coupling_1024``, ``top_uc3_crc_long``, ``circuit_drain_8x8`` seed 3 and the extra seeds were not completed. The regression runs that were made are named in *Verification*.
    * - The per-link credit checker stops once either end of its link is dead
      - After a death only the ``lnc_ibuf_chk`` assertions guard the credits of that link.
-   * - In the hierarchical Verilator build, the timing of a forced link death depends on the order of processes
-     - The testbench's request and the tap's force run at the same falling edge and meet only through a C array, so if the order differed between tiles a death would land a cycle off its plan. ``top_reroute_after`` failed once in that build (a read answered SLVERR by the NI timeout) and passes now at seeds 1 to 18, with logs that match the simulator's; the failure was not reproduced from committed sources. Deciding each death one falling edge ahead, latched by the tap at the rising edge, would remove the dependence.
-   * - ``top_reroute_at`` and ``top_reroute_before`` never see the head win its VC
-     - The link's dead flag rises one cycle before the fault map shows the death, so in both tests the head is refused before its VC grant. Only ``top_reroute_after`` exercises a head that gives back a VC it has won.
+   * - ``top_reroute_at`` reaches a head refused before its grant
+     - It counts the death from the fault map, which shows it a cycle after the link's own flag, so its head is refused before the VC grant. ``top_reroute_won`` (regression) has the plan of ``top_reroute_after`` and reaches the head that wins its VC and gives it back, and ``top_reroute_won_late`` the head whose link dies a cycle after the grant. The head whose flits have left is detected and printed, but no plan reaches it.
    * - ``top_axis_dest_cut`` cuts its destination through FAULT_SET
      - FAULT_SET is a product input, and the testbench should cut links by force on their wires. The newer stream tests (``top_axis_decerr_end``, ``top_axis_uncredited_drop``) use force, and ``top_axis_dest_cut`` keeps FAULT_SET so that its earlier checks and timing stay as they were.
    * - The wait behind an unreachable stream channel is measured at the ports
@@ -252,5 +254,11 @@ Verification gaps
      - No test has probe messages competing for the link's circuit queue, or replays.
    * - The probe model leaves out a link death together with a competing packet
      - The combined run took more than five minutes. The model also leaves out credits in flight, more than one recovery VC per port, the second message class, the reroute cache order, NACK causes other than busy, the link's error window and early replay timeouts.
-   * - ``make model`` has not been run whole since the claim and verdict rules changed
-     - Scenarios 6 and 7 ran at every K and in both mixed-K pairs, scenarios 1 to 5 at K = 0, and the four replaced-rule runs found their counterexamples. Scenarios 1 to 5 at K = 1 to 4 and their mixed-K pairs, and the link and pipeline models, were not run again. *Protocol models* marks these results as not run. Scenario 7 is cut down to a TTL of 8 and two early retries of the younger packet.
+   * - ``make model`` has not been run as one command since the claim and verdict rules changed
+     - Every configuration was run on its own: scenarios 1 to 5 at K = 1 to 4 and their mixed-K pairs, the link model and the four replaced-rule runs on one thread, the eight pipeline model runs after the stage 1 change, and scenarios 1 to 5 at K = 0 and scenarios 6 and 7 earlier on every core with the same rules. Every run passed or found its intended counterexample. ``link_window_too_deep`` now runs with one fault, because with two it took 459 s, over the 300 s limit. Scenario 7 is cut down to a TTL of 8 and two early retries of the younger packet. The pipeline order runs use 3 records, 2 other entries and a 1-cycle drain, so they show that no wait exceeds its bound, not that the bound is reached at 4 stages.
+   * - The crossing FIFO's order check runs only between resets
+     - ``a_rd_order`` turns off at a reset of either side and on again when both sides are up with equal pointers, because words written around a reset may be read or dropped.
+   * - A flit's wait in the link's skid queue is not bounded by a proof
+     - ``a_oldest_progress`` checks only that the oldest unacknowledged word is acknowledged or replayed within 272 cycles.
+   * - An insert in the cycle of a rewind has no targeted test
+     - Reading the ring insert found that an insert in the same cycle as a rewind, on a VC with no unread flit, moved the read pointer past the held flits. The read pointer now follows the rewind. ``ibuf_circuit`` passes but is not shown to reach the case.

@@ -89,12 +89,14 @@ A later run of ``make synth TOP=lnc_router_syn``, with the reroute of heads at a
 
 The latest run of ``make synth TOP=lnc_router_syn``, the first with every repeated module built flat, gives stage 1 -237, stage 2 -165 (the allocator's notice flag to an input buffer's room flag), stage 3 +137, stage 4 +178, link -43, slot pool +26, probe unit -557, buffer test +63 and fault manager +154 ps before placement. The router has 343,523 cells, 55,766 registers and 52,996 um\ :sup:`2`, and the layout estimate misses the clock by 66 ps on the path from the link's input register to the probe unit's stage 1. Against a run of the same RTL without the flat build of repeated modules (-72 ps by the estimate), the groups moved by up to 175 ps in either direction and the estimate by 6 ps.
 
+The run of ``make synth TOP=lnc_router_syn`` on the tree with the registered limit crossing, the read release and ring insert changes, the probe unit's arrival-first stage 1 and read stage, and the packet lifetime check gives stage 1 -249 (at an input VC's priority register, ``prio_q``), stage 2 -287 (an input VC's room flag), stage 3 +138, stage 4 +174, link +23, slot pool -211, probe unit -289 (a link's input register to the probe unit's stage 1, ``s1_id``), buffer test -14 and fault manager +131 ps. The layout estimate misses by 204 ps on the probe unit's path. The router has 345,275 cells and 55,717 registers. The same run gives the memory build tile (``make synth TOP=lnc_tile_axi_syn``) a layout estimate of -408 ps with ideal clocks and -278 ps with clock trees, with the probe unit at -459, stage 2 at -336, the buffer test at -118, the tag table at -80 and the NI's delivery at -172 ps, and the register block's ``irq`` at +291. The stream build tile (``make synth TOP=lnc_tile_axis_syn``) misses its layout estimate by 231 ps, with the probe unit at -373, stage 2 at -280, the register block's counters at -199 and the sender's channel state at -186 ps. The NI alone (``make synth TOP=lnc_axi_ni_syn``) meets the layout estimate with 24 ps to spare, and its worst stage is the target at -1 ps. The figures of the runs of each change alone, in the next sections, differ by up to about 350 ps from these, as earlier runs did after small changes.
+
 Missed stages
 -------------
 
 Stage 2 misses by 289 ps. It was redesigned after two attempts that kept its structure (-175 ps before the probe unit was added). The class arbiter (``lnc_prio_rr_arb``) no longer searches its requests: it works out from the classes and pointers which input goes before which, so a grant is one AND across the requests, and it gives the grant's class. The output units take the VC and switch grants as one-hot vectors, the grant registers and the notice head load every cycle instead of on the late grant, and an idle VC loads its offered route in advance, so that the grant only sets its active bit. These changes took the stage from -254 to -187 ps with the other units unchanged, and the allocator's own endpoints are now at -170 to -226 ps. The worst endpoints are in the input buffer's VC state, which the late switch grant still drives. A trial in which the slot RAM read address is taken from the input arbiter's winner, so that the output grant only validates the read in stage 3, brought the RAM address to +143 ps. It needs a read-request signal in ``lnc_ivc_if`` and the input buffer's VC advance applied from a registered grant, which were not made.
 
-Stage 1 missed by 261 ps, where the late flit valid reached the VC ring pointers through an insert's link choice. It now meets the clock (`Register block, read release and stage 1`_). The sideband write, which missed by 538 ps before, is now made one cycle after its flit from a register. The probe unit misses by 523 ps inside its own pipeline, from the record stage to the claim timers. The slot pool misses by 65 ps in its lending, and the buffer test by 43 ps into its raw access, where the allocator's read grant arrives late. The fault map reaches the allocator through a registered dead-port mask, and the link monitor counts registered error pulses, which closes both of their earlier misses. *Known issues* lists the misses.
+Stage 1 missed by 261 ps, where the late flit valid reached the VC ring pointers through an insert's link choice. It met the clock in the run of that change alone (`Register block, read release and stage 1`_), and missed by 249 ps at an input VC's priority register in the run of the whole tree above. The sideband write, which missed by 538 ps before, is now made one cycle after its flit from a register. The probe unit misses by 523 ps inside its own pipeline, from the record stage to the claim timers. The slot pool misses by 65 ps in its lending, and the buffer test by 43 ps into its raw access, where the allocator's read grant arrives late. The fault map reaches the allocator through a registered dead-port mask, and the link monitor counts registered error pulses, which closes both of their earlier misses. *Known issues* lists the misses.
 
 Network interface
 -----------------

@@ -16,7 +16,7 @@ The top-level tests are registered in ``dv/top/tests.mk``, one line each, and ru
    make test T=top_random SEED=7     # one seed
    make test-verilator T=top_smoke   # the same testbench built by Verilator
 
-A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. ``make test-verilator`` builds each file list once into ``build/verilator/model/<list>`` and runs every seed of the named tests. The tile has plain ports, so the memory-build testbench builds ``lnc_tile_axi`` once as a hierarchical block (``VERILATOR_HIER_tb_top``) and every tile instance shares its model. The block hides its inside, so the testbench's reads of the tile's local ports, of the router's VC grants, fault map and link state, and its forced link deaths go through a tap bound into the router (``scripts/verilator_tap.sv``). The credit checker of the links (``dv/checkers/lnc_credit_links.svh``) compares two routers, so the hierarchical build leaves it out and says so in its log. To keep it, build flat with ``VERILATOR_HIER_tb_top=``, which takes about half an hour and up to 17 GB for the 4 x 4 mesh, so give it ``JOBS=3`` or fewer. The testbench decides each forced link death at the falling edge one cycle ahead. The decision is latched at the rising edge between, by the testbench in the simulator and by the tap in this build, and forced at the next falling edge, so the link takes it at the rising edge after that in both. A decision is written only at falling edges and read only at rising edges, so the timing does not depend on the order in which Verilator runs the processes, and a death forced in another cycle than planned fails the run. On the shared eight-core machine at a load of 40 to 50, the 4 x 4 testbench built with two compile jobs in 959 s (901 s of processor time, largest process 1.5 GB) from 79.7 MB of C++ for the tile and 9.7 MB for the rest, and ``top_random``, ``top_smoke`` and ``top_ni_latency`` passed with seed 1. A later build by ``make test-verilator T=top_reroute_after`` took 2,409 s with three compile jobs at a load of 25 to 40 (1,619 s of processor time, largest process 1.5 GB), which misses the target of 10 minutes. ``top_reroute_at``, ``top_reroute_after`` and ``top_reroute_before`` passed there with seeds 1 to 12 (``top_reroute_after`` with seeds 1 to 18). At seed 1 every round of the three tests showed the same force-to-map latency (2 cycles), grant offset and completion time as in the simulator. With the deaths decided a cycle ahead, ``make test-verilator T="top_reroute_at top_reroute_after top_reroute_before"`` built the testbench with one compile job in 3,698 s at a load of 20 to 30 (1,092 s of processor time, largest process 1.5 GB), and the three tests passed with seeds 1 to 5 in 59 to 105 s each. Every round at every seed showed a force-to-map latency of 2 cycles, the planned death and the same case as in the simulator, and at seed 1 the completion times of the simulator's runs. ``make regression`` runs these three tests in this build after the simulator runs and adds their results to its summary, and a build that fails counts their runs as failed. The 2 x 2 list built in 832 s with a largest process of 0.6 GB. The stream testbench builds ``lnc_tile_axis`` as a block in the same way (``VERILATOR_HIER_tb_top_axis``), with its reads and forces of the tile's link ports taken from the mesh's nets. It built in 383 s at a load near 20 (609 s of processor time, largest process 1.4 GB), and ``top_axis_smoke`` and ``top_axis_dest_cut`` passed with seed 1. The 8 x 8 list built in 528 s at a load near 25 (854 s of processor time, largest process 5.5 GB), and with one compile job at a load of 20 to 30 in 1,851 s (1,348 s of processor time, largest process 5.6 GB). The largest process was the verilation that plans the blocks, because Verilator links the inside of every tile instance before it cuts the blocks out, which takes about 85 MB per tile. ``scripts/verilator_build.py`` therefore gives that verilation a copy of each block with its header alone, and the block's own verilation gets the real file. The plan of the 4 x 4 list then takes 81 MB instead of 1.5 GB, and that of the 16 x 16 list stays below 0.3 GB. The model writes its output through a buffer, so ``make test-verilator`` runs it line-buffered (``stdbuf -oL``), and a run stopped at its time-out keeps its progress lines. ``top_uc1_fuses_8x8`` with ``+transactions=5`` completed all 640 transactions of both phases in the 8 x 8 build and failed only its latency check (3.47 times the fault-free mean against at most 2). In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``. ``make coverage`` builds the same testbench with line, branch and cover-point coverage, runs the top-level CI tests (or ``T=``) and writes ``build/coverage/summary.txt`` with annotated sources. It has been run on ``common_crc16`` only.
+A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. ``make test-verilator`` builds each file list once into ``build/verilator/model/<list>`` and runs every seed of the named tests. The tile has plain ports, so the memory-build testbench builds ``lnc_tile_axi`` once as a hierarchical block (``VERILATOR_HIER_tb_top``) and every tile instance shares its model. The block hides its inside, so the testbench's reads of the tile's local ports, of the router's VC grants, fault map and link state, and its forced link deaths go through a tap bound into the router (``scripts/verilator_tap.sv``). The credit checker of the links (``dv/checkers/lnc_credit_links.svh``) compares two routers, so the hierarchical build leaves it out and says so in its log. To keep it, build flat with ``VERILATOR_HIER_tb_top=``, which takes about half an hour and up to 17 GB for the 4 x 4 mesh, so give it ``JOBS=3`` or fewer. The testbench decides each forced link death at the falling edge one cycle ahead. The decision is latched at the rising edge between, by the testbench in the simulator and by the tap in this build, and forced at the next falling edge, so the link takes it at the rising edge after that in both. A decision is written only at falling edges and read only at rising edges, so the timing does not depend on the order in which Verilator runs the processes, and a death forced in another cycle than planned fails the run. On the shared eight-core machine at a load of 40 to 50, the 4 x 4 testbench built with two compile jobs in 959 s (901 s of processor time, largest process 1.5 GB) from 79.7 MB of C++ for the tile and 9.7 MB for the rest, and ``top_random``, ``top_smoke`` and ``top_ni_latency`` passed with seed 1. A later build by ``make test-verilator T=top_reroute_after`` took 2,409 s with three compile jobs at a load of 25 to 40 (1,619 s of processor time, largest process 1.5 GB), which misses the target of 10 minutes. ``top_reroute_at``, ``top_reroute_after`` and ``top_reroute_before`` passed there with seeds 1 to 12 (``top_reroute_after`` with seeds 1 to 18). At seed 1 every round of the three tests showed the same force-to-map latency (2 cycles), grant offset and completion time as in the simulator. With the deaths decided a cycle ahead, ``make test-verilator T="top_reroute_at top_reroute_after top_reroute_before"`` built the testbench with one compile job in 3,698 s at a load of 20 to 30 (1,092 s of processor time, largest process 1.5 GB), and the three tests passed with seeds 1 to 5 in 59 to 105 s each. Every round at every seed showed a force-to-map latency of 2 cycles, the planned death and the same case as in the simulator, and at seed 1 the completion times of the simulator's runs. ``make regression`` runs these three tests in this build after the simulator runs and adds their results to its summary, and a build that fails counts their runs as failed. The 2 x 2 list built in 832 s with a largest process of 0.6 GB. The stream testbench builds ``lnc_tile_axis`` as a block in the same way (``VERILATOR_HIER_tb_top_axis``), with its reads and forces of the tile's link ports taken from the mesh's nets. It built in 383 s at a load near 20 (609 s of processor time, largest process 1.4 GB), and ``top_axis_smoke`` and ``top_axis_dest_cut`` passed with seed 1. The 8 x 8 list built in 528 s at a load near 25 (854 s of processor time, largest process 5.5 GB), and with one compile job at a load of 20 to 30 in 1,851 s (1,348 s of processor time, largest process 5.6 GB). The largest process was the verilation that plans the blocks, because Verilator links the inside of every tile instance before it cuts the blocks out, which takes about 85 MB per tile. ``scripts/verilator_build.py`` therefore gives that verilation a copy of each block with its header alone, and the block's own verilation gets the real file. The plan of the 4 x 4 list then takes 81 MB instead of 1.5 GB, and that of the 16 x 16 list stays below 0.3 GB. A 2 x 2 build with the header-only plan and the tap of that day passed ``top_smoke_2x2``. The model writes its output through a buffer, so ``make test-verilator`` runs it line-buffered (``stdbuf -oL``), and a run stopped at its time-out keeps its progress lines. ``top_uc1_fuses_8x8`` with ``+transactions=5`` completed all 640 transactions of both phases in the 8 x 8 build and failed only its latency check (3.47 times the fault-free mean against at most 2). In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``. ``make coverage`` builds the same testbench with line, branch and cover-point coverage, runs the top-level CI tests (or ``T=``) and writes ``build/coverage/summary.txt`` with annotated sources. It has been run on ``common_crc16`` only.
 
 ``make test`` and CI run the tests registered with ``ci_test`` on their CI seeds. ``make regression`` adds the tests registered with ``regression_test`` and the regression seeds of every test, so the seeds in the tables below are those of the full regression. A run prints its progress every 10,000 mesh cycles and after every phase, and ends with ``PASS top_<test>``. A check that fails calls ``$error``, and the run ends with ``$fatal``. Two plusargs change the load of the random tests: ``+transactions=N`` sets the transactions per tile and ``+window=N`` the largest number in flight per initiator.
 
@@ -136,7 +136,9 @@ top_tag_losses                    reads one at a time from tile 5 toward links c
                                   window in the first slice, then one more after each slice boundary up to 17; a lone read takes
                                   another tag while the window is full and tag 0 after the next boundary, the epoch of every use of tag
                                   0, CNT_TIMEOUT, CNT_SLVERR, CNT_LATE and 64 reads open at once (about 720,000 mesh cycles,
-                                  regression)
+                                  regression); ``top_tag_losses_short`` runs it with 4,096-cycle slices (regression)
+top_lifetime                      2 x 2 with 4,096-cycle slices: an answer held in router (1,0) for 16 slices by a stalled output is     1
+                                  poisoned and sunk, the new read on its tag and epoch is OKAY with its own data, CNT_LATE 1
 ================================  =====================================================================================================  =======
 
 The timeout, reset and error-counter tests write PROBE_TTL 32 and BACKOFF_LIMIT 16 into every tile. This shortens the drain period to 1,007 mesh cycles, and with it the NI's holds after timeouts and resets, while NI_TIMEOUT (600) stays above the DECERR bound (512). In ``top_reset_order`` the target's AW channel is stalled for 600 tile cycles, which is shorter than the drain period, so a correct hold keeps the newer write back until the old one has landed.
@@ -406,7 +408,7 @@ A stuck-at or transition fault must be reported within T_DETECT = 2 N max(BIST_P
 =========================  ===================================================================================================  =======  ==========
 Test                       Checks                                                                                               Seeds    Set
 =========================  ===================================================================================================  =======  ==========
-top_bist_off               random traffic with the test off, no retirement, every transaction exactly once                      1        CI
+top_bist_off               random traffic with the test off, no retirement, every transaction exactly once                      1        regression
 top_bist_coupling          one coupling fault, no traffic: found only after the descending pass has tested the pair             1 2      regression
 bist_cost_4x4              throughput cost on 4 x 4 at 0.3 flits/node/cycle, 5,000-cycle window                                 1        regression
 top_bist_detect            one fault in a RAM word bit of each of six random pools under traffic: each reported within          1 2      regression
@@ -465,7 +467,7 @@ axis_registers                 STREAM_CFG, STREAM_STATUS, the per-channel counte
 axis_decerr_detour             traffic around a fused-off tile on 2 x 2                                                               regression
 axis_lost_final                the segment with TLAST lost on a channel that then goes quiet: the message ends with the added beat    CI
 axis_lost_final_timeout        the same with STREAM_TIMEOUT 150                                                                       CI
-axis_throughput                the rate of one channel with messages of 1 to 23 beats                                                 CI
+axis_throughput                the rate of one channel with messages of 1 to 23 beats                                                 regression
 axis_decerr_overtake           the same as axis_decerr with every sender's notices handed on in reverse order within a window of      CI
                                64 cycles, so a later segment's notice overtakes the first segment's: CNT_DECERR one per message
 axis_lost_return               a cut link and no detour at the receiving tile, so credits cannot return while segments arrive: the    CI
@@ -473,18 +475,18 @@ axis_lost_return               a cut link and no detour at the receiving tile, s
                                one per message not delivered whole
 regs_stream                    STREAM_CREDITS and STREAM_TIMEOUT fields, reset values and refused writes                              CI
 top_axis_smoke                 one message per channel, 4 x 4                                                                         CI
-top_axis_random                random all-to-all traffic with backpressure                                                            CI
-top_axis_credit_stall          one channel's sink stalled until s_axis holds, other channels flowing                                  CI
+top_axis_random                random all-to-all traffic with backpressure                                                            regression
+top_axis_credit_stall          one channel's sink stalled until s_axis holds, other channels flowing                                  regression
 top_axis_credit_loss           the last credit return of a burst lost: repaired by the sync                                           CI
 top_axis_segment_loss          the last segment of a burst lost: skipped after the drain bound, CNT_TIMEOUT, NI_TIMEOUT interrupt     CI
-top_axis_dest_cut              a destination cut off with FAULT_SET: its messages accepted and dropped, CNT_DECERR one per message,   CI
+top_axis_dest_cut              a destination cut off with FAULT_SET: its messages accepted and dropped, CNT_DECERR one per message,   regression
                                at full rate while the channel is marked, and the source's other channels never waiting behind it
                                for more than NI_TIMEOUT + B_DECERR + 64
 top_axis_mesh_reset            the mesh reset alone in mid traffic                                                                    regression
 top_axis_tile_reset            one tile reset alone in mid traffic                                                                    regression
-top_axis_perf                  latency at zero load and the rate of one channel between neighbors                                     CI
+top_axis_perf                  latency at zero load and the rate of one channel between neighbors                                     regression
 top_axis_quiet_loss            the last segment lost on a channel that then goes quiet: the message ended within the stated bound     CI
-top_axis_credit_limit          STREAM_CREDITS at 1, 3 and 4 between messages: segments past the reader stay within the credits        CI
+top_axis_credit_limit          STREAM_CREDITS at 1, 3 and 4 between messages: segments past the reader stay within the credits        regression
 top_axis_decerr_end            a corner tile's last link cut by force while a long message to it is half sent, the channel then       CI
                                quiet: the added beat within B_DRAIN + NI_TIMEOUT + the receive timeout of the cut, CNT_DECERR 1,
                                UNREACHABLE, ``s_axis`` held for at most NI_TIMEOUT + B_DECERR + 64
@@ -524,7 +526,7 @@ m051   ``lnc_bist``                reach   Every way from BIST_FLAGS into a stat
 
 The proof of m051 reads the engine through ``dv/mutants/lnc_bist_flat.sv``, which gives it flat ports.
 
-CI runs every row of an enabled unit that ``dv/mutants/regression_rows.txt`` does not list, and ``make regression`` runs the listed rows (``MUTANT_SET=regression``, or ``MUTANT_SET=all`` for every row). The listed rows are the proofs of m007 and m051, which take about eight minutes each, and m059 and m061, which need ``router_random``. One run of all 42 rows at one job (``make mutants MUTANT_SET=all JOBS=1``) took 2,854 s on a shared machine, with every row killed or proved. In that run the rows that CI now runs added up to 1,538 s, against 1,576 s for the 30 rows that CI ran before, counting m007 and m042 with the tests they ran then. The CI step itself has not been timed since, and it took 179 s before.
+CI runs every row of an enabled unit that ``dv/mutants/regression_rows.txt`` does not list, and ``make regression`` runs the listed rows (``MUTANT_SET=regression``, or ``MUTANT_SET=all`` for every row). The listed rows are the proofs of m007 and m051, which take about eight minutes each, m059 and m061, which need ``router_random``, and m035, which only the cycle watchdog of ``ni_loopback_w64`` kills after about 445 s. Rows m011, m034 and m049 left the table because their lines are gone. One run of the 42 rows of that time at one job (``make mutants MUTANT_SET=all JOBS=1``) took 2,854 s on a shared machine, with every row killed or proved. In that run the rows that CI now runs added up to 1,538 s, against 1,576 s for the 30 rows that CI ran before, counting m007 and m042 with the tests they ran then. The CI step itself has not been timed since, and it took 179 s before.
 
 
 Formal proofs
