@@ -224,8 +224,8 @@ Verification gaps
 
    * - Issue
      - Reason
-   * - CI is not shown within 45 minutes on two cores
-     - ``.ci/run`` pinned to two cores with ``taskset`` on a clean clone with an empty HOME, while the other six cores ran other simulations at a load of 25 to 40, was stopped after 86 minutes in its test step, with five 4 x 4 top-level tests at their 600 s time-out after the simulator restarted in its slower mode. The simulator's threads and the job count now follow the cores the run may use, and the slower 4 x 4 memory-build and stream-build tests moved to the regression. The last ``.ci/run`` on a clean clone with an empty HOME, before three more tests moved (``top_apb_mesh_reset``, ``top_reroute_after``, ``top_axis_dest_cut``), passed in 1,379 s on eight cores with five jobs (lint 159, test 761, elab 4, formal 276 and mutants 179 s) and used 126 minutes of processor time, which is about 63 minutes on two cores. No two-core run of it was made, and coverage is not yet part of CI.
+   * - CI takes 48 minutes on two cores, against 45
+     - ``.ci/run`` pinned to two cores with ``taskset`` on a clean clone with an empty HOME, with at most three single-core simulations on the other six cores, took 2,882 s (lint 172, test 2,245, elab 5, formal 273 and mutants 187 s) and 81 minutes of processor time, with 278 test runs passed. Its lint step failed on an unused-bits warning of the stamp function, which the next commit waives with its reason, and a separate ``make lint`` of all 17 tops is clean. The simulator restarted in its slower mode in four 4 x 4 top-level tests (``top_smoke``, ``top_ni_latency``, ``top_stale_response``, ``top_uc3_cut``), which it did not do in single runs pinned to one core or in two concurrent runs on two cores outside CI, and the cause was not found. Coverage is not yet part of CI. Three 4 x 4 stream and buffer-test runs whose unit tests stay in CI moved to the regression before this run (``top_axis_mesh_reset``, ``top_axis_tile_reset``, ``top_bist_coupling``).
    * - The flop build of ``lnc_ram_1r1w`` and ``lnc_ibuf_vc`` read past their end at sizes that are not a power of two
      - ``make elab`` now fails on any read that can pass the end of an array, and no lint top has one. The flop build of the RAM wrapper reads past its end when the slot count is not a power of two (FLIT_W 64 in the 2 x 2 tests), and ``lnc_ibuf_vc`` reads past its ring arrays at VC depths that are not a power of two, which the specification allows but no test uses.
    * - The full regression has not been run as a whole
