@@ -473,6 +473,7 @@ package tb_top_pkg;
     bit            unreachable;
     bit            cut_hit;
     bit            decerr_required;
+    bit            over_capacity;
     bit [1:0]      normal_resp[];
 
     // Observation
@@ -616,6 +617,9 @@ package tb_top_pkg;
 
   // Reference model: fault map, reachability, shadow memory and predictions
   class top_model;
+    // Circuit traffic above C_LINK, whose packets may end by the initiator's timeout
+    bit circuit_overload;
+
     bit       tile_dead[NT];
     bit       link_dead_h[(MESH_X-1)*MESH_Y];
     bit       link_dead_v[MESH_X*(MESH_Y-1)];
@@ -900,6 +904,7 @@ package tb_top_pkg;
       txn.expect_land = 0;
       txn.timeout_expected = 0;
       txn.unreachable = 0;
+      txn.over_capacity = 0;
 
       // Answer at the source NI
       if (tile_dead[txn.source] || txn.target < 0) begin
@@ -917,7 +922,11 @@ package tb_top_pkg;
         txn.expect_land = 0;
         txn.timeout_expected = 0;
         txn.unreachable = 1;
+        return;
       end
+
+      // Mark circuit traffic offered above the recovery VC capacity
+      txn.over_capacity = circuit_overload && path_meets_fault(txn.source, txn.target);
     endfunction
 
     // Response and data of the target slave
@@ -1096,6 +1105,7 @@ package tb_top_pkg;
       if (txn.cut_hit && resp == txn.normal_resp[k]) return 1;
       if (txn.cut_hit && resp == DECERR && !model.connected(txn.source, txn.target)) return 1;
       if (txn.unreachable && !txn.decerr_required && resp == SLVERR && uniform) return 1;
+      if (txn.over_capacity && resp == SLVERR && uniform) return 1;
       return 0;
     endfunction
 
@@ -1121,10 +1131,23 @@ package tb_top_pkg;
       end
     endfunction
 
+    // Circuit traffic above capacity answers SLVERR only by the NI timeout
+    int over_capacity_timeouts;
+
+    function void check_over_capacity(axi_txn txn, bit [1:0] resp);
+      longint answered = txn.write ? tb_clock::mesh_cycle : txn.first_beat_cycle;
+      if (!txn.over_capacity || resp != SLVERR || txn.reset_hit || txn.cut_hit) return;
+      over_capacity_timeouts++;
+      if (answered - txn.accept_cycle + 8 < longint'(ni_timeout)) begin
+        fail($sformatf("%s around the faults answered SLVERR after %0d mesh cycles, before NI_TIMEOUT %0d",
+                       txn.describe(), answered - txn.accept_cycle, ni_timeout));
+      end
+    endfunction
+
     // Every beat of an error burst carries one response
     function void check_uniform(int tile, axi_txn txn);
       bit normal = !txn.unreachable;
-      if (!(txn.cut_hit || txn.unreachable)) return;
+      if (!(txn.cut_hit || txn.unreachable || txn.over_capacity)) return;
       foreach (txn.got_resp[b]) if (txn.got_resp[b] != txn.normal_resp[b]) normal = 0;
       if (normal) return;
       foreach (txn.got_resp[b]) begin
@@ -1173,6 +1196,7 @@ package tb_top_pkg;
       end
       if (txn.timeout_expected) check_timeout_window(txn);
       check_unreachable(txn, resp);
+      check_over_capacity(txn, resp);
       if (resp != OKAY && (txn.expect_land || txn.cut_hit) && txn.land_count == 0) model.taint(txn);
       finish(txn);
     endfunction
@@ -1228,6 +1252,7 @@ package tb_top_pkg;
         end
         if (!txn.reset_hit) check_uniform(tile, txn);
         check_unreachable(txn, txn.got_resp[0]);
+        check_over_capacity(txn, txn.got_resp[0]);
         if (txn.timeout_expected) check_timeout_window(txn);
         finish(txn);
         r_current[tile] = null;
@@ -1423,7 +1448,8 @@ package tb_top_pkg;
           missing++;
           continue;
         end
-        if (txn.done && txn.expect_land && !txn.reset_hit && !txn.cut_hit && !txn.abandoned && txn.land_count == 0) begin
+        if (txn.done && txn.expect_land && !txn.reset_hit && !txn.cut_hit && !txn.abandoned && txn.land_count == 0 &&
+            !(txn.over_capacity && txn.got_resp.size() > 0 && txn.got_resp[0] == SLVERR)) begin
           fail($sformatf("%s completed but never reached its target", txn.describe()));
         end
         if (!txn.expect_land && txn.land_count != 0 && !txn.reset_hit && !txn.cut_hit) begin

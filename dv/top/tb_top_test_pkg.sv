@@ -1673,9 +1673,15 @@ package tb_top_test_pkg;
       env.note($sformatf("fuses:%s", env.model.describe_faults()));
       env.mesh_reset(20);
       env.wait_mesh(50);
+      env.model.circuit_overload = $test$plusargs("over_capacity");
       traffic_phase($sformatf("%0d dead links", dead_links), per_tile, rate, base, hot, hot_percent, faulty_mean,
                     faulty_load);
       env.print_probe_traffic("dead links");
+      if (env.model.circuit_overload) begin
+        env.note($sformatf("load above the circuit capacity: %0d transactions around the faults ended with SLVERR by NI_TIMEOUT",
+                           env.scoreboard.over_capacity_timeouts));
+      end
+      env.model.circuit_overload = 0;
 
       // Compare the means
       ratio = clean_mean == 0.0 ? 0.0 : faulty_mean / clean_mean;

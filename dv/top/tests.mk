@@ -77,7 +77,18 @@ $(call regression_test,top_random_16x2,dv/top/tb_top_16x2.f,tb_top,1,+test=rando
 $(call regression_test,top_decerr_16x2,dv/top/tb_top_16x2.f,tb_top,1,+test=decerr_16x2,,,1800)
 $(call regression_test,top_tile_reset_16x2,dv/top/tb_top_16x2.f,tb_top,1,+test=tile_reset_16x2,,,1800)
 $(call regression_test,top_regs_16x2,dv/top/tb_top_16x2.f,tb_top,1,+test=regs_16x2,,,1800)
-$(call regression_test,top_uc1_fuses_16x2,dv/top/tb_top_16x2.f,tb_top,1,+test=uc1_fuses_16x2,,,1800)
+# At seed 1 top_uc1_fuses_16x2 fuses links 1-17 and 26-27. Packets of row 1 that cross between columns 10
+# and 11 switch at tile 26 or 27 and go around by circuits over links 10-26, 10-11 and 11-27. At 0.1 flits
+# per tile and cycle each direction offers about 0.11 circuits per cycle and class (eastward 11 tiles x
+# 0.0625 packets x 10/31, westward 5 x 0.0625 x 22/31, half of them in each class), close to the
+# C_LINK = NUM_RVC / T_HOLD of the recovery VCs of one class, about 3 / 33 = 0.09 circuits per cycle for
+# circuits of five to six hops. Every transaction must complete with OKAY. top_uc1_fuses_16x2_inside offers
+# 0.02 flits per tile and cycle, well inside C_LINK. top_uc1_fuses_16x2_over offers 0.2, about twice C_LINK,
+# so packets around the faults may end with SLVERR by NI_TIMEOUT (+over_capacity). It checks that only
+# they do, none before NI_TIMEOUT, and that no data is corrupted or duplicated.
+$(call regression_test,top_uc1_fuses_16x2,dv/top/tb_top_16x2.f,tb_top,1,+test=uc1_fuses_16x2,,,5400)
+$(call regression_test,top_uc1_fuses_16x2_inside,dv/top/tb_top_16x2.f,tb_top,1,+test=uc1_fuses_16x2 +load_percent=2,,,5400)
+$(call regression_test,top_uc1_fuses_16x2_over,dv/top/tb_top_16x2.f,tb_top,1,+test=uc1_fuses_16x2 +over_capacity +load_percent=20,,,5400)
 $(call regression_test,top_uc1_kill_16x2,dv/top/tb_top_16x2.f,tb_top,1,+test=uc1_kill_16x2,,,1800)
 $(call regression_test,top_smoke_16x16,dv/top/tb_top_16x16.f,tb_top,1,+test=smoke_16x16,,,3600)
 $(call regression_test,top_random_16x16,dv/top/tb_top_16x16.f,tb_top,1,+test=random_16x16 +transactions=4,,,3600)
