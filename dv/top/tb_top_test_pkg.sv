@@ -799,7 +799,7 @@ package tb_top_test_pkg;
         "reset_order": reset_order();
         "fused_tile": fused_tile();
         "error_counters": error_counters();
-        "uc1_fuses": uc1_fuses(0);
+        "uc1_fuses", "uc1_fuses_trace": uc1_fuses(0);
         "uc1_fuses_hotspot": uc1_fuses(1);
         "uc1_kill": uc1_kill();
         "uc3_crc", "uc3_crc_long": uc3_crc();
@@ -1603,14 +1603,28 @@ package tb_top_test_pkg;
     endtask
 
 
+    // Flits that carry n beats of one request or response
+    function int data_flits(int beats);
+      int chunks = FLIT_W / 64;
+      return chunks == 1 ? 2 * beats : (beats + chunks - 2) / (chunks - 1);
+    endfunction
+
+    // Mean flits of a paced transaction, its request and response together
+    // make_quick with up to 8 beats gives INCR of 1 to 8 beats four times in five
+    // and WRAP of 2 or 4 beats otherwise.
+    function real quick_flits();
+      int chunks = FLIT_W / 64;
+      real data = 0.1 * data_flits(2) + 0.1 * data_flits(4);
+      for (int beats = 1; beats <= 8; beats++) data += 0.1 * data_flits(beats);
+      return real'((3 + chunks - 1) / chunks + 1) + data;
+    endfunction
+
     // Offered load of use case 1, in transactions per tile and mesh cycle
-    // A transaction of 1 to 8 beats costs about 3.2 flits at 256 bits,
-    // its request and response together.
     function real uc1_rate();
       real load = 0.1;
       int unsigned percent;
       if ($value$plusargs("load_percent=%d", percent)) load = real'(percent) / 100.0;
-      return load / 3.2;
+      return load / quick_flits();
     endfunction
 
     // Paced traffic from every live tile, with the latency of every packet
@@ -1662,8 +1676,8 @@ package tb_top_test_pkg;
       // Measure the fault-free mesh
       env.full_speed_ports();
       env.reset_all();
-      env.note($sformatf("%0d transactions per tile at %0.4f per mesh cycle%s", per_tile, rate,
-                         hotspot ? $sformatf(", %0d%% to tile %0d", hot_percent, hot) : ""));
+      env.note($sformatf("%0d transactions per tile at %0.4f per mesh cycle, %0.2f flits each%s", per_tile, rate,
+                         quick_flits(), hotspot ? $sformatf(", %0d%% to tile %0d", hot_percent, hot) : ""));
       traffic_phase("fault-free", per_tile, rate, base, hot, hot_percent, clean_mean, clean_load);
 
       // Fuse dead links and offer the same traffic again

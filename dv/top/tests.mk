@@ -25,6 +25,9 @@ $(call regression_test,top_uc1_fuses_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_
 $(call regression_test,top_uc1_fuses_hotspot_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_fuses_hotspot_8x8,2,,5400)
 $(call regression_test,top_uc1_kill_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_kill_8x8,2,,5400)
 
+# top_uc1_fuses with the packet trace of every router and port, for dv/top/uc1_breakdown.py
+$(call regression_test,top_uc1_fuses_trace,dv/top/tb_top_trace.f,tb_top,1,+test=uc1_fuses_trace +trace=build/test/top_uc1_fuses_trace.trace,,,1800)
+
 # Use case 3, link errors and a link that dies under a packet
 $(call regression_test,top_uc3_crc,dv/top/tb_top.f,tb_top,1,+test=uc3_crc)
 $(call ci_test,top_uc3_cut,dv/top/tb_top.f,tb_top,1,+test=uc3_cut)
