@@ -165,7 +165,7 @@ Change in the router                                                   Worst con
 =====================================================================  ==================  ===============
 none                                                                   1.96                1.91
 a third normal VC per class (NUM_VC 3)                                 1.31                1.91
-probe and message round trip halved (context 12 + 6.5 a hop)     1.04                0.95
+probe and message round trip halved (context 12 + 6.5 a hop)           1.04                0.95
 the same and two circuits in flight per normal VC                      0.52                0.95
 =====================================================================  ==================  ===============
 
