@@ -82,8 +82,9 @@ $(call regression_test,top_tile_reset_16x2,dv/top/tb_top_16x2.f,tb_top,1,+test=t
 $(call regression_test,top_regs_16x2,dv/top/tb_top_16x2.f,tb_top,1,+test=regs_16x2,,,1800)
 # At seed 1 top_uc1_fuses_16x2 fuses links 1-17 and 26-27. Packets of row 1 that cross between columns 10
 # and 11 switch at tile 26 or 27 and go around by circuits over links 10-26, 10-11 and 11-27. At 0.1 flits
-# per tile and cycle each direction offers about 0.11 circuits per cycle and class (eastward 11 tiles x
-# 0.0625 packets x 10/31, westward 5 x 0.0625 x 22/31, half of them in each class), close to the
+# per tile and cycle, 0.026 transactions or 0.053 packets per tile and cycle, each direction offers about
+# 0.09 circuits per cycle and class (eastward 11 tiles x 0.053 x 10/31, westward 5 x 0.053 x 22/31, half
+# of them in each class), close to the
 # C_LINK = NUM_RVC / T_HOLD of the recovery VCs of one class, about 3 / 33 = 0.09 circuits per cycle for
 # circuits of five to six hops. Every transaction must complete with OKAY. top_uc1_fuses_16x2_inside offers
 # 0.02 flits per tile and cycle, well inside C_LINK. top_uc1_fuses_16x2_over offers 0.2, about twice C_LINK,
