@@ -61,13 +61,14 @@ require_file = test -f "$(1)" || { echo "ERROR: $(2) '$(1)' is missing" >&2; exi
 .PHONY: help
 help:
 	@echo "Targets:"
-	@echo "  ci                  lint, test, elab and mutants, as CI runs them"
+	@echo "  ci                  lint, test, coverage, elab, formal and mutants, as CI runs them"
 	@echo "  lint                Verilator -Wall and slang on every lint top"
 	@echo "  test [T=name]       every CI test and seed, or one test"
 	@echo "  regression          the CI tests, the long runs of REGRESSION_TESTS, the reroute tests in Verilator"
 	@echo "                      and the mutant rows kept out of CI"
 	@echo "  test-verilator T=   tests built by Verilator, each file list built once"
-	@echo "  coverage [T=]       line, branch and cover-point coverage in Verilator, summary in $(BUILD)/coverage"
+	@echo "  coverage [T=]       line, branch and cover-point coverage of the smaller unit tests in Verilator"
+	@echo "                      (COVERAGE_FULL=1 adds the larger ones and the top level), summary in $(BUILD)/coverage"
 	@echo "  elab                synthesis reads each lint top and checks drivers, loops, latches and array reads past the end"
 	@echo "  synth [TOP=name]    synthesis at the slow corner, reports in $(BUILD)/synth/<top>"
 	@echo "  mutants             mutants of the enabled units against their tests"
@@ -219,22 +220,61 @@ test-verilator:
 	@$(foreach test,$(VERILATOR_TESTS),$(call verilator_run,$(test)))
 	@scripts/test_summary.sh $(VERILATOR_DIR) $(KNOWN_FAILURES) $(VERILATOR_RUNS)
 
-# Coverage of the top-level CI tests, or of T=
-# The annotated sources and the totals go to $(COVERAGE_DIR).
+# Coverage of the smaller unit testbenches, or of T=
+# Every CI test of the listed file lists runs on its CI seeds, and each model is
+# built by one job, the larger ones first. COVERAGE_FULL=1 adds the AXI NI, the
+# router, the probe unit, the allocator and both top-level builds, whose models
+# take too long to build for CI. The summary and the annotated sources go to
+# $(COVERAGE_DIR).
 COVERAGE_DIR := $(BUILD)/coverage
-COVERAGE_TESTS ?= $(strip $(foreach test,$(TESTS),$(if $(filter dv/top/tb_top.f,$($(test)_FLIST)),$(test))))
+COVERAGE_CI_LISTS := dv/bist/tb_lnc_bist.f dv/ibuf/tb_lnc_ibuf.f dv/fmgr/tb_lnc_fmgr.f dv/link/tb_lnc_link.f \
+  dv/regs/tb_lnc_regs.f dv/regs/tb_lnc_regs_stream.f dv/common/tb_lnc_secded.f dv/common/tb_lnc_crc16.f \
+  dv/common/tb_lnc_cdc_fifo.f dv/common/tb_lnc_arb.f dv/common/tb_lnc_ram_1r1w.f
+COVERAGE_FULL_LISTS := dv/top/tb_top_2x2.f dv/top_axis/tb_top_axis.f dv/router/tb_lnc_router_circuit.f \
+  dv/ni/tb_lnc_axi_ni.f dv/alloc/tb_lnc_alloc.f dv/probe/tb_lnc_probe.f
+COVERAGE_FULL ?=
+COVERAGE_LISTS ?= $(if $(COVERAGE_FULL),$(COVERAGE_FULL_LISTS)) $(COVERAGE_CI_LISTS)
+COVERAGE_TESTS ?= $(strip $(foreach list,$(COVERAGE_LISTS),$(foreach test,$(TESTS),$(if $(filter $(list),$($(test)_FLIST)),$(test)))))
+COVERAGE_SELECTED = $(or $(T),$(COVERAGE_TESTS))
+COVERAGE_RUNS = $(foreach test,$(COVERAGE_SELECTED),$(addprefix $(test).,$(call seeds_of,$(test))))
+COVERAGE_DESIGN := rtl/lnc_mesh_axi.f rtl/lnc_mesh_axis.f
+COVERAGE_WAIVERS := dv/coverage_waivers.txt
+COVERAGE_SHORTFALLS := dv/coverage_shortfalls.txt
+COVERAGE_POINTS := dv/coverage_points.txt
 VERILATOR_COVERAGE := verilator_coverage
 
-.PHONY: coverage
+# Models in order of first use, each with its tests
+unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+coverage_model = $(basename $(notdir $($(1)_FLIST)))$(if $(strip $($(1)_RANDOM_INIT)),_unique)
+COVERAGE_MODELS = $(strip $(call unique,$(foreach test,$(COVERAGE_SELECTED),$(call coverage_model,$(test)))))
+coverage_tests_of = $(strip $(foreach test,$(COVERAGE_SELECTED),$(if $(filter $(1),$(call coverage_model,$(test))),$(test))))
+COVERAGE_TARGETS = $(addprefix coverage-model/,$(COVERAGE_MODELS))
+
+.PHONY: coverage $(COVERAGE_TARGETS)
 coverage:
 	@$(call require,$(VERILATOR_COVERAGE),verilator_coverage)
+	@$(call require,$(PYTHON),Python)
+	@$(call check_tests,$(COVERAGE_SELECTED))
+	@$(foreach file,$(COVERAGE_WAIVERS) $(COVERAGE_SHORTFALLS) $(COVERAGE_POINTS),$(call require_file,$(file),coverage list);)
 	@rm -rf $(COVERAGE_DIR)
 	@mkdir -p $(COVERAGE_DIR)/data
-	@status=0; $(MAKE) test-verilator COVERAGE=1 VERILATOR_TESTS="$(or $(T),$(COVERAGE_TESTS))" || status=$$?; \
+	@echo "coverage: $(words $(COVERAGE_RUNS)) runs of $(words $(COVERAGE_SELECTED)) tests in $(words $(COVERAGE_MODELS)) models on $(JOBS) jobs"
+	@$(MAKE) -j$(JOBS) COVERAGE=1 $(COVERAGE_TARGETS) || true
+	@status=0; scripts/test_summary.sh $(VERILATOR_DIR) $(KNOWN_FAILURES) $(COVERAGE_RUNS) || status=$$?; \
 	files=$$(ls $(COVERAGE_DIR)/data/*.dat 2>/dev/null || true); \
 	test -n "$$files" || { echo "ERROR: no run wrote coverage data" >&2; exit 1; }; \
-	$(PYTHON) scripts/verilator_coverage.py --tool $(VERILATOR_COVERAGE) --out $(COVERAGE_DIR) $$files; \
+	$(PYTHON) scripts/verilator_coverage.py --tool $(VERILATOR_COVERAGE) --out $(COVERAGE_DIR) \
+	  $(addprefix --design ,$(COVERAGE_DESIGN)) --waivers $(COVERAGE_WAIVERS) --shortfalls $(COVERAGE_SHORTFALLS) \
+	  --cover-points $(COVERAGE_POINTS) $$files || status=$$?; \
 	exit $$status
+
+# Build one model and run its tests, with the output kept until the model is done
+$(COVERAGE_TARGETS): coverage-model/%:
+	@start=$$SECONDS; status=0; \
+	$(MAKE) test-verilator COVERAGE=1 VERILATOR_JOBS=1 VERILATOR_TESTS="$(call coverage_tests_of,$*)" \
+	  >$(COVERAGE_DIR)/$*.log 2>&1 || status=$$?; \
+	grep -E '^(verilator-build: built|PASS|FAIL|TIMEOUT|ERROR)' $(COVERAGE_DIR)/$*.log || true; \
+	echo "coverage: $* done in $$((SECONDS - start)) s$$([ $$status -eq 0 ] || echo ", with failures, log $(COVERAGE_DIR)/$*.log")"
 
 # ---------------------------------------------------------------- lint and elab
 
@@ -428,7 +468,7 @@ formal-full:
 
 # ---------------------------------------------------------------- CI
 
-CI_STEPS := lint test elab formal mutants
+CI_STEPS := lint test coverage elab formal mutants
 CI_DIR := $(BUILD)/ci
 
 # Check every tool that CI needs
@@ -437,6 +477,7 @@ tools-check:
 	@$(call require,$(SIM),simulator)
 	@$(call require,$(SYNTH),synthesis)
 	@$(call require,$(VERILATOR),Verilator)
+	@$(call require,$(VERILATOR_COVERAGE),verilator_coverage)
 	@$(call require,$(SLANG),slang)
 	@$(call require,$(VERIBLE_LINT),Verible)
 	@$(call require,$(PYTHON),Python)
@@ -450,6 +491,7 @@ tools-check:
 .PHONY: ci
 ci: tools-check
 	@mkdir -p $(CI_DIR)
+	@echo "ci: $(JOBS) jobs of $(SIM_THREADS) simulator threads on $$(nproc) cores"
 	@failed=""; times=""; \
 	for step in $(CI_STEPS); do \
 	  echo "==== ci: $$step"; \

@@ -16,7 +16,7 @@ The top-level tests are registered in ``dv/top/tests.mk``, one line each, and ru
    make test T=top_random SEED=7     # one seed
    make test-verilator T=top_smoke   # the same testbench built by Verilator
 
-A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. ``make test-verilator`` builds each file list once into ``build/verilator/model/<list>`` and runs every seed of the named tests. The tile has plain ports, so the memory-build testbench builds ``lnc_tile_axi`` once as a hierarchical block (``VERILATOR_HIER_tb_top``) and every tile instance shares its model. The block hides its inside, so the testbench's reads of the tile's local ports, of the router's VC grants, fault map and link state, and its forced link deaths go through a tap bound into the router (``scripts/verilator_tap.sv``). The credit checker of the links (``dv/checkers/lnc_credit_links.svh``) compares two routers, so the hierarchical build leaves it out and says so in its log. To keep it, build flat with ``VERILATOR_HIER_tb_top=``, which takes about half an hour and up to 17 GB for the 4 x 4 mesh, so give it ``JOBS=3`` or fewer. The testbench decides each forced link death at the falling edge one cycle ahead. The decision is latched at the rising edge between, by the testbench in the simulator and by the tap in this build, and forced at the next falling edge, so the link takes it at the rising edge after that in both. A decision is written only at falling edges and read only at rising edges, so the timing does not depend on the order in which Verilator runs the processes, and a death forced in another cycle than planned fails the run. On the shared eight-core machine at a load of 40 to 50, the 4 x 4 testbench built with two compile jobs in 959 s (901 s of processor time, largest process 1.5 GB) from 79.7 MB of C++ for the tile and 9.7 MB for the rest, and ``top_random``, ``top_smoke`` and ``top_ni_latency`` passed with seed 1. A later build by ``make test-verilator T=top_reroute_after`` took 2,409 s with three compile jobs at a load of 25 to 40 (1,619 s of processor time, largest process 1.5 GB), which misses the target of 10 minutes. ``top_reroute_at``, ``top_reroute_after`` and ``top_reroute_before`` passed there with seeds 1 to 12 (``top_reroute_after`` with seeds 1 to 18). At seed 1 every round of the three tests showed the same force-to-map latency (2 cycles), grant offset and completion time as in the simulator. With the deaths decided a cycle ahead, ``make test-verilator T="top_reroute_at top_reroute_after top_reroute_before"`` built the testbench with one compile job in 3,698 s at a load of 20 to 30 (1,092 s of processor time, largest process 1.5 GB), and the three tests passed with seeds 1 to 5 in 59 to 105 s each. Every round at every seed showed a force-to-map latency of 2 cycles, the planned death and the same case as in the simulator, and at seed 1 the completion times of the simulator's runs. ``make regression`` runs these three tests in this build after the simulator runs and adds their results to its summary, and a build that fails counts their runs as failed. The 2 x 2 list built in 832 s with a largest process of 0.6 GB. The stream testbench builds ``lnc_tile_axis`` as a block in the same way (``VERILATOR_HIER_tb_top_axis``), with its reads and forces of the tile's link ports taken from the mesh's nets. It built in 383 s at a load near 20 (609 s of processor time, largest process 1.4 GB), and ``top_axis_smoke`` and ``top_axis_dest_cut`` passed with seed 1. The 8 x 8 list built in 528 s at a load near 25 (854 s of processor time, largest process 5.5 GB), and with one compile job at a load of 20 to 30 in 1,851 s (1,348 s of processor time, largest process 5.6 GB). The largest process was the verilation that plans the blocks, because Verilator links the inside of every tile instance before it cuts the blocks out, which takes about 85 MB per tile. ``scripts/verilator_build.py`` therefore gives that verilation a copy of each block with its header alone, and the block's own verilation gets the real file. The plan of the 4 x 4 list then takes 81 MB instead of 1.5 GB, and that of the 16 x 16 list stays below 0.3 GB. A 2 x 2 build with the header-only plan and the tap of that day passed ``top_smoke_2x2``. The model writes its output through a buffer, so ``make test-verilator`` runs it line-buffered (``stdbuf -oL``), and a run stopped at its time-out keeps its progress lines. ``top_uc1_fuses_8x8`` with ``+transactions=5`` completed all 640 transactions of both phases in the 8 x 8 build and failed only its latency check (3.47 times the fault-free mean against at most 2). In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``. ``make coverage`` builds the same testbench with line, branch and cover-point coverage, runs the top-level CI tests (or ``T=``) and writes ``build/coverage/summary.txt`` with annotated sources. It has been run on ``common_crc16`` only.
+A run in the simulator takes 15 to 40 seconds on an idle machine and up to 2 GB of memory. ``make test-verilator`` builds each file list once into ``build/verilator/model/<list>`` and runs every seed of the named tests. The tile has plain ports, so the memory-build testbench builds ``lnc_tile_axi`` once as a hierarchical block (``VERILATOR_HIER_tb_top``) and every tile instance shares its model. The block hides its inside, so the testbench's reads of the tile's local ports, of the router's VC grants, fault map and link state, and its forced link deaths go through a tap bound into the router (``scripts/verilator_tap.sv``). The credit checker of the links (``dv/checkers/lnc_credit_links.svh``) compares two routers, so the hierarchical build leaves it out and says so in its log. To keep it, build flat with ``VERILATOR_HIER_tb_top=``, which takes about half an hour and up to 17 GB for the 4 x 4 mesh, so give it ``JOBS=3`` or fewer. The testbench decides each forced link death at the falling edge one cycle ahead. The decision is latched at the rising edge between, by the testbench in the simulator and by the tap in this build, and forced at the next falling edge, so the link takes it at the rising edge after that in both. A decision is written only at falling edges and read only at rising edges, so the timing does not depend on the order in which Verilator runs the processes, and a death forced in another cycle than planned fails the run. On the shared eight-core machine at a load of 40 to 50, the 4 x 4 testbench built with two compile jobs in 959 s (901 s of processor time, largest process 1.5 GB) from 79.7 MB of C++ for the tile and 9.7 MB for the rest, and ``top_random``, ``top_smoke`` and ``top_ni_latency`` passed with seed 1. A later build by ``make test-verilator T=top_reroute_after`` took 2,409 s with three compile jobs at a load of 25 to 40 (1,619 s of processor time, largest process 1.5 GB), which misses the target of 10 minutes. ``top_reroute_at``, ``top_reroute_after`` and ``top_reroute_before`` passed there with seeds 1 to 12 (``top_reroute_after`` with seeds 1 to 18). At seed 1 every round of the three tests showed the same force-to-map latency (2 cycles), grant offset and completion time as in the simulator. With the deaths decided a cycle ahead, ``make test-verilator T="top_reroute_at top_reroute_after top_reroute_before"`` built the testbench with one compile job in 3,698 s at a load of 20 to 30 (1,092 s of processor time, largest process 1.5 GB), and the three tests passed with seeds 1 to 5 in 59 to 105 s each. Every round at every seed showed a force-to-map latency of 2 cycles, the planned death and the same case as in the simulator, and at seed 1 the completion times of the simulator's runs. ``make regression`` runs these three tests in this build after the simulator runs and adds their results to its summary, and a build that fails counts their runs as failed. The 2 x 2 list built in 832 s with a largest process of 0.6 GB. The stream testbench builds ``lnc_tile_axis`` as a block in the same way (``VERILATOR_HIER_tb_top_axis``), with its reads and forces of the tile's link ports taken from the mesh's nets. It built in 383 s at a load near 20 (609 s of processor time, largest process 1.4 GB), and ``top_axis_smoke`` and ``top_axis_dest_cut`` passed with seed 1. The 8 x 8 list built in 528 s at a load near 25 (854 s of processor time, largest process 5.5 GB), and with one compile job at a load of 20 to 30 in 1,851 s (1,348 s of processor time, largest process 5.6 GB). The largest process was the verilation that plans the blocks, because Verilator links the inside of every tile instance before it cuts the blocks out, which takes about 85 MB per tile. ``scripts/verilator_build.py`` therefore gives that verilation a copy of each block with its header alone, and the block's own verilation gets the real file. The plan of the 4 x 4 list then takes 81 MB instead of 1.5 GB, and that of the 16 x 16 list stays below 0.3 GB. A 2 x 2 build with the header-only plan and the tap of that day passed ``top_smoke_2x2``. The model writes its output through a buffer, so ``make test-verilator`` runs it line-buffered (``stdbuf -oL``), and a run stopped at its time-out keeps its progress lines. ``top_uc1_fuses_8x8`` with ``+transactions=5`` completed all 640 transactions of both phases in the 8 x 8 build and failed only its latency check (3.47 times the fault-free mean against at most 2). In Verilator a failing check stops the run at the first ``$error`` unless you add ``+verilator+error+limit+N``. ``make coverage COVERAGE_FULL=1`` builds the 2 x 2 list with line, branch and cover-point coverage (*Coverage*).
 
 ``make test`` and CI run the tests registered with ``ci_test`` on their CI seeds. ``make regression`` adds the tests registered with ``regression_test`` and the regression seeds of every test, so the seeds in the tables below are those of the full regression. A run prints its progress every 10,000 mesh cycles and after every phase, and ends with ``PASS top_<test>``. A check that fails calls ``$error``, and the run ends with ``$fatal``. Two plusargs change the load of the random tests: ``+transactions=N`` sets the transactions per tile and ``+window=N`` the largest number in flight per initiator.
 
@@ -146,7 +146,7 @@ The timeout, reset and error-counter tests write PROBE_TTL 32 and BACKOFF_LIMIT 
 Cover points
 ~~~~~~~~~~~~
 
-The cover group of the scoreboard samples every completed transaction. Read its results from the coverage data of the Verilator build.
+The cover group of the scoreboard samples every completed transaction. ``make coverage COVERAGE_FULL=1`` reports its bins from the 2 x 2 runs in Verilator (*Coverage*).
 
 ==============  ===============================================================
 Cover point     Bins
@@ -618,3 +618,119 @@ link_progress     ``lnc_link_chk``: ``a_oldest_progress``, ``a_window``, ``a_new
 ================  ==================================================================================================
 
 ``a_rd_order`` compares every word read with a queue of the words written. The queue is armed when both sides are up with equal pointers and disarmed by a reset of either side, because words written around a reset may be read or dropped. ``a_wr_fill`` and ``a_rd_fill`` check the count between the true pointers while both sides are up. A simulation does not know which faults the channel made, so ``a_oldest_progress`` checks the part of progress that holds on any channel: the oldest unacknowledged word is acknowledged or replayed within 272 cycles, the largest REPLAY_TIMEOUT of 255 plus two windows. ``common_cdc_fifo`` and the ``link_*`` tests pass with these assertions.
+
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so the testbenches also run in Verilator for it. ``make coverage`` builds each file list of ``COVERAGE_LISTS`` in the Makefile with line, branch and user coverage, runs every CI test of those lists on its CI seeds, merges the runs and annotates the sources. In CI the lists are the unit testbenches of the slot pool, the test engine, the link, the fault manager, the registers and the common blocks. ``COVERAGE_FULL=1`` adds the unit testbenches of the router, the AXI NI, the allocator and the probe unit and the top-level testbenches ``dv/top/tb_top_2x2.f`` and ``dv/top_axis/tb_top_axis.f``, which CI leaves out because their models take too long to build (see below). Each model is built by one job, the larger ones first. The summary is written to ``build/coverage/summary.txt`` and the annotated sources to ``build/coverage/annotated``. To measure more, or other tests, run:
+
+.. code-block:: sh
+
+   make coverage COVERAGE_FULL=1
+   make coverage T="ibuf_random ibuf_retire"
+
+The design is every file of ``rtl/lnc_mesh_axi.f`` and ``rtl/lnc_mesh_axis.f``. Bound checkers, macro models and testbenches are not counted. Verilator counts a line point for each block of statements and a branch point for each arm of an ``if`` or ``case``, and a point counts as hit when any instance of its module hit it in any run. Continuous assignments get no points. Each design file must reach 90% of its line points and 90% of its branch points, and so must the total of the files run. A design file with procedural code that no run reached counts as below the target.
+
+The step fails on a failed run, on a file or total below the target and on an unhit bin of a cover point of the test plan, unless the file or point is listed in ``dv/coverage_shortfalls.txt`` with its measured figure and reason. A listed entry is printed as a known shortfall and does not fail the step, and one that meets the target again is printed as such. ``dv/coverage_waivers.txt`` lists every exclusion with its reason. Only code that cannot run in the product is waived, such as a function that is called only to compute a parameter at elaboration.
+
+The cover points of the test plan are listed in ``dv/coverage_points.txt``, each with the pattern that selects its bins among the cover statements and cover group bins. A point whose pattern selects no bin has no cover statement yet.
+
+Of the test plan's cover points, only the AXI responses and the resets in mid-traffic have bins, in the cover group of the memory build's top-level scoreboard (*Cover points*), which CI does not build. Every fault kind at every port, every NACK cause, K from 0 to 4, every circuit message, retirement with and without spares and every stream TUSER mark have no cover statement yet. All eight are listed as shortfalls, and so are the 49 design files that only the models of ``COVERAGE_FULL=1`` reach.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+These figures were measured by ``make coverage`` on a clean copy of the tree, with two jobs on six shared cores at a load of 22 to 40, from 86 runs of the CI lists, all passed. The step took 174 s there with most models already built, and the two models it built took 62 s and 52 s of processor time. Over the files run, 309 of 312 line points (99.0%) and 396 of 416 branch points (95.2%) were hit. The models of ``COVERAGE_FULL=1`` were not completed there, so the router, the AXI NI, the allocator, the probe unit and the stream NI have no figures yet.
+
+===============================  ===================  ===================  ====================
+Design file                      Line points          Branch points        Testbench
+===============================  ===================  ===================  ====================
+``lnc_sync``                     5 of 5, 100%         4 of 4, 100%         ``tb_lnc_cdc_fifo``
+``lnc_cdc_reset_ctrl``           7 of 7, 100%         10 of 10, 100%       ``tb_lnc_cdc_fifo``
+``lnc_cdc_fifo``                 10 of 10, 100%       10 of 10, 100%       ``tb_lnc_cdc_fifo``
+``lnc_rr_arb``                   5 of 5, 100%         4 of 4, 100%         ``tb_lnc_arb``
+``lnc_prio_rr_arb``              7 of 7, 100%         4 of 4, 100%         ``tb_lnc_arb``
+``lnc_ram_1r1w``                 5 of 5, 100%         6 of 6, 100%         ``tb_lnc_ram_1r1w``
+``lnc_ibuf``                     23 of 23, 100%       32 of 32, 100%       ``tb_lnc_ibuf``
+``lnc_ibuf_vc``                  34 of 34, 100%       70 of 70, 100%       ``tb_lnc_ibuf``
+``lnc_ibuf_pool``                60 of 62, 96.8%      63 of 72, 87.5%      ``tb_lnc_ibuf``
+``lnc_bist``                     29 of 30, 96.7%      48 of 56, 85.7%      ``tb_lnc_bist``
+``lnc_link``                     9 of 9, 100%         14 of 14, 100%       ``tb_lnc_link``
+``lnc_link_tx``                  17 of 17, 100%       32 of 32, 100%       ``tb_lnc_link``
+``lnc_link_rx``                  6 of 6, 100%         12 of 12, 100%       ``tb_lnc_link``
+``lnc_link_credit``              16 of 16, 100%       18 of 18, 100%       ``tb_lnc_link``
+``lnc_fmgr``                     10 of 10, 100%       14 of 14, 100%       ``tb_lnc_fmgr``
+``lnc_regs``                     6 of 6, 100%         none                 ``tb_lnc_regs``
+``lnc_regs_apb``                 7 of 7, 100%         8 of 8, 100%         ``tb_lnc_regs``
+``lnc_regs_mesh``                4 of 4, 100%         4 of 4, 100%         ``tb_lnc_regs``
+``lnc_regs_file``                49 of 49, 100%       43 of 46, 93.5%      ``tb_lnc_regs``, ``tb_lnc_regs_stream``
+===============================  ===================  ===================  ====================
+
+``lnc_crc16``, ``lnc_secded_enc`` and ``lnc_secded_dec`` compute their outputs in continuous assignments, which Verilator does not count, and their only procedural code is the waived mask functions. The C++ that Verilator writes for a coverage model is large, and its compile takes most of the step:
+
+=========================  ==========  ===================================================================
+Testbench                  C++ files   Build
+=========================  ==========  ===================================================================
+``tb_lnc_arb``             9           118 s, 30 s of processor time
+``tb_lnc_cdc_fifo``        9           124 s, 30 s of processor time
+``tb_lnc_ram_1r1w``        11          121 s, 29 s of processor time
+``tb_lnc_crc16``           9           152 s, 57 s of processor time
+``tb_lnc_secded``          13          231 s, 63 s of processor time
+``tb_lnc_regs``            33          224 s, 66 s of processor time
+``tb_lnc_regs_stream``     21          176 s, 48 s of processor time
+``tb_lnc_ibuf``            44          348 s, 94 s of processor time
+``tb_lnc_link``            39          252 s, 70 s of processor time
+``tb_lnc_fmgr``            29          253 s, 71 s of processor time
+``tb_lnc_bist``            48          373 s, 110 s of processor time
+``tb_lnc_route_cache``     28          145 s, 43 s of processor time
+``tb_lnc_probe``           32          not completed
+``tb_lnc_router_circuit``  137         not completed
+``tb_lnc_axi_ni``          92          5 files compiled after 10 minutes
+``tb_lnc_alloc``           96          5 files compiled after 8 minutes
+``tb_top_2x2`` (tile)      126         12 files compiled after 19 minutes
+``tb_lnc_axis_ni``         323         verilation alone took 2.7 GB, 5 files compiled after 15 minutes
+=========================  ==========  ===================================================================
+
+``tb_lnc_route_cache`` builds in Verilator, but every ``randomize()`` of its stimulus class fails there, because Verilator reports the ``dist`` constraints unsatisfied, so its runs stop at once and it is left out. The largest C++ file of a model compiles for minutes. Two single files of the probe unit's and the router's models had taken 3.4 and 1.8 minutes of processor time, with up to 1.5 GB, when they were stopped. Verilator takes ``tb_lnc_axis_ni`` since its link cuts force the mesh's nets instead of the tile's input ports, which Verilator refuses to force, but no build of it has been completed. It is left out for the size of its flat model, and ``COVERAGE_FULL=1`` builds ``tb_top_axis`` for the stream build instead, with the tile as one hierarchical block. No coverage run of ``tb_top_2x2`` or ``tb_top_axis`` has been completed. The file lists of the parameter variants (``_local``, ``_min``, ``_max``, ``_w64``, ``_w512``) and the 4 x 4 lists of the memory build, the circuit tests and the mesh tests are not part of the coverage run.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what is missing, checks the tools and runs ``make ci``. That runs lint, test, coverage, elab, formal and mutants in this order and ends with the time of each step and the test count. The job count is the number of cores that ``nproc`` reports, which ``taskset`` limits, and at most one job per 4 GiB of memory, and each simulation gets the cores divided by the jobs as threads. On two cores that is two jobs of one thread. CI must end within 45 minutes on two cores, so the longer runs are kept for ``make regression``.
+
+Note that a simulation started with one thread keeps a second thread busy. Pinned to two cores, ``top_smoke_2x2`` took 10.2 s of processor time, and pinned to one core it took 6.1 s in about the same wall time (26 s against 29 s on the loaded machine), so two jobs on two cores run up to four busy threads, and the second thread of each takes processor time from the other job.
+
+These runs left CI for the regression, each with the twin that stays in CI:
+
+==============================  ============  ==============================================================
+Run                             2-core time   Twin in CI
+==============================  ============  ==============================================================
+top_stale_response              559 s         ``ni_stale_response``, ``ni_stale_tile_resets``, ``top_lifetime``
+top_k_change_detours_short      108 s         ``circuit_mixed_k``, ``probe_k_carried``, ``regs_access`` (K in ROUTE_CFG)
+top_k_change                    105 s         the same
+circuit_use_case1_short         124 s         ``top_uc1_fuses``
+circuit_boot_link_k2            88 s          ``circuit_mixed_k``, ``probe_k2``
+circuit_smoke                   52 s          ``mesh_smoke_2x2``, ``mesh_sizes_3x5_w64``
+circuit_death_router            50 s          ``fmgr_router_death``, ``top_uc1_unreachable``
+mesh_smoke                      54 s          ``mesh_smoke_2x2``, ``mesh_sizes_3x5_w64``
+top_axis_credit_loss            53 s          ``axis_lost_credit``
+top_axis_segment_loss           71 s          ``axis_lost_segment``
+top_axis_quiet_loss             63 s          ``axis_lost_final``
+top_axis_decerr_end             72 s          ``axis_cut_open``
+==============================  ============  ==============================================================
+
+The step times below are estimates for two cores of an otherwise idle machine. Lint, test, elab, formal and mutants take the times of the last complete run of ``.ci/run`` pinned to two cores, with the test step recomputed from its per-run times for the runs that stay in CI, scheduled on two jobs in the order make starts them. Coverage takes the processor time of its eleven models, measured on the loaded machine, halved for two jobs.
+
+========  ==============  ====================================================================
+Step      Time            Basis
+========  ==============  ====================================================================
+lint      172 s           the two-core run
+test      1,536 s         266 runs, 3,052 s of run time on two jobs
+coverage  about 380 s     668 s of build time and about 40 s of runs, on two jobs
+elab      5 s             the two-core run
+formal    273 s           the two-core run
+mutants   187 s           the two-core run
+total     about 2,560 s   about 43 minutes, against 45
+========  ==============  ====================================================================
+
+A check of ``.ci/run`` on a clean copy of the tree, pinned to two cores with an empty HOME, ran while the machine carried a load of 34 to 40 on eight cores, with other runs on the same two cores. Its lint step took 660 s (490 s of processor time) against 172 s in the earlier run, and its test step ran its runs 2.5 times slower than that run (``axis_smoke`` 86 s against 35 s), so the check was stopped in the test step and the coverage step was measured on its own.

@@ -336,21 +336,22 @@ module tb_lnc_axis_ni;
   endtask
 
   // Kill every link of a tile by holding the receivers' valid low
-  // Both ends then lose their heartbeat and declare the link dead.
+  // Both ends then lose their heartbeat and declare the link dead. The force
+  // is placed on the mesh's net, because Verilator refuses one on a tile input.
   task automatic cut_tile_links(int t);
     $display("[%0d] cutting every link of tile %0d", mesh_cycle, t);
     case (t)
       0: begin
-        force u_mesh.g_row[0].g_column[0].u_tile.link_rx_valid[1] = 1'b0;
-        force u_mesh.g_row[0].g_column[0].u_tile.link_rx_valid[2] = 1'b0;
-        force u_mesh.g_row[0].g_column[1].u_tile.link_rx_valid[3] = 1'b0;
-        force u_mesh.g_row[1].g_column[0].u_tile.link_rx_valid[0] = 1'b0;
+        force u_mesh.link_rx_valid[0][1] = 1'b0;
+        force u_mesh.link_rx_valid[0][2] = 1'b0;
+        force u_mesh.link_rx_valid[1][3] = 1'b0;
+        force u_mesh.link_rx_valid[2][0] = 1'b0;
       end
       3: begin
-        force u_mesh.g_row[1].g_column[1].u_tile.link_rx_valid[0] = 1'b0;
-        force u_mesh.g_row[1].g_column[1].u_tile.link_rx_valid[3] = 1'b0;
-        force u_mesh.g_row[0].g_column[1].u_tile.link_rx_valid[2] = 1'b0;
-        force u_mesh.g_row[1].g_column[0].u_tile.link_rx_valid[1] = 1'b0;
+        force u_mesh.link_rx_valid[3][0] = 1'b0;
+        force u_mesh.link_rx_valid[3][3] = 1'b0;
+        force u_mesh.link_rx_valid[1][2] = 1'b0;
+        force u_mesh.link_rx_valid[2][1] = 1'b0;
       end
       default: begin
         $display("FAIL %s: no link cut for tile %0d", name, t);
@@ -363,8 +364,8 @@ module tb_lnc_axis_ni;
   // Kill the link between tiles 0 and 1
   task automatic cut_link_0_1();
     $display("[%0d] cutting the link between tiles 0 and 1", mesh_cycle);
-    force u_mesh.g_row[0].g_column[0].u_tile.link_rx_valid[1] = 1'b0;
-    force u_mesh.g_row[0].g_column[1].u_tile.link_rx_valid[3] = 1'b0;
+    force u_mesh.link_rx_valid[0][1] = 1'b0;
+    force u_mesh.link_rx_valid[1][3] = 1'b0;
     cut_at = mesh_cycle;
   endtask
 

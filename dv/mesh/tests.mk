@@ -1,5 +1,5 @@
 # Mesh tests
-$(call ci_test,mesh_smoke,dv/mesh/tb_mesh.f,tb_mesh,1,+test=smoke)
+$(call regression_test,mesh_smoke,dv/mesh/tb_mesh.f,tb_mesh,1,+test=smoke)
 $(call regression_test,mesh_smoke_random,dv/mesh/tb_mesh.f,tb_mesh,2,+test=smoke +name=mesh_smoke_random,,lnc_router)
 $(call ci_test,mesh_smoke_2x2,dv/mesh/tb_mesh_2x2.f,tb_mesh,1,+test=smoke +name=mesh_smoke_2x2,2,lnc_router)
 $(call ci_test,mesh_zero_load,dv/mesh/tb_mesh.f,tb_mesh,1,+test=zero_load)

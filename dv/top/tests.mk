@@ -41,17 +41,17 @@ $(call regression_test,top_reroute_before,dv/top/tb_top.f,tb_top,1,+test=reroute
 $(call regression_test,top_reroute_won,dv/top/tb_top.f,tb_top,1,+test=reroute_won)
 $(call regression_test,top_reroute_won_late,dv/top/tb_top.f,tb_top,1,+test=reroute_won_late)
 $(call regression_test,top_notice_dead_port,dv/top/tb_top.f,tb_top,1,+test=notice_dead_port)
-$(call ci_test,top_k_change,dv/top/tb_top.f,tb_top,1,+test=k_change,2)
+$(call regression_test,top_k_change,dv/top/tb_top.f,tb_top,1,+test=k_change,2)
 $(call regression_test,top_k_change_one,dv/top/tb_top.f,tb_top,1,+test=k_change_one,2)
 $(call regression_test,top_k_change_long,dv/top/tb_top.f,tb_top,1,+test=k_change_long +transactions=200,2 3,,1800)
 $(call regression_test,top_k_change_detours,dv/top/tb_top.f,tb_top,1,+test=k_change_detours,2)
 $(call regression_test,top_k_change_one_detours,dv/top/tb_top.f,tb_top,1,+test=k_change_one_detours,2)
-$(call ci_test,top_stale_response,dv/top/tb_top.f,tb_top,1,+test=stale_response)
+$(call regression_test,top_stale_response,dv/top/tb_top.f,tb_top,1,+test=stale_response)
 $(call ci_test,top_lifetime,dv/top/tb_top_lifetime.f,tb_top_lifetime,1,+test=lifetime)
 $(call regression_test,top_timeout_write_order,dv/top/tb_top.f,tb_top,1,+test=timeout_write_order)
 
 # The detour faults of top_k_change_detours with fewer transactions, and a tile cut off under use case 1 load
-$(call ci_test,top_k_change_detours_short,dv/top/tb_top.f,tb_top,1,+test=k_change_detours_short +transactions=36)
+$(call regression_test,top_k_change_detours_short,dv/top/tb_top.f,tb_top,1,+test=k_change_detours_short +transactions=36)
 $(call ci_test,top_uc1_unreachable,dv/top/tb_top.f,tb_top,1,+test=uc1_unreachable)
 $(call regression_test,top_uc1_unreachable_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_unreachable_8x8,,,5400)
 
