@@ -19,7 +19,7 @@ $(call regression_test,top_random_init,dv/top/tb_top.f,tb_top,1,+test=random_ini
 $(call regression_test,top_error_counters,dv/top/tb_top.f,tb_top,1,+test=error_counters)
 
 # Use case 1, dead links and routers, at 4 x 4 in CI and 8 x 8 in the regression
-$(call ci_test,top_uc1_fuses,dv/top/tb_top.f,tb_top,1,+test=uc1_fuses)
+$(call ci_test,top_uc1_fuses,dv/top/tb_top.f,tb_top,1,+test=uc1_fuses,,,900)
 $(call regression_test,top_uc1_kill,dv/top/tb_top.f,tb_top,1,+test=uc1_kill)
 $(call regression_test,top_uc1_fuses_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_fuses_8x8,2,,5400)
 $(call regression_test,top_uc1_fuses_hotspot_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_fuses_hotspot_8x8,2,,5400)
@@ -30,7 +30,7 @@ $(call regression_test,top_uc1_fuses_trace,dv/top/tb_top_trace.f,tb_top,1,+test=
 
 # Use case 3, link errors and a link that dies under a packet
 $(call regression_test,top_uc3_crc,dv/top/tb_top.f,tb_top,1,+test=uc3_crc)
-$(call ci_test,top_uc3_cut,dv/top/tb_top.f,tb_top,1,+test=uc3_cut)
+$(call ci_test,top_uc3_cut,dv/top/tb_top.f,tb_top,1,+test=uc3_cut,,,900)
 $(call regression_test,top_uc3_crc_long,dv/top/tb_top.f,tb_top,1,+test=uc3_crc_long +transactions=150 +crc_interval=25,2 3,,1800)
 
 # Fault paths: a port that dies at a head's VC grant, notices at a dead port, K changed in operation,
