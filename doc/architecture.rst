@@ -26,7 +26,7 @@ lnc_link           CRC, sequence numbers, replay buffer, acknowledgment, heartbe
 lnc_fmgr           fault state from fuses, links, pools and software, fault-state messages, interrupt events
 lnc_axi_ni         AXI4 network interface (initiator and target sides)
 lnc_axis_ni        AXI4-Stream network interface
-lnc_regs           APB registers and the handshake into the mesh domain
+lnc_regs           APB registers, the handshake into the mesh domain, tile and channel counters
 lnc_ram_1r1w       RAM wrapper, macros above 4,096 bits and flops below
 =================  ==========================================================================================
 

@@ -140,7 +140,7 @@ A segment or sync that ends with DECERR at a switch router comes back as a class
 Sender
 ------
 
-The sender takes beats from the tile crossing in order, one per mesh cycle, and keeps a table of STREAM_CHANNELS channels in flops: destination, generation, next sequence number, running credit total, sync timer, the timer of an unanswered sync, the unreachable flag, and four message slots (the first sequence number of the message that holds each and whether it has been counted).
+The sender takes beats from the tile crossing in order, one per mesh cycle, and keeps a table of STREAM_CHANNELS channels in flops: destination, generation, next sequence number, running credit total, sync timer, the timer of an unanswered sync, the unreachable flag, and four message slots (the first sequence number of the message that holds each and whether it has been counted). The syncs, the timers of unanswered syncs, the unreachable flag and the probes are kept in ``lnc_axis_ni_send_sync``, and ``lnc_axis_ni_send_unit`` packs the beats into units.
 
 * A segment holds beats of one channel. It ends after its last beat with TLAST, when it holds SEGMENT_LEN full units, when the next beat is of another channel, or when no beat has arrived for 16 mesh cycles.
 * A segment is sent only with a credit of its channel. The channel holds STREAM_CREDITS minus the segments it has sent that the running credit total does not yet cover. A segment is opened and filled before its credit has returned, so the time to fill it is not part of the credit loop, but the beat that would close it waits at the front of the crossing until the credit is there, and so does every other channel. A segment of a channel marked unreachable, or one still open when the sender restarts after a tile reset, is closed without a credit, because its credits may never return.
@@ -160,7 +160,7 @@ The sender takes beats from the tile crossing in order, one per mesh cycle, and 
 Receiver
 --------
 
-The receiver keeps, for every channel number, the key of the sending channel (source tile, epoch and generation), the next sequence number to deliver, a bit per buffer place, and the running total of freed segments. Segments are written into one buffer (``lnc_ram_1r1w``) with a region per channel, a place per segment and a word per unit. The place and unit counts are CHANNEL_SEGMENTS and SEGMENT_FLITS rounded up to powers of two, and a segment goes to place ``seq`` modulo the place count. The receiver (``lnc_axis_ni_recv``) parses packets, writes the buffer and keeps the channel state. It picks the next segment and hands it to the delivery unit (``lnc_axis_ni_deliver``). The delivery unit reads the segment's units from the buffer into a queue of four units, which also carries each unit's channel, source and marks, and serializes the queue into beats toward the tile crossing. The buffer place is freed when its last unit has been read, so the next segment is picked and read while the queue still holds beats of the one before, and beats of consecutive segments follow each other without a gap.
+The receiver keeps, for every channel number, the key of the sending channel (source tile, epoch and generation), the next sequence number to deliver, a bit per buffer place, and the running total of freed segments. Segments are written into one buffer (``lnc_ram_1r1w``) with a region per channel, a place per segment and a word per unit. The place and unit counts are CHANNEL_SEGMENTS and SEGMENT_FLITS rounded up to powers of two, and a segment goes to place ``seq`` modulo the place count. The receiver (``lnc_axis_ni_recv``) parses packets, writes the buffer and keeps the channel state. It picks the next segment and hands it to the delivery unit (``lnc_axis_ni_deliver``). Credit packets, the counts of skipped and dropped segments and the channel status leave through ``lnc_axis_ni_recv_report``. The delivery unit reads the segment's units from the buffer into a queue of four units, which also carries each unit's channel, source and marks, and serializes the queue into beats toward the tile crossing. The buffer place is freed when its last unit has been read, so the next segment is picked and read while the queue still holds beats of the one before, and beats of consecutive segments follow each other without a gap.
 
 * A segment or sync whose key differs from the stored one resets the channel to the new key, with sequence number 0 and total 0. A message that was partly delivered is ended with the added beat below.
 * A segment whose sequence number lies outside the window of CHANNEL_SEGMENTS from the next number to deliver, or whose place is taken, is dropped and counted in STREAM_DROPPED. A segment sent with a credit always has its place, so only a stale packet or a segment closed without a credit (see `Sender`_) is dropped. When the dropped segment is the one just past the window (the next number to deliver plus CHANNEL_SEGMENTS), the receiver keeps its number. Once the segment enters the window it is known to be missing, as if from a sync that said it ended a message, so it is skipped under the timeout below and the message that held it is ended at once with the added beat (see the rule for the last known segment below). A segment closed without a credit is the last one its sender sends of that message, so nothing of the message can follow it.

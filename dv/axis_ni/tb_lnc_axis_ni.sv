@@ -369,6 +369,24 @@ module tb_lnc_axis_ni;
     cut_at = mesh_cycle;
   endtask
 
+  // Cut the link between tiles 0 and 1 and keep one of them from detouring
+  task automatic cut_without_detour(int t);
+    setup_registers(256);
+    apb_write(t, ADDR_ROUTE_CFG, ROUTE_CFG_NO_DETOUR);
+    cut_link_0_1();
+    repeat (200) @(posedge clk_mesh);
+  endtask
+
+  // Check the longest hold of s_axis at tile 0
+  task automatic check_hold(int bound);
+    $display("%s: longest s_axis hold at tile 0 %0d mesh cycles from cycle %0d, bound %0d", name,
+             hold_longest, hold_longest_at, bound);
+    if (hold_longest > bound) begin
+      $display("FAIL %s: tile 0 held s_axis %0d cycles, bound %0d", name, hold_longest, bound);
+      failed = 1;
+    end
+  endtask
+
   // Check every delivered beat
   task automatic check_beat(int r);
     int src;
@@ -1270,16 +1288,12 @@ module tb_lnc_axis_ni;
         check_credits_home();
       end
       "unreachable": begin
-        int hold_bound;
         int drain;
         int probes_before;
         logic [31:0] status;
         logic [31:0] status_other;
         loss_allowed = 1;
-        setup_registers(256);
-        apb_write(0, ADDR_ROUTE_CFG, ROUTE_CFG_NO_DETOUR);
-        cut_link_0_1();
-        repeat (200) @(posedge clk_mesh);
+        cut_without_detour(0);
 
         // Channel 0 of tile 0 has no route to tile 1 without a detour
         // Tile 1 sends nothing to tile 0, whose credit packets would need the
@@ -1307,14 +1321,7 @@ module tb_lnc_axis_ni;
           failed = 1;
         end
         // NI_TIMEOUT + B_DECERR + 64 at PROBE_TTL 8 and BACKOFF_LIMIT 1
-        hold_bound = 256 + 8 * (MESH_X + MESH_Y - 2) + 28 * 8 + 2 * 1 + 16 + 64;
-        $display("%s: longest s_axis hold at tile 0 %0d mesh cycles from cycle %0d, bound %0d",
-                 name, hold_longest, hold_longest_at, hold_bound);
-        if (hold_longest > hold_bound) begin
-          $display("FAIL %s: tile 0 held s_axis %0d cycles, bound %0d", name, hold_longest,
-                   hold_bound);
-          failed = 1;
-        end
+        check_hold(256 + 8 * (MESH_X + MESH_Y - 2) + 28 * 8 + 2 * 1 + 16 + 64);
         apb_read(0, ADDR_STREAM_STATUS, status);
         apb_read(0, ADDR_STREAM_STATUS + 12'(4 * 2), status_other);
         apb_read(0, ADDR_DECERR_COUNT, value);
@@ -1363,17 +1370,13 @@ module tb_lnc_axis_ni;
         check_credits_home();
       end
       "lost_return": begin
-        int hold_bound;
         int drain;
         logic [31:0] status;
         loss_allowed = 1;
-        setup_registers(256);
 
         // Tile 1 may not detour, so its packets toward tile 0 die at the cut
         // link, while segments from tile 0 to tile 1 take a detour
-        apb_write(1, ADDR_ROUTE_CFG, ROUTE_CFG_NO_DETOUR);
-        cut_link_0_1();
-        repeat (200) @(posedge clk_mesh);
+        cut_without_detour(1);
         cut_channel[0][0] = 1;
         cut_channel[1][2] = 1;
         for (int t = 0; t < NT; t++) begin
@@ -1395,14 +1398,7 @@ module tb_lnc_axis_ni;
         // The channel whose credits cannot return gives up within the bound,
         // 17 NI_TIMEOUT + 2 B_DRAIN + 64
         drain = int'(u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.drain_bound);
-        hold_bound = 17 * 256 + 2 * drain + 64;
-        $display("%s: longest s_axis hold at tile 0 %0d mesh cycles from cycle %0d, bound %0d",
-                 name, hold_longest, hold_longest_at, hold_bound);
-        if (hold_longest > hold_bound) begin
-          $display("FAIL %s: tile 0 held s_axis %0d cycles, bound %0d", name, hold_longest,
-                   hold_bound);
-          failed = 1;
-        end
+        check_hold(17 * 256 + 2 * drain + 64);
         for (int t = 0; t < NT - 1; t++) begin
           int expected;
           expected = 0;

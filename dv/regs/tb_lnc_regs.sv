@@ -164,9 +164,9 @@ module tb_lnc_regs;
       counter_preset[i]  = base - 32'($urandom_range(spread));
       env.model.count[i] = counter_preset[i];
     end
-    force u_dut.u_file.count_q = counter_preset;
+    force u_dut.u_file.u_counters.count_q = counter_preset;
     @(negedge vif.clk_mesh);
-    release u_dut.u_file.count_q;
+    release u_dut.u_file.u_counters.count_q;
   endtask
 
   task automatic read_counters_and_status();

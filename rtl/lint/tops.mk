@@ -69,3 +69,44 @@ lnc_tile_axis_FLIST := rtl/lnc_mesh_axis.f
 LINT_TOPS += lnc_mesh_axis
 lnc_mesh_axis_FLIST := rtl/lnc_mesh_axis.f
 lnc_mesh_axis_PARAMS := MESH_X=2 MESH_Y=2
+
+# Parameter extremes of both builds
+# The AXI NI and each tile are linted with the narrowest flit, one normal and
+# one recovery VC per class and four slots per VC, and with the widest flit,
+# three of each and sixteen slots. A tile set that is not yet clean is listed
+# in LINT_EXTREME_PENDING, which make lint skips. Run one of them with
+# make lint-top/<name> LINT_TOPS=<name>.
+LINT_EXTREME_SMALL := FLIT_W=64 NUM_VC=1 NUM_RVC=1 VC_DEPTH=4 RVC_DEPTH=4
+LINT_EXTREME_LARGE := FLIT_W=512 NUM_VC=3 NUM_RVC=3 VC_DEPTH=16 RVC_DEPTH=16
+
+LINT_TOPS += lnc_axi_ni_small
+lnc_axi_ni_small_FLIST := syn/lnc_axi_ni_syn.f
+lnc_axi_ni_small_TOP := lnc_axi_ni_syn
+lnc_axi_ni_small_PARAMS := $(LINT_EXTREME_SMALL)
+
+LINT_TOPS += lnc_axi_ni_large
+lnc_axi_ni_large_FLIST := syn/lnc_axi_ni_syn.f
+lnc_axi_ni_large_TOP := lnc_axi_ni_syn
+lnc_axi_ni_large_PARAMS := $(LINT_EXTREME_LARGE)
+
+lnc_tile_axi_small_FLIST := syn/lnc_tile_axi_syn.f
+lnc_tile_axi_small_TOP := lnc_tile_axi_syn
+lnc_tile_axi_small_PARAMS := $(LINT_EXTREME_SMALL)
+
+lnc_tile_axi_large_FLIST := syn/lnc_tile_axi_syn.f
+lnc_tile_axi_large_TOP := lnc_tile_axi_syn
+lnc_tile_axi_large_PARAMS := $(LINT_EXTREME_LARGE)
+
+lnc_tile_axis_small_FLIST := rtl/lnc_mesh_axis.f
+lnc_tile_axis_small_TOP := lnc_tile_axis
+lnc_tile_axis_small_PARAMS := $(LINT_EXTREME_SMALL)
+
+lnc_tile_axis_large_FLIST := rtl/lnc_mesh_axis.f
+lnc_tile_axis_large_TOP := lnc_tile_axis
+lnc_tile_axis_large_PARAMS := $(LINT_EXTREME_LARGE)
+
+# The narrow tiles wait on width warnings in the probe unit and on slot pool
+# reads that can pass the end of a RAM of 10 or 18 words.
+LINT_EXTREME_TOPS := lnc_tile_axi_small lnc_tile_axi_large lnc_tile_axis_small lnc_tile_axis_large
+LINT_EXTREME_PENDING := lnc_tile_axi_small lnc_tile_axis_small
+LINT_TOPS += $(filter-out $(LINT_EXTREME_PENDING),$(LINT_EXTREME_TOPS))

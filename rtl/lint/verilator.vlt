@@ -11,6 +11,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/lnc_pkg.sv"
 // the low bits that SLOT_STATUS.SPARES_FREE shows.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lnc_bist_if.sv" -match "*'spares_free'*"
 
+// The retired count is as wide as a slot number, but a pool holds at most 194
+// slots, so the eight bits of SLOT_STATUS.RETIRED carry every count.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lnc_bist_if.sv" -match "*'retired'*"
+
 // The stamp of a head is four of its fields, so the function takes the whole
 // head and reads only those bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lnc_pkg.sv" -match "*'head'*"
@@ -85,7 +89,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ni_axis/lnc_axis_ni_recv.sv" -match "*'h
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ni_axis/lnc_axis_ni_pack.sv" -match "*'packet'*"
 // Room is reserved before every push, and the checker asserts it, so the
 // ready outputs of these queues are not read.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ni_axis/lnc_axis_ni_send.sv" -match "*'unit_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ni_axis/lnc_axis_ni_send_unit.sv" -match "*'unit_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ni_axis/lnc_axis_ni_send.sv" -match "*'desc_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ni_axis/lnc_axis_ni_deliver.sv" -match "*'q_in_ready'*"
 

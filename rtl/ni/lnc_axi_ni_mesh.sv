@@ -70,16 +70,6 @@ module lnc_axi_ni_mesh #(
   localparam logic [SOURCES-1:0] SOURCE_CLASS = 4'b1100;
   localparam int NT = MESH_X * MESH_Y;
   localparam int SLOT_W = TARGET_ID_W;
-  localparam int CHUNKS = chunks_per_flit(FLIT_W);
-  localparam int ATTR_FLIT = 2 / CHUNKS;
-  localparam int ATTR_CHUNK = 2 % CHUNKS;
-  localparam int INDEX_W = 2;
-
-  typedef enum logic [1:0] {
-    DELIVER_IDLE,
-    DELIVER_FORWARD,
-    DELIVER_DROP
-  } deliver_state_e;
 
   typedef struct packed {
     coord_t      dst;
@@ -88,7 +78,6 @@ module lnc_axi_ni_mesh #(
     stamp_t      stamp;
   } refusal_t;
 
-  logic [TIME_W-1:0] now;
   stamp_window_t stamp_window;
 
   logic [SOURCES-1:0] src_valid;
@@ -98,11 +87,11 @@ module lnc_axi_ni_mesh #(
   logic [SOURCES-1:0] src_take;
   logic [SOURCES-1:0] src_active;
 
-  head_t rdq_head;
-  head_t wrq_head;
+  logic [TAG_W-1:0] rdq_tag;
+  logic [TAG_W-1:0] wrq_tag;
+  coord_t rdq_dst;
+  coord_t wrq_dst;
   head_t rsp_head;
-  head_t rdq_patched;
-  head_t wrq_patched;
   head_t rsp_patched;
   logic [NT-1:0] held;
   logic sweeping;
@@ -111,16 +100,6 @@ module lnc_axi_ni_mesh #(
   logic [EPOCH_W-1:0] wr_generation;
   logic wr_usable;
   logic [FENCE_W-1:0] fence;
-  logic [INDEX_W-1:0] rdq_count;
-  logic [INDEX_W-1:0] wrq_count;
-  logic [INDEX_W-1:0] rdq_index;
-  logic [INDEX_W-1:0] wrq_index;
-  logic [FENCE_W-1:0] rdq_fence;
-  logic [FENCE_W-1:0] wrq_fence;
-  logic [FENCE_W-1:0] rdq_fence_q;
-  logic [FENCE_W-1:0] wrq_fence_q;
-  logic rdq_blocked;
-  logic wrq_blocked;
   logic rsp_dropping;
   logic rsp_drop_head;
   logic [SLOT_W-1:0] rsp_slot;
@@ -182,32 +161,6 @@ module lnc_axi_ni_mesh #(
   head_t notice_head;
   logic send_notice;
 
-  // Count mesh cycles
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      now <= '0;
-    end else begin
-      now <= now + TIME_W'(1);
-    end
-  end
-
-  // Tile number of a coordinate
-  function automatic int unsigned tile_number(coord_t where);
-    return int'(where.y) * MESH_X + int'(where.x);
-  endfunction
-
-  // Look up the hold of a destination
-  function automatic logic is_held(logic [NT-1:0] hold, coord_t where);
-    logic result;
-    result = 1'b0;
-    for (int t = 0; t < NT; t++) begin
-      if (tile_number(where) == t) begin
-        result = hold[t];
-      end
-    end
-    return result;
-  endfunction
-
   // Replace the head of a flit
   function automatic logic [FLIT_W-1:0] with_head(logic [FLIT_W-1:0] data, head_t head);
     logic [FLIT_W-1:0] result;
@@ -216,91 +169,61 @@ module lnc_axi_ni_mesh #(
     return result;
   endfunction
 
-  // Replace the attribute chunk of a request flit
-  function automatic logic [FLIT_W-1:0] with_attr(logic [FLIT_W-1:0] data, attr_t attr);
-    logic [FLIT_W-1:0] result;
-    result = data;
-    result[ATTR_CHUNK*CHUNK_W+:CHUNK_W] = attr;
-    return result;
-  endfunction
-
-  // Stamp the timeout count into the attribute chunk
-  function automatic logic [FLIT_W-1:0] with_fence(
-      logic [FLIT_W-1:0] data, logic [INDEX_W-1:0] index, logic [FENCE_W-1:0] count);
-    attr_t attr;
-    attr = attr_t'(data[ATTR_CHUNK*CHUNK_W+:CHUNK_W]);
-    attr.fence = count;
-    return (index == INDEX_W'(ATTR_FLIT)) ? with_attr(data, attr) : data;
-  endfunction
-
   // Stamp request heads with their epoch, slice and first output port
-  assign rdq_head = head_t'(rdq_data[HEAD_W-1:0]);
-  assign wrq_head = head_t'(wrq_data[HEAD_W-1:0]);
+  lnc_axi_ni_stamp #(
+      .FLIT_W(FLIT_W),
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y)
+  ) u_read_stamp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tile      (tile),
+      .tile_up   (tile_up),
+      .stamp     (stamp_window[0]),
+      .generation(rd_generation),
+      .usable    (rd_usable),
+      .sweeping  (sweeping),
+      .held      (held),
+      .fence     (fence),
+      .in_valid  (rdq_valid),
+      .in_ready  (rdq_ready),
+      .in_kind   (rdq_kind),
+      .in_data   (rdq_data),
+      .in_tag    (rdq_tag),
+      .in_dst    (rdq_dst),
+      .out_valid (src_valid[SOURCE_READ]),
+      .out_take  (src_take[SOURCE_READ]),
+      .out_data  (src_data[SOURCE_READ])
+  );
 
-  always_comb begin
-    rdq_patched = with_stamp(rdq_head, stamp_window[0]);
-    rdq_patched.ret.epoch = rd_generation;
-    rdq_patched.la_port = xy_port(tile, rdq_head.dst);
-    wrq_patched = with_stamp(wrq_head, stamp_window[0]);
-    wrq_patched.ret.epoch = wr_generation;
-    wrq_patched.la_port = xy_port(tile, wrq_head.dst);
-  end
+  lnc_axi_ni_stamp #(
+      .FLIT_W(FLIT_W),
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y)
+  ) u_write_stamp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tile      (tile),
+      .tile_up   (tile_up),
+      .stamp     (stamp_window[0]),
+      .generation(wr_generation),
+      .usable    (wr_usable),
+      .sweeping  (sweeping),
+      .held      (held),
+      .fence     (fence),
+      .in_valid  (wrq_valid),
+      .in_ready  (wrq_ready),
+      .in_kind   (wrq_kind),
+      .in_data   (wrq_data),
+      .in_tag    (wrq_tag),
+      .in_dst    (wrq_dst),
+      .out_valid (src_valid[SOURCE_WRITE]),
+      .out_take  (src_take[SOURCE_WRITE]),
+      .out_data  (src_data[SOURCE_WRITE])
+  );
 
-  // Number the flits of each request and keep the count taken at its head
-  assign rdq_index = is_head(rdq_kind) ? '0 : rdq_count;
-  assign wrq_index = is_head(wrq_kind) ? '0 : wrq_count;
-  assign rdq_fence = is_head(rdq_kind) ? fence : rdq_fence_q;
-  assign wrq_fence = is_head(wrq_kind) ? fence : wrq_fence_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdq_count <= '0;
-      wrq_count <= '0;
-    end else begin
-      if (src_take[SOURCE_READ] && (rdq_index != '1)) begin
-        rdq_count <= rdq_index + INDEX_W'(1);
-      end
-      if (src_take[SOURCE_WRITE] && (wrq_index != '1)) begin
-        wrq_count <= wrq_index + INDEX_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (src_take[SOURCE_READ] && is_head(rdq_kind)) begin
-      rdq_fence_q <= fence;
-    end
-    if (src_take[SOURCE_WRITE] && is_head(wrq_kind)) begin
-      wrq_fence_q <= fence;
-    end
-  end
-
-  // Hold heads to destinations that may still see old packets
-  // A head also waits while its tag is marked or its whole window is abandoned.
-  assign rdq_blocked = is_head(
-      rdq_kind
-  ) && (sweeping || is_held(
-      held, rdq_head.dst
-  ) || !tile_up || !rd_usable);
-  assign wrq_blocked = is_head(
-      wrq_kind
-  ) && (sweeping || is_held(
-      held, wrq_head.dst
-  ) || !tile_up || !wr_usable);
-
-  assign src_valid[SOURCE_READ] = rdq_valid && !rdq_blocked;
   assign src_kind[SOURCE_READ] = rdq_kind;
-  assign src_data[SOURCE_READ] = with_fence(
-      is_head(rdq_kind) ? with_head(rdq_data, rdq_patched) : rdq_data, rdq_index, rdq_fence
-  );
-  assign rdq_ready = src_take[SOURCE_READ];
-
-  assign src_valid[SOURCE_WRITE] = wrq_valid && !wrq_blocked;
   assign src_kind[SOURCE_WRITE] = wrq_kind;
-  assign src_data[SOURCE_WRITE] = with_fence(
-      is_head(wrq_kind) ? with_head(wrq_data, wrq_patched) : wrq_data, wrq_index, wrq_fence
-  );
-  assign wrq_ready = src_take[SOURCE_WRITE];
 
   // Track tags of requests entering the network
   lnc_axi_ni_tracker #(
@@ -312,23 +235,19 @@ module lnc_axi_ni_mesh #(
       .rst_n(rst_n),
       .tile_up(tile_up),
       .cfg(cfg),
-      .now(now),
       .stamp_window(stamp_window),
-      .rd_tag(rdq_head.ret.tag),
+      .rd_tag(rdq_tag),
       .rd_generation(rd_generation),
       .rd_usable(rd_usable),
-      .wr_tag(wrq_head.ret.tag),
+      .wr_tag(wrq_tag),
       .wr_generation(wr_generation),
       .wr_usable(wr_usable),
       .unusable(tag_unusable),
-      .register_valid(src_take[SOURCE_READ] && is_head(
-          rdq_kind
-      ) || src_take[SOURCE_WRITE] && is_head(
-          wrq_kind
-      )),
-      .register_tag(src_take[SOURCE_READ] ? rdq_head.ret.tag : wrq_head.ret.tag),
+      .register_valid((src_take[SOURCE_READ] && is_head(rdq_kind)) ||
+                      (src_take[SOURCE_WRITE] && is_head(wrq_kind))),
+      .register_tag(src_take[SOURCE_READ] ? rdq_tag : wrq_tag),
       .register_write(!src_take[SOURCE_READ]),
-      .register_dst(src_take[SOURCE_READ] ? rdq_head.dst : wrq_head.dst),
+      .register_dst(src_take[SOURCE_READ] ? rdq_dst : wrq_dst),
       .check_tag_valid(response_state == DELIVER_IDLE && class_valid[1] && response_is_head),
       .check_tag(response_head.ret.tag),
       .check_write(response_head.ret.write),
@@ -373,30 +292,18 @@ module lnc_axi_ni_mesh #(
     end
   end
 
-  always_comb begin
-    rsp_patched = with_stamp(head_t'('0), looked_stamp);
-    rsp_patched.dst = looked_src;
-    rsp_patched.src = tile;
-    rsp_patched.mclass = 1'b1;
-    rsp_patched.qos = looked_qos;
-    rsp_patched.la_port = xy_port(tile, looked_src);
-    rsp_patched.ptype = PKT_DATA;
-    rsp_patched.ret = looked_ret;
-    rsp_patched.msg = rsp_head.msg;
-    rsp_patched.resp = rsp_head.resp;
-  end
+  assign rsp_patched = answer_head(
+      looked_src, tile, looked_qos, looked_stamp, looked_ret, rsp_head.msg, rsp_head.resp
+  );
 
   // Drop a response whose request is gone or whose stamp has expired
   // A response after the initiator's timeout is still sent while its stamp is
   // fresh, so that the initiator learns that the abandoned use of its tag has
   // ended. Once the stamp has expired, the initiator would discard it.
-  assign rsp_drop_head = rsp_valid && is_head(
-      rsp_kind
-  ) && looked_up && !rsp_dropping && tile_up && !src_active[SOURCE_TARGET] &&
-      (!looked_valid || looked_expired);
-  assign src_valid[SOURCE_TARGET] = rsp_valid && !rsp_dropping && !rsp_drop_head && (!is_head(
-      rsp_kind
-  ) || looked_up);
+  assign rsp_drop_head = rsp_valid && is_head(rsp_kind) && looked_up && !rsp_dropping && tile_up &&
+      !src_active[SOURCE_TARGET] && (!looked_valid || looked_expired);
+  assign src_valid[SOURCE_TARGET] = rsp_valid && !rsp_dropping && !rsp_drop_head &&
+      (!is_head(rsp_kind) || looked_up);
   assign src_kind[SOURCE_TARGET] = rsp_kind;
   assign src_data[SOURCE_TARGET] = is_head(rsp_kind) ? with_head(rsp_data, rsp_patched) : rsp_data;
   assign rsp_ready = src_take[SOURCE_TARGET] || rsp_drop_head || (rsp_dropping && rsp_valid);
@@ -468,18 +375,15 @@ module lnc_axi_ni_mesh #(
       .count    ()
   );
 
-  always_comb begin
-    refusal_head = with_stamp(head_t'('0), refusal.stamp);
-    refusal_head.dst = refusal.dst;
-    refusal_head.src = tile;
-    refusal_head.mclass = 1'b1;
-    refusal_head.qos = refusal.qos;
-    refusal_head.la_port = xy_port(tile, refusal.dst);
-    refusal_head.ptype = PKT_DATA;
-    refusal_head.ret = refusal.ret;
-    refusal_head.msg = refusal.ret.write ? MSG_WRITE_RESP : MSG_READ_RESP;
-    refusal_head.resp = RESP_SLVERR;
-  end
+  assign refusal_head = answer_head(
+      refusal.dst,
+      tile,
+      refusal.qos,
+      refusal.stamp,
+      refusal.ret,
+      refusal.ret.write ? MSG_WRITE_RESP : MSG_READ_RESP,
+      RESP_SLVERR
+  );
 
   assign src_valid[SOURCE_REFUSAL] = refusal_valid;
   assign src_kind[SOURCE_REFUSAL] = FLIT_SINGLE;
@@ -598,29 +502,15 @@ module lnc_axi_ni_mesh #(
     if (!rst_n) begin
       request_state <= DELIVER_IDLE;
     end else begin
-      case (request_state)
-        DELIVER_IDLE: begin
-          if (class_valid[0] && class_ready[0] && !is_tail(class_kind[0])) begin
-            request_state <= alloc_fire ? DELIVER_FORWARD : DELIVER_DROP;
-          end
-        end
-        DELIVER_FORWARD: begin
-          if (class_valid[0] && class_ready[0]) begin
-            if (is_tail(class_kind[0])) begin
-              request_state <= DELIVER_IDLE;
-            end else if (!tile_up) begin
-              request_state <= DELIVER_DROP;
-            end
-          end else if (!tile_up) begin
-            request_state <= DELIVER_DROP;
-          end
-        end
-        default: begin
-          if (class_valid[0] && is_tail(class_kind[0])) begin
-            request_state <= DELIVER_IDLE;
-          end
-        end
-      endcase
+      request_state <= deliver_next(
+          request_state,
+          class_valid[0] && class_ready[0],
+          class_valid[0] && class_ready[0],
+          class_valid[0],
+          is_tail(class_kind[0]),
+          alloc_fire,
+          tile_up
+      );
     end
   end
 
@@ -686,29 +576,15 @@ module lnc_axi_ni_mesh #(
     if (!rst_n) begin
       response_state <= DELIVER_IDLE;
     end else begin
-      case (response_state)
-        DELIVER_IDLE: begin
-          if (!send_notice && class_valid[1] && class_ready[1] && !is_tail(class_kind[1])) begin
-            response_state <= accept ? DELIVER_FORWARD : DELIVER_DROP;
-          end
-        end
-        DELIVER_FORWARD: begin
-          if (class_valid[1] && class_ready[1]) begin
-            if (is_tail(class_kind[1])) begin
-              response_state <= DELIVER_IDLE;
-            end else if (!tile_up) begin
-              response_state <= DELIVER_DROP;
-            end
-          end else if (!tile_up) begin
-            response_state <= DELIVER_DROP;
-          end
-        end
-        default: begin
-          if (class_valid[1] && is_tail(class_kind[1])) begin
-            response_state <= DELIVER_IDLE;
-          end
-        end
-      endcase
+      response_state <= deliver_next(
+          response_state,
+          !send_notice && class_valid[1] && class_ready[1],
+          class_valid[1] && class_ready[1],
+          class_valid[1],
+          is_tail(class_kind[1]),
+          accept,
+          tile_up
+      );
     end
   end
 

@@ -52,6 +52,10 @@ module lnc_axi_ni_req_unpack #(
 
   localparam int CHUNKS = chunks_per_flit(FLIT_W);
   localparam int BEATS = beats_per_unit(FLIT_W);
+  // Offset of the first beat
+  // A 64-bit flit never reads it, and the offset stays within the flit there
+  // so that the select is in range at every width.
+  localparam int FIRST_BEAT = (CHUNKS > 1) ? CHUNK_W : 0;
   localparam int HEADER_FLITS = header_flits(FLIT_W);
   localparam int HEADER_INDEX_W = (HEADER_FLITS > 1) ? $clog2(HEADER_FLITS) : 1;
   localparam int BEAT_INDEX_W = (BEATS > 1) ? $clog2(BEATS) : 1;
@@ -107,7 +111,7 @@ module lnc_axi_ni_req_unpack #(
     wbuf_wr_en = 1'b0;
     data_pop   = 1'b0;
     if (CHUNKS > 1) begin
-      wbuf_wr_data = {in_data[0+:STRB_W], in_data[CHUNK_W+:CHUNK_W]};
+      wbuf_wr_data = {in_data[0+:STRB_W], in_data[FIRST_BEAT+:CHUNK_W]};
       for (int b = 1; b < BEATS; b++) begin
         if (beat_index == BEAT_INDEX_W'(b)) begin
           wbuf_wr_data = {in_data[b*SB_W+:STRB_W], in_data[(b+1)*CHUNK_W+:CHUNK_W]};

@@ -36,6 +36,10 @@ module lnc_axi_ni_resp_unpack #(
 
   localparam int CHUNKS = chunks_per_flit(FLIT_W);
   localparam int BEATS = beats_per_unit(FLIT_W);
+  // Offset of the first beat
+  // A 64-bit flit never reads it, and the offset stays within the flit there
+  // so that the select is in range at every width.
+  localparam int FIRST_BEAT = (CHUNKS > 1) ? CHUNK_W : 0;
   localparam int BEAT_INDEX_W = (BEATS > 1) ? $clog2(BEATS) : 1;
 
   typedef enum logic [1:0] {
@@ -69,7 +73,7 @@ module lnc_axi_ni_resp_unpack #(
   always_comb begin
     if (CHUNKS > 1) begin
       sideband = rbeat_sb_t'(in_data[0+:SB_W]);
-      beat_data = in_data[CHUNK_W+:CHUNK_W];
+      beat_data = in_data[FIRST_BEAT+:CHUNK_W];
       next_sideband = '0;
       for (int b = 0; b < BEATS; b++) begin
         if (beat_index == BEAT_INDEX_W'(b)) begin

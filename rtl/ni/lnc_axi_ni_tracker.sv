@@ -16,7 +16,6 @@ module lnc_axi_ni_tracker #(
     input logic                            rst_n,
     input logic                            tile_up,
     input lnc_pkg::mesh_cfg_t              cfg,
-    input logic               [TIME_W-1:0] now,
 
     // Slice numbers of the current slice and the STAMP_LIFE - 1 before it
     output lnc_pkg::stamp_window_t stamp_window,
@@ -116,6 +115,7 @@ module lnc_axi_ni_tracker #(
   logic [TAG_W-1:0] scan_tag;
   logic scan_stale;
   entry_t scan_entry;
+  logic [TIME_W-1:0] now;
   logic [TIME_W-1:0] scan_age;
   logic [15:0] timeout;
   logic expire;
@@ -145,6 +145,15 @@ module lnc_axi_ni_tracker #(
     end
     return place;
   endfunction
+
+  // Count mesh cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + TIME_W'(1);
+    end
+  end
 
   // Count slices
   // Slice s opens the window of epochs s to s + WINDOW - 1. An epoch comes

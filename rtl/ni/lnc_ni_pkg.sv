@@ -93,4 +93,63 @@ package lnc_ni_pkg;
     return int'(tile.y) * mesh_x + int'(tile.x);
   endfunction
 
+
+  // Delivery of one packet class from ejection
+  typedef enum logic [1:0] {
+    DELIVER_IDLE,
+    DELIVER_FORWARD,
+    DELIVER_DROP
+  } deliver_state_e;
+
+  // Step the delivery of one packet class
+  // A packet is forwarded when its head is delivered and dropped to its tail
+  // when the head is refused or the tile goes into reset.
+  function automatic deliver_state_e deliver_next(deliver_state_e state, logic head_taken,
+                                                  logic taken, logic valid, logic tail,
+                                                  logic forward, logic tile_up);
+    deliver_state_e next;
+    next = state;
+    case (state)
+      DELIVER_IDLE: begin
+        if (head_taken && !tail) begin
+          next = forward ? DELIVER_FORWARD : DELIVER_DROP;
+        end
+      end
+      DELIVER_FORWARD: begin
+        if (taken) begin
+          if (tail) begin
+            next = DELIVER_IDLE;
+          end else if (!tile_up) begin
+            next = DELIVER_DROP;
+          end
+        end else if (!tile_up) begin
+          next = DELIVER_DROP;
+        end
+      end
+      default: begin
+        if (valid && tail) begin
+          next = DELIVER_IDLE;
+        end
+      end
+    endcase
+    return next;
+  endfunction
+
+  // Head of a response the NI answers with
+  function automatic head_t answer_head(coord_t dst, coord_t src, logic qos, stamp_t stamp,
+                                        ret_handle_t ret, msg_e msg, resp_e resp);
+    head_t head;
+    head = with_stamp(head_t'('0), stamp);
+    head.dst = dst;
+    head.src = src;
+    head.mclass = 1'b1;
+    head.qos = qos;
+    head.la_port = xy_port(src, dst);
+    head.ptype = PKT_DATA;
+    head.ret = ret;
+    head.msg = msg;
+    head.resp = resp;
+    return head;
+  endfunction
+
 endpackage

@@ -20,5 +20,6 @@ rtl/ni/lnc_axi_ni_fence.sv
 rtl/ni/lnc_axi_ni_slots.sv
 rtl/ni/lnc_axi_ni_inject.sv
 rtl/ni/lnc_axi_ni_eject.sv
+rtl/ni/lnc_axi_ni_stamp.sv
 rtl/ni/lnc_axi_ni_mesh.sv
 rtl/ni/lnc_axi_ni.sv

@@ -58,6 +58,8 @@ module lnc_axis_ni_mesh #(
   import lnc_axis_ni_pkg::*;
 
   localparam int C = chunks_per_flit(FLIT_W);
+  // Place of the stream chunk, beside the head or first in the second flit
+  localparam int STREAM_CHUNK = (C > 1) ? 1 : 0;
   localparam int UNIT_W = unit_width(FLIT_W);
   localparam int SOURCES = 3;
   localparam logic [SOURCES-1:0] SOURCE_CLASS = 3'b100;
@@ -285,8 +287,7 @@ module lnc_axis_ni_mesh #(
   assign class_ready[1] = 1'b1;
   assign back_head = head_t'((C == 1 && back_second) ? saved_back_head :
                              class_data[1][CHUNK_W-1:0]);
-  assign back_chunk = stream_chunk_t'((C == 1) ? class_data[1][CHUNK_W-1:0] :
-                                      class_data[1][2*CHUNK_W-1:CHUNK_W]);
+  assign back_chunk = stream_chunk_t'(class_data[1][STREAM_CHUNK*CHUNK_W+:CHUNK_W]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -45,6 +45,8 @@ module lnc_axis_ni_recv #(
   import lnc_axis_ni_pkg::*;
 
   localparam int C = chunks_per_flit(FLIT_W);
+  // Place of the stream chunk, beside the head or first in the second flit
+  localparam int STREAM_CHUNK = (C > 1) ? 1 : 0;
   localparam int UNIT_W = unit_width(FLIT_W);
   localparam int CH_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int PLACES = pow2_ceil(CHANNEL_SEGMENTS);
@@ -52,8 +54,6 @@ module lnc_axis_ni_recv #(
   localparam int UNITS = pow2_ceil(SEGMENT_FLITS);
   localparam int DEPTH = CHANNELS * PLACES * UNITS;
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int BACKLOG_W = 8;
-  localparam int DROP_BACKLOG_W = 8;
 
   typedef enum logic [2:0] {
     PARSE_HEAD,
@@ -88,7 +88,6 @@ module lnc_axis_ni_recv #(
   logic [CHANNELS-1:0] quiet;
   logic [CHANNELS-1:0] heard;
   logic [CHANNELS-1:0] quiet_end;
-  logic [DROP_BACKLOG_W-1:0] drop_backlog[CHANNELS];
   coord_t end_src[CHANNELS];
   logic [CHANNELS-1:0] credit_req;
   logic [DRAIN_W-1:0] timer[CHANNELS];
@@ -99,7 +98,6 @@ module lnc_axis_ni_recv #(
   logic [CHANNELS-1:0] candidate;
   logic [CHANNELS-1:0] grant;
   logic [CHANNELS-1:0] credit_grant;
-  logic [BACKLOG_W-1:0] timeout_backlog;
 
   // Parser
   parse_e parse;
@@ -159,8 +157,7 @@ module lnc_axis_ni_recv #(
 
   // Decode the header
   assign hdr_head = head_t'((C == 1) ? saved_head : in_data[CHUNK_W-1:0]);
-  assign hdr_chunk = stream_chunk_t'((C == 1) ? in_data[CHUNK_W-1:0] :
-                                     in_data[2*CHUNK_W-1:CHUNK_W]);
+  assign hdr_chunk = stream_chunk_t'(in_data[STREAM_CHUNK*CHUNK_W+:CHUNK_W]);
   assign hdr_now = in_valid && (((C > 1) && parse == PARSE_HEAD) ||
                                 ((C == 1) && parse == PARSE_CHUNK));
   assign hdr_ch = CH_W'(hdr_head.ret.tag[TID_W-1:0]);
@@ -553,76 +550,34 @@ module lnc_axis_ni_recv #(
     end
   end
 
-  // Return credits
-  lnc_rr_arb #(
-      .N(CHANNELS)
-  ) u_credit_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (credit_req),
-      .advance(credit_valid && credit_ready),
-      .grant  (credit_grant)
+  // Return credits and count skipped and dropped segments
+  lnc_axis_ni_recv_report #(
+      .CHANNELS(CHANNELS),
+      .PLACES  (PLACES)
+  ) u_report (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .key_src      (key_src),
+      .key_epoch    (key_epoch),
+      .key_gen      (key_gen),
+      .total        (total),
+      .head_seq     (head_seq),
+      .slot_valid   (slot_valid),
+      .gap          (gap),
+      .credit_req   (credit_req),
+      .credit_grant (credit_grant),
+      .credit_valid (credit_valid),
+      .credit_ready (credit_ready),
+      .credit_desc  (credit_desc),
+      .skip         (skip),
+      .drop_arrival (hdr_drop ? CHANNELS'(1) << hdr_ch : '0),
+      .drop_delivery((start && !start_end && start_drop) ? CHANNELS'(1) << pick : '0),
+      .drop_reset   (hdr_reset ? CHANNELS'(1) << hdr_ch : '0),
+      .timeout_event(timeout_event),
+      .skip_event   (skip_event),
+      .drop_event   (drop_event),
+      .status_seq   (status_seq),
+      .status_gap   (status_gap)
   );
-
-  always_comb begin
-    credit_desc = '0;
-    for (int i = 0; i < CHANNELS; i++) begin
-      if (credit_grant[i]) begin
-        credit_desc.dst = key_src[i];
-        credit_desc.channel = TID_W'(i);
-        credit_desc.epoch = key_epoch[i];
-        credit_desc.gen = key_gen[i];
-        credit_desc.seq = total[i];
-      end
-    end
-  end
-
-  assign credit_valid = (credit_req != '0);
-
-  // Count skipped segments
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      timeout_backlog <= '0;
-      skip_event <= '0;
-    end else begin
-      timeout_backlog <= timeout_backlog + BACKLOG_W'($countones(skip)) - BACKLOG_W'(timeout_event);
-      skip_event <= skip;
-    end
-  end
-
-  assign timeout_event = (timeout_backlog != '0);
-
-  // Count dropped segments
-  // Drops on arrival, at delivery and by a key reset can fall in the same
-  // cycle, so each channel keeps a backlog.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < CHANNELS; i++) begin
-        drop_backlog[i] <= '0;
-      end
-    end else begin
-      for (int i = 0; i < CHANNELS; i++) begin
-        drop_backlog[i] <= drop_backlog[i] +
-            DROP_BACKLOG_W'(hdr_drop && hdr_ch == CH_W'(i)) +
-            DROP_BACKLOG_W'(start && !start_end && start_drop && pick == CH_W'(i)) +
-            ((hdr_reset && hdr_ch == CH_W'(i)) ? DROP_BACKLOG_W'($countones(slot_valid[i])) : '0) -
-            DROP_BACKLOG_W'(drop_backlog[i] != '0);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < CHANNELS; i++) begin
-      drop_event[i] = (drop_backlog[i] != '0);
-    end
-  end
-
-  // Report channel state
-  always_comb begin
-    for (int i = 0; i < CHANNELS; i++) begin
-      status_seq[i] = head_seq[i];
-      status_gap[i] = gap[i];
-    end
-  end
 
 endmodule

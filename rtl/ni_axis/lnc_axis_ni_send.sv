@@ -67,8 +67,6 @@ module lnc_axis_ni_send #(
   import lnc_pkg::*;
   import lnc_axis_ni_pkg::*;
 
-  localparam int G = beats_per_unit(FLIT_W);
-  localparam int BEAT_W = (G > 1) ? $clog2(G + 1) : 1;
   localparam int UNIT_DEPTH = 2 * SEGMENT_FLITS;
   localparam int UNIT_COUNT_W = $clog2(UNIT_DEPTH + 1);
   localparam int DESC_DEPTH = 2;
@@ -78,7 +76,6 @@ module lnc_axis_ni_send #(
   localparam int BACKLOG_W = 8;
   localparam int DECERR_ADD_W = $clog2(CHANNELS + 3);
   localparam int SLOT_INDEX_W = $clog2(MSG_SLOTS);
-  localparam int ANSWER_W = 16 + LOST_SYNC_SHIFT + 2;
 
   // Channel table
   coord_t dest[CHANNELS];
@@ -89,18 +86,11 @@ module lnc_axis_ni_send #(
   logic [CHANNELS-1:0] in_msg;
   logic [CHANNELS-1:0] drop_msg;
   logic [CHANNELS-1:0] unreachable;
-  logic [CHANNELS-1:0] notice_old;
   logic [CHANNELS-1:0] probed;
   logic [CHANNELS-1:0] probe_start;
-  logic [DRAIN_W-1:0] notice_age[CHANNELS];
-  logic [15:0] sync_timer[CHANNELS];
-  logic [CHANNELS-1:0] sync_pending;
-  logic [CHANNELS-1:0] sync_grant;
   logic [CHANNELS-1:0] closed_last;
-  logic [ANSWER_W-1:0] answer_limit;
-  logic [ANSWER_W-1:0] answer_timer[CHANNELS];
-  logic [CHANNELS-1:0] answer_wait;
   logic [CHANNELS-1:0] route_lost;
+  logic [CHANNELS-1:0] settled;
 
   // Message slots
   logic [SLOT_INDEX_W-1:0] slot_next[CHANNELS];
@@ -119,9 +109,6 @@ module lnc_axis_ni_send #(
   logic [LEN_W-1:0] open_len;
   logic [LEN_W-1:0] open_units;
   logic [IDLE_W-1:0] idle;
-  logic [BEAT_W-1:0] acc_beats;
-  logic [G-1:0][DATA_W-1:0] acc_data;
-  logic [G-1:0][KEEP_W-1:0] acc_keep;
 
   // Tile reset
   logic tile_up_q;
@@ -150,17 +137,15 @@ module lnc_axis_ni_send #(
   logic flush;
   logic seg_end;
   logic unit_push;
-  logic [UNIT_W-1:0] unit_in;
-  logic [BEAT_W-1:0] new_beats;
   logic unit_full;
   logic [UNIT_COUNT_W-1:0] unit_count;
   logic [DESC_COUNT_W-1:0] desc_count;
-  logic unit_in_ready;
   logic desc_in_ready;
   logic desc_push;
   packet_desc_t desc_in;
   logic notice_ok;
   logic credit_ok;
+  logic credit_take;
   logic [CH_W-1:0] notice_ch;
   logic [CH_W-1:0] credit_ch;
   logic [CH_W-1:0] sync_ch;
@@ -175,7 +160,6 @@ module lnc_axis_ni_send #(
   logic [CHANNELS-1:0] mark_count;
   logic [DECERR_ADD_W-1:0] decerr_add;
   logic [BACKLOG_W-1:0] decerr_backlog;
-  logic [15:0] sync_period;
 
   // Read the front beat
   assign id_ok = (int'(beat.id) < CHANNELS);
@@ -186,7 +170,7 @@ module lnc_axis_ni_send #(
   assign limit = (credit_limit == '0 || int'(credit_limit) > CHANNEL_SEGMENTS) ?
       LEN_W'(CHANNEL_SEGMENTS) : credit_limit;
   assign has_credit = (outstanding < SEQ_W'(limit));
-  assign would_end = beat.last || (new_beats == BEAT_W'(G) &&
+  assign would_end = beat.last || (unit_full &&
       (open ? open_units : '0) + LEN_W'(1) >= (open ? open_len : segment_len));
 
   // Check the credit of the open segment at its close
@@ -244,48 +228,27 @@ module lnc_axis_ni_send #(
 
   assign beat_ready = take_drop || take_seg;
 
-  // Fill the unit
-  assign new_beats = acc_beats + BEAT_W'(1);
-  assign unit_full = (new_beats == BEAT_W'(G));
+  // Fill units and queue them
   assign seg_end = take_seg && would_end;
-  assign unit_push = (take_seg && (unit_full || beat.last || seg_end)) ||
-      (act_close && (acc_beats != '0));
 
-  always_comb begin
-    logic [G-1:0][DATA_W-1:0] data;
-    logic [G-1:0][KEEP_W-1:0] keep;
-    logic [BEAT_W-1:0] beats;
-    data  = acc_data;
-    keep  = acc_keep;
-    beats = acc_beats;
-    if (take_seg) begin
-      data[acc_beats] = beat.data;
-      keep[acc_beats] = beat.keep;
-      beats = new_beats;
-    end
-    unit_in = '0;
-    unit_in[BEATS_LSB+:8] = 8'(beats);
-    for (int b = 0; b < G; b++) begin
-      unit_in[KEEP_W*b+:KEEP_W] = keep[b];
-      unit_in[CHUNK_W*(b+1)+:DATA_W] = data[b];
-    end
-  end
-
-  lnc_axi_ni_fifo #(
-      .WIDTH(UNIT_W),
-      .DEPTH   (UNIT_DEPTH),
-      .RESERVED(1'b1)
-  ) u_units (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (unit_push),
-      .in_ready (unit_in_ready),
-      .in_data  (unit_in),
-      .out_valid(unit_valid),
-      .out_ready(unit_ready),
-      .out_data (unit_data),
-      .count    (unit_count)
+  lnc_axis_ni_send_unit #(
+      .FLIT_W       (FLIT_W),
+      .SEGMENT_FLITS(SEGMENT_FLITS)
+  ) u_unit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .take       (take_seg),
+      .data       (beat.data),
+      .keep       (beat.keep),
+      .last       (beat.last),
+      .segment_end(seg_end),
+      .close      (act_close),
+      .full       (unit_full),
+      .push       (unit_push),
+      .unit_valid (unit_valid),
+      .unit_ready (unit_ready),
+      .unit_data  (unit_data),
+      .unit_count (unit_count)
   );
 
   // Close the segment
@@ -358,21 +321,11 @@ module lnc_axis_ni_send #(
       open_len <= '0;
       open_units <= '0;
       idle <= '0;
-      acc_beats <= '0;
-      acc_data <= '0;
-      acc_keep <= '0;
     end else begin
       if (take_seg) begin
-        acc_data[acc_beats] <= beat.data;
-        acc_keep[acc_beats] <= beat.keep;
         idle <= '0;
       end else if (open && idle < IDLE_W'(FLUSH_IDLE)) begin
         idle <= idle + IDLE_W'(1);
-      end
-      if (unit_push) begin
-        acc_beats <= '0;
-      end else if (take_seg) begin
-        acc_beats <= new_beats;
       end
       if (act_open) begin
         open <= 1'b1;
@@ -402,6 +355,12 @@ module lnc_axis_ni_send #(
       (credit_src == dest[credit_ch]) && dest_valid[credit_ch] &&
       ((credit_total - acked[credit_ch]) <= (seq[credit_ch] - acked[credit_ch]));
 
+  // Take a credit unless the channel restarts in this cycle
+  // A credit of the generation a probe started answers the probe, so the
+  // route is back.
+  assign credit_take = credit_ok && !((act_switch || act_retry) && credit_ch == c) &&
+      !(probe_start[credit_ch] && !probed[credit_ch]);
+
   // Restart after a tile reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -425,27 +384,40 @@ module lnc_axis_ni_send #(
     end
   end
 
-  // Pick a channel that owes a sync
-  lnc_rr_arb #(
-      .N(CHANNELS)
-  ) u_sync_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (sync_pending),
-      .advance(sync_valid && sync_ready),
-      .grant  (sync_grant)
-  );
-
+  // Send syncs, time their answers and probe marked channels
   always_comb begin
-    sync_ch = '0;
     for (int i = 0; i < CHANNELS; i++) begin
-      if (sync_grant[i]) begin
-        sync_ch = CH_W'(i);
-      end
+      settled[i] = (seq[i] == acked[i]);
     end
   end
 
-  assign sync_valid = (sync_pending != '0);
+  lnc_axis_ni_send_sync #(
+      .CHANNELS(CHANNELS)
+  ) u_sync (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ni_timeout   (ni_timeout),
+      .drain_bound  (drain_bound),
+      .restarting   (restarting),
+      .restart_done (restarting && restart_count == '0),
+      .settled      (settled),
+      .in_msg       (in_msg),
+      .segment_open (open ? CHANNELS'(1) << open_ch : '0),
+      .opened       (act_open ? CHANNELS'(1) << c : '0),
+      .renewed      ((act_switch || act_retry) ? CHANNELS'(1) << c : '0),
+      .retried      (act_retry ? CHANNELS'(1) << c : '0),
+      .credit_seen  (credit_ok ? CHANNELS'(1) << credit_ch : '0),
+      .credit_taken (credit_take ? CHANNELS'(1) << credit_ch : '0),
+      .notice_seen  (notice_ok ? CHANNELS'(1) << notice_ch : '0),
+      .notice_decerr(notice_decerr ? CHANNELS'(1) << notice_ch : '0),
+      .sync_valid   (sync_valid),
+      .sync_ready   (sync_ready),
+      .sync_channel (sync_ch),
+      .unreachable  (unreachable),
+      .route_lost   (route_lost),
+      .probe_start  (probe_start),
+      .probed       (probed)
+  );
 
   always_comb begin
     sync_desc = '0;
@@ -457,56 +429,6 @@ module lnc_axis_ni_send #(
     sync_desc.last = closed_last[sync_ch];
   end
 
-  assign sync_period = (ni_timeout == '0) ? 16'd1 : ni_timeout;
-
-  // Time the answer to a sync
-  // A receiver answers every sync with a credit packet. A channel with
-  // segments out that takes no credit packet for 16 NI_TIMEOUT + 2 B_DRAIN
-  // after a sync has lost its return route, and it is marked as after a
-  // DECERR. The sixteen sync periods let a shorter loss of credits be repaired.
-  always_comb begin
-    for (int i = 0; i < CHANNELS; i++) begin
-      route_lost[i] = answer_wait[i] && (answer_timer[i] >= answer_limit) && !unreachable[i] &&
-          !restarting;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      answer_limit <= '1;
-      answer_wait  <= '0;
-      for (int i = 0; i < CHANNELS; i++) begin
-        answer_timer[i] <= '0;
-      end
-    end else begin
-      answer_limit <= (ANSWER_W'(ni_timeout) << LOST_SYNC_SHIFT) + ANSWER_W'({drain_bound, 1'b0});
-      for (int i = 0; i < CHANNELS; i++) begin
-        if ((credit_ok && credit_ch == CH_W'(i)) || seq[i] == acked[i] || unreachable[i] ||
-            restarting || ((act_switch || act_retry) && c == CH_W'(i))) begin
-          answer_wait[i]  <= 1'b0;
-          answer_timer[i] <= '0;
-        end else if (answer_wait[i]) begin
-          if (answer_timer[i] < answer_limit) begin
-            answer_timer[i] <= answer_timer[i] + ANSWER_W'(1);
-          end
-        end else if (sync_valid && sync_ready && sync_ch == CH_W'(i)) begin
-          answer_wait[i] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Probe the route of a marked channel
-  // The probe waits for the channel's open segment, which still carries the
-  // old generation, and for a notice or retry in the same cycle.
-  always_comb begin
-    for (int i = 0; i < CHANNELS; i++) begin
-      probe_start[i] = unreachable[i] && notice_old[i] && !restarting && !sync_pending[i] &&
-          !(open && open_ch == CH_W'(i)) && !(act_retry && c == CH_W'(i)) &&
-          !(notice_ok && notice_ch == CH_W'(i));
-    end
-  end
-
   // Update the channel table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -514,10 +436,6 @@ module lnc_axis_ni_send #(
       closed_last <= '1;
       in_msg <= '0;
       drop_msg <= '0;
-      unreachable <= '0;
-      probed <= '0;
-      notice_old <= '0;
-      sync_pending <= '0;
       slot_current <= '0;
       for (int i = 0; i < CHANNELS; i++) begin
         slot_next[i] <= '0;
@@ -530,22 +448,16 @@ module lnc_axis_ni_send #(
         gen[i] <= '0;
         seq[i] <= '0;
         acked[i] <= '0;
-        notice_age[i] <= '0;
-        sync_timer[i] <= '0;
       end
     end else if (restarting && restart_count == '0) begin
       closed_last <= '1;
       in_msg <= '0;
       drop_msg <= '0;
-      unreachable <= '0;
-      probed <= '0;
-      sync_pending <= '0;
       slot_current <= '0;
       for (int i = 0; i < CHANNELS; i++) begin
         slot_used[i] <= '0;
         seq[i] <= '0;
         acked[i] <= '0;
-        sync_timer[i] <= '0;
       end
     end else begin
       // Beat actions
@@ -577,46 +489,13 @@ module lnc_axis_ni_send #(
         gen[c] <= gen[c] + GEN_W'(1);
         seq[c] <= '0;
         acked[c] <= '0;
-        unreachable[c] <= 1'b0;
-        probed[c] <= 1'b0;
-        sync_pending[c] <= 1'b0;
         slot_used[c] <= '0;
         slot_current[c] <= 1'b0;
       end
 
-      // Credits
-      // A credit of the generation a probe started answers the probe, so the
-      // route is back.
-      if (credit_ok && !((act_switch || act_retry) && credit_ch == c) &&
-          !(probe_start[credit_ch] && !probed[credit_ch])) begin
+      // Credits and notices
+      if (credit_take) begin
         acked[credit_ch] <= credit_total;
-        if (probed[credit_ch]) begin
-          unreachable[credit_ch] <= 1'b0;
-          probed[credit_ch] <= 1'b0;
-        end
-      end
-
-      // Notices
-      for (int i = 0; i < CHANNELS; i++) begin
-        if (notice_age[i] >= drain_bound) begin
-          notice_old[i] <= 1'b1;
-        end else begin
-          notice_age[i] <= notice_age[i] + DRAIN_W'(1);
-        end
-      end
-      if (notice_decerr) begin
-        unreachable[notice_ch]  <= 1'b1;
-        notice_age[notice_ch]   <= '0;
-        notice_old[notice_ch]   <= 1'b0;
-        sync_pending[notice_ch] <= 1'b0;
-      end
-      for (int i = 0; i < CHANNELS; i++) begin
-        if (route_lost[i]) begin
-          unreachable[i]  <= 1'b1;
-          notice_age[i]   <= '0;
-          notice_old[i]   <= 1'b0;
-          sync_pending[i] <= 1'b0;
-        end
       end
       if (notice_counts && notice_slot < SLOT_W'(MSG_SLOTS)) begin
         slot_counted[notice_ch][SLOT_INDEX_W'(notice_slot)] <= 1'b1;
@@ -637,41 +516,14 @@ module lnc_axis_ni_send #(
         slot_counted[close_ch][slot_next[close_ch]] <= mark_drop[close_ch];
       end
 
-      // Send syncs, also while a message is in progress
+      // Start a new generation with full credits at the first probe
       for (int i = 0; i < CHANNELS; i++) begin
-        if ((seq[i] == acked[i] && !in_msg[i]) || unreachable[i] || restarting ||
-            (act_open && c == CH_W'(i))) begin
-          sync_timer[i] <= '0;
-        end else if (sync_timer[i] + 16'd1 >= sync_period) begin
-          sync_timer[i]   <= '0;
-          sync_pending[i] <= 1'b1;
-        end else begin
-          sync_timer[i] <= sync_timer[i] + 16'd1;
-        end
-      end
-      if (sync_valid && sync_ready) begin
-        sync_pending[sync_ch] <= 1'b0;
-      end
-      if (restarting) begin
-        sync_pending <= '0;
-      end
-
-      // Start probes
-      // The first probe after a mark starts a new generation with full
-      // credits, and later ones repeat it.
-      for (int i = 0; i < CHANNELS; i++) begin
-        if (probe_start[i]) begin
-          notice_age[i]   <= '0;
-          notice_old[i]   <= 1'b0;
-          sync_pending[i] <= 1'b1;
-          if (!probed[i]) begin
-            probed[i] <= 1'b1;
-            gen[i] <= gen[i] + GEN_W'(1);
-            seq[i] <= '0;
-            acked[i] <= '0;
-            closed_last[i] <= 1'b1;
-            slot_used[i] <= '0;
-          end
+        if (probe_start[i] && !probed[i]) begin
+          gen[i] <= gen[i] + GEN_W'(1);
+          seq[i] <= '0;
+          acked[i] <= '0;
+          closed_last[i] <= 1'b1;
+          slot_used[i] <= '0;
         end
       end
     end

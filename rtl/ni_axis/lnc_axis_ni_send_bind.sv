@@ -9,8 +9,6 @@ bind lnc_axis_ni_send lnc_axis_ni_send_chk #(
     .rst_n        (rst_n),
     .beat_valid   (beat_valid),
     .beat_ready   (beat_ready),
-    .unit_push    (unit_push),
-    .unit_in_ready(unit_in_ready),
     .desc_push    (desc_push),
     .desc_in_ready(desc_in_ready),
     .desc_valid   (desc_valid),
@@ -24,11 +22,26 @@ bind lnc_axis_ni_send lnc_axis_ni_send_chk #(
     .restarting   (restarting),
     .act_open     (act_open),
     .open_units   (open_units),
-    .sync_valid   (sync_valid),
-    .sync_ready   (sync_ready),
     .front_marked (id_ok && !tile_dead && unreachable[c]),
     .act_retry    (act_retry),
-    .probe_start  (probe_start),
     .slot_assign  (slot_assign),
     .slot_free    (slot_free[close_ch])
+);
+
+bind lnc_axis_ni_send_sync lnc_axis_ni_send_sync_chk #(
+    .CHANNELS(CHANNELS)
+) u_sync_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .sync_valid (sync_valid),
+    .sync_ready (sync_ready),
+    .unreachable(unreachable),
+    .probe_start(probe_start)
+);
+
+bind lnc_axis_ni_send_unit lnc_axis_ni_send_unit_chk u_unit_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .push         (push),
+    .unit_in_ready(unit_in_ready)
 );

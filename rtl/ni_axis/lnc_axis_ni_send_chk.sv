@@ -9,8 +9,6 @@ module lnc_axis_ni_send_chk #(
     input logic                rst_n,
     input logic                beat_valid,
     input logic                beat_ready,
-    input logic                unit_push,
-    input logic                unit_in_ready,
     input logic                desc_push,
     input logic                desc_in_ready,
     input logic                desc_valid,
@@ -24,20 +22,13 @@ module lnc_axis_ni_send_chk #(
     input logic                restarting,
     input logic                act_open,
     input logic [         4:0] open_units,
-    input logic                sync_valid,
-    input logic                sync_ready,
     input logic                front_marked,
     input logic                act_retry,
-    input logic [CHANNELS-1:0] probe_start,
     input logic                slot_assign,
     input logic                slot_free
 );
 
   // Push only into queues with room
-  a_unit_room :
-  assert property (@(posedge clk) disable iff (!rst_n) unit_push |-> unit_in_ready)
-  else $error("unit pushed into a full queue");
-
   a_desc_room :
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_in_ready)
   else $error("segment closed into a full queue");
@@ -81,21 +72,9 @@ module lnc_axis_ni_send_chk #(
                    beat_valid && front_marked && !open && !restarting |-> beat_ready || act_retry)
   else $error("beat of a channel marked unreachable waits at the front");
 
-  // Probe only a marked channel
-  a_probe_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) (probe_start & ~unreachable) == '0)
-  else $error("probe of a channel not marked unreachable");
-
-  c_probe :
-  cover property (@(posedge clk) disable iff (!rst_n) probe_start != '0);
-
   // Give a slot only when its last message has no segment out
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) slot_assign |-> slot_free)
   else $error("message slot taken while its last message has segments out");
-
-  a_sync_held :
-  assert property (@(posedge clk) disable iff (!rst_n) sync_valid && !sync_ready |=> sync_valid)
-  else $error("sync withdrawn before it was sent");
 
 endmodule

@@ -2,6 +2,7 @@
 
 module lnc_regs_file
   import lnc_pkg::*;
+  import lnc_regs_pkg::*;
 #(
     parameter int unsigned MESH_X = MESH_X_DEFAULT,
     parameter int unsigned MESH_Y = MESH_Y_DEFAULT,
@@ -46,8 +47,6 @@ module lnc_regs_file
   localparam int unsigned NUM_COUNTERS = 14;
   localparam int unsigned LINK_COUNTERS = 8;
   localparam int unsigned COUNTER_AW = $clog2(NUM_COUNTERS);
-  localparam int unsigned COUNTER_W = 32;
-  localparam int unsigned INCREMENT_W = 3;
   localparam int unsigned NUM_INTERRUPTS = 5;
   localparam int unsigned DEPTHS_PER_REG = 4;
   localparam int unsigned DEPTH_REGS = 3;
@@ -65,7 +64,6 @@ module lnc_regs_file
   logic [ 4:0] stream_credits_q;
   logic [15:0] stream_timeout_q;
   typedef logic [DATA_W-1:0] data_t;
-  typedef logic [COUNTER_W-1:0] counter_t;
 
   // Register offsets
   localparam addr_t ADDR_ID = 12'h000;
@@ -79,11 +77,9 @@ module lnc_regs_file
   localparam addr_t ADDR_STREAM_CFG = 12'h030;
   localparam addr_t ADDR_STREAM_CREDITS = 12'h034;
   localparam addr_t ADDR_STREAM_TIMEOUT = 12'h038;
-  localparam int unsigned STREAM_CHANNELS_MAX = 16;
   localparam addr_t ADDR_STREAM_REGION = 12'h200;
   localparam int unsigned CHANNEL_COUNTERS = 4;
   localparam int unsigned CHANNEL_BLOCKS = CHANNEL_COUNTERS + 1;
-  localparam int unsigned CHANNEL_REGION_W = 3;
   localparam addr_t CHANNEL_BLOCK_BYTES = 12'h040;
   localparam addr_t ADDR_FAULT_MAP = 12'h040;
   localparam addr_t ADDR_FAULT_SET = 12'h044;
@@ -126,15 +122,6 @@ module lnc_regs_file
   localparam int unsigned CLEAR_LOW_W = 13;
   localparam int unsigned CLEAR_LATE_BIT = 16;
   localparam int unsigned CLEAR_DROPPED_BIT = 17;
-
-  // Channel registers, one block of sixteen each
-  typedef enum int unsigned {
-    CHANNEL_STATUS  = 0,
-    CHANNEL_SENT    = 1,
-    CHANNEL_NOTICE  = 2,
-    CHANNEL_SKIPPED = 3,
-    CHANNEL_DROPPED = 4
-  } channel_block_e;
 
   // Registers the read port selects
   typedef enum int unsigned {
@@ -210,13 +197,10 @@ module lnc_regs_file
   mesh_cfg_t cfg_next;
   logic [NUM_MESH_PORTS-1:0] fault_set_q;
   counter_t [NUM_COUNTERS-1:0] count_q;
-  counter_t [NUM_COUNTERS-1:0] count_next;
   logic [NUM_COUNTERS-1:0][INCREMENT_W-1:0] increment;
   logic [NUM_COUNTERS-1:0] count_clear;
-  logic [NUM_COUNTERS-1:0] limit_reached;
+  logic count_limit;
   counter_t threshold_q;
-  counter_t threshold_prev_q;
-  logic [NUM_COUNTERS-1:0] below_q;
   logic [NUM_INTERRUPTS-1:0] status_q;
   logic [NUM_INTERRUPTS-1:0] status_next;
   logic [NUM_INTERRUPTS-1:0] status_set;
@@ -249,11 +233,8 @@ module lnc_regs_file
   logic [2:0] slot_port;
   logic [COUNTER_AW-1:0] counter_index;
   counter_t [(1 << COUNTER_AW)-1:0] count_view;
-  logic [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_event;
   logic [CHANNEL_COUNTERS-1:0] channel_clear;
-  counter_t [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_count;
-  logic channel_limit;
-  data_t [(1 << CHANNEL_REGION_W)-1:0][STREAM_CHANNELS_MAX-1:0] channel_view;
+  data_t channel_word;
 
   // Count set bits of an event vector
   function automatic logic [INCREMENT_W-1:0] count_ones(logic [NUM_PORTS-1:0] bits);
@@ -263,27 +244,6 @@ module lnc_regs_file
       total = total + INCREMENT_W'(bits[i]);
     end
     return total;
-  endfunction
-
-  // Add a small step to a counter, with the carry out
-  // The upper bits take the carry through a prefix AND of log depth, because
-  // synthesis built the plain sum as a ripple about twenty cells deep.
-  function automatic logic [COUNTER_W:0] add_step(counter_t value, logic [INCREMENT_W-1:0] step);
-    localparam int unsigned UPPER_W = COUNTER_W - INCREMENT_W;
-    logic [INCREMENT_W:0] low;
-    logic [  UPPER_W-1:0] upper;
-    logic [  UPPER_W-1:0] ones_below;
-    low = {1'b0, value[INCREMENT_W-1:0]} + (INCREMENT_W + 1)'(step);
-    upper = value[COUNTER_W-1:INCREMENT_W];
-    ones_below = {upper[UPPER_W-2:0], 1'b1};
-    for (int span = 1; span < UPPER_W; span *= 2) begin
-      ones_below &= (ones_below << span) | UPPER_W'((1 << span) - 1);
-    end
-    return {
-      low[INCREMENT_W] && (&upper),
-      upper ^ (ones_below & {UPPER_W{low[INCREMENT_W]}}),
-      low[INCREMENT_W-1:0]
-    };
   endfunction
 
   // Depth a VC can have in a port pool
@@ -419,7 +379,7 @@ module lnc_regs_file
     read_word[READ_STREAM_CFG][4:0] = segment_len_q;
     read_word[READ_STREAM_CREDITS][4:0] = stream_credits_q;
     read_word[READ_STREAM_TIMEOUT][15:0] = stream_timeout_q;
-    read_word[READ_CHANNEL] = channel_view[addr[8:6]][addr[5:2]];
+    read_word[READ_CHANNEL] = channel_word;
     read_word[READ_SLOT_STATUS] = slot_status[slot_port];
     read_word[READ_VC_DEPTH] = depth_status[vc_port][vc_register];
     read_word[READ_COUNTER] = count_view[counter_index];
@@ -548,138 +508,35 @@ module lnc_regs_file
   assign channel_clear = (write_enable && addr == ADDR_CNT_CLEAR) ?
       {wdata[CLEAR_DROPPED_BIT], wdata[CLEAR_LOW_W+:CHANNEL_COUNTERS-1]} : '0;
 
-  // Step the saturating counters
-  always_comb begin
-    for (int i = 0; i < NUM_COUNTERS; i++) begin
-      logic [COUNTER_W:0] sum;
-      sum = add_step(count_q[i], increment[i]);
-      if (count_clear[i]) begin
-        count_next[i] = '0;
-      end else if (sum[COUNTER_W]) begin
-        count_next[i] = '1;
-      end else begin
-        count_next[i] = sum[COUNTER_W-1:0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      count_q <= '0;
-    end else begin
-      count_q <= count_next;
-    end
-  end
-
-  // Find limit crossings one cycle after the step
-  // A counter crosses when it was below the threshold before the step and is
-  // at or above that same threshold after it, so a threshold written below a
-  // count already reached raises nothing. Both compares take registers only,
-  // to keep the increment and the clear decode off the path to irq. A cleared
-  // counter is 0, which is never at or above a threshold it was below.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      threshold_prev_q <= '1;
-      below_q <= '0;
-    end else begin
-      threshold_prev_q <= threshold_q;
-      for (int i = 0; i < NUM_COUNTERS; i++) begin
-        below_q[i] <= count_q[i] < threshold_q;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < NUM_COUNTERS; i++) begin
-      limit_reached[i] = below_q[i] && (count_q[i] >= threshold_prev_q);
-    end
-  end
-
-  // Count channel events
-  assign channel_event[CHANNEL_SENT-1] = stream_sent;
-  assign channel_event[CHANNEL_NOTICE-1] = stream_notice;
-  assign channel_event[CHANNEL_SKIPPED-1] = stream_skipped;
-  assign channel_event[CHANNEL_DROPPED-1] = stream_dropped;
-
-  if (STREAM) begin : g_channel_counters
-    counter_t [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_q;
-    counter_t [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_next;
-    logic [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] reached;
-    logic [CHANNEL_COUNTERS-1:0][STREAM_CHANNELS_MAX-1:0] channel_below_q;
-
-    // Step the saturating channel counters
-    always_comb begin
-      for (int k = 0; k < CHANNEL_COUNTERS; k++) begin
-        for (int c = 0; c < STREAM_CHANNELS_MAX; c++) begin
-          logic [COUNTER_W:0] sum;
-          sum = add_step(channel_q[k][c], INCREMENT_W'(1));
-          if (channel_clear[k]) begin
-            channel_next[k][c] = '0;
-          end else if (channel_event[k][c] && !sum[COUNTER_W]) begin
-            channel_next[k][c] = sum[COUNTER_W-1:0];
-          end else begin
-            channel_next[k][c] = channel_q[k][c];
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        channel_q <= '0;
-      end else begin
-        channel_q <= channel_next;
-      end
-    end
-
-    // Find limit crossings one cycle after the step, as for the tile counters
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        channel_below_q <= '0;
-      end else begin
-        for (int k = 0; k < CHANNEL_COUNTERS; k++) begin
-          for (int c = 0; c < STREAM_CHANNELS_MAX; c++) begin
-            channel_below_q[k][c] <= channel_q[k][c] < threshold_q;
-          end
-        end
-      end
-    end
-
-    always_comb begin
-      for (int k = 0; k < CHANNEL_COUNTERS; k++) begin
-        for (int c = 0; c < STREAM_CHANNELS_MAX; c++) begin
-          reached[k][c] = channel_below_q[k][c] && (channel_q[k][c] >= threshold_prev_q);
-        end
-      end
-    end
-
-    assign channel_count = channel_q;
-    assign channel_limit = |reached;
-  end else begin : g_no_channel_counters
-    logic unused_channel;
-    assign unused_channel = ^{channel_event, channel_clear};
-    assign channel_count  = '0;
-    assign channel_limit  = 1'b0;
-  end
-
-  // Arrange channel registers in blocks
-  assign channel_view[CHANNEL_STATUS] = stream_status;
-  assign channel_view[CHANNEL_SENT] = channel_count[CHANNEL_SENT-1];
-  assign channel_view[CHANNEL_NOTICE] = channel_count[CHANNEL_NOTICE-1];
-  assign channel_view[CHANNEL_SKIPPED] = channel_count[CHANNEL_SKIPPED-1];
-  assign channel_view[CHANNEL_DROPPED] = channel_count[CHANNEL_DROPPED-1];
-
-  // Read blocks past the last as zero
-  for (genvar b = CHANNEL_BLOCKS; b < (1 << CHANNEL_REGION_W); b++) begin : g_channel_spare
-    assign channel_view[b] = '0;
-  end
+  // Step the tile and channel counters
+  lnc_regs_counters #(
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .STREAM      (STREAM)
+  ) u_counters (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .threshold      (threshold_q),
+      .increment      (increment),
+      .clear          (count_clear),
+      .count          (count_q),
+      .channel_status (stream_status),
+      .channel_sent   (stream_sent),
+      .channel_notice (stream_notice),
+      .channel_skipped(stream_skipped),
+      .channel_dropped(stream_dropped),
+      .channel_clear  (channel_clear),
+      .read_block     (addr[8:6]),
+      .read_channel   (addr[5:2]),
+      .read_word      (channel_word),
+      .limit          (count_limit)
+  );
 
   // Set and clear interrupt status
   // An event wins over a write of 1 to its bit in the same cycle.
   assign status_set[INT_LINK_DIED] = |cfg_bus.events.link_died;
   assign status_set[INT_PORT_FAILED] = |cfg_bus.events.port_failed;
   assign status_set[INT_SLOT_RETIRED] = |cfg_bus.events.slot_retired;
-  assign status_set[INT_COUNTER_LIMIT] = |limit_reached || channel_limit;
+  assign status_set[INT_COUNTER_LIMIT] = count_limit;
   assign status_set[INT_NI_TIMEOUT] = ni_events.timeout;
 
   always_comb begin
