@@ -64,6 +64,7 @@ UNIT_TESTS = {
     "lnc_axis_ni": "mesh_axis",
     "lnc_regs": "regs_access",
     "lnc_regs_file": "regs_access regs_counters regs_reset regs_fault",
+    "lnc_regs_counters": "regs_access regs_counters regs_reset regs_fault",
     "lnc_regs_apb": "regs_access regs_counters regs_reset regs_fault",
     "lnc_tile_axi": "ni_mesh_smoke",
     "lnc_mesh_axi": "ni_mesh_smoke",

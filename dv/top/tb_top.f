@@ -1,4 +1,5 @@
 +incdir+dv/top
++incdir+dv/common
 -f rtl/lnc_mesh_axi.f
 -f rtl/macros/macros_sim.f
 -f rtl/common/common_chk.f
