@@ -23,7 +23,8 @@ lnc_probe          probes, circuit setup and teardown, circuit records, claims, 
 lnc_alloc          separable VC and switch allocators with speculation, QoS and age priority
 lnc_xbar           crossbar, output registers, per-VC credit counters and advertised depths
 lnc_link           CRC, sequence numbers, replay buffer, acknowledgment, heartbeat, error threshold
-lnc_fmgr           fault state from fuses, links, pools and software, fault-state messages, interrupt events
+lnc_fmgr           fault state from fuses, links, pools and software, records of every router and their flood,
+                   reach set (``lnc_reach``), interrupt events
 lnc_axi_ni         AXI4 network interface (initiator and target sides)
 lnc_axis_ni        AXI4-Stream network interface
 lnc_regs           APB registers, the handshake into the mesh domain, tile and channel counters
@@ -42,7 +43,7 @@ lnc_circ_if         circuit and fault-state messages       ``tx``: probe, fmgr, 
 lnc_link_ctl_if     link status and forced death           ``link``: lnc_link                   ``router``: xbar, fmgr
 lnc_ivc_if          front flit state and read grant        ``input_unit``: ibuf                 ``allocator``: alloc
 lnc_ovc_if          output VC state and grants             ``output_unit``: xbar                ``allocator``: alloc
-lnc_fault_if        fault map                              ``source``: fmgr                     ``sink``: route, probe
+lnc_fault_if        fault map, reach set                   ``source``: fmgr                     ``sink``: route, probe
 lnc_cfg_if          configuration and router events        ``regs``: lnc_regs (cfg)             ``unit``: router, NI (events back)
 lnc_reg_if          register accesses in the mesh domain   ``master``: APB bridge               ``slave``: register file
 lnc_bist_if         raw slot access, swaps, depth changes  ``engine``: bist                     ``pool``: ibuf
@@ -138,7 +139,7 @@ Bits    Field                  Meaning
 27:24   circ.vc                VC of the circuit on this hop
 23:20   circ.cause             ttl, busy, budget, dead (bit 23 to 20), accumulated over an attempt
 19      circ.cut               KILL only: the sender had sent a flit of the packet onto the dead hop
-18:11   circ.info              ACK: hops still to travel; FSTATE: ``fstate_t``
+18:11   circ.info              ACK: hops still to travel
 10:7    seq                    sequence number of a word that carries a flit or a control message
 6       ack_valid              the ack field is valid
 5:2     ack                    last in-order sequence number received on the opposite direction
@@ -146,7 +147,7 @@ Bits    Field                  Meaning
 0       heartbeat              keep-alive word
 ======  =====================  ==================================================================
 
-Bit positions are those of ``link_ctl_t`` within the control part (bit 44 is link word bit LINK_W - 1). ``fstate_t`` carries the sender's own router-dead bit (bit 7) and its four link-dead bits (bits 3:0, by mesh index).
+Bit positions are those of ``link_ctl_t`` within the control part (bit 44 is link word bit LINK_W - 1). An ``FSTATE`` message takes bits 27:11 as a whole (``fstate_msg_t``), so the link word keeps its width: the router whose record it carries in bits 27:20 (y in 27:24, x in 23:20), that router's router-dead bit in bit 19, its four link-dead bits in bits 18:15 (by mesh index) and zero in bits 14:11.
 
 Router pipeline
 ---------------
@@ -210,7 +211,7 @@ A slot that fails is retired. A retirement with no spare left makes its VC one s
 Fault-tolerant routing
 ----------------------
 
-``lnc_route`` holds the fault map (``fault_map_t``) of the router's own four links and its neighbors' links. A neighbor's state arrives in an ``FSTATE`` message and is sent again whenever it changes. A head whose output port is dead at a router switches to circuit mode there, and that router becomes its switch router. An upstream router that already sees the dead port in its neighbor map sets ``fault_ahead``, and the switch router checks its own map in any case.
+``lnc_route`` holds the fault map (``fault_map_t``) of the router's own four links and its neighbors' links. A neighbor's state arrives in an ``FSTATE`` message, directly or passed on by other routers, whenever it changes. A head whose output port is dead at a router switches to circuit mode there, and that router becomes its switch router. An upstream router that already sees the dead port in its neighbor map sets ``fault_ahead``, and the switch router checks its own map in any case.
 
 The rules of this section were settled by the probe model. *Protocol models* numbers them and gives the cases that led to them.
 
@@ -289,7 +290,7 @@ When a link dies, every packet and circuit using it ends exactly once.
 
 ABORT frees a killed record. Any other record that receives ABORT must have seen COMPLETE, and it passes ABORT on and frees itself.
 
-``lnc_fmgr`` takes fault state from the fuses at reset and from the links, pools and FAULT_SET in operation. It sends the router's link state to its neighbors in fault-state messages, flushes the reroute cache and raises the register events. A router whose local pool fails sends its neighbors a fault-state message with its router-dead bit and kills its four links 32 cycles later, so the neighbors mark it dead. The time a change takes to reach every router that routes by it is given in *Interface*.
+``lnc_fmgr`` takes fault state from the fuses at reset and from the links, pools and FAULT_SET in operation. It keeps a record of every router of the mesh, floods each death it learns to its neighbors in fault-state messages, computes the set of tiles that the router reaches over live links (``lnc_reach``), flushes the reroute cache and raises the register events. A router whose local pool fails sends its neighbors a fault-state message with its router-dead bit and kills its four links 32 cycles later, so the neighbors mark it dead. The time a change takes to reach every router that routes by it is given in *Interface*.
 
 Upstream of a dead link, the allocator grants no flit toward it from the cycle the fault map, or the link's own dead flag, shows the death. It drops the rest of every active wormhole packet whose head has left, and it returns every other active head to route computation and gives its output VC back. A death that the router forces (FAULT_SET, a failed pool, a neighbor's report, its own death) reaches the link one cycle after the map, so every flit granted before the map shows it still leaves on the link. Downstream, ``lnc_route`` writes a synthesized poisoned tail into every VC of the dead input that holds an open packet, each as soon as the VC has a free entry whose credit the pool has already sent.
 
@@ -374,9 +375,7 @@ The first term covers the request's and the notice's XY paths at four cycles a h
 
 At PROBE_TTL = 128 and BACKOFF_LIMIT = 64, B_DECERR is 3,776 cycles on 4 x 4, 3,840 on 8 x 8 and 3,968 on 16 x 16. NI_TIMEOUT must be larger than B_DECERR, which the default of 4,096 is.
 
-Under load B_DECERR holds, with only the queueing of the request and the notice in normal VCs on top, for a cut-off destination whose switch router gives the verdict in the launch step, because that verdict reads the fault map or the reroute cache and no recovery VC. The switch router does so when it is next to the destination and has learned the death of each of the destination's links (from the fuses, a router-dead report, the destination's fault-state messages, or its own link), or when a cut-off entry for the destination is in its reroute cache. The notice must also find its XY path from the switch router live, because a notice circuit competes for recovery VCs like any class 1 packet, with the highest rank age.
-
-A switch router without that knowledge gets the verdict from the first attempt whose probe reaches a router that has it, whatever busy refusals that attempt met, but the attempts before it that busy refusals stopped short have no bound in number. A destination that is unreachable without being cut off depends on the search verdict, which an attempt with a busy refusal cannot give. In both cases the DECERR has no bound of its own under load, and past NI_TIMEOUT the initiator's timeout answers SLVERR first (see *Known issues*).
+Under load B_DECERR holds, with only the queueing of the request and the notice in normal VCs on top, for every unreachable destination, whether it is a single tile or a group of live tiles, once the switch router's reach set is complete. The launch step then gives the verdict, because it reads the reach set, the fault map or the reroute cache and no recovery VC. The reach sets of every router are complete T_REACH cycles after the death (*Interface*, "Reach sets"), and a request launched earlier gets the verdict at its first launch step after that. The notice must also find its XY path from the switch router live, because a notice circuit competes for recovery VCs like any class 1 packet, with the highest rank age.
 
 Drain bound
 ~~~~~~~~~~~

@@ -471,7 +471,9 @@ Fault state
 
 The fault map of a tile is kept by the router's fault manager. It starts from the fuses, sampled during the mesh reset, and only adds deaths until the next mesh reset. A link dies in operation when its link layer declares it dead (heartbeat or error threshold), when the input pool of its port fails, when FAULT_SET marks it, when the neighbor reports it dead, or when the router dies. The router dies when its local input pool fails. It then reports its death and four dead links to its neighbors and kills its four links 32 cycles later, so the tile becomes unreachable and its NI completes new requests with DECERR.
 
-Every change of a router's own state (its router-dead bit and its four link-dead bits) is sent to each neighbor whose link is live, in an ``FSTATE`` message on the link's control channel. A neighbor that receives it enters the four link bits and the router bit in its NEIGHBOR_DEAD and NEIGHBOR_ROUTER_DEAD fields. A message that names the shared link dead, or the sender dead, kills the shared link at the receiving side too.
+Every router keeps a record of every router of the mesh (its router-dead bit and its four link-dead bits) and floods the deaths it learns. Every change of a router's own record is sent to each neighbor whose link is live, in an ``FSTATE`` message on the link's control channel, and a router that learns a new death of another router's record from such a message sends the merged record on in the same way (*Probe unit*, "Reach set"). A router enters the records of its neighbors in its NEIGHBOR_DEAD and NEIGHBOR_ROUTER_DEAD fields. A neighbor's record that names the shared link dead, or the neighbor dead, kills the shared link at this side too.
+
+From the records every router computes the set of tiles that live links join to it. A request whose destination is outside the set of its switch router ends with DECERR at that router, without a probe.
 
 **FAULT_MAP** (0x040). Bits 23:0 hold the router's ``lnc_pkg::fault_map_t`` unchanged. A port at the edge of the mesh reads as a dead link, and a missing neighbor reads as a dead router with four dead links. The reset value follows the fuses (``fuse_tile_dead``, ``fuse_link_dead_h``, ``fuse_link_dead_v``) and the mesh edge. A bit that is set stays set until the mesh reset.
 
@@ -510,7 +512,7 @@ CHANGED is never set by the fuses at the mesh reset. When FAULT_MAP changes in t
 Propagation bound
 ~~~~~~~~~~~~~~~~~
 
-The table gives the longest time, in mesh cycles, from a cause to the fault map of each router that routes by it, when no word of the messages involved is corrupted. The cause is the cycle in which the fault manager sees it: the link layer's dead status, the FAULT_SET bit in the mesh domain, the pool's failed status or an arriving ``FSTATE``. A router routes by a link when the link is its own or belongs to a neighbor.
+The table gives the longest time, in mesh cycles, from a cause to the fault map of each router that routes by it, and to the records and reach sets of every router, when no word of the messages involved is corrupted. The cause is the cycle in which the fault manager sees it: the link layer's dead status, the FAULT_SET bit in the mesh domain, the pool's failed status or an arriving ``FSTATE``. A router routes by a link when the link is its own or belongs to a neighbor.
 
 =============================================  ================================  ==============================
 Cause                                          Routers                           Bound
@@ -522,9 +524,25 @@ a link dies at one side                        that side                        
 a router's local pool fails                    the dead router                   1 (ROUTER_DEAD), 34 (OWN_DEAD)
                                                its neighbors (all three fields)  8
                                                their neighbors                   16
+a router's record changes                      routers d live hops away          d H (H = 8)
+any death                                      reach sets of every router        T_REACH (see below)
+                                               still joined to it
 =============================================  ================================  ==============================
 
-The far side of a link learns of its death by heartbeat loss, because a dead side sends nothing. A router's own state reaches its neighbors' maps in four cycles when the link's circuit queue is empty, and the bound allows for one message ahead of it. Each replay of a message word on the way adds up to REPLAY_TIMEOUT + 12 cycles. If the death notice of a router is lost, its neighbors see their links to it die by heartbeat within 32 + HEARTBEAT_TIMEOUT + 8 cycles, and their NEIGHBOR_ROUTER_DEAD bit for it stays clear.
+The far side of a link learns of its death by heartbeat loss, because a dead side sends nothing. A router's own state reaches its neighbors' maps in four cycles when the link's circuit queue is empty, and the bound allows for one message ahead of it. A record passed on by a router takes four cycles a hop on an idle link, and the bound of H = 8 cycles a hop allows for one message ahead of it as well. Fault-state messages go ahead of probe messages on every link, so the bounds hold under any flit load. Each replay of a message word on the way adds up to REPLAY_TIMEOUT + 12 cycles, and each other record waiting for the same link adds one cycle. If the death notice of a router is lost, its neighbors see their links to it die by heartbeat within 32 + HEARTBEAT_TIMEOUT + 8 cycles, and their NEIGHBOR_ROUTER_DEAD bit for it stays clear.
+
+Reach sets
+~~~~~~~~~~
+
+The time from a death to a completed reach set at every router that is still joined to the router that sees it is
+
+  T_REACH = T_SEEN + D (H + Q) + D + 2
+
+where T_SEEN is the cycle in which the first router on that side sees the death (1 at the side that detects it, HEARTBEAT_TIMEOUT + 8 when only the far side of a link remains, 8 for the neighbors of a router whose pool failed), D is the largest number of live hops from that router to a router it reaches (MESH_X + MESH_Y - 2 when the live paths are as short as XY paths, and never more than the number of tiles minus one), Q is the number of other records that changed in the same interval and wait for the same links, and D + 2 is the last pass of the reach unit. With several deaths the bound is taken from the last of them.
+
+On 8 x 8 with HEARTBEAT_TIMEOUT 64, D = 14 and up to 16 changed records, T_REACH is at most 72 + 14 x 24 + 16 = 424 cycles. ``reach_group_cut``, ``reach_stale_neighbor`` and ``reach_random`` (``make test``, 4 x 4 and 5 x 3 fault managers on modelled links of four cycles, HEARTBEAT of 40, ready three cycles in four) check a bound of this form and print each measured time, up to 167 cycles in those runs.
+
+A request whose switch router launches it at least T_REACH after the death that cut its destination off ends with DECERR in the launch step, so B_DECERR of *Architecture* holds under any load, with only the queueing of the request and the notice in normal VCs on top. A request launched earlier ends with DECERR at its first launch step after T_REACH at the latest, because every retry reads the set again. That is at most T_REACH + 6 PROBE_TTL + 4 BACKOFF_LIMIT after the death (1,448 cycles on 8 x 8 at the defaults), plus the notice's return and the queueing, within B_DECERR and below NI_TIMEOUT.
 
 Slot pools and VC depths
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -289,12 +289,37 @@ Verdicts
 
 A packet ends with DECERR on one of two verdicts, and on nothing else.
 
-* The cut-off verdict. A router whose neighbor is the destination knows that no path reaches it when its fault map shows that neighbor's router dead, or every link of that neighbor dead, the link between the two included. Mesh edges count as dead links. At the switch router the check is made in the launch step, and the packet ends with DECERR without a probe. At any other router a probe for such a destination is answered with KILL(unreachable), and the switch router ends the packet with DECERR on it, whatever the busy flag and the mode. Busy refusals never delay this verdict.
+* The cut-off verdict. A router knows that no path reaches the destination when the destination is outside its reach set (see `Reach set`_), or, for a neighbor, when its fault map shows that neighbor's router dead or every link of that neighbor dead, the link between the two included. Mesh edges count as dead links. At the switch router the check is made in the launch step, and the packet ends with DECERR without a probe. At any other router a probe for such a destination is answered with KILL(unreachable), and the switch router ends the packet with DECERR on it, whatever the busy flag and the mode. Busy refusals never delay this verdict.
 * The search verdict. An attempt that met no busy refusal and either found no candidate left or ran out of TTL in hold mode ends with DECERR.
 
 Every router that a KILL(unreachable) passes, the switch router included, keeps the destination as a cut-off entry of its reroute cache (see `Reroute cache`_). A later launch or probe arrival for that destination there gets the cut-off verdict at once, as if the router were next to it.
 
 The fault map only adds deaths until the next mesh reset, so both verdicts stay true once given. A port at the low or high end of the coordinate range (x or y of 0 toward west or north, 15 toward east or south) names no neighbor, because its coordinate would wrap. An east or south port at the mesh edge names a tile outside the mesh, which is never a destination.
+
+Reach set
+~~~~~~~~~
+
+Every fault manager keeps a record of every router of the mesh: its router-dead bit and its four link-dead bits, 5 bits for each of up to 16 x 16 routers, sized by the router's MESH_X and MESH_Y parameters. The mesh edge is part of every record from reset. The own record is the router's own state, and the others start from the fuses of the neighbors. A router floods each death it learns:
+
+* A change of the own record (an own link, the pool, FAULT_SET, a neighbor's report, or the fuses at reset) is sent on every live link, ahead of any record passed on.
+* A received ``FSTATE`` message is merged into the copy of the router it names by an OR. When the merge adds a death, the merged record is sent on every live link, except a link whose message already carried exactly the merged record.
+* At reset every record that holds more than the mesh edge is sent once, so the fuses of every router reach every router.
+
+A record only gains deaths until the mesh reset, and it changes at most five times, so a router sends each record on each link a few times at most and the flood ends. Two deaths of one record that cross on the way merge to the same record at every router, whatever their order.
+
+From the records the router computes its reach set, the tiles that live links join to its own tile. A link is live while neither end router is dead and neither end reports it dead. ``lnc_reach`` starts from the own tile and grows the set by one hop in every direction per cycle over the live links, until a cycle adds no tile, and then publishes it. Any record change restarts the pass, and the published set stays the previous one until the new pass completes. A pass takes at most E + 2 cycles, where E is the largest number of hops from the own tile to a tile it reaches.
+
+A tile outside a published set is cut off, exactly: the records hold only deaths that happened, so the live links of the records include every link that is still live, and a death is never undone. A set that is not yet up to date holds more tiles than are reachable, and a destination in it is searched as before. Tiles outside MESH_X by MESH_Y are outside the set. Until the first pass after reset completes, the set holds every tile.
+
+The probe unit reads the set for the destination of each step in stage 2, beside the reroute cache, and registers the result with the cache's cut-off mark, so it costs no stage. A destination outside the set is handled as a cut-off entry: a launch ends with DECERR and a probe arrival is answered with KILL(unreachable). A probe reaches a router only over links that were live when it passed them, and KILL(unreachable) reaches the switch router only if every link back was live when the KILL crossed it. The switch router was therefore joined to the deciding router at the decision, so the destination is cut off from the switch router too.
+
+The following cases show the rules at work.
+
+* A group of live tiles is cut off together. Each router at the group's boundary sends its own record when its link dies, and the far end of each link sends its own once it detects the death. The records reach every router outside the group over live links, and every reach set there loses the group. The next launch for a tile of the group ends with DECERR at any switch router.
+* A neighbor's own link to the destination died first. That neighbor no longer hears from the destination, but it learns the destination's later deaths from the records that the destination's other neighbors flood, so its reach set loses the destination.
+* Two deaths cross in flight. Both records flood, each router merges both, and every pass that follows a merge sees both deaths.
+* A message is lost on a dying link. Only that copy is lost. While the receiver is still joined to the sender by other live links, the record reaches it over them. Once it is not, every link between their two sides is dead at one end at least, the other end detects it by heartbeat and floods its own record, and the receiver's set loses the sender's side.
+* A death comes during a mesh reset. The reset clears every record, so the death counts only if the link layer or the fuses show it again after reset, and it is then flooded as any other death.
 
 Waiting for the router's own circuits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -350,7 +375,7 @@ Deadlock edges
 The unit keeps the edges of *Architecture*, "Deadlock freedom", and its checkers assert them.
 
 * A probe never waits. A search either takes a VC or refuses, and a waiting probe arrival is taken within B_ARRIVAL cycles (``a_probe_taken``, see `Order of steps`_).
-* DECERR is given only on a verdict. A KILL(unreachable) is sent only for a destination that the fault map or a cut-off entry shows cut off, and every DECERR outcome of a switch record comes from such a destination, from KILL(unreachable), or from a search step that met no busy refusal in its attempt (``a_verdict``).
+* DECERR is given only on a verdict. A KILL(unreachable) is sent only for a destination that the fault map, the reach set or a cut-off entry shows cut off, and every DECERR outcome of a switch record comes from such a destination, from KILL(unreachable), or from a search step that met no busy refusal in its attempt (``a_verdict``).
 * A claim is replaced only by a packet of higher rank, and a packet of lower rank never takes the last free VC of a claimed port and class while the claimant holds none there (``a_claim_order``, ``a_claim_hold``). The claim timeout exceeds the longest interval between two steps of one packet at one port as given in `Backoff and claim timeout`_, and no backoff exceeds 4 BACKOFF_LIMIT (``a_claim_outlasts``, ``a_backoff_cap``). The first is checked on the register values, not on the packets, because a claimant's steps happen at other routers.
 * Only normal VCs are bound to recovery VCs at a switch router, and only of their own class (``a_bind_target``). Recovery VCs are bound only to recovery VCs of their class, and hold, rewind, sink and release touch normal VCs only (``a_bind_recovery``, ``a_normal_only``).
 * Every recovery output VC has at most one owner (``a_one_owner``, ``a_owner_holds``, ``a_taken_once``).
@@ -458,8 +483,6 @@ COMPLETE to free    COMPLETE to the context taking its next head
 Limitations
 -----------
 
-* An unreachable destination that is not cut off, a group of live tiles with no live path to the switch router, gets DECERR only on the search verdict. Under load busy refusals keep its attempts from that verdict, and the initiator's timeout can answer SLVERR first. Only the packet of highest rank has the bound of `Progress of the oldest packet`_.
-* The cut-off verdict needs the destination's links in the fault map of a router next to it. A neighbor whose link to the destination died before the destination's other links learns of those deaths from no one, so that router leaves the decision to the search.
+* Until the reach sets are complete after a death (T_REACH in *Interface*), an unreachable destination gets DECERR only from a router whose set is already complete, from a cut-off neighbor or entry, or on the search verdict. A launch in that time can retry on busy refusals, and the next launch after T_REACH gives the verdict.
 * Only one packet per normal VC can be in circuit mode, because ``rewind`` returns the VC to its oldest held flit. The next switching head of a VC waits for the COMPLETE of the packet ahead of it, which returns after the round trip of that packet's probe and COMPLETE.
 * A claim lapses once its claimant no longer reaches the port, for example when its later attempts take another way, and after a DECERR or a cut it holds back one VC for up to C cycles. With one recovery VC per class such a claim closes the port to packets of lower rank for that time.
-* The cut-off verdict comes at once only where a router knows it: next to the destination, or through a cut-off entry that an earlier KILL(unreachable) left. The first request from a switch router further away gets the verdict only when its probe reaches a router next to the destination, and busy refusals on the way can make it retry first.

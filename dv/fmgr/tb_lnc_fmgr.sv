@@ -6,6 +6,8 @@ module tb_lnc_fmgr;
   localparam int FLIT_W = 64;
   localparam int LINK_W = link_word_w(FLIT_W);
   localparam int ROUTERS = 3;
+  localparam int MESH_X = ROUTERS;
+  localparam int MESH_Y = 3;
   localparam int NORTH = 0;
   localparam int EAST = 1;
   localparam int SOUTH = 2;
@@ -19,6 +21,7 @@ module tb_lnc_fmgr;
   localparam int NEAR_BOUND = 8;
   localparam int FAR_BOUND = HEARTBEAT + 16;
   localparam int ROUTER_BOUND = 16;
+  localparam int HOP_BOUND = 8;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -28,6 +31,27 @@ module tb_lnc_fmgr;
   mesh_cfg_t cfg;
 
   always #5 clk = ~clk;
+
+  // Routers sit in the middle row, with modelled neighbors above and below
+  function automatic coord_t tile_of(int r);
+    return coord_t'{y: 4'd1, x: COORD_W'(r)};
+  endfunction
+
+  // Fault-state message of one router's record
+  function automatic circ_msg_t record_msg(coord_t router, logic router_dead, logic [3:0] links);
+    fstate_msg_t message;
+    message = '0;
+    message.op = CIRC_FSTATE;
+    message.router = router;
+    message.state.router_dead = router_dead;
+    message.state.link_dead = links;
+    return circ_msg_t'(message);
+  endfunction
+
+  // Mesh edge links of a router of the 3 x 3 mesh
+  function automatic logic [3:0] edge_links(coord_t router);
+    return {router.x == 0, router.y == MESH_Y - 1, router.x == MESH_X - 1, router.y == 0};
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -49,6 +73,7 @@ module tb_lnc_fmgr;
   logic [ROUTERS-1:0] router_dead;
   logic [ROUTERS-1:0][3:0] link_died;
   fault_map_t [ROUTERS-1:0] map;
+  fstate_t [ROUTERS-1:0] far_record;
   logic [ROUTERS-1:0] changed;
   circ_msg_t [ROUTERS-1:0][3:0] model_rx_msg;
   logic [ROUTERS-1:0][3:0] model_tx_ready;
@@ -123,10 +148,13 @@ module tb_lnc_fmgr;
       end
     end
 
-    lnc_fmgr u_fmgr (
+    lnc_fmgr #(
+        .MESH_X(MESH_X),
+        .MESH_Y(MESH_Y)
+    ) u_fmgr (
         .clk                    (clk),
         .rst_n                  (rst_n),
-        .tile                   (coord_t'{y: 4'd1, x: COORD_W'(r)}),
+        .tile                   (tile_of(r)),
         .fuse_tile_dead         (fuse_tile_dead[r]),
         .fuse_link_dead         (fuse_link_dead[r]),
         .fuse_neighbor_dead     (fuse_neighbor_dead[r]),
@@ -144,6 +172,7 @@ module tb_lnc_fmgr;
 
     assign map[r] = faults.map;
     assign changed[r] = faults.changed;
+    assign far_record[r] = u_fmgr.records_q[0];
   end
 
   // Observation counters
@@ -153,6 +182,8 @@ module tb_lnc_fmgr;
   int died_count[ROUTERS][4];
   int changed_count[ROUTERS];
   int model_sent[ROUTERS][4];
+  int model_idle[ROUTERS][4];
+  int model_far[ROUTERS][4];
   longint model_first[ROUTERS][4];
   fstate_t model_last[ROUTERS][4];
 
@@ -180,9 +211,15 @@ module tb_lnc_fmgr;
           if (link_died[r][m]) died_count[r][m]++;
           if ((m == NORTH || m == SOUTH) && tx_msg[r][m].op == CIRC_FSTATE
               && model_tx_ready[r][m]) begin
-            if (model_sent[r][m] == 0) model_first[r][m] = cycle;
-            model_sent[r][m]++;
-            model_last[r][m] = fstate_t'(tx_msg[r][m].info);
+            fstate_msg_t message;
+            message = fstate_msg_t'(tx_msg[r][m]);
+            if (message.router == tile_of(r)) begin
+              if (model_sent[r][m] == 0) model_first[r][m] = cycle;
+              model_sent[r][m]++;
+              model_last[r][m] = message.state;
+            end
+            if (message.state == {1'b0, edge_links(message.router)}) model_idle[r][m]++;
+            if (message.router == coord_t'{y: 4'd0, x: 4'd0}) model_far[r][m]++;
           end
         end
       end
@@ -212,7 +249,11 @@ module tb_lnc_fmgr;
     fuse_tile_dead = '0;
     fuse_link_dead = '0;
     fuse_neighbor_dead = '0;
-    fuse_neighbor_link_dead = '0;
+    for (int r = 0; r < ROUTERS; r++) begin
+      for (int m = 0; m < 4; m++) begin
+        fuse_neighbor_link_dead[r][m] = edge_links(neighbor(tile_of(r), port_e'(m + 1)));
+      end
+    end
     fuse_link_dead[0][WEST] = 1'b1;
     fuse_neighbor_dead[0][WEST] = 1'b1;
     fuse_neighbor_link_dead[0][WEST] = '1;
@@ -242,6 +283,8 @@ module tb_lnc_fmgr;
         router_seen[r][m] = -1;
         died_count[r][m] = 0;
         model_sent[r][m] = 0;
+        model_idle[r][m] = 0;
+        model_far[r][m] = 0;
         model_first[r][m] = -1;
         model_last[r][m] = '0;
       end
@@ -298,6 +341,7 @@ module tb_lnc_fmgr;
             fuse_neighbor_link_dead[r][m] = '1;
           end
           fuse_neighbor_link_dead[r][m][m^2] = fuse_link_dead[r][m];
+          fuse_neighbor_link_dead[r][m] |= edge_links(neighbor(tile_of(r), port_e'(m + 1)));
         end
       end
       if (dead_router >= 0) begin
@@ -311,6 +355,17 @@ module tb_lnc_fmgr;
           fuse_link_dead[dead_router+1][WEST] = 1'b1;
           fuse_neighbor_dead[dead_router+1][WEST] = 1'b1;
           fuse_neighbor_link_dead[dead_router+1][WEST] = '1;
+        end
+      end
+      // Give each router its chain neighbors' fuses, as the mesh wiring does
+      for (int r = 0; r < ROUTERS; r++) begin
+        if (r > 0) begin
+          fuse_neighbor_dead[r][WEST] = fuse_tile_dead[r-1];
+          fuse_neighbor_link_dead[r][WEST] = fuse_link_dead[r-1] | {4{fuse_tile_dead[r-1]}};
+        end
+        if (r < ROUTERS - 1) begin
+          fuse_neighbor_dead[r][EAST] = fuse_tile_dead[r+1];
+          fuse_neighbor_link_dead[r][EAST] = fuse_link_dead[r+1] | {4{fuse_tile_dead[r+1]}};
         end
       end
       reset();
@@ -340,10 +395,17 @@ module tb_lnc_fmgr;
         expect_true(changed_count[r] == 0, $sformatf(
                     "router %0d pulsed changed %0d times after a reset", r, changed_count[r]));
         for (int m = 0; m < 4; m++) begin
+          bit own_sent;
           expect_true(died_count[r][m] == 0, $sformatf(
                       "router %0d counted a fused link %0d as a death", r, m));
-          expect_true(model_sent[r][m] == 0, $sformatf(
-                      "router %0d sent fault state toward %0d after reset", r, m));
+          if (m == NORTH || m == SOUTH) begin
+            own_sent = !own[m] && {fuse_tile_dead[r], own} != {1'b0, edge_links(tile_of(r))};
+            expect_true((model_sent[r][m] != 0) == own_sent, $sformatf(
+                        "router %0d sent its fused state toward %0d %0d times, expected %0d",
+                        r, m, model_sent[r][m], own_sent));
+            expect_true(model_idle[r][m] == 0, $sformatf(
+                        "router %0d sent a record without a fuse toward %0d", r, m));
+          end
         end
         for (int m = EAST; m <= WEST; m += 2) begin
           expect_true(link_dead[r][m] == own[m], $sformatf(
@@ -383,17 +445,17 @@ module tb_lnc_fmgr;
         "pool": port_failed[1][link+1] = 1'b1;
         "link": model_link_dead[1][link] = 1'b1;
         "report": begin
-          model_rx_msg[1][link] = '{
-              op: CIRC_FSTATE,
-              info: CIRC_INFO_W'(4'b0001 << (link ^ 2)),
-              default: '0
-          };
+          model_rx_msg[1][link] = record_msg(
+              neighbor(tile_of(1), port_e'(link + 1)), 1'b0, 4'b0001 << (link ^ 2)
+          );
           wait_cycles(1);
           model_rx_msg[1][link] = '0;
         end
         default: begin
           // A neighbor's other link, reported to this router only
-          model_rx_msg[1][link] = '{op: CIRC_FSTATE, info: CIRC_INFO_W'(4'b0010), default: '0};
+          model_rx_msg[1][link] = record_msg(
+              neighbor(tile_of(1), port_e'(link + 1)), 1'b0, 4'b0010
+          );
           wait_cycles(1);
           model_rx_msg[1][link] = '0;
         end
@@ -516,6 +578,52 @@ module tb_lnc_fmgr;
     end
   endtask
 
+  // A record from a modelled neighbor floods along the chain, one hop at a time
+  task automatic test_flood();
+    for (int round = 0; round < 4; round++) begin
+      longint start;
+      longint seen[ROUTERS];
+      int forwarded;
+      clear_fuses();
+      reset();
+      wait_cycles($urandom_range(60, 20));
+      start = cycle;
+      $display("[%0d] round %0d: router (0, 0) reports its east link dead to router 0", cycle,
+               round);
+      model_rx_msg[0][NORTH] = record_msg(coord_t'{y: 4'd0, x: 4'd0}, 1'b0, 4'b0011);
+      wait_cycles(1);
+      model_rx_msg[0][NORTH] = '0;
+      foreach (seen[r]) seen[r] = -1;
+      while (cycle < start + 200 && seen[ROUTERS-1] < 0) begin
+        for (int r = 0; r < ROUTERS; r++) begin
+          if (far_record[r].link_dead[EAST] && seen[r] < 0) seen[r] = cycle;
+        end
+        @(negedge clk);
+      end
+      for (int r = 0; r < ROUTERS; r++) begin
+        $display("[%0d] router %0d has the record after %0d cycles (bound %0d)", cycle, r,
+                 seen[r] - start, OWN_BOUND + r * HOP_BOUND);
+        expect_true(seen[r] >= 0 && seen[r] - start <= OWN_BOUND + r * HOP_BOUND, $sformatf(
+                    "router %0d took %0d cycles for a record %0d hops away", r, seen[r] - start, r
+                    ));
+      end
+      wait_cycles(20);
+
+      // Every router passes the record to its modelled neighbors, router 0 to south only
+      forwarded = 0;
+      for (int r = 0; r < ROUTERS; r++) begin
+        for (int m = NORTH; m <= SOUTH; m += 2) begin
+          if (r != 0 || m != NORTH) forwarded += model_far[r][m] != 0;
+        end
+      end
+      expect_true(forwarded == 2 * ROUTERS - 1 && model_far[0][NORTH] == 0, $sformatf(
+                  "record passed to %0d modelled neighbors, %0d back to its sender", forwarded,
+                  model_far[0][NORTH]));
+      expect_true(map[0].own_dead[NORTH] == 1'b0,
+                  "a record of a neighbor's other link killed an own link");
+    end
+  endtask
+
   initial begin
     cfg = MESH_CFG_RESET;
     cfg.heartbeat_timeout = 8'(HEARTBEAT);
@@ -529,6 +637,7 @@ module tb_lnc_fmgr;
       "causes": test_causes();
       "exchange": test_exchange();
       "router_death": test_router_death();
+      "flood": test_flood();
       default: $fatal(1, "FAIL fmgr_%s: unknown test", test_name);
     endcase
     wait_cycles(10);

@@ -5,7 +5,8 @@ interface lnc_fault_if;
 
   fault_map_t map;
   logic       changed;
+  tile_set_t  reach;
 
-  modport source(output map, output changed);
-  modport sink(input map, input changed);
+  modport source(output map, output changed, output reach);
+  modport sink(input map, input changed, input reach);
 endinterface

@@ -48,6 +48,11 @@ package lnc_pkg;
     logic [COORD_W-1:0] x;
   } coord_t;
 
+  // Sets of tiles, bit {y, x} for tile (x, y)
+  localparam int unsigned TILE_SET_W = 1 << (2 * COORD_W);
+
+  typedef logic [TILE_SET_W-1:0] tile_set_t;
+
   // Flit sideband
   typedef enum logic [1:0] {
     FLIT_BODY   = 2'b00,
@@ -210,12 +215,22 @@ package lnc_pkg;
     logic [CIRC_INFO_W-1:0] info;
   } circ_msg_t;
 
-  // Fault state carried in a CIRC_FSTATE info field
+  // Fault record of one router
   typedef struct packed {
     logic                      router_dead;
-    logic [2:0]                reserved;
     logic [NUM_MESH_PORTS-1:0] link_dead;
   } fstate_t;
+
+  // CIRC_FSTATE message, the record of any router in the fields after op
+  localparam int unsigned FSTATE_PAD_W = $bits(circ_msg_t) - $bits(circ_op_e) - $bits(coord_t)
+      - $bits(fstate_t);
+
+  typedef struct packed {
+    circ_op_e                op;
+    coord_t                  router;
+    fstate_t                 state;
+    logic [FSTATE_PAD_W-1:0] reserved;
+  } fstate_msg_t;
 
   // Link word without payload and CRC
   typedef struct packed {

@@ -1,1 +1,2 @@
+rtl/router/lnc_reach.sv
 rtl/router/lnc_fmgr.sv

@@ -1,12 +1,12 @@
 // Router fault manager
 
-module lnc_fmgr (
+module lnc_fmgr #(
+    parameter int unsigned MESH_X = lnc_pkg::MESH_DIM_MAX,
+    parameter int unsigned MESH_Y = lnc_pkg::MESH_DIM_MAX
+) (
     input logic clk,
     input logic rst_n,
-    // Read by the bound checker only
-    /* verilator lint_off UNUSEDSIGNAL */
     input lnc_pkg::coord_t tile,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic fuse_tile_dead,
     input logic [3:0] fuse_link_dead,
     input logic [3:0] fuse_neighbor_dead,
@@ -25,8 +25,12 @@ module lnc_fmgr (
 
   localparam int unsigned NOTICE_CYCLES = 32;
   localparam int unsigned NOTICE_W = $clog2(NOTICE_CYCLES + 1);
+  localparam int unsigned ROUTERS = MESH_X * MESH_Y;
+  localparam int unsigned INDEX_W = ROUTERS > 1 ? $clog2(ROUTERS) : 1;
 
   typedef logic [NUM_MESH_PORTS-1:0] links_t;
+  typedef fstate_t [ROUTERS-1:0] records_t;
+  typedef logic [ROUTERS-1:0] routers_t;
 
   fault_map_t fuse_map;
   fault_map_t map_q;
@@ -42,22 +46,69 @@ module lnc_fmgr (
   logic router_dead_next;
   logic [NOTICE_W-1:0] notice_timer;
   logic kill_all;
-  fstate_t [NUM_MESH_PORTS-1:0] received;
-  circ_msg_t [NUM_MESH_PORTS-1:0] rx_msg;
+  fstate_msg_t [NUM_MESH_PORTS-1:0] rx_msg;
   circ_msg_t [NUM_MESH_PORTS-1:0] tx_msg;
   links_t tx_ready;
-  logic [NUM_MESH_PORTS-1:0] received_valid;
+  links_t received_valid;
 
-  // Take the neighbors' fault-state messages
+  // Records of every router, and what is still to be sent on each link
+  records_t static_records;
+  records_t reset_records;
+  records_t records_q;
+  records_t records_next;
+  routers_t record_changed;
+  routers_t [NUM_MESH_PORTS-1:0] dirty_q;
+  routers_t [NUM_MESH_PORTS-1:0] dirty_next;
+  logic records_changed_q;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic reach_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [INDEX_W-1:0] own_index;
+  links_t neighbor_valid;
+  logic [NUM_MESH_PORTS-1:0][INDEX_W-1:0] neighbor_index;
+  fstate_t [NUM_MESH_PORTS-1:0] neighbor_record;
+
+  // One forwarded record per link
+  links_t forward_valid_q;
+  logic [NUM_MESH_PORTS-1:0][INDEX_W-1:0] forward_index_q;
+  fstate_t [NUM_MESH_PORTS-1:0] forward_state_q;
+  links_t forward_taken;
+  links_t forward_load;
+  logic [NUM_MESH_PORTS-1:0][INDEX_W-1:0] forward_pick;
+  routers_t [NUM_MESH_PORTS-1:0] forward_first;
+  fstate_t [NUM_MESH_PORTS-1:0] forward_record;
+
+  function automatic coord_t router_coord(int unsigned index);
+    return coord_t'{y: COORD_W'(index / MESH_X), x: COORD_W'(index % MESH_X)};
+  endfunction
+
+  // Find the own and neighbor records
+  assign own_index = INDEX_W'(int'(tile.y) * MESH_X + int'(tile.x));
+
+  for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_neighbor
+    localparam port_e PORT = port_e'(m + 1);
+    coord_t there;
+
+    assign there = neighbor(tile, PORT);
+    if (m == 0) begin : g_north
+      assign neighbor_valid[m] = tile.y != '0;
+    end else if (m == 1) begin : g_east
+      assign neighbor_valid[m] = int'(tile.x) + 1 < int'(MESH_X);
+    end else if (m == 2) begin : g_south
+      assign neighbor_valid[m] = int'(tile.y) + 1 < int'(MESH_Y);
+    end else begin : g_west
+      assign neighbor_valid[m] = tile.x != '0;
+    end
+    assign neighbor_index[m] = neighbor_valid[m] ?
+        INDEX_W'(int'(there.y) * MESH_X + int'(there.x)) : own_index;
+  end
+
+  // Take the fault-state messages of every link
   for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_receive
     assign rx_fstate[m].ready = 1'b1;
-    assign rx_msg[m] = rx_fstate[m].msg;
+    assign rx_msg[m] = fstate_msg_t'(rx_fstate[m].msg);
     assign received_valid[m] = rx_msg[m].op == CIRC_FSTATE;
-    assign received[m] = fstate_t'(rx_msg[m].info);
-
-    // Kill the shared link when the neighbor reports it or itself dead
-    assign reported[m] = received_valid[m]
-        && (received[m].link_dead[m^2] || received[m].router_dead);
   end
 
   // Kill the four links once the death notice has had time to leave
@@ -79,6 +130,68 @@ module lnc_fmgr (
     end
   end
 
+  // Build the map the fuses give
+  always_comb begin
+    fuse_map.own_dead = fuse_link_dead | {NUM_MESH_PORTS{fuse_tile_dead}};
+    fuse_map.neighbor_router_dead = fuse_neighbor_dead;
+    fuse_map.neighbor_dead = fuse_neighbor_link_dead;
+  end
+
+  // Mark the mesh edge in every record, which every router knows without a message
+  always_comb begin
+    for (int r = 0; r < int'(ROUTERS); r++) begin
+      static_records[r] = '0;
+      static_records[r].link_dead[0] = r / int'(MESH_X) == 0;
+      static_records[r].link_dead[1] = r % int'(MESH_X) == int'(MESH_X) - 1;
+      static_records[r].link_dead[2] = r / int'(MESH_X) == int'(MESH_Y) - 1;
+      static_records[r].link_dead[3] = r % int'(MESH_X) == 0;
+    end
+  end
+
+  // Start the records from the fuses of the router and its neighbors
+  always_comb begin
+    reset_records = static_records;
+    for (int m = 0; m < NUM_MESH_PORTS; m++) begin
+      if (neighbor_valid[m]) begin
+        reset_records[neighbor_index[m]].router_dead = fuse_neighbor_dead[m];
+        reset_records[neighbor_index[m]].link_dead |= fuse_neighbor_link_dead[m]
+            | {NUM_MESH_PORTS{fuse_neighbor_dead[m]}};
+      end
+    end
+    reset_records[own_index].router_dead = fuse_tile_dead;
+    reset_records[own_index].link_dead |= fuse_map.own_dead;
+  end
+
+  // Merge received records into the copies, the own record from the own state
+  // Records only add deaths until reset, so a merge is an OR and the flood ends.
+  always_comb begin
+    for (int r = 0; r < int'(ROUTERS); r++) begin
+      records_next[r] = records_q[r];
+      for (int m = 0; m < NUM_MESH_PORTS; m++) begin
+        if (received_valid[m] && rx_msg[m].router == router_coord(r)) begin
+          records_next[r] |= rx_msg[m].state;
+        end
+      end
+    end
+    records_next[own_index] = own_state;
+  end
+
+  // Merge the neighbors' records apart from the own one, which depends on them
+  for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_record
+    always_comb begin
+      neighbor_record[m] = records_q[neighbor_index[m]];
+      for (int p = 0; p < NUM_MESH_PORTS; p++) begin
+        if (received_valid[p] && rx_msg[p].router == neighbor(tile, port_e'(m + 1))) begin
+          neighbor_record[m] |= rx_msg[p].state;
+        end
+      end
+    end
+
+    // Kill the shared link when the neighbor reports it or itself dead
+    assign reported[m] = neighbor_valid[m]
+        && (neighbor_record[m].link_dead[m^2] || neighbor_record[m].router_dead);
+  end
+
   // Force own links dead
   always_comb begin
     force_next = force_q | soft_link_dead | reported | {NUM_MESH_PORTS{kill_all}};
@@ -95,23 +208,16 @@ module lnc_fmgr (
     end
   end
 
-  // Build the map the fuses give
-  always_comb begin
-    fuse_map.own_dead = fuse_link_dead | {NUM_MESH_PORTS{fuse_tile_dead}};
-    fuse_map.neighbor_router_dead = fuse_neighbor_dead;
-    fuse_map.neighbor_dead = fuse_neighbor_link_dead;
-  end
-
   // Update the fault map
-  // Deaths are never undone before reset, so every message only adds to the map.
   always_comb begin
     map_next = map_q;
     map_next.own_dead = map_q.own_dead | link_dead | force_next;
     for (int m = 0; m < NUM_MESH_PORTS; m++) begin
-      if (received_valid[m]) begin
-        map_next.neighbor_router_dead[m] = map_q.neighbor_router_dead[m] || received[m].router_dead;
-        map_next.neighbor_dead[m] = map_q.neighbor_dead[m] | received[m].link_dead
-            | {NUM_MESH_PORTS{received[m].router_dead}};
+      if (neighbor_valid[m]) begin
+        map_next.neighbor_router_dead[m] = map_q.neighbor_router_dead[m]
+            || neighbor_record[m].router_dead;
+        map_next.neighbor_dead[m] = map_q.neighbor_dead[m] | neighbor_record[m].link_dead
+            | {NUM_MESH_PORTS{neighbor_record[m].router_dead}};
       end
     end
   end
@@ -130,7 +236,7 @@ module lnc_fmgr (
 
   assign faults.map = map_q;
 
-  // Send own state to every live neighbor when it changes
+  // Own state, sent to every live neighbor when it changes
   // A dying router reports its four links dead before it kills them.
   always_comb begin
     own_state = '0;
@@ -138,27 +244,141 @@ module lnc_fmgr (
     own_state.link_dead = map_next.own_dead | {NUM_MESH_PORTS{own_state.router_dead}};
   end
 
+  // Mark a changed record for every live link
+  // A link whose message already carried the merged record needs no copy back.
+  always_comb begin
+    for (int r = 0; r < int'(ROUTERS); r++) begin
+      record_changed[r] = records_next[r] != records_q[r];
+    end
+    record_changed[own_index] = 1'b0;
+    for (int m = 0; m < NUM_MESH_PORTS; m++) begin
+      dirty_next[m] = dirty_q[m];
+      if (forward_load[m]) dirty_next[m] = dirty_next[m] & ~forward_first[m];
+      for (int r = 0; r < int'(ROUTERS); r++) begin
+        if (record_changed[r] && !(received_valid[m] && rx_msg[m].router == router_coord(r)
+            && (rx_msg[m].state | static_records[r]) == records_next[r])) begin
+          dirty_next[m][r] = 1'b1;
+        end
+      end
+      if (map_next.own_dead[m]) dirty_next[m] = '0;
+    end
+  end
+
+  // Send the lowest changed record of each link, the own record first
+  // The lowest bit is found with a prefix OR of log2(ROUTERS) levels and the
+  // record selected by an AND-OR tree, because a priority chain over 256
+  // records does not fit the mesh clock.
+  for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_pick
+    routers_t below;
+    fstate_t pick_state;
+
+    always_comb begin
+      below = dirty_q[m] << 1;
+      for (int step = 1; step < int'(ROUTERS); step = step * 2) begin
+        below = below | (below << step);
+      end
+      forward_first[m] = dirty_q[m] & ~below;
+    end
+
+    always_comb begin
+      forward_pick[m] = '0;
+      pick_state = '0;
+      for (int r = 0; r < int'(ROUTERS); r++) begin
+        forward_pick[m] |= forward_first[m][r] ? INDEX_W'(r) : '0;
+        pick_state |= forward_first[m][r] ? records_q[r] : '0;
+      end
+      forward_record[m] = pick_state;
+    end
+
+    assign forward_taken[m] = forward_valid_q[m] && !pending_q[m] && tx_ready[m];
+    assign forward_load[m] = (!forward_valid_q[m] || forward_taken[m]) && dirty_q[m] != '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      records_q <= reset_records;
+      records_changed_q <= 1'b0;
+      for (int m = 0; m < NUM_MESH_PORTS; m++) begin
+        for (int r = 0; r < int'(ROUTERS); r++) begin
+          dirty_q[m][r] <= reset_records[r] != static_records[r] && r != int'(own_index)
+              && !fuse_map.own_dead[m];
+        end
+      end
+      forward_valid_q <= '0;
+      forward_index_q <= '0;
+      forward_state_q <= '0;
+    end else begin
+      records_q <= records_next;
+      records_changed_q <= records_next != records_q;
+      dirty_q <= dirty_next;
+      for (int m = 0; m < NUM_MESH_PORTS; m++) begin
+        if (map_next.own_dead[m]) begin
+          forward_valid_q[m] <= 1'b0;
+        end else if (forward_load[m]) begin
+          forward_valid_q[m] <= 1'b1;
+          forward_index_q[m] <= forward_pick[m];
+          forward_state_q[m] <= forward_record[m];
+        end else if (forward_taken[m]) begin
+          forward_valid_q[m] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Drive each link's message, own state ahead of forwarded records
   for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_send
+    fstate_msg_t message;
+
     assign tx_ready[m] = tx_fstate[m].ready;
     assign taken[m] = pending_q[m] && tx_ready[m];
+
+    always_comb begin
+      message = '0;
+      if (pending_q[m]) begin
+        message.op = CIRC_FSTATE;
+        message.router = tile;
+        message.state = own_state_q;
+      end else if (forward_valid_q[m]) begin
+        message.op = CIRC_FSTATE;
+        message.router = router_coord(int'(forward_index_q[m]));
+        message.state = forward_state_q[m];
+      end
+    end
+
+    assign tx_msg[m] = circ_msg_t'(message);
     assign tx_fstate[m].msg = tx_msg[m];
-    assign tx_msg[m] = pending_q[m] ?
-        '{op: CIRC_FSTATE, info: CIRC_INFO_W'(own_state_q), default: '0} :
-        '{op: CIRC_NONE, default: '0};
   end
 
   // Hold the state last sent
-  // It starts from the fuses, which the neighbors know, so reset sends nothing.
+  // It starts from the fuses, and reset sends it only where a fuse is more
+  // than the mesh edge, because the neighbors know their own fuses.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      own_state_q <= '{router_dead: fuse_tile_dead, reserved: '0, link_dead: fuse_map.own_dead};
-      pending_q   <= '0;
+      own_state_q <= reset_records[own_index];
+      for (int m = 0; m < NUM_MESH_PORTS; m++) begin
+        pending_q[m] <= reset_records[own_index] != static_records[own_index]
+            && !fuse_map.own_dead[m];
+      end
     end else begin
       own_state_q <= own_state;
       pending_q <= ((pending_q & ~taken) | {NUM_MESH_PORTS{own_state != own_state_q}})
           & ~map_next.own_dead;
     end
   end
+
+  // Find the reachable tiles
+  lnc_reach #(
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y)
+  ) u_reach (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tile   (tile),
+      .records(records_q),
+      .restart(records_changed_q),
+      .reach  (faults.reach),
+      .busy   (reach_busy)
+  );
 
   assign force_dead  = force_q;
   assign router_dead = router_dead_q;

@@ -1,7 +1,9 @@
 // Fault manager checker bind
 
 bind lnc_fmgr lnc_fmgr_chk #(
-    .NOTICE_CYCLES(NOTICE_CYCLES)
+    .NOTICE_CYCLES(NOTICE_CYCLES),
+    .MESH_X       (MESH_X),
+    .MESH_Y       (MESH_Y)
 ) u_fmgr_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -18,5 +20,8 @@ bind lnc_fmgr lnc_fmgr_chk #(
     .map           (map_q),
     .changed       (faults.changed),
     .router_dead   (router_dead),
-    .link_died     (link_died)
+    .link_died     (link_died),
+    .records       (records_q),
+    .reach         (faults.reach),
+    .reach_busy    (reach_busy)
 );

@@ -1,7 +1,9 @@
 // Fault manager checker
 
 module lnc_fmgr_chk #(
-    parameter int unsigned NOTICE_CYCLES = 32
+    parameter int unsigned NOTICE_CYCLES = 32,
+    parameter int unsigned MESH_X = lnc_pkg::MESH_DIM_MAX,
+    parameter int unsigned MESH_Y = lnc_pkg::MESH_DIM_MAX
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
@@ -18,7 +20,10 @@ module lnc_fmgr_chk #(
     input lnc_pkg::fault_map_t                               map,
     input logic                                              changed,
     input logic                                              router_dead,
-    input logic                [                        3:0] link_died
+    input logic                [                        3:0] link_died,
+    input lnc_pkg::fstate_t    [         MESH_X*MESH_Y-1:0] records,
+    input lnc_pkg::tile_set_t                                reach,
+    input logic                                              reach_busy
 );
   import lnc_pkg::*;
 
@@ -99,8 +104,15 @@ module lnc_fmgr_chk #(
   else $error("circuit message other than FSTATE reached the fault manager");
 
   for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_link
+    fstate_msg_t received;
+    fstate_msg_t sent;
     fstate_t info;
-    assign info = fstate_t'(rx_msg[m].info);
+    logic from_neighbor;
+
+    assign received = fstate_msg_t'(rx_msg[m]);
+    assign sent = fstate_msg_t'(tx_msg[m]);
+    assign from_neighbor = received.router == neighbor(tile, port_e'(m + 1));
+    assign info = from_neighbor ? received.state : '0;
 
     a_own_dead :
     assert property (@(posedge clk) disable iff (!rst_n) link_dead[m] |=> map.own_dead[m])
@@ -116,7 +128,7 @@ module lnc_fmgr_chk #(
     else $error("link %0d forced dead but live in the map", m);
 
     a_received :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_msg[m].op == CIRC_FSTATE |=>
+    assert property (@(posedge clk) disable iff (!rst_n) received.op == CIRC_FSTATE |=>
         ((map.neighbor_dead[m] & $past(
         info.link_dead
     )) == $past(
@@ -130,21 +142,77 @@ module lnc_fmgr_chk #(
 
     a_tx_current :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tx_msg[m].op != CIRC_NONE |-> tx_msg[m].op == CIRC_FSTATE
-        && fstate_t'(tx_msg[m].info) == own_state)
+        tx_msg[m].op != CIRC_NONE && sent.router == tile |-> tx_msg[m].op == CIRC_FSTATE
+        && sent.state == own_state && sent.reserved == '0)
     else $error("fault state sent on link %0d is not the current state", m);
 
     a_tx_on_change :
     assert property (@(posedge clk) disable iff (!rst_n) running && (own_state != $past(
         own_state
-    )) && !map.own_dead[m] |-> tx_msg[m].op == CIRC_FSTATE)
+    )) && !map.own_dead[m] |-> tx_msg[m].op == CIRC_FSTATE && sent.router == tile)
     else $error("own state changed and no message toward link %0d", m);
+
+    a_tx_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tx_msg[m].op != CIRC_NONE && sent.router != tile |-> tx_msg[m].op == CIRC_FSTATE
+        && sent.reserved == '0 && sent.router.x < MESH_X && sent.router.y < MESH_Y
+        && (records[int'(sent.router.y)*MESH_X+int'(sent.router.x)] & sent.state) == sent.state)
+    else $error("record sent on link %0d holds a death this router does not know", m);
 
     a_tx_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         (tx_msg[m].op != CIRC_NONE) && !tx_ready[m] |=> (tx_msg[m].op != CIRC_NONE)
         || map.own_dead[m])
     else $error("fault-state message on link %0d withdrawn before it was taken", m);
+  end
+
+  // Reach set
+  a_records_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running |-> (records & $past(records)) == $past(records))
+  else $error("a record lost a death before reset");
+
+  a_own_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile.x < MESH_X && tile.y < MESH_Y |-> reach[{tile.y, tile.x}])
+  else $error("own tile missing from the reach set");
+
+  a_reach_shrinks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running |-> (reach & $past(reach)) == reach)
+  else $error("the reach set gained a tile");
+
+  // A settled set holds every tile that a live link joins to it
+  for (genvar y = 0; y < MESH_Y; y++) begin : g_reach_y
+    for (genvar x = 0; x < MESH_X; x++) begin : g_reach_x
+      localparam int unsigned HERE = y * MESH_X + x;
+      logic live_east;
+      logic live_south;
+
+      if (x + 1 < MESH_X) begin : g_east
+        assign live_east = !records[HERE].router_dead && !records[HERE].link_dead[1]
+            && !records[HERE+1].router_dead && !records[HERE+1].link_dead[3];
+      end else begin : g_east_edge
+        assign live_east = 1'b0;
+      end
+
+      if (y + 1 < MESH_Y) begin : g_south
+        assign live_south = !records[HERE].router_dead && !records[HERE].link_dead[2]
+            && !records[HERE+MESH_X].router_dead && !records[HERE+MESH_X].link_dead[0];
+      end else begin : g_south_edge
+        assign live_south = 1'b0;
+      end
+
+      a_reach_closed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !reach_busy && live_east |-> reach[{4'(y), 4'(x)}] == reach[{4'(y), 4'(x + 1)}])
+      else $error("reach set not closed across the east link of (%0d, %0d)", x, y);
+
+      a_reach_closed_south :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !reach_busy && live_south |-> reach[{4'(y), 4'(x)}] == reach[{4'(y + 1), 4'(x)}])
+      else $error("reach set not closed across the south link of (%0d, %0d)", x, y);
+    end
   end
 
 endmodule

@@ -6,6 +6,8 @@ module lnc_router #(
     parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
     parameter int unsigned VC_DEPTH = lnc_pkg::VC_DEPTH_DEFAULT,
     parameter int unsigned RVC_DEPTH = lnc_pkg::RVC_DEPTH_DEFAULT,
+    parameter int unsigned MESH_X = lnc_pkg::MESH_DIM_MAX,
+    parameter int unsigned MESH_Y = lnc_pkg::MESH_DIM_MAX,
     localparam int unsigned LINK_W = lnc_pkg::link_word_w(FLIT_W),
     localparam int unsigned NVC = lnc_pkg::NUM_CLASSES * (NUM_VC + NUM_RVC)
 ) (
@@ -115,7 +117,10 @@ module lnc_router #(
   end
 
   // Keep the fault state
-  lnc_fmgr u_fmgr (
+  lnc_fmgr #(
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y)
+  ) u_fmgr (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .tile                   (tile),
