@@ -8,17 +8,21 @@ The scheme follows "Hybrid fault-tolerant routing algorithm based on pipelined c
 =========================  ===================================================================
 File                       Contents
 =========================  ===================================================================
-lnc_probe.sv               tables, event requests, event pipeline, table writes, outputs
+lnc_probe.sv               tables, table writes, sub-unit wiring, outputs
 lnc_probe_flags.sv         message flags of every record and output VC entry
-lnc_probe_track.sv         datapath monitors, drain and ABORT timers
-lnc_probe_read.sv          table read of stage 3
+lnc_probe_track.sv         datapath monitors, drain and ABORT timers, record binds, discards
+lnc_probe_pick.sv          event requests, entry masks and arbiters of stage 1
+lnc_probe_locate.sv        record, destination and reroute cache lookup of stage 2
+lnc_probe_read.sv          table read, bypass and view of stage 3
 lnc_probe_decide.sv        decision of one pipeline step (combinational)
+lnc_probe_view.sv          candidate VCs and claims of the step's packet (combinational)
 lnc_probe_search.sv        candidate order and choice of one search step (combinational)
 lnc_probe_switch.sv        the switch contexts of one input port, peek and notice sharing
 lnc_probe_context.sv       the switch context of one normal VC
 lnc_probe_fifo.sv          flop queue with two ordered writes per cycle
 lnc_probe_tx.sv            message queue and probe queue of every mesh port
 lnc_probe_claim.sv         claims, claim timers and the backoff LFSR
+lnc_probe_events.sv        launch, NACK, KILL, notice and drop events
 lnc_route_cache.sv         16-entry reroute cache
 lnc_probe_pkg.sv           record, output VC, claim and decision types, timing constants
 lnc_probe_chk.sv           unit checker, bound by ``lnc_probe_bind.sv``
@@ -152,11 +156,11 @@ Stage  Name    Work
 =====  ======  =================================================================================
 1      pick    choice of one request, records with a probe arrival first, registered
 2      locate  record of the event, destination, reroute cache lookup, registered
-3      read    the record, probe or context head and message flags of the step, registered
+3      read    the record, its view and message flags of the step, registered
 4      decide  decide, write at the end of the cycle
 =====  ======  =================================================================================
 
-Stage 4 decides on the entries that stage 3 registered and reads the output VC table, the claims and the datapath monitors directly. When stage 3 reads the record that stage 4 writes in the same cycle, it takes the written value instead, which is the bypass of rule 20, so every step sees the writes of every earlier step. The entry of each step is masked from stage 1 while the step is in stages 2 to 4 and for one cycle after it, until a switch context has seen its outcome. Stage 4 waits while any message queue has room for fewer than two messages. The whole pipeline then holds, nothing is written, and the step repeats on its registered entries.
+Stage 4 decides on the entries that stage 3 registered and reads the output VC table, the claims and the datapath monitors directly. The view is the record as the event sees it: a new record from the probe head for PROBE, a new record from the context head and the configuration for LAUNCH, the record with the NACK's TTL and causes for a NACK, and the record itself otherwise. Stage 3 registers it, and stage 4 only marks the hop refused as dead for an output death under an uncommitted hop, because that depends on the output VC table as stage 4 finds it. A launch therefore takes K, PROBE_TTL and DETOUR_LIMIT as they are in the cycle of its stage 3. When stage 3 reads the record that stage 4 writes in the same cycle, it takes the written value instead, which is the bypass of rule 20, so every step sees the writes of every earlier step. The entry of each step is masked from stage 1 while the step is in stages 2 to 4 and for one cycle after it, until a switch context has seen its outcome. Stage 4 waits while any message queue has room for fewer than two messages. The whole pipeline then holds, nothing is written, and the step repeats on its registered entries.
 
 ============  ========================================================================
 Entry         Events, first one first
@@ -280,7 +284,7 @@ other failure    backoff, retry in hold mode
 
 The notices of a port's class 0 contexts leave one at a time, the lowest context first. The notice is a single class 1 flit with ``ptype`` PKT_NOTICE, ``resp`` DECERR, ``dst`` the failed packet's source, ``src`` its destination, ``msg``, ``ret`` and ``qos`` copied, and ``la_port`` and ``fault_ahead`` set for the router after the first hop. Its port is the XY port toward the source.
 
-When that port is dead here, the notice switches to a circuit of its own, as any class 1 packet would. The context builds the notice from the head it keeps (with the head's age, so its claims rank as the packet's), puts it in place of the head and launches a class 1 probe toward the source from its own switch record, which then counts as class 1. The context ignores the ACK that would commit the first hop, so the notice is never held, and it binds its VC onto the class 1 recovery VC when COMPLETE arrives. It then offers the notice for that VC, and the allocator sends it on the bound VC in place of the head and sinks the rest of the packet. A notice whose port dies while it waits for its grant is withdrawn and switches to a circuit in the same way. The withdrawal is the only case in which an offered notice goes without ``notice_sent``. A notice circuit that ends with DECERR, or whose first hop dies before the notice leaves, is dropped and counted with ``class1_dropped``, and the initiator's timeout answers. ``decerr_notice`` counts a notice when the allocator sends it, so every notice counted leaves the router.
+When that port is dead here, the notice switches to a circuit of its own, as any class 1 packet would. The context builds the notice from the head it keeps (with the head's age, so its claims rank as the packet's), puts it in place of the head and launches a class 1 probe toward the source from its own switch record, which then counts as class 1. The context ignores the ACK that would commit the first hop, so the notice is never held, and it binds its VC onto the class 1 recovery VC when COMPLETE arrives. It then offers the notice for that VC, and the allocator sends it on the bound VC in place of the head and sinks the rest of the packet. A notice whose port dies while it waits for its grant is withdrawn and switches to a circuit in the same way, one cycle after the withdrawal, so that the allocator's late grant does not reach the load of the context's head. The withdrawal is the only case in which an offered notice goes without ``notice_sent``. A notice circuit that ends with DECERR, or whose first hop dies before the notice leaves, is dropped and counted with ``class1_dropped``, and the initiator's timeout answers. ``decerr_notice`` counts a notice when the allocator sends it, so every notice counted leaves the router.
 
 A poisoned head is dropped with ``sink_packet`` and no notice. The input unit already counts the poisoned read.
 
@@ -395,7 +399,9 @@ Datapath assumptions
 Timing
 ------
 
-Stage 4 is the long path: the owner compare against the recovery VCs of four ports, the candidate choice, the claim update and the table write decode. Stage 3 holds the record multiplexer and the bypass, stage 2 the 16-entry cache compare, and stage 1 a 24-input and a 74-input round-robin arbiter side by side, fed by the arrival decode of the cycle.
+Stage 4 is the long path: the owner compare against the recovery VCs of four ports, the candidate choice, the claim update and the table write decode. It starts from the registered view, so no choice by the event kind lies ahead of the compares. Stage 3 holds the record multiplexer, the bypass and the view, stage 2 the 16-entry cache compare, and stage 1 a 24-input and a 74-input round-robin arbiter side by side, fed by the arrival decode of the cycle. Each arbiter's one-hot grant is turned into an entry index and an event kind by an OR per bit, and only then does the arrival-first rule choose between the two arbiters.
+
+The unit registers its coordinate (``tile``), which is fixed while the router runs, so that the port's input delay does not reach the destination compares of stage 4. The register loads during reset as well, so reset must be held for at least one cycle with ``tile`` stable.
 
 Every table that stages 3 and 4 read by index is padded to the full range of its pointer (64 records, 32 output VC entries), and the queues read through a multiplexer of their entries, so no index can pass the end of an array.
 
@@ -411,7 +417,7 @@ worst slack, ideal clock and wires  -187 ps, stage 3 (record select to output VC
 clock with the layout estimate      met, 59 ps to spare at 1,876 ps
 ==================================  =====================================================
 
-In the router, ``make synth TOP=lnc_router_syn`` times the unit as path group 5_probe at 1,876 ps. With the record read registered in stage 3, the path from the record index through the record multiplexer and the decision to the tables is gone. Before placement the unit then misses by 341 ps on the arrival decode through stage 1 into ``s1_id``, and by 310 ps on the decision from the registered step to the record and message queue writes.
+In the router, ``make synth TOP=lnc_router_syn`` times the unit as path group 5_probe at 1,876 ps. Before placement the unit misses by 202 ps, on paths that start in the allocator and reach a switch context's state through the late ``notice_sent``. In the run with the registered view, the unit's only endpoints among the router's 200 worst, which reached down to -109 ps, were bits of a switch port's notice head, so stage 1 and the decision had more slack than that. *Synthesis* gives the runs of each change.
 
 Verification
 ------------

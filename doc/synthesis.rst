@@ -96,7 +96,7 @@ Missed stages
 
 Stage 2 misses by 289 ps. It was redesigned after two attempts that kept its structure (-175 ps before the probe unit was added). The class arbiter (``lnc_prio_rr_arb``) no longer searches its requests: it works out from the classes and pointers which input goes before which, so a grant is one AND across the requests, and it gives the grant's class. The output units take the VC and switch grants as one-hot vectors, the grant registers and the notice head load every cycle instead of on the late grant, and an idle VC loads its offered route in advance, so that the grant only sets its active bit. These changes took the stage from -254 to -187 ps with the other units unchanged, and the allocator's own endpoints are now at -170 to -226 ps. The worst endpoints are in the input buffer's VC state, which the late switch grant still drives. A trial in which the slot RAM read address is taken from the input arbiter's winner, so that the output grant only validates the read in stage 3, brought the RAM address to +143 ps. It needs a read-request signal in ``lnc_ivc_if`` and the input buffer's VC advance applied from a registered grant, which were not made.
 
-Stage 1 missed by 261 ps, where the late flit valid reached the VC ring pointers through an insert's link choice. It met the clock in the run of that change alone (`Register block, read release and stage 1`_), and missed by 249 ps at an input VC's priority register in the run of the whole tree above. The sideband write, which missed by 538 ps before, is now made one cycle after its flit from a register. The probe unit misses by 523 ps inside its own pipeline, from the record stage to the claim timers. The slot pool misses by 65 ps in its lending, and the buffer test by 43 ps into its raw access, where the allocator's read grant arrives late. The fault map reaches the allocator through a registered dead-port mask, and the link monitor counts registered error pulses, which closes both of their earlier misses. *Known issues* lists the misses.
+Stage 1 missed by 261 ps, where the late flit valid reached the VC ring pointers through an insert's link choice. It met the clock in the run of that change alone (`Register block, read release and stage 1`_), and missed by 249 ps at an input VC's priority register in the run of the whole tree above. The sideband write, which missed by 538 ps before, is now made one cycle after its flit from a register. The probe unit misses by 202 ps on paths that the allocator's late notice grant starts (`Probe unit stages and slot pool credit`_), and its own pipeline no longer holds the worst path. The slot pool's worst path runs from its credit register through the input buffer and the route unit, and the buffer test misses into its raw access, where the allocator's read grant arrives late. The fault map reaches the allocator through a registered dead-port mask, and the link monitor counts registered error pulses, which closes both of their earlier misses. *Known issues* lists the misses.
 
 Network interface
 -----------------
@@ -366,6 +366,42 @@ tile_target      +24      +44
 Layout estimate  +17      +6
 Cells            109,444  108,605
 ===============  =======  =======
+
+Probe unit stages and slot pool credit
+--------------------------------------
+
+Six changes were made against the misses of the probe unit and the slot pool. The router was synthesized with ``make synth TOP=lnc_router_syn`` after each step, on one tree that gained them in turn, and the table gives every group's worst slack before placement and the layout estimate, in picoseconds.
+
+#. Stage 1 encoded the picked entry with a loop that kept the last match, and synthesis built it as a chain through all 74 entries, behind the link's CRC check and the arrival decode. Each arbiter's one-hot grant is now turned into the entry index and the event kind by an OR per bit, and the arrival-first rule chooses between the two results at the end.
+#. The probe unit registers its coordinate. Before, the input delay of the ``tile`` port (20% of the period) reached the destination compares of stage 4.
+#. The slot pool encoded its granted free with a loop over the VCs, behind the allocator's late read grant. The waiting free and the read's free are now encoded apart, each by an OR per bit, and the credit register chooses between them at the end.
+#. Stage 3 registers the view, the record as the event sees it (*Probe unit*, Pipeline). Stage 4 no longer starts with a choice by the event kind among the probe head, the context head and the record, ahead of the owner compares and the search.
+#. A switch port loads its offered notice whenever none is offered, so the allocator's late send reaches the offer's valid flag and no longer the load enable of the whole notice head.
+#. A context whose offered notice loses its port now moves to ``CTX_DECERR`` and starts the notice circuit from there a cycle later, so the late send reaches the context's state and no longer the load enable of its head.
+
+Steps 2 and 3 were run together, and so were step 5 and the split of ``lnc_probe`` into its stage modules (``lnc_probe_pick``, ``lnc_probe_locate`` and ``lnc_probe_read``), which changes no logic. The run of step 4 also holds the shared packet start of the switch context, which changes no logic either.
+
+===============  =======  =======  ==========  =======  =======  ==========
+Group            Before   Step 1   Steps 2     Step 4   Step 5   Step 6
+                                   and 3
+===============  =======  =======  ==========  =======  =======  ==========
+1_bw_rc          -249     +61      -189        +128     +71      -118
+2_va_sa          -287     -242     -279        -212     -273     -356
+3_st             +138     +132     +159        +170     +230     +93
+4_lt             +174     +235     +206        +241     +190     +210
+4_lt_capture     +134     +135     +135        +135     +135     +135
+5_bist           -14      -29      +30         +49      -33      -108
+5_fmgr           +131     +107     +111        +109     +76      +132
+5_link           +23      +62      +70         +28      +44      +70
+5_pool           -211     +57      -60         +77      +72      -15
+5_probe          -289     -181     -251        -175     -202     -202
+Layout estimate  -204     +24      +16         +27      +3       +2
+Cells            345,275  343,348  348,772     345,055  344,593  349,234
+===============  =======  =======  ==========  =======  =======  ==========
+
+The probe unit's worst path moved with each step. Before, it ran from a link's input register through stage 1 into ``s1_id``. After step 1 it ran from the ``tile`` port into the message queues, after steps 2 and 3 from the registered event kind of stage 4 through the choice of the view into a claim timer, and after step 4 from an output unit's credit flag through the allocator's notice grant into a switch port's notice head. After steps 5 and 6 it still starts in the allocator and arrives through the same grant, now at a context's head and then at a context's state. These last paths are the allocator's stage 2 paths extended by one or two gates, so they move with stage 2.
+
+The layout estimate meets the clock from step 1 on, and its worst path is then the link transmitter's own, from its state to ``link_tx_word``. The slot pool's worst path starts at its credit register and runs through the input buffer's credit check and the route unit's choice of a VC for a synthesized tail into a VC's ring state, so only the register lies inside the pool. Its slack moved from -211 to +57 ps between the first two runs, which did not change it.
 
 Layout
 ------

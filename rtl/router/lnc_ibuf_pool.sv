@@ -559,19 +559,44 @@ module lnc_ibuf_pool
     end
   end
 
+  // Encode the waiting free and the read's free apart, and choose at the end
+  // Both are one-hot, so each bit of the VC number is an OR of the grants that
+  // have it set. The read's free follows the allocator's late grant and passes
+  // only its own OR and the last choice.
+  logic [VC_W-1:0] release_vc;
+  logic [VC_W-1:0] read_vc;
+  logic release_shrink;
+  logic read_shrink;
+  logic read_any;
+
+  always_comb begin
+    release_vc = '0;
+    read_vc = '0;
+    for (int unsigned b = 0; b < VC_W; b++) begin
+      for (int unsigned v = 0; v < NVC; v++) begin
+        if (((v >> b) & 1) != 0) begin
+          release_vc[b] = release_vc[b] | release_grant[v];
+          read_vc[b] = read_vc[b] | read_free_request[v];
+        end
+      end
+    end
+    release_shrink = (release_grant & shrink_armed) != '0;
+    read_shrink = (read_free_request & shrink_armed) != '0;
+    read_any = read_free_request != '0;
+  end
+
   always_comb begin
     credit_d.op = CREDIT_NONE;
     credit_d.vc = '0;
     if (grow_go) begin
       credit_d.op = CREDIT_GROW;
       credit_d.vc = grow_vc_q;
-    end else begin
-      for (int unsigned v = 0; v < NVC; v++) begin
-        if (free_grant[v]) begin
-          credit_d.op = shrink_armed[v] ? CREDIT_SHRINK : CREDIT_RETURN;
-          credit_d.vc = VC_W'(v);
-        end
-      end
+    end else if (release_any) begin
+      credit_d.op = release_shrink ? CREDIT_SHRINK : CREDIT_RETURN;
+      credit_d.vc = release_vc;
+    end else if (read_any) begin
+      credit_d.op = read_shrink ? CREDIT_SHRINK : CREDIT_RETURN;
+      credit_d.vc = read_vc;
     end
   end
 

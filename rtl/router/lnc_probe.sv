@@ -51,10 +51,8 @@ module lnc_probe #(
   claim_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] claim;
 
   // Datapath progress seen by the monitors
-  logic [NREC_IN-1:0] got;
   logic [NREC_IN-1:0] tail_out;
   logic [NREC_IN-1:0][DRAIN_W-1:0] drain_timer;
-  logic [NOVC-1:0] flit_sent;
   logic [NOVC-1:0] tail_sent;
   logic [NOVC-1:0][ABORT_W-1:0] abort_timer;
 
@@ -90,20 +88,14 @@ module lnc_probe #(
   logic [NUM_PORTS-1:0][NCTX-1:0] action_valid;
   logic [NUM_PORTS-1:0][NCTX-1:0] context_dropped;
   logic [NUM_PORTS-1:0][NCTX-1:0] context_noticed;
-  localparam int DROPS_W = $clog2(NUM_PORTS * NCTX + 1);
-  localparam int DROPS_MAX = (1 << EVENT_COUNT_W) - 1;
-  logic [NUM_PORTS-1:0] noticed_q;
-  logic [NUM_PORTS-1:0][NCTX-1:0] dropped_q;
-  logic [EVENT_COUNT_W-1:0] notice_count;
-  logic [DROPS_W-1:0] drops;
-  logic [EVENT_COUNT_W-1:0] drop_count;
   action_e action_q;
   port_e action_port_q;
   logic [VC_W-1:0] action_vc_q;
   logic [NSW-1:0] action_hot_q;
   logic ovc_freed_q;
 
-  // Fault state
+  // Coordinate and fault state
+  coord_t tile_q;
   logic [3:0] dead;
   logic [3:0] own_dead;
 
@@ -118,6 +110,14 @@ module lnc_probe #(
   // Keep every switch context index within the probe's field
   if (NSW > (1 << SWITCH_CONTEXT_W)) begin : g_context_width
     $error("lnc_probe: %0d switch contexts do not fit SWITCH_CONTEXT_W", NSW);
+  end
+
+  // Register the coordinate
+  // The coordinate is fixed while the router runs, and the register keeps its
+  // port delay off the decision. It loads in reset too, so it is valid at the
+  // first step.
+  always_ff @(posedge clk) begin
+    tile_q <= tile;
   end
 
   assign own_dead = faults.map.own_dead;
@@ -188,160 +188,20 @@ module lnc_probe #(
     assign probe_head[m] = pin[m+1].arrive_head;
   end
 
-  // ---------------------------------------------------------------- event requests
+  // ---------------------------------------------------------------- stage 1: requests and pick
 
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NREQ-1:0] request;
-  event_e [NREQ-1:0] request_kind;
-  logic [NREQ-1:0] in_flight;
   logic [NREQ-1:0] pick;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic stall;
   logic fire;
 
-  // Input records that hold a probe arrival
-  logic [NREC_IN-1:0] arrival_waiting;
-  logic [NREC_IN-1:0] rec_front;
-  logic [NREC_IN-1:0] drained;
-
-  for (genvar r = 0; r < NREC_IN; r++) begin : g_rec_request
-    localparam int unsigned M = r / NRV;
-    localparam int unsigned RV = r % NRV;
-    localparam logic [VC_W-1:0] VC = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
-    assign rec_front[r] = front_valid[M+1][VC];
-    assign drained[r] = rec[r].drain && drain_timer[r] == '0 && !rec_front[r];
-    assign arrival_waiting[r] = arrival_valid[r] || probe_arrive[r];
-
-    // A drained record with a probe waiting takes the probe in the same step.
-    always_comb begin
-      request_kind[r] = EV_NONE;
-      if (abort_flag[r] || abort_arrive[r]) begin
-        request_kind[r] = EV_ABORT;
-      end else if (rec[r].valid && !rec[r].indead && own_dead[M]) begin
-        request_kind[r] = EV_INDEAD;
-      end else if (drained[r] && !arrival_waiting[r]) begin
-        request_kind[r] = EV_DRAIN;
-      end else if (rec[r].valid && !rec[r].killed && rec[r].cpl && tail_out[r]) begin
-        request_kind[r] = EV_RELEASE;
-      end else if (arrival_waiting[r] && !rec[r].valid && (!rec[r].drain || drained[r])) begin
-        request_kind[r] = EV_PROBE;
-      end
-    end
-  end
-
-  for (genvar s = 0; s < NSW; s++) begin : g_switch_request
-    assign request_kind[NREC_IN+s] = launch_request[s/NCTX][s%NCTX] ? EV_LAUNCH : EV_NONE;
-  end
-
-  for (genvar e = 0; e < NOVC; e++) begin : g_out_request
-    localparam int unsigned Q = e / NRV;
-    logic link_dead;
-    if (Q == 0) begin : g_local
-      assign link_dead = 1'b0;
-    end else begin : g_mesh
-      assign link_dead = own_dead[Q-1];
-    end
-
-    always_comb begin
-      request_kind[NREC+e] = EV_NONE;
-      if (ack_count[e] != '0 || ack_arrive[e]) begin
-        request_kind[NREC+e] = EV_ACK;
-      end else if (term_valid[e] || term_arrive[e]) begin
-        request_kind[NREC+e] = EV_TERM;
-      end else if (out[e].valid && link_dead) begin
-        request_kind[NREC+e] = EV_DEAD;
-      end else if (out[e].valid && out[e].abort_due && abort_timer[e] == '0) begin
-        request_kind[NREC+e] = EV_ABORT_SEND;
-      end else if (out[e].valid && !out[e].abort_due && out[e].cpl && tail_sent[e]
-                   && out_credit_full[e]) begin
-        request_kind[NREC+e] = EV_OVC_RELEASE;
-      end
-    end
-  end
-
-  for (genvar i = 0; i < NREQ; i++) begin : g_request
-    assign request[i] = request_kind[i] != EV_NONE && !in_flight[i];
-  end
-
-  // ---------------------------------------------------------------- stage 1: pick
-
+  // Steps held by stages 1 to 3
   logic s1_valid;
   logic [REQ_W-1:0] s1_id;
   event_e s1_kind;
-  logic [REQ_W-1:0] pick_id;
-  event_e pick_kind;
-  logic [NREC_IN-1:0] arrival_request;
-  logic [NREQ-1:0] other_request;
-  logic [NREC_IN-1:0] arrival_pick;
-  logic [NREQ-1:0] other_pick;
-  logic take_arrival;
-  logic [ARRIVAL_RUN_W-1:0] arrival_run;
-
-  // Split the requests into records with an arrival and all others
-  always_comb begin
-    other_request = request;
-    for (int r = 0; r < NREC_IN; r++) begin
-      arrival_request[r] = request[r] && arrival_waiting[r];
-      other_request[r]   = request[r] && !arrival_waiting[r];
-    end
-  end
-
-  lnc_rr_arb #(
-      .N(NREC_IN)
-  ) u_arrival_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (arrival_request),
-      .advance(!stall && take_arrival),
-      .grant  (arrival_pick)
-  );
-
-  lnc_rr_arb #(
-      .N(NREQ)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (other_request),
-      .advance(!stall && !take_arrival),
-      .grant  (other_pick)
-  );
-
-  // Take arrivals first, but let the others in after ARRIVAL_RUN arrival steps
-  assign take_arrival = arrival_request != '0
-      && (other_request == '0 || arrival_run < ARRIVAL_RUN_W'(ARRIVAL_RUN));
-  assign pick = take_arrival ? NREQ'(arrival_pick) : other_pick;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      arrival_run <= '0;
-    end else if (!stall && other_request != '0) begin
-      arrival_run <= take_arrival ? arrival_run + 1'b1 : '0;
-    end
-  end
-
-  always_comb begin
-    pick_id   = '0;
-    pick_kind = EV_NONE;
-    for (int i = 0; i < NREQ; i++) begin
-      if (pick[i]) begin
-        pick_id   = REQ_W'(i);
-        pick_kind = request_kind[i];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_id <= '0;
-      s1_kind <= EV_NONE;
-    end else if (!stall) begin
-      s1_valid <= request != '0;
-      s1_id <= pick_id;
-      s1_kind <= pick_kind;
-    end
-  end
-
-  // ---------------------------------------------------------------- stage 2: locate
-
   logic s2_valid;
   logic [REQ_W-1:0] s2_id;
   event_e s2_kind;
@@ -350,130 +210,6 @@ module lnc_probe #(
   logic s2_cached;
   logic [1:0] s2_cached_index;
   logic s2_cached_cut;
-  logic [REC_W-1:0] s1_rec;
-  logic [OVC_W-1:0] s1_out;
-  coord_t s1_dst;
-  logic cache_hit;
-  logic [1:0] cache_index;
-  logic cache_cut;
-  logic cache_fill;
-  coord_t cache_fill_dst;
-  logic [1:0] cache_fill_index;
-  logic cache_fill_cut;
-
-  // Find the record of the event and its destination
-  always_comb begin
-    s1_rec = '0;
-    s1_out = '0;
-    s1_dst = '0;
-    if (s1_id < REQ_W'(NREC_IN)) begin
-      s1_rec = REC_W'(s1_id);
-      for (int r = 0; r < NREC_IN; r++) begin
-        if (s1_id == REQ_W'(r)) s1_dst = arrival_head[r].dst;
-      end
-    end else if (s1_id < REQ_W'(NREC)) begin
-      s1_rec = REC_W'(s1_id);
-      for (int s = 0; s < NSW; s++) begin
-        if (s1_id == REQ_W'(NREC_IN + s)) s1_dst = switch_head[s].dst;
-      end
-    end else begin
-      s1_out = OVC_W'(s1_id - REQ_W'(NREC));
-      for (int e = 0; e < NOVC; e++) begin
-        if (s1_id == REQ_W'(NREC + e)) begin
-          s1_rec = out[e].src;
-          s1_dst = out[e].owner.dst;
-        end
-      end
-    end
-  end
-
-  lnc_route_cache u_cache (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (faults.changed),
-      .lookup_dst  (s1_dst),
-      .lookup_hit  (cache_hit),
-      .lookup_index(cache_index),
-      .lookup_cut  (cache_cut),
-      .fill_valid  (cache_fill),
-      .fill_dst    (cache_fill_dst),
-      .fill_index  (cache_fill_index),
-      .fill_cut    (cache_fill_cut)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-      s2_id <= '0;
-      s2_kind <= EV_NONE;
-      s2_rec <= '0;
-      s2_out <= '0;
-      s2_cached <= 1'b0;
-      s2_cached_index <= '0;
-      s2_cached_cut <= 1'b0;
-    end else if (!stall) begin
-      s2_valid <= s1_valid;
-      s2_id <= s1_id;
-      s2_kind <= s1_kind;
-      s2_rec <= s1_rec;
-      s2_out <= s1_out;
-      s2_cached <= cache_hit;
-      s2_cached_index <= cache_index;
-      s2_cached_cut <= cache_cut;
-    end
-  end
-
-  // ---------------------------------------------------------------- stage 3: read
-
-  decision_t decision;
-  rec_t read_rec;
-  logic [2:0] read_rec_port;
-  logic read_rec_class;
-  logic [VC_W-1:0] read_rec_vc;
-  head_t read_arrival;
-  head_t read_context_head;
-  logic [LAUNCH_SEQ_W-1:0] read_context_seq;
-  logic read_context_hold;
-  logic [2:0] read_out_port;
-  logic [VC_W-1:0] read_out_vc;
-  logic [2:0] read_ack_d;
-  circ_msg_t read_term;
-
-  lnc_probe_read #(
-      .NUM_VC (NUM_VC),
-      .NUM_RVC(NUM_RVC)
-  ) u_read (
-      .rec_index     (s2_rec),
-      .out_index     (s2_out),
-      .rec           (rec),
-      .rec_port      (rec_port),
-      .rec_class     (rec_class),
-      .rec_vc        (rec_vc),
-      .arrival_head  (arrival_head),
-      .switch_head   (switch_head),
-      .switch_seq    (switch_seq),
-      .switch_hold   (switch_hold),
-      .out_port      (out_port),
-      .out_vc        (out_vc),
-      .ack_next_d    (ack_next_d),
-      .term_msg      (term_msg),
-      .rec_read      (read_rec),
-      .rec_port_read (read_rec_port),
-      .rec_class_read(read_rec_class),
-      .rec_vc_read   (read_rec_vc),
-      .arrival_read  (read_arrival),
-      .context_head  (read_context_head),
-      .context_seq   (read_context_seq),
-      .context_hold  (read_context_hold),
-      .out_port_read (read_out_port),
-      .out_vc_read   (read_out_vc),
-      .ack_d_read    (read_ack_d),
-      .term_read     (read_term)
-  );
-
-  // Register the entries of the step
-  // The step in stage 4 writes its record at the end of this cycle, so a read
-  // of the same record takes the written value instead (rule 20).
   logic s3_valid;
   logic [REQ_W-1:0] s3_id;
   event_e s3_kind;
@@ -483,80 +219,156 @@ module lnc_probe #(
   logic [1:0] s3_cached_index;
   logic s3_cached_cut;
   rec_t s3_rec_read;
+  rec_t s3_view;
+  logic s3_ack_first;
   logic [2:0] s3_rec_port;
   logic s3_rec_class;
   logic [VC_W-1:0] s3_rec_vc;
-  head_t s3_arrival;
-  head_t s3_context_head;
-  logic [LAUNCH_SEQ_W-1:0] s3_context_seq;
-  logic s3_context_hold;
   logic [2:0] s3_out_port;
   logic [VC_W-1:0] s3_out_vc;
   logic [2:0] s3_ack_d;
   circ_msg_t s3_term;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s3_valid <= 1'b0;
-      s3_id <= '0;
-      s3_kind <= EV_NONE;
-      s3_rec <= '0;
-      s3_out <= '0;
-      s3_cached <= 1'b0;
-      s3_cached_index <= '0;
-      s3_cached_cut <= 1'b0;
-    end else if (!stall) begin
-      s3_valid <= s2_valid;
-      s3_id <= s2_id;
-      s3_kind <= s2_kind;
-      s3_rec <= s2_rec;
-      s3_out <= s2_out;
-      s3_cached <= s2_cached;
-      s3_cached_index <= s2_cached_index;
-      s3_cached_cut <= s2_cached_cut;
-    end
+  // Input records that hold a probe arrival or have drained
+  logic [NREC_IN-1:0] arrival_waiting;
+  logic [NREC_IN-1:0] rec_front;
+  logic [NREC_IN-1:0] drained;
+
+  for (genvar r = 0; r < NREC_IN; r++) begin : g_rec_waiting
+    localparam int unsigned M = r / NRV;
+    localparam int unsigned RV = r % NRV;
+    localparam logic [VC_W-1:0] VC = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
+    assign rec_front[r] = front_valid[M+1][VC];
+    assign drained[r] = rec[r].drain && drain_timer[r] == '0 && !rec_front[r];
+    assign arrival_waiting[r] = arrival_valid[r] || probe_arrive[r];
   end
 
-  always_ff @(posedge clk) begin
-    if (!stall) begin
-      s3_rec_read <= (fire && decision.rec_we && s3_rec == s2_rec) ? decision.rec_data : read_rec;
-      s3_rec_port <= read_rec_port;
-      s3_rec_class <= read_rec_class;
-      s3_rec_vc <= read_rec_vc;
-      s3_arrival <= read_arrival;
-      s3_context_head <= read_context_head;
-      s3_context_seq <= read_context_seq;
-      s3_context_hold <= read_context_hold;
-      s3_out_port <= read_out_port;
-      s3_out_vc <= read_out_vc;
-      s3_ack_d <= read_ack_d;
-      s3_term <= read_term;
-    end
-  end
+  lnc_probe_pick #(
+      .NUM_VC (NUM_VC),
+      .NUM_RVC(NUM_RVC)
+  ) u_pick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .stall          (stall),
+      .fire           (fire),
+      .own_dead       (own_dead),
+      .rec            (rec[NREC_IN-1:0]),
+      .arrival_waiting(arrival_waiting),
+      .drained        (drained),
+      .abort_flag     (abort_flag),
+      .abort_arrive   (abort_arrive),
+      .tail_out       (tail_out),
+      .launch_request (launch_request),
+      .out            (out),
+      .ack_count      (ack_count),
+      .ack_arrive     (ack_arrive),
+      .term_valid     (term_valid),
+      .term_arrive    (term_arrive),
+      .abort_timer    (abort_timer),
+      .tail_sent      (tail_sent),
+      .credit_full    (out_credit_full),
+      .s2_valid       (s2_valid),
+      .s2_id          (s2_id),
+      .s3_valid       (s3_valid),
+      .s3_id          (s3_id),
+      .request        (request),
+      .pick           (pick),
+      .s1_valid       (s1_valid),
+      .s1_id          (s1_id),
+      .s1_kind        (s1_kind)
+  );
 
-  // Mask an entry until its step has landed
-  // A switch context sees the outcome of its step one cycle after the step, so
-  // the entry of the step just taken stays masked for one more cycle.
-  logic s4_valid;
-  logic [REQ_W-1:0] s4_id;
+  // ---------------------------------------------------------------- stage 2: locate
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s4_valid <= 1'b0;
-      s4_id <= '0;
-    end else begin
-      s4_valid <= fire;
-      s4_id <= s3_id;
-    end
-  end
+  logic cache_fill;
+  coord_t cache_fill_dst;
+  logic [1:0] cache_fill_index;
+  logic cache_fill_cut;
 
-  always_comb begin
-    in_flight = '0;
-    if (s1_valid) in_flight[s1_id] = 1'b1;
-    if (s2_valid) in_flight[s2_id] = 1'b1;
-    if (s3_valid) in_flight[s3_id] = 1'b1;
-    if (s4_valid) in_flight[s4_id] = 1'b1;
-  end
+  lnc_probe_locate #(
+      .NUM_VC (NUM_VC),
+      .NUM_RVC(NUM_RVC)
+  ) u_locate (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .stall          (stall),
+      .flush          (faults.changed),
+      .s1_valid       (s1_valid),
+      .s1_id          (s1_id),
+      .s1_kind        (s1_kind),
+      .arrival_head   (arrival_head),
+      .switch_head    (switch_head),
+      .out            (out),
+      .fill_valid     (cache_fill),
+      .fill_dst       (cache_fill_dst),
+      .fill_index     (cache_fill_index),
+      .fill_cut       (cache_fill_cut),
+      .s2_valid       (s2_valid),
+      .s2_id          (s2_id),
+      .s2_kind        (s2_kind),
+      .s2_rec         (s2_rec),
+      .s2_out         (s2_out),
+      .s2_cached      (s2_cached),
+      .s2_cached_index(s2_cached_index),
+      .s2_cached_cut  (s2_cached_cut)
+  );
+
+  // ---------------------------------------------------------------- stage 3: read
+
+  decision_t decision;
+
+  lnc_probe_read #(
+      .NUM_VC (NUM_VC),
+      .NUM_RVC(NUM_RVC)
+  ) u_read (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .stall          (stall),
+      .tile           (tile_q),
+      .probe_ttl      (cfg.probe_ttl),
+      .detour_limit   (cfg.detour_limit),
+      .k_distance     (cfg.k_distance),
+      .s2_valid       (s2_valid),
+      .s2_id          (s2_id),
+      .s2_kind        (s2_kind),
+      .s2_rec         (s2_rec),
+      .s2_out         (s2_out),
+      .s2_cached      (s2_cached),
+      .s2_cached_index(s2_cached_index),
+      .s2_cached_cut  (s2_cached_cut),
+      .write_valid    (fire && decision.rec_we),
+      .write_data     (decision.rec_data),
+      .rec            (rec),
+      .rec_port       (rec_port),
+      .rec_class      (rec_class),
+      .rec_vc         (rec_vc),
+      .arrival_head   (arrival_head),
+      .switch_head    (switch_head),
+      .switch_seq     (switch_seq),
+      .switch_hold    (switch_hold),
+      .out_port       (out_port),
+      .out_vc         (out_vc),
+      .ack_next_d     (ack_next_d),
+      .term_msg       (term_msg),
+      .s3_valid       (s3_valid),
+      .s3_id          (s3_id),
+      .s3_kind        (s3_kind),
+      .s3_rec         (s3_rec),
+      .s3_out         (s3_out),
+      .s3_cached      (s3_cached),
+      .s3_cached_index(s3_cached_index),
+      .s3_cached_cut  (s3_cached_cut),
+      .s3_rec_read    (s3_rec_read),
+      .s3_view        (s3_view),
+      .s3_ack_first   (s3_ack_first),
+      .s3_rec_port    (s3_rec_port),
+      .s3_rec_class   (s3_rec_class),
+      .s3_rec_vc      (s3_rec_vc),
+      .s3_out_port    (s3_out_port),
+      .s3_out_vc      (s3_out_vc),
+      .s3_ack_d       (s3_ack_d),
+      .s3_term        (s3_term)
+  );
 
   // ---------------------------------------------------------------- stage 4: decide
 
@@ -570,37 +382,15 @@ module lnc_probe #(
 
   assign s3_switch = s3_rec >= REC_W'(NREC_IN);
 
-  // Read the datapath monitors of the step as they are now
-  localparam int unsigned NREC_PAD = 1 << REC_W;
-  localparam int unsigned NOVC_PAD = 1 << OVC_W;
-  logic [NREC_PAD-1:0] got_pad;
-  logic [NREC_PAD-1:0] tail_out_pad;
-  logic [NOVC_PAD-1:0] flit_sent_pad;
   logic s3_got;
   logic s3_tail_out;
   logic s3_flit_sent;
-
-  always_comb begin
-    got_pad = '0;
-    tail_out_pad = '0;
-    flit_sent_pad = '0;
-    got_pad[NREC_IN-1:0] = got;
-    tail_out_pad[NREC_IN-1:0] = tail_out;
-    flit_sent_pad[NOVC-1:0] = flit_sent;
-  end
-
-  assign s3_got = got_pad[s3_rec];
-  assign s3_tail_out = tail_out_pad[s3_rec];
-  assign s3_flit_sent = flit_sent_pad[s3_out];
 
   lnc_probe_decide #(
       .NUM_VC (NUM_VC),
       .NUM_RVC(NUM_RVC)
   ) u_decide (
-      .tile                (tile),
-      .probe_ttl           (cfg.probe_ttl),
-      .detour_limit        (cfg.detour_limit),
-      .k_distance          (cfg.k_distance),
+      .tile                (tile_q),
       .dead                (dead),
       .own_dead            (own_dead),
       .neighbor_router_dead(faults.map.neighbor_router_dead),
@@ -609,15 +399,13 @@ module lnc_probe #(
       .is_switch           (s3_switch),
       .rec_index           (s3_rec),
       .rec_read            (s3_rec_read),
+      .step_view           (s3_view),
+      .ack_first           (s3_ack_first),
       .rec_port            (s3_rec_port),
       .rec_class           (s3_rec_class),
       .rec_vc              (s3_rec_vc),
       .rec_got             (s3_got),
       .rec_tail_out        (s3_tail_out),
-      .arrival             (probe_head_t'(s3_arrival)),
-      .context_head        (s3_context_head),
-      .context_seq         (s3_context_seq),
-      .context_hold        (s3_context_hold),
       .out_index           (s3_out),
       .out_port            (s3_out_port),
       .out_vc              (s3_out_vc),
@@ -703,12 +491,18 @@ module lnc_probe #(
 
   logic [NREC_IN-1:0] rec_valid;
   logic [NREC_IN-1:0] rec_drain;
+  logic [NREC_IN-1:0] rec_killed;
+  logic [NUM_PORTS-1:0][NVC-1:0] record_bind_load;
+  port_e [NUM_PORTS-1:0][NVC-1:0] record_bind_port;
+  logic [NUM_PORTS-1:0][NVC-1:0][VC_W-1:0] record_bind_vc;
+  logic [NUM_PORTS-1:0][NVC-1:0] discard_q;
   logic [NOVC-1:0] out_valid;
   logic [NOVC-1:0] out_abort_due;
 
   for (genvar r = 0; r < NREC_IN; r++) begin : g_rec_state
-    assign rec_valid[r] = rec[r].valid;
-    assign rec_drain[r] = rec[r].drain;
+    assign rec_valid[r]  = rec[r].valid;
+    assign rec_drain[r]  = rec[r].drain;
+    assign rec_killed[r] = rec[r].killed;
   end
 
   for (genvar e = 0; e < NOVC; e++) begin : g_out_state
@@ -720,28 +514,37 @@ module lnc_probe #(
       .NUM_VC (NUM_VC),
       .NUM_RVC(NUM_RVC)
   ) u_track (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fire         (fire),
-      .step_rec     (s3_rec),
-      .decision     (decision),
-      .rec_valid    (rec_valid),
-      .rec_drain    (rec_drain),
-      .out_valid    (out_valid),
-      .out_abort_due(out_abort_due),
-      .front_valid  (front_valid),
-      .front_kind   (front_kind),
-      .read_valid   (read_valid),
-      .read_vc      (read_vc),
-      .st_valid     (st_valid),
-      .st_vc        (st_vc),
-      .st_tail      (st_tail),
-      .got          (got),
-      .tail_out     (tail_out),
-      .flit_sent    (flit_sent),
-      .tail_sent    (tail_sent),
-      .drain_timer  (drain_timer),
-      .abort_timer  (abort_timer)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fire            (fire),
+      .step_rec        (s3_rec),
+      .step_out        (s3_out),
+      .step_switch     (s3_switch),
+      .decision        (decision),
+      .rec_valid       (rec_valid),
+      .rec_drain       (rec_drain),
+      .rec_killed      (rec_killed),
+      .drained         (drained),
+      .out_valid       (out_valid),
+      .out_abort_due   (out_abort_due),
+      .front_valid     (front_valid),
+      .front_kind      (front_kind),
+      .read_valid      (read_valid),
+      .read_vc         (read_vc),
+      .st_valid        (st_valid),
+      .st_vc           (st_vc),
+      .st_tail         (st_tail),
+      .tail_out        (tail_out),
+      .tail_sent       (tail_sent),
+      .drain_timer     (drain_timer),
+      .abort_timer     (abort_timer),
+      .step_got        (s3_got),
+      .step_tail_out   (s3_tail_out),
+      .step_flit_sent  (s3_flit_sent),
+      .record_bind_load(record_bind_load),
+      .record_bind_port(record_bind_port),
+      .record_bind_vc  (record_bind_vc),
+      .discard_q       (discard_q)
   );
 
   // ---------------------------------------------------------------- claims and backoff
@@ -794,10 +597,6 @@ module lnc_probe #(
   logic [NUM_PORTS-1:0][NVC-1:0] switch_bind_load;
   port_e [NUM_PORTS-1:0][NVC-1:0] switch_bind_port;
   logic [NUM_PORTS-1:0][NVC-1:0][VC_W-1:0] switch_bind_vc;
-  logic [NUM_PORTS-1:0][NVC-1:0] record_bind_load;
-  port_e [NUM_PORTS-1:0][NVC-1:0] record_bind_port;
-  logic [NUM_PORTS-1:0][NVC-1:0][VC_W-1:0] record_bind_vc;
-  logic [NUM_PORTS-1:0][NVC-1:0] discard_q;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_switch
     for (genvar k = 0; k < NCTX; k++) begin : g_context
@@ -813,7 +612,7 @@ module lnc_probe #(
     ) u_switch (
         .clk            (clk),
         .rst_n          (rst_n),
-        .tile           (tile),
+        .tile           (tile_q),
         .fault_map      (faults.map),
         .backoff_seed   (backoff_seed),
         .wake           (ovc_freed_q),
@@ -860,43 +659,6 @@ module lnc_probe #(
     assign pin[p].discard = discard_q[p];
   end
 
-  // Register the binds and discards of circuit records
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      record_bind_load <= '0;
-      record_bind_port <= '0;
-      record_bind_vc   <= '0;
-    end else begin
-      record_bind_load <= '0;
-      if (fire && decision.bind_valid && !s3_switch) begin
-        record_bind_load[decision.bind_in_port][decision.bind_in_vc] <= 1'b1;
-        record_bind_port[decision.bind_in_port][decision.bind_in_vc] <= decision.bind_out_port;
-        record_bind_vc[decision.bind_in_port][decision.bind_in_vc]   <= decision.bind_out_vc;
-      end
-    end
-  end
-
-  logic [NUM_PORTS-1:0][NVC-1:0] discard_next;
-
-  // End the discard once the drain is done
-  // A probe step can end the drain and, at the destination, bind the VC at once.
-  // The allocator registers the discard, so it must fall before that step.
-  always_comb begin
-    discard_next = '0;
-    for (int r = 0; r < NREC_IN; r++) begin
-      discard_next[r/NRV+1][recovery_vc(1'((r%NRV)/NUM_RVC), (r%NRV)%NUM_RVC, NUM_VC, NUM_RVC)] |=
-          rec[r].killed || (rec[r].drain && !drained[r]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      discard_q <= '0;
-    end else begin
-      discard_q <= discard_next;
-    end
-  end
-
   // ---------------------------------------------------------------- outgoing messages
 
   logic [NUM_MESH_PORTS-1:0] tx_ready;
@@ -940,50 +702,28 @@ module lnc_probe #(
 
   // ---------------------------------------------------------------- events
 
-  // Register the notice and drop pulses of every context
-  // The notice pulse follows the allocator's late grant, so the counts are
-  // taken a cycle later from registers.
+  lnc_probe_events #(
+      .NCTX(NCTX)
+  ) u_events (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fire           (fire),
+      .launched       (decision.launched),
+      .nack           (decision.nack),
+      .kill           (decision.kill),
+      .context_noticed(context_noticed),
+      .context_dropped(context_dropped),
+      .events         (events)
+  );
+
+  // Fill the reroute cache a cycle after the step
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      noticed_q <= '0;
-      dropped_q <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        noticed_q[p] <= context_noticed[p] != '0;
-      end
-      dropped_q <= context_dropped;
-    end
-  end
-
-  // Count notices and drops of every context
-  // A port sends at most one notice a cycle. Drops saturate at the count's
-  // largest value, which needs more dropping contexts in one cycle than a
-  // link death can end.
-  always_comb begin
-    notice_count = '0;
-    drops = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      notice_count += EVENT_COUNT_W'(noticed_q[p]);
-      for (int k = 0; k < NCTX; k++) begin
-        drops += DROPS_W'(dropped_q[p][k]);
-      end
-    end
-    drop_count = (drops > DROPS_W'(DROPS_MAX)) ? '1 : EVENT_COUNT_W'(drops);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      events <= '0;
       cache_fill <= 1'b0;
       cache_fill_dst <= '0;
       cache_fill_index <= '0;
       cache_fill_cut <= 1'b0;
     end else begin
-      events.launched <= fire && decision.launched;
-      events.nack <= fire && decision.nack;
-      events.kill <= fire && decision.kill;
-      events.decerr_notice <= notice_count;
-      events.class1_dropped <= drop_count;
       cache_fill <= fire && decision.fill;
       cache_fill_dst <= decision.fill_dst;
       cache_fill_index <= decision.fill_index;

@@ -73,6 +73,7 @@ module lnc_probe_context #(
   logic wait_over;
   logic busy_failure;
   logic notice_start;
+  logic head_start;
 
   // Find the notice port, which only class 0 uses
   // A notice circuit keeps the dead XY port, so the notice is never allocated
@@ -112,9 +113,9 @@ module lnc_probe_context #(
   assign backoff_next = busy_failure ? backoff_seed << shift : backoff_seed;
 
   // Start a notice circuit when the notice port is dead here
-  // A notice whose port dies while it waits for its grant is withdrawn the same way.
-  assign notice_start = !MCLASS && !notice_circuit && notice_dead
-      && (state == CTX_DECERR || (state == CTX_NOTICE && !notice_sent));
+  assign notice_start = !MCLASS && !notice_circuit && notice_dead && state == CTX_DECERR;
+
+  assign head_start = state == CTX_HEAD && peek_head_valid;
 
   assign peek_want = state == CTX_IDLE && front;
   assign launch_request = state == CTX_LAUNCH;
@@ -169,19 +170,8 @@ module lnc_probe_context #(
           end
         end
 
-        // Drop a poisoned head, since none of its fields can be trusted
-        CTX_HEAD: begin
-          if (peek_head_valid) begin
-            context_head <= peek_head;
-            context_seq <= context_seq + 1'b1;
-            context_hold <= 1'b0;
-            busy_fails <= '0;
-            waits <= '0;
-            bound <= 1'b0;
-            notice_circuit <= 1'b0;
-            state <= peek_poison ? CTX_SINK : CTX_LAUNCH;
-          end
-        end
+        // Wait for the peeked head, which the packet start below takes
+        CTX_HEAD: ;
 
         CTX_LAUNCH, CTX_SEARCH: begin
           if (action_valid) begin
@@ -271,10 +261,15 @@ module lnc_probe_context #(
           end
         end
 
+        // Withdraw a notice whose port dies while it waits for its grant
+        // It starts its circuit from CTX_DECERR a cycle later, so the allocator's
+        // late send reaches the state and not the enable of the context head.
         CTX_NOTICE: begin
           if (notice_sent || circuit_dead) begin
             state <= CTX_COOL;
             cool  <= COOL_W'(COOLDOWN_CYCLES);
+          end else if (!notice_circuit && notice_dead) begin
+            state <= CTX_DECERR;
           end
         end
 
@@ -294,15 +289,18 @@ module lnc_probe_context #(
         end
       endcase
 
-      // Send the notice by a circuit of its own, as a class 1 packet of this router
-      if (notice_start) begin
-        context_head <= notice_head;
+      // Start a packet from the peeked head or as a notice circuit
+      // A notice circuit is a class 1 packet of this router. A poisoned head is
+      // dropped, since none of its fields can be trusted.
+      if (head_start || notice_start) begin
+        context_head <= notice_start ? notice_head : peek_head;
         context_seq <= context_seq + 1'b1;
         context_hold <= 1'b0;
         busy_fails <= '0;
         waits <= '0;
-        notice_circuit <= 1'b1;
-        state <= CTX_LAUNCH;
+        bound <= 1'b0;
+        notice_circuit <= notice_start;
+        state <= (head_start && peek_poison) ? CTX_SINK : CTX_LAUNCH;
       end
     end
   end

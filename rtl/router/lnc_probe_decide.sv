@@ -7,9 +7,6 @@ module lnc_probe_decide #(
     localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV
 ) (
     input lnc_pkg::coord_t tile,
-    input logic [lnc_pkg::TTL_W-1:0] probe_ttl,
-    input logic [lnc_pkg::DETOUR_W-1:0] detour_limit,
-    input logic [lnc_pkg::K_W-1:0] k_distance,
     input logic [3:0] dead,
     input logic [3:0] own_dead,
     input logic [3:0] neighbor_router_dead,
@@ -19,19 +16,17 @@ module lnc_probe_decide #(
     input lnc_probe_pkg::event_e kind,
     input logic is_switch,
     input logic [lnc_probe_pkg::REC_W-1:0] rec_index,
+    // The view carries the identity and search fields of the record.
+    /* verilator lint_off UNUSEDSIGNAL */
     input lnc_probe_pkg::rec_t rec_read,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input lnc_probe_pkg::rec_t step_view,
+    input logic ack_first,
     input logic [2:0] rec_port,
     input logic rec_class,
     input logic [lnc_pkg::VC_W-1:0] rec_vc,
     input logic rec_got,
     input logic rec_tail_out,
-    // Only the identity and search fields of a head are read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input lnc_pkg::probe_head_t arrival,
-    input lnc_pkg::head_t context_head,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic [lnc_pkg::LAUNCH_SEQ_W-1:0] context_seq,
-    input logic context_hold,
     input logic [lnc_probe_pkg::OVC_W-1:0] out_index,
     input logic [2:0] out_port,
     input logic [lnc_pkg::VC_W-1:0] out_vc,
@@ -59,7 +54,6 @@ module lnc_probe_decide #(
   localparam int unsigned VC_INDEX_W = $clog2(NUM_RVC + 1);
 
   rec_t view;
-  logic ack_first;
   logic at_destination;
   logic search_step;
   ovc_t out_read;
@@ -150,26 +144,15 @@ module lnc_probe_decide #(
   lnc_probe_view #(
       .NUM_RVC(NUM_RVC)
   ) u_view (
-      .probe_ttl        (probe_ttl),
-      .detour_limit     (detour_limit),
-      .tile             (tile),
-      .k_distance       (k_distance),
       .dead             (dead),
       .kind             (kind),
-      .rec_index        (rec_index),
-      .rec_read         (rec_read),
+      .step_view        (step_view),
       .rec_class        (rec_class),
-      .arrival          (arrival),
-      .context_head     (context_head),
-      .context_seq      (context_seq),
-      .context_hold     (context_hold),
-      .term             (term),
       .out_committed    (out_read.com),
       .table_out        (table_out),
       .credit_full      (credit_full),
       .claim            (claim),
       .view             (view),
-      .ack_first        (ack_first),
       .vc_ready         (vc_ready),
       .vc_held          (vc_held),
       .vc_same_launch   (vc_same_launch),

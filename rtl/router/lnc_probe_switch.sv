@@ -222,19 +222,28 @@ module lnc_probe_switch #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       notice_valid <= 1'b0;
-      notice_vc <= '0;
-      notice_port <= PORT_LOCAL;
-      notice_head <= '0;
       notice_owner <= '0;
     end else if (notice_sent || notice_cancel) begin
       notice_valid <= 1'b0;
       notice_owner <= '0;
     end else if (notice_pick != '0 && !notice_valid) begin
       notice_valid <= 1'b1;
-      notice_vc <= notice_context_vc;
+      notice_owner <= notice_pick;
+    end
+  end
+
+  // Load the offered notice whenever none is offered
+  // Its fields are read only while notice_valid is set, so the allocator's late
+  // send reaches the valid flag and not the enable of the whole head.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      notice_vc   <= '0;
+      notice_port <= PORT_LOCAL;
+      notice_head <= '0;
+    end else if (notice_pick != '0 && !notice_valid) begin
+      notice_vc   <= notice_context_vc;
       notice_port <= notice_xy;
       notice_head <= notice_next;
-      notice_owner <= notice_pick;
     end
   end
 

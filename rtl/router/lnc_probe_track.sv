@@ -14,12 +14,16 @@ module lnc_probe_track #(
     input logic rst_n,
     input logic fire,
     input logic [lnc_probe_pkg::REC_W-1:0] step_rec,
+    input logic [lnc_probe_pkg::OVC_W-1:0] step_out,
+    input logic step_switch,
     // Only the table write fields of a decision are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input lnc_probe_pkg::decision_t decision,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NREC_IN-1:0] rec_valid,
     input logic [NREC_IN-1:0] rec_drain,
+    input logic [NREC_IN-1:0] rec_killed,
+    input logic [NREC_IN-1:0] drained,
     input logic [NOVC-1:0] out_valid,
     input logic [NOVC-1:0] out_abort_due,
 
@@ -36,15 +40,49 @@ module lnc_probe_track #(
     input logic [lnc_pkg::NUM_PORTS-1:0] st_tail,
 
     // Progress of every record and output VC
-    output logic [NREC_IN-1:0] got,
     output logic [NREC_IN-1:0] tail_out,
-    output logic [NOVC-1:0] flit_sent,
     output logic [NOVC-1:0] tail_sent,
     output logic [NREC_IN-1:0][DRAIN_W-1:0] drain_timer,
-    output logic [NOVC-1:0][ABORT_W-1:0] abort_timer
+    output logic [NOVC-1:0][ABORT_W-1:0] abort_timer,
+
+    // Progress of the step's record and output VC as it is now
+    output logic step_got,
+    output logic step_tail_out,
+    output logic step_flit_sent,
+
+    // Binds and discards of circuit records
+    output logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] record_bind_load,
+    output lnc_pkg::port_e [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] record_bind_port,
+    output logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0][lnc_pkg::VC_W-1:0] record_bind_vc,
+    output logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] discard_q
 );
   import lnc_pkg::*;
   import lnc_probe_pkg::*;
+
+  localparam int unsigned NREC_PAD = 1 << REC_W;
+
+  logic [NREC_IN-1:0] got;
+  logic [NOVC-1:0] flit_sent;
+  localparam int unsigned NOVC_PAD = 1 << OVC_W;
+
+  logic [NREC_PAD-1:0] got_pad;
+  logic [NREC_PAD-1:0] tail_out_pad;
+  logic [NOVC_PAD-1:0] flit_sent_pad;
+  logic [NUM_PORTS-1:0][NVC-1:0] discard_next;
+
+  // Read the monitors of the step from tables padded to its pointers
+  always_comb begin
+    got_pad = '0;
+    tail_out_pad = '0;
+    flit_sent_pad = '0;
+    got_pad[NREC_IN-1:0] = got;
+    tail_out_pad[NREC_IN-1:0] = tail_out;
+    flit_sent_pad[NOVC-1:0] = flit_sent;
+  end
+
+  assign step_got = got_pad[step_rec];
+  assign step_tail_out = tail_out_pad[step_rec];
+  assign step_flit_sent = flit_sent_pad[step_out];
 
   // Count the delays of drains and ABORTs
   for (genvar r = 0; r < NREC_IN; r++) begin : g_drain
@@ -115,6 +153,41 @@ module lnc_probe_track #(
         flit_sent[e] <= flit_sent[e] || granted;
         tail_sent[e] <= tail_sent[e] || (granted && st_tail[Q]);
       end
+    end
+  end
+
+  // Register the binds and discards of circuit records
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_bind_load <= '0;
+      record_bind_port <= '0;
+      record_bind_vc   <= '0;
+    end else begin
+      record_bind_load <= '0;
+      if (fire && decision.bind_valid && !step_switch) begin
+        record_bind_load[decision.bind_in_port][decision.bind_in_vc] <= 1'b1;
+        record_bind_port[decision.bind_in_port][decision.bind_in_vc] <= decision.bind_out_port;
+        record_bind_vc[decision.bind_in_port][decision.bind_in_vc]   <= decision.bind_out_vc;
+      end
+    end
+  end
+
+  // End the discard once the drain is done
+  // A probe step can end the drain and, at the destination, bind the VC at once.
+  // The allocator registers the discard, so it must fall before that step.
+  always_comb begin
+    discard_next = '0;
+    for (int r = 0; r < NREC_IN; r++) begin
+      discard_next[r/NRV+1][recovery_vc(1'((r%NRV)/NUM_RVC), (r%NRV)%NUM_RVC, NUM_VC, NUM_RVC)] |=
+          rec_killed[r] || (rec_drain[r] && !drained[r]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discard_q <= '0;
+    end else begin
+      discard_q <= discard_next;
     end
   end
 

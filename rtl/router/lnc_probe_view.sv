@@ -6,25 +6,12 @@ module lnc_probe_view #(
     localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV,
     localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV
 ) (
-    input logic [lnc_pkg::TTL_W-1:0] probe_ttl,
-    input logic [lnc_pkg::DETOUR_W-1:0] detour_limit,
-    input lnc_pkg::coord_t tile,
-    input logic [lnc_pkg::K_W-1:0] k_distance,
     input logic [3:0] dead,
 
-    // Event and the entries it names
+    // Event and the record as stage 3 prepared it
     input lnc_probe_pkg::event_e kind,
-    input logic [lnc_probe_pkg::REC_W-1:0] rec_index,
-    input lnc_probe_pkg::rec_t rec_read,
+    input lnc_probe_pkg::rec_t step_view,
     input logic rec_class,
-    // Only the identity and search fields of a head are read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input lnc_pkg::probe_head_t arrival,
-    input lnc_pkg::head_t context_head,
-    input lnc_pkg::circ_msg_t term,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic [lnc_pkg::LAUNCH_SEQ_W-1:0] context_seq,
-    input logic context_hold,
     input logic out_committed,
 
     // Output VC tables
@@ -34,7 +21,6 @@ module lnc_probe_view #(
 
     // Record as the event sees it
     output lnc_probe_pkg::rec_t view,
-    output logic ack_first,
 
     // Recovery VCs of the record's class at every mesh port
     output logic [3:0][NUM_RVC-1:0] vc_ready,
@@ -76,66 +62,13 @@ module lnc_probe_view #(
     return two;
   endfunction
 
-  // Prepare the record as the event sees it
+  // Mark the hop of a dead output link as refused
   always_comb begin
-    logic [UNCOMMITTED_W-1:0] entered;
-    view = rec_read;
-    ack_first = 1'b0;
-    entered = arrival.uncommitted + 1'b1;
-    case (kind)
-      EV_PROBE: begin
-        view = '0;
-        view.valid = 1'b1;
-        view.owner = '{arrival.mclass, arrival.switch_tile, arrival.switch_context, arrival.dst};
-        view.launch_seq = arrival.launch_seq;
-        view.k = arrival.k;
-        view.age = arrival.age;
-        view.budget = arrival.detour;
-        view.ttl = arrival.ttl;
-        view.busy = arrival.busy;
-        view.hold = arrival.hold;
-        view.u = entered;
-
-        // Commit hop m - K once u would pass the K of the probe
-        if (!arrival.hold && (arrival.uncommitted >= UNCOMMITTED_W'(arrival.k))) begin
-          ack_first = 1'b1;
-          view.u = UNCOMMITTED_W'(arrival.k);
-        end
-      end
-      EV_LAUNCH: begin
-        view = '0;
-        view.valid = 1'b1;
-        view.owner = '{
-            context_head.mclass,
-            tile,
-            SWITCH_CONTEXT_W'(rec_index - REC_W'(NREC_IN)),
-            context_head.dst
-        };
-        view.launch_seq = context_seq;
-        view.k = k_distance;
-        view.age = context_head.age;
-        view.budget = detour_limit;
-        view.ttl = probe_ttl;
-        view.hold = context_hold;
-      end
-      EV_TERM: begin
-        if (term.op == CIRC_NACK) begin
-          view.ttl = term.info;
-          view.busy = rec_read.busy || term.cause.busy;
-          view.causes.busy = rec_read.causes.busy || term.cause.busy;
-          view.causes.budget = rec_read.causes.budget || term.cause.budget;
-          view.causes.dead = rec_read.causes.dead || term.cause.dead;
-          view.out_valid = 1'b0;
-        end
-      end
-      EV_DEAD: begin
-        if (!out_committed) begin
-          view.causes.dead = 1'b1;
-          view.out_valid   = 1'b0;
-        end
-      end
-      default: ;
-    endcase
+    view = step_view;
+    if (kind == EV_DEAD && !out_committed) begin
+      view.causes.dead = 1'b1;
+      view.out_valid   = 1'b0;
+    end
   end
 
   // Recovery VCs of the probe's class at every mesh port
