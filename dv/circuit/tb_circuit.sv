@@ -107,6 +107,8 @@ module tb_circuit #(
 
       lnc_router #(
           .FLIT_W   (FLIT_W),
+          .MESH_X   (MESH_X),
+          .MESH_Y   (MESH_Y),
           .NUM_VC   (NUM_VC),
           .NUM_RVC  (NUM_RVC),
           .VC_DEPTH (VC_DEPTH),

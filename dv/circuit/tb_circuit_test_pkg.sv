@@ -90,6 +90,7 @@ package tb_circuit_test_pkg;
     function void sample_outputs();
       tb_circuit_log::cycle = cycle;
       if (!running) begin
+        if (bus.rst_n === 1'b1) monitor.sample(cycle);
         cycle++;
         return;
       end

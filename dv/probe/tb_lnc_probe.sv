@@ -100,6 +100,7 @@ module tb_lnc_probe;
   end
 
   assign faults.map = fault_map;
+  assign faults.reach = '1;
 
   // Flag a change of the fault map for one cycle
   fault_map_t fault_map_q;

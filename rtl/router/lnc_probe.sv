@@ -303,6 +303,7 @@ module lnc_probe #(
       .fill_dst       (cache_fill_dst),
       .fill_index     (cache_fill_index),
       .fill_cut       (cache_fill_cut),
+      .reach          (faults.reach),
       .s2_valid       (s2_valid),
       .s2_id          (s2_id),
       .s2_kind        (s2_kind),

@@ -31,6 +31,9 @@ module lnc_probe_locate #(
     input logic [1:0] fill_index,
     input logic fill_cut,
 
+    // Tiles this router reaches over live links
+    input lnc_pkg::tile_set_t reach,
+
     // Step of stage 3
     output logic s2_valid,
     output logic [REQ_W-1:0] s2_id,
@@ -109,7 +112,7 @@ module lnc_probe_locate #(
       s2_out <= s1_out;
       s2_cached <= cache_hit;
       s2_cached_index <= cache_index;
-      s2_cached_cut <= cache_cut;
+      s2_cached_cut <= cache_cut || !reach[{s1_dst.y, s1_dst.x}];
     end
   end
 

@@ -102,6 +102,8 @@ module lnc_tile_core #(
   // The link layer's own status is already part of the fault map.
   lnc_router #(
       .FLIT_W   (FLIT_W),
+      .MESH_X   (MESH_X),
+      .MESH_Y   (MESH_Y),
       .NUM_VC   (NUM_VC),
       .NUM_RVC  (NUM_RVC),
       .VC_DEPTH (VC_DEPTH),
