@@ -28,6 +28,9 @@ in_route_port         ``port_e``                      output port of a head at t
 in_route_switch       input                           the head switches to circuit mode here
 ivc                   ``lnc_ivc_if.input_unit``       front state out, read grant in
 circuit               ``lnc_probe_in_if.input_unit``  holds, releases, rewinds and peeks of circuits
+read_keep             input, one bit per VC           reads kept for their link's verdict, see `Kept reads`_
+keep_settle           input, one bit per VC           pulse, kept flits are freed
+keep_recall           input, one bit per VC           pulse, the VC rewinds to its oldest kept flit
 out                   ``lnc_flit_if.tx``              stage 3 flit, ``sb.vc`` is the input VC
 credit                ``lnc_credit_if.tx``            credit and depth messages toward the sender
 bist                  ``lnc_bist_if.pool``            test engine access
@@ -99,7 +102,7 @@ Rings and the redirection table
 
 VC v owns ``vc_entries(v)`` logical entries, numbered 0 upward. Each entry holds a slot number (the redirection table) and an in-service bit, and the in-service entries of a VC are linked into a ring by next and prev pointers. The pointers follow the next pointers, so an entry out of service is never visited and no search is needed. After reset entry i of VC v maps to slot ``vc_first_slot(v) + i``, the ring runs in entry order, and the two highest slots are the spares.
 
-The occupied entries of a VC form one run. It starts at the free pointer with the flits whose slot waits to be freed, continues with the flits held for a circuit and ends with the unread flits, from the read pointer up to the write pointer. Each VC keeps an occupancy count and a count of each part. The pointers give an empty flag (free pointer equals write pointer, full bit clear) and a full flag (the same with the full bit set), and the count gives ``count == 0`` and ``count == ring size``. Both pairs are compared every cycle, together with the sum of the three parts, and a mismatch fails the port. Note that the flag comparison only sees a wrong count when one side is at a boundary.
+The occupied entries of a VC form one run. It starts at the free pointer with the flits whose slot waits to be freed, continues with the held flits (held for a circuit or kept for their link's verdict) and ends with the unread flits, from the read pointer up to the write pointer. Each VC keeps an occupancy count and a count of each part. The pointers give an empty flag (free pointer equals write pointer, full bit clear) and a full flag (the same with the full bit set), and the count gives ``count == 0`` and ``count == ring size``. Both pairs are compared every cycle, together with the sum of the three parts, and a mismatch fails the port. Note that the flag comparison only sees a wrong count when one side is at a boundary.
 
 Front state
 -----------
@@ -134,6 +137,21 @@ peek_grant        pulse      the read of this cycle on ``peek_vc`` neither pops 
 
 Once the tail of a held packet has been read, the VC shows no front (``front_valid`` low) until ``release_held`` or ``rewind``, though its front registers already load the next head. The first read under hold also stores that flit's front state, so a rewind restores its kind, slot, route port, switch flag, QoS bit and age without reading the sideband. ``hold`` must drop in the cycle of ``release_held``, and no read of a VC may come in the cycle of its rewind. A peek reads the front slot like a switch read and delivers the flit on ``out`` one cycle later, and the allocator must present it as port p's read of that cycle (``ivc.read_valid`` with ``read_vc`` equal to ``peek_vc``).
 
+Kept reads
+~~~~~~~~~~
+
+The allocator keeps a head read toward a link, and the flits read behind it, until the link has taken the head (see the router's document, "Kept reads"). The router connects the allocator's ``read_keep``, ``keep_settle`` and ``keep_recall`` of ``lnc_ivc_if`` to the ports of the same names. Recovery VCs ignore them, and they default to zero, so a testbench without an allocator can leave them unconnected.
+
+===============  =========  ==================================================================
+Signal           Kind       Effect in the pool
+===============  =========  ==================================================================
+read_keep        level      a read moves the flit into the held part, with no free and no credit, and hides no front
+keep_settle      pulse      the oldest held flit waits for its free, with every held flit behind it up to the next held head
+keep_recall      pulse      the read pointer returns to the oldest held flit, which is the front again
+===============  =========  ==================================================================
+
+At most two flits are held this way, and the VC stores the front state of both, so a recall restores the oldest one and a settle that leaves a second head behind makes it the oldest. ``read_keep`` is never raised under ``hold``, and no read of a VC may come in the cycle of its recall.
+
 Credits
 -------
 
@@ -143,7 +161,7 @@ A slot returns its credit when it is freed, and the pool frees at most one slot 
 #. one VC with flits waiting for their free, in round-robin order, oldest flit first
 #. the read of this cycle, whose slot is freed at once
 
-A read that does not get the channel, or that follows flits still waiting, joins the waiting flits of its VC, so no credit is lost and the free order of a VC stays the ring order. Without holds and GROWs every read frees its slot at once, as before. A pending SHRINK turns the next freed credit of its VC into ``CREDIT_SHRINK`` and lowers the advertised depth. The advertised depth (``depths``, ``check_advertised``) takes up a SHRINK or GROW in the cycle after the message leaves, to keep the late read grant away from the depth counters. The advertised depth never exceeds the ring size, so the sender cannot overrun the VC, and a SHRINK always carries a freed credit, so the sender's counter never goes negative.
+A read that does not get the channel, or that follows flits still waiting, joins the waiting flits of its VC, so no credit is lost and the free order of a VC stays the ring order. Without holds, kept reads and GROWs every read frees its slot at once, as before. A pending SHRINK turns the next freed credit of its VC into ``CREDIT_SHRINK`` and lowers the advertised depth. The advertised depth (``depths``, ``check_advertised``) takes up a SHRINK or GROW in the cycle after the message leaves, to keep the late read grant away from the depth counters. The advertised depth never exceeds the ring size, so the sender cannot overrun the VC, and a SHRINK always carries a freed credit, so the sender's counter never goes negative.
 
 The pool issues at most one SHRINK or GROW per service command and one more when a take is cancelled after its SHRINK (see `Service commands`_). Two commands on one VC can follow each other within a few cycles, so the link's credit queue must hold the depth changes of a VC in order, see the link's own document.
 

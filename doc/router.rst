@@ -73,7 +73,7 @@ The arbiter does not search its requests. For every pair of inputs it forms from
 
 The dead-port mask of the allocator is ``own_dead`` or ``neighbor_router_dead`` of each mesh port, or the dead flag of its link, which rises one cycle before the fault map shows a death that the link detects. The allocator registers the mask for the requests and the route state, which keeps it off the arbitration path. The switch grant of every output is gated by the mask before the register, applied last like ``port_ready``, so no flit is read for a port from the cycle the mask shows it dead. A head granted its VC in that cycle waits with its VC and returns to route computation one cycle later.
 
-A flit reaches the link two cycles after its grant. The router forces a link dead one cycle after the map shows a forced death (FAULT_SET, a failed pool, a neighbor's report or the router's own death), so every flit granted before the map shows the death leaves on the link, and no later one is read. A packet is a cut worm only if one of its flits has left. A link that detects its own death (heartbeat or error threshold) stops sending when its dead flag rises, so flits granted in the two cycles before that reach a link that has stopped. A head lost this way is answered by the initiator's timeout, and the rest of its packet is dropped as for any worm cut by a death.
+A flit reaches the link two cycles after its grant. The router forces a link dead one cycle after the map shows a forced death (FAULT_SET, a failed pool, a neighbor's report or the router's own death), so every flit granted before the map shows the death leaves on the link, and no later one is read. A packet is a cut worm only if one of its flits has left. A link that detects its own death (heartbeat or error threshold, or a testbench force of its dead flag) stops taking flits when its dead flag rises, so flits granted in the two cycles before that reach a link that has stopped. The input VC keeps the flits that such a death can cut, as described in `Kept reads`_, so a packet none of whose flits has left is routed again.
 
 Recovery VCs belong to circuits. A head on a recovery input VC is never VC-allocated and waits for its bind, and an output never offers a recovery VC to VC allocation, so normal heads get normal VCs only.
 
@@ -82,6 +82,27 @@ VC allocation. A head competes only with heads that want a VC of the same group 
 Switch allocation. Every input port picks one VC among the active VCs whose output VC has a credit (non-speculative), the waiting heads whose port has a free VC with a credit (speculative) and the VCs whose front flit is to be dropped (see `Circuits`_). A drop winner reads its flit at once and requests no output. Every output port then picks one input port. A speculative request is dropped at an output whenever any input VC has a non-speculative request for that output, and a speculative grant is kept only if the same head won its VC in the same cycle. The grant drives ``read_valid`` and ``read_vc`` of the input port and ``st_*`` of the output port. ``port_ready`` is applied after output arbitration, because it arrives late from the link. Besides the binary grant on ``lnc_ovc_if``, the allocator gives each output unit the granted VC and the switch grant as one-hot vectors (``va_vc_hot``, ``st_vc_hot``), built from one-hot fields that are ready before output arbitration, so the late grant selects the credit and ownership update of a VC without a decoder.
 
 A pointer moves only when its winner is served, with one exception: the input switch arbiter also moves past a speculative winner that failed, so a head that keeps losing VC allocation cannot hold back body flits of other VCs.
+
+Kept reads
+~~~~~~~~~~
+
+A head read from a normal VC toward a mesh port, on a route that it won by VC allocation, is kept in its input VC until its link has taken it. The allocator raises ``read_keep`` of the VC in the cycle of the read. The input VC then moves the head into its held part instead of freeing the slot, so no credit goes upstream. The verdict comes two cycles after the read, when the flit is at the link, from the link's dead flag in that cycle. The allocator takes these flags on ``link_dead``, which is low for the local port and defaults to low where it is left unconnected, as in the allocator's testbench.
+
+* Flag low: the allocator pulses ``keep_settle``. The head and the flits kept behind it wait for their free in ring order, one credit per cycle, like released flits of a circuit.
+* Flag high: the allocator pulses ``keep_recall``. The VC rewinds to the head as for a circuit rewind, the route state is cleared at the same edge and the output VC is given back on ``release_hot`` with the credit counter unchanged. In the next cycle the head shows on ``switch_front`` like any head toward a dead port.
+
+The following table gives exactly which flits are kept and for how long.
+
+===============================================  =========================  ==============================================
+Flit read                                        Kept for                   Verdict
+===============================================  =========================  ==============================================
+head toward a mesh port on a VC-allocated route  two cycles from its read   its link's dead flag two cycles after the read
+flit of the same VC read in the next cycle       until that head's verdict  that head's verdict
+===============================================  =========================  ==============================================
+
+A flit read in the next cycle that is itself a kept head (the first packet was a single flit) is kept for its own verdict as well, and a recall of the first head brings it back too. Nothing else is kept. Flits read after their head's verdict free their slots at once as before, and a refused one belongs to a worm whose head has left, so it is dropped with the rest of the worm. Flits toward the local port, flits of circuits (which ``lnc_probe`` keeps with ``hold``), drop reads, peeks and notices are never kept. A VC is never read, allocated or bound in the cycle of its recall, and ``switch_front`` stays low while the VC has a kept head, so the probe unit cannot act on a head that is about to come back.
+
+A kept single-flit packet needs one exception to one flit per cycle per VC. The head of the next packet of the same VC waits one cycle when it goes to another port, because a recall would bring it back after it had left there. Body flits, and heads toward the same port, are read in back-to-back cycles. The hop stays at four cycles. A kept head and the flit behind it return their credits two cycles later than flits freed at once, and while the port is read in every cycle the rest of the packet's credits come with the same delay, because the pool frees one slot per cycle. A stream on one VC whose credit loop already needs the VC's whole depth is slowed for the rest of the packet (``circuit_reroute`` shows it as a gap in its blocker).
 
 Output units and credits
 ------------------------
@@ -163,6 +184,7 @@ router_circuit_probe     a probe flit sent through a fully loaded output without
 router_circuit_cut       the rest of a worm dropped when its output link dies
 router_circuit_reroute   a head that won a VC without a credit switches when its output link dies, and its VC comes back free
 router_circuit_close     an open packet closed by a poisoned tail when its input link dies
+router_circuit_late      heads whose link dead flag rises one and two cycles after their switch grant come back, switch and leave whole on a circuit, and a single-flit packet recalled in the same way with a packet to the NI behind it, which leaves exactly once
 =======================  ===================================================================================
 
 The router_fault and router_circuit tests replace ``lnc_probe`` by a testbench model (``dv/router/tb_probe_model.sv``), whose controls the test scripts set through ``tb_circuit_pkg``. They capture the output flits instead of scoring them and check the credits that the router returns upstream.
@@ -177,6 +199,7 @@ The checker modules hold the same rules as concurrent assertions (``lnc_alloc_ch
 * A switch read of a recovery VC goes to exactly the port and VC of its bind.
 * A probe flit is taken only in a cycle without a switch grant at its output, on a recovery VC, and never passes through the switch.
 * A probe is never written to the pool, and a flit is written without an input flit only as a poisoned tail after the link died.
+* A read is kept only outside a circuit hold and on a normal VC, a recall follows a kept head read two cycles before, and no read, VC grant or bind of the VC comes in the cycle of its recall.
 
 Measured results
 ----------------

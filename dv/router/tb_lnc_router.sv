@@ -904,6 +904,93 @@ module tb_lnc_router;
     stop_env();
   endtask
 
+  // Find the switch grant of a flit from the west port toward an output
+  function automatic bit west_grant_at(int port);
+    case (port)
+      PORT_NORTH: return dut.ovc[1].st_valid && dut.ovc[1].st_in_port == PORT_WEST;
+      PORT_EAST: return dut.ovc[2].st_valid && dut.ovc[2].st_in_port == PORT_WEST;
+      default: return dut.ovc[3].st_valid && dut.ovc[3].st_in_port == PORT_WEST;
+    endcase
+  endfunction
+
+  // Raise a link's own dead flag one or two cycles after a grant toward it
+  // The flag is forced as a link raises it at heartbeat loss, so the fault
+  // map learns of the death only from the link.
+  task automatic kill_after_grant(int port, int delay, string what);
+    int waited = 0;
+    bit granted = 1'b0;
+    while (!granted && waited < 60) begin
+      @(negedge clk);
+      granted = west_grant_at(port);
+      @(posedge clk);
+      waited++;
+    end
+    check(granted, $sformatf("%s: no grant toward port %0d", what, port));
+    repeat (delay - 1) @(posedge clk);
+
+    // Force after the edge, so the flops of that edge see the flag low
+    #1;
+    allowed_events.link_died = '1;
+    links_may_die = 1'b1;
+    case (port)
+      PORT_NORTH: force dut.g_link[0].u_link.dead = 1'b1;
+      PORT_EAST: force dut.g_link[1].u_link.dead = 1'b1;
+      default: force dut.g_link[2].u_link.dead = 1'b1;
+    endcase
+    $display("%s: port %0d dead %0d cycles after the head's grant at cycle %0d", what, port, delay,
+             cycle - delay);
+  endtask
+
+  // Bring back heads whose link died just after their grant
+  task automatic run_circuit_late();
+    router_env env = circuit_env();
+    router_packet packet;
+    router_packet behind;
+    int vc = normal_vc(1'b0, 0, NUM_VC, NUM_RVC);
+    int recovery = recovery_vc(1'b0, 0, NUM_VC, NUM_RVC);
+    int outputs[2] = '{PORT_EAST, PORT_SOUTH};
+    coord_t targets[2] = '{'{x: 4'd3, y: 4'd1}, '{x: 4'd1, y: 4'd3}};
+    start_env(env);
+
+    // Kill E one cycle and S two cycles after a head's grant
+    for (int delay = 1; delay <= 2; delay++) begin
+      string what = $sformatf("circuit_late delay %0d", delay);
+      int port = outputs[delay-1];
+      packet = env.add_packet(PORT_WEST, vc, 3, targets[delay-1]);
+      kill_after_grant(port, delay, what);
+      wait_switch(PORT_WEST, vc, what);
+      check(flits_at(env, port) == 0, $sformatf("%s: a flit left on the dead link", what));
+      check(vc_free_of(port, normal_vc(1'b0, 0, NUM_VC, NUM_RVC))
+            && vc_free_of(port, normal_vc(1'b0, 1, NUM_VC, NUM_RVC)),
+            $sformatf("%s: the recalled head kept its output VC", what));
+      $display("%s: the head is back and bound to a recovery VC at N", what);
+      pulse_bind(PORT_WEST, vc, PORT_NORTH, recovery);
+      repeat (30) @(posedge clk);
+      check(flits_of(env, packet, PORT_NORTH, recovery) == 3, $sformatf(
+            "%s: the packet did not leave whole on N", what));
+      expect_credits(env, PORT_WEST, vc, what);
+      repeat (20) @(posedge clk);
+      check(credit_full_of(PORT_NORTH, recovery), $sformatf("%s: recovery credits lost", what));
+    end
+
+    // Kill N under a single-flit packet with a packet to the NI behind it
+    $display("circuit_late: single-flit packet toward N with a packet to the NI behind it");
+    packet = env.add_packet(PORT_WEST, vc, 1, '{x: 4'd1, y: 4'd0});
+    behind = env.add_packet(PORT_WEST, vc, 2, '{x: 4'd1, y: 4'd1});
+    kill_after_grant(PORT_NORTH, 2, "circuit_late single");
+    wait_switch(PORT_WEST, vc, "circuit_late single");
+    check(flits_at(env, PORT_NORTH) == 6, "circuit_late single: a flit left on the dead link");
+    check(flits_at(env, PORT_LOCAL) == 0, "circuit_late single: the packet behind left early");
+    tb_circuit_pkg::sink_packet[PORT_WEST][vc] <= 1'b1;
+    @(posedge clk);
+    tb_circuit_pkg::sink_packet[PORT_WEST][vc] <= 1'b0;
+    repeat (30) @(posedge clk);
+    check(flits_of(env, behind, PORT_LOCAL, -1) == 2 && flits_at(env, PORT_LOCAL) == 2,
+          "circuit_late single: the packet behind did not leave exactly once");
+    expect_credits(env, PORT_WEST, vc, "circuit_late single");
+    stop_env();
+  endtask
+
   // Close an open packet with a poisoned tail once its input link dies
   task automatic run_circuit_close();
     router_env env = circuit_env();
@@ -979,6 +1066,7 @@ module tb_lnc_router;
       "circuit_cut": run_circuit_cut();
       "circuit_close": run_circuit_close();
       "circuit_reroute": run_circuit_reroute();
+      "circuit_late": run_circuit_late();
       default: $fatal(1, "unknown test %s", test);
     endcase
     failures += circuit_errors;

@@ -13,4 +13,5 @@ $(call ci_test,router_circuit_cut,dv/router/tb_lnc_router_circuit.f,tb_lnc_route
 $(call ci_test,router_circuit_close,dv/router/tb_lnc_router_circuit.f,tb_lnc_router,1,+test=circuit_close,,lnc_router)
 $(call ci_test,router_age,dv/router/tb_lnc_router.f,tb_lnc_router,1,+test=age,,lnc_router)
 $(call ci_test,router_circuit_reroute,dv/router/tb_lnc_router_circuit.f,tb_lnc_router,1,+test=circuit_reroute,,lnc_router)
+$(call ci_test,router_circuit_late,dv/router/tb_lnc_router_circuit.f,tb_lnc_router,1,+test=circuit_late,2 3,lnc_router)
 $(call ci_test,route_cache,dv/router/tb_lnc_route_cache.f,tb_lnc_route_cache,1 2 3,)

@@ -16,6 +16,11 @@ interface lnc_ivc_if #(
   logic                       read_valid;
   logic       [VC_W-1:0]      read_vc;
 
+  // Reads kept until their output link has taken the flit
+  logic       [ NVC-1:0]      read_keep;
+  logic       [ NVC-1:0]      keep_settle;
+  logic       [ NVC-1:0]      keep_recall;
+
   modport input_unit(
       output front_valid,
       output front_kind,
@@ -33,7 +38,10 @@ interface lnc_ivc_if #(
       input front_prio,
       input front_switch,
       output read_valid,
-      output read_vc
+      output read_vc,
+      output read_keep,
+      output keep_settle,
+      output keep_recall
   );
 
   modport mon(
@@ -43,6 +51,9 @@ interface lnc_ivc_if #(
       input front_prio,
       input front_switch,
       input read_valid,
-      input read_vc
+      input read_vc,
+      input read_keep,
+      input keep_settle,
+      input keep_recall
   );
 endinterface

@@ -39,7 +39,10 @@ bind lnc_alloc_in lnc_alloc_in_chk #(
     .rewind      (circuit.rewind),
     .sink_packet (circuit.sink_packet),
     .notice_q    (notice_q),
-    .notice_sent (notice_sent)
+    .notice_sent (notice_sent),
+    .read_keep   (read_keep),
+    .settle      (settle),
+    .recall      (recall)
 );
 
 bind lnc_alloc_out lnc_alloc_out_chk #(

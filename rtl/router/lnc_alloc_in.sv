@@ -16,8 +16,9 @@ module lnc_alloc_in #(
     lnc_probe_in_if.allocator circuit,
     input logic [NVC-1:0] hold,
 
-    // Output ports that are dead now
+    // Output ports that are dead now, and links that have stopped taking flits
     input logic [lnc_pkg::NUM_PORTS-1:0] port_dead,
+    input logic [lnc_pkg::NUM_PORTS-1:0] link_dead,
 
     // Output unit state
     input logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] credit_ok,
@@ -52,6 +53,24 @@ module lnc_alloc_in #(
 
   // Class 1 normal VCs, the group of every notice
   localparam logic [GROUP_W-1:0] NOTICE_GROUP = 2'b10;
+
+  // Output ports behind a link
+  localparam logic [NUM_PORTS-1:0] LINK_PORTS = ~(NUM_PORTS'(1) << PORT_LOCAL);
+
+  // Head read toward a link, waiting for the link to take it
+  typedef struct packed {
+    logic valid;
+    logic [VC_W-1:0] vc;
+    logic [NUM_PORTS-1:0] port_hot;
+    logic single;
+  } kept_read_t;
+
+  // The same head in the cycle of its verdict
+  typedef struct packed {
+    logic valid;
+    logic [VC_W-1:0] vc;
+    logic [NUM_PORTS-1:0] port_hot;
+  } kept_verdict_t;
 
   // Per-VC route state
   // The output port and VC are also kept one-hot, so that the credit of a
@@ -98,6 +117,23 @@ module lnc_alloc_in #(
   logic drop_won;
   logic switch_read;
   logic [NVC-1:0] read_pop;
+
+  // Reads kept for the verdict of their output link
+  logic [NVC-1:0][NUM_PORTS-1:0] route_hot;
+  logic [NVC-1:0] keep_head;
+  logic [NVC-1:0] keep_after;
+  logic [NVC-1:0] keeping;
+  logic [NVC-1:0] read_keep;
+  logic [NVC-1:0] settle;
+  logic [NVC-1:0] recall;
+  logic [NVC-1:0] late_block;
+  logic [NVC-1:0] front_head;
+  logic [NVC-1:0] front_tail;
+  vc_set_t recall_padded;
+  logic refused;
+  kept_read_t kept_first_q;
+  kept_verdict_t kept_second_q;
+  kept_read_t kept_read;
 
   // Waiting time of every front head
   logic [NVC-1:0][AGE_WAIT_W-1:0] wait_q;
@@ -153,6 +189,7 @@ module lnc_alloc_in #(
     end
 
     assign request_hot[v] = notice_q[v] ? notice_hot_q : head_onehot;
+    assign route_hot[v] = active[v] ? out_port_hot[v] : request_hot[v];
     assign request_group[v] = notice_q[v] ? NOTICE_GROUP : group[v];
     assign head_dead[v] = (head_onehot & port_dead) != '0;
     assign active_dead[v] = (out_port_hot[v] & port_dead) != '0;
@@ -173,7 +210,7 @@ module lnc_alloc_in #(
     assign drop_req[v] = ivc.front_valid[v] && drop_mode[v];
 
     assign waiting[v] = ivc.front_valid[v] && ivc.front_kind[v][0] && normal[v] && !active[v]
-        && !sinking[v] && !discard_q[v]
+        && !sinking[v] && !discard_q[v] && !recall[v]
         && (notice_q[v] ? (notice_hot_q & port_dead) == '0
         : (!ivc.front_switch[v] && !head_dead[v] && port_known[v]));
     assign va_req[v] = waiting[v] && ((request_hot[v] & cand_valid_by_group[request_group[v]]) != '0);
@@ -181,7 +218,8 @@ module lnc_alloc_in #(
         && ((request_hot[v] & cand_credit_by_group[request_group[v]]) != '0);
     assign nonspec_req[v] = ivc.front_valid[v] && active[v] && !drop_mode[v] && !active_dead[v]
         && ((out_port_hot[v] & credit_at) != '0);
-    assign sa_req[v] = (spec_req[v] || nonspec_req[v] || drop_req[v]) && !peek_q;
+    assign sa_req[v] = (((spec_req[v] || nonspec_req[v]) && !late_block[v]) || drop_req[v])
+        && !peek_q && !recall[v];
     assign tail_out[v] = ivc.front_kind[v][1] || (notice_q[v] && !drop_mode[v]);
   end
 
@@ -189,12 +227,65 @@ module lnc_alloc_in #(
     assign nonspec_any[p] = nonspec_at[p] != '0;
   end
 
-  // Give back the output VCs of rerouted heads
+  // Keep heads read toward a link until the link takes them
+  // A head read in cycle t reaches its link in t + 2, and the link's dead
+  // flag in that cycle tells whether it was taken. Every read of the same VC
+  // before that verdict is kept too, so a refused head comes back with the
+  // flits read behind it. Only heads that won their route by VC allocation
+  // are kept, because circuits keep their own copies.
+  for (genvar v = 0; v < NVC; v++) begin : g_keep
+    assign front_head[v] = ivc.front_kind[v][0];
+    assign front_tail[v] = ivc.front_kind[v][1];
+    assign keep_head[v] = front_head[v] && !notice_q[v] && !hold[v] && !drop_req[v]
+        && (active[v] ? won_q[v] : normal[v]) && ((route_hot[v] & LINK_PORTS) != '0);
+    assign keep_after[v] = kept_first_q.valid && (kept_first_q.vc == VC_W'(v));
+    assign keeping[v] = keep_after[v] || (kept_second_q.valid && (kept_second_q.vc == VC_W'(v)));
+    assign read_keep[v] = (keep_head[v] || keep_after[v]) && !hold[v];
+    assign settle[v] = kept_second_q.valid && (kept_second_q.vc == VC_W'(v)) && !refused;
+    assign recall[v] = kept_second_q.valid && (kept_second_q.vc == VC_W'(v)) && refused;
+
+    // Hold back a new head behind a kept single-flit packet
+    // A recall would bring it back after it had left on another port, so it
+    // waits one cycle unless it takes the same link.
+    assign late_block[v] = keep_after[v] && kept_first_q.single
+        && (kept_first_q.port_hot != '0) && (route_hot[v] != kept_first_q.port_hot);
+  end
+
+  assign refused = (kept_second_q.port_hot & link_dead) != '0;
+
+  // Record the kept head read in this cycle
+  always_comb begin
+    kept_read = '0;
+    kept_read.valid = switch_read && ((sa_grant & read_keep & front_head) != '0);
+    kept_read.vc = read_vc;
+    kept_read.port_hot = ((sa_grant & keep_head) != '0) ? (sa_req_to & LINK_PORTS) : '0;
+    kept_read.single = (sa_grant & front_tail) != '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_first_q  <= '0;
+      kept_second_q <= '0;
+    end else begin
+      kept_first_q <= kept_read;
+      kept_second_q.valid <= kept_first_q.valid
+          && !(recall != '0 && kept_first_q.vc == kept_second_q.vc);
+      kept_second_q.vc <= kept_first_q.vc;
+      kept_second_q.port_hot <= kept_first_q.port_hot;
+    end
+  end
+
+  assign ivc.read_keep = read_keep;
+  assign ivc.keep_settle = settle;
+  assign ivc.keep_recall = recall;
+
+  // Give back the output VCs of rerouted and recalled heads
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       release_hot[p] = '0;
       for (int v = 0; v < NVC; v++) begin
-        release_hot[p] |= (reroute[v] && out_port_hot[v][p]) ? out_vc_hot[v] : '0;
+        release_hot[p] |= ((reroute[v] || (recall[v] && active[v])) && out_port_hot[v][p])
+            ? out_vc_hot[v] : '0;
       end
     end
   end
@@ -281,7 +372,8 @@ module lnc_alloc_in #(
   // Read the winner, a drop or a peek
   // A waiting peek masks every switch request of the port, so it is served in
   // the cycle after it is registered and cannot starve.
-  assign peek_grant = peek_q && front_valid_padded[peek_vc_q];
+  assign recall_padded = vc_set_t'(recall);
+  assign peek_grant = peek_q && front_valid_padded[peek_vc_q] && !recall_padded[peek_vc_q];
   assign ivc.read_valid = sa_granted || drop_won || peek_grant;
   assign ivc.read_vc = peek_q ? peek_vc_q : read_vc;
   assign circuit.peek_grant = peek_grant;
@@ -323,7 +415,7 @@ module lnc_alloc_in #(
       switch_front_q <= '0;
     end else begin
       switch_front_q <= switch_now & ~circuit.bind_load & ~circuit.sink_packet & ~va_won
-          & ~read_pop;
+          & ~read_pop & ~keeping;
     end
   end
 
@@ -342,7 +434,7 @@ module lnc_alloc_in #(
       if (!rst_n) begin
         wait_q[v] <= '0;
         wait_steps_q[v] <= '0;
-      end else if (read_pop[v] || circuit.rewind[v]) begin
+      end else if (read_pop[v] || circuit.rewind[v] || recall[v]) begin
         wait_q[v] <= '0;
         wait_steps_q[v] <= '0;
       end else if (counting) begin
@@ -398,7 +490,7 @@ module lnc_alloc_in #(
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         active[v] <= 1'b0;
-      end else if (circuit.rewind[v] || discard_q[v] || reroute[v]) begin
+      end else if (circuit.rewind[v] || recall[v] || discard_q[v] || reroute[v]) begin
         active[v] <= 1'b0;
       end else if (circuit.bind_load[v]) begin
         active[v] <= 1'b1;

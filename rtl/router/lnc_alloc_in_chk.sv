@@ -30,7 +30,10 @@ module lnc_alloc_in_chk #(
     input logic                [          NVC-1:0]                         rewind,
     input logic                [          NVC-1:0]                         sink_packet,
     input logic                [          NVC-1:0]                         notice_q,
-    input logic                                                            notice_sent
+    input logic                                                            notice_sent,
+    input logic                [          NVC-1:0]                         read_keep,
+    input logic                [          NVC-1:0]                         settle,
+    input logic                [          NVC-1:0]                         recall
 );
   import lnc_pkg::*;
 
@@ -109,6 +112,27 @@ module lnc_alloc_in_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) rewind[v] |-> hold[v])
     else $error("rewind of VC %0d outside hold", v);
 
+    // Kept reads never mix with a circuit's own copies
+    a_keep_outside_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (read_keep[v] || settle[v] || recall[v]) |-> !hold[v] && !RECOVERY)
+    else $error("VC %0d keeps a read under a circuit hold", v);
+
+    a_recall_no_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        recall[v] |-> !read_here && !va_won[v] && !bind_load[v])
+    else $error("VC %0d read, allocated or bound in the cycle of its recall", v);
+
+    a_verdict_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !(settle[v] && recall[v]))
+    else $error("VC %0d settled and recalled at once", v);
+
+    // A recalled head was read two cycles before with its VC kept
+    a_recall_after_keep :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        recall[v] |-> $past(read_keep[v] && read_here && front_kind[v][0], 2))
+    else $error("VC %0d recalled without a kept head two cycles before", v);
+
     // Track the binding of every VC
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -138,7 +162,7 @@ module lnc_alloc_in_chk #(
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         in_packet <= 1'b0;
-      end else if (rewind[v] || discard[v]) begin
+      end else if (rewind[v] || recall[v] || discard[v]) begin
         in_packet <= 1'b0;
       end else if (read_here) begin
         in_packet <= !front_kind[v][1];

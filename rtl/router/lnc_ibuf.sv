@@ -20,6 +20,12 @@ module lnc_ibuf
 
     lnc_ivc_if.input_unit      ivc,
     lnc_probe_in_if.input_unit circuit,
+
+    // Reads kept for their link's verdict, none where no allocator drives them
+    input logic [NUM_CLASSES*(NUM_VC+NUM_RVC)-1:0] read_keep = '0,
+    input logic [NUM_CLASSES*(NUM_VC+NUM_RVC)-1:0] keep_settle = '0,
+    input logic [NUM_CLASSES*(NUM_VC+NUM_RVC)-1:0] keep_recall = '0,
+
     lnc_flit_if.tx             out,
     lnc_credit_if.tx           credit,
     lnc_bist_if.pool           bist,
@@ -178,9 +184,26 @@ module lnc_ibuf
         v, NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL
     );
 
+    localparam bit NORMAL = !vc_is_recovery(VC_W'(v), NUM_VC, NUM_RVC);
+
+    // Keep reads of normal VCs only
+    // Recovery VCs carry circuits, whose switch router keeps its own copies.
+    if (!NORMAL) begin : g_no_keep
+      logic unused_keep;
+
+      assign unused_keep = read_keep[v] || keep_settle[v] || keep_recall[v];
+    end
+
     if (ENTRIES > 0) begin : g_ring
       logic [SLOT_AW-1:0] ring_front_slot;
       side_t ring_front_side;
+      logic keep;
+      logic settle;
+      logic recall;
+
+      assign keep   = NORMAL && read_keep[v];
+      assign settle = NORMAL && keep_settle[v];
+      assign recall = NORMAL && keep_recall[v];
 
       // Vote the sideband of the next front
       assign ring_front_side = (side_pending_q && (side_slot_q == ring_front_slot)) ? side_vote(
@@ -207,6 +230,9 @@ module lnc_ibuf
           .hold             (circuit.hold[v]),
           .release_held     (circuit.release_held[v]),
           .rewind           (circuit.rewind[v]),
+          .keep             (keep),
+          .settle           (settle),
+          .recall           (recall),
           .held_none        (circuit.held_none[v]),
           .room             (vc_room[v]),
           .read_free_request(read_free_request[v]),

@@ -24,6 +24,9 @@ module lnc_ibuf_vc
     input  logic hold,
     input  logic release_held,
     input  logic rewind,
+    input  logic keep,
+    input  logic settle,
+    input  logic recall,
     output logic held_none,
     output logic room,
 
@@ -80,7 +83,8 @@ module lnc_ibuf_vc
   // Pointers and counts
   // The occupied run starts at base, holds the flits waiting for their free
   // (releasing), then the held flits from held_start, then the unread flits
-  // from read up to write.
+  // from read up to write. Held flits wait for a circuit, or for at most two
+  // cycles until their output link has taken the head they follow.
   index_t base_q;
   index_t held_start_q;
   index_t read_q;
@@ -122,6 +126,8 @@ module lnc_ibuf_vc
   logic read_held;
   logic read_deferred;
   logic free;
+  logic settle_one;
+  logic [DEPTH_W-1:0] held_left;
 
   // Front state
   logic front_valid_q;
@@ -143,6 +149,14 @@ module lnc_ibuf_vc
   logic held_switch_q;
   logic held_qos_q;
   logic [AGE_W-1:0] held_age_q;
+
+  // Front of the second kept flit
+  flit_kind_e second_kind_q;
+  logic [SLOT_AW-1:0] second_slot_q;
+  port_e second_port_q;
+  logic second_switch_q;
+  logic second_qos_q;
+  logic [AGE_W-1:0] second_age_q;
 
   // Front state after the edge
   typedef struct packed {
@@ -274,14 +288,29 @@ module lnc_ibuf_vc
   // Classify the read
   // A read frees its slot at once only when nothing older waits for a free and
   // the credit channel is granted. Otherwise it joins the releasing run, or the
-  // held run while hold is set.
-  assign rewinding = rewind && (held_q != '0);
-  assign read_held = read_valid && hold;
-  assign read_free_request = read_valid && !hold && !release_held
+  // held run while hold or keep is set.
+  assign rewinding = (rewind || recall) && (held_q != '0);
+  assign read_held = read_valid && (hold || keep);
+  assign read_free_request = read_valid && !hold && !keep && !release_held
       && (held_q == '0) && (releasing_q == '0);
-  assign read_deferred = read_valid && !hold && !(read_free_request && free_grant);
+  assign read_deferred = read_valid && !hold && !keep && !(read_free_request && free_grant);
   assign free_pending = releasing_q != '0;
   assign free = free_grant;
+
+  // Settle kept flits
+  // A settled head frees the flits read behind it, except a second kept
+  // head, which waits for its own verdict.
+  assign settle_one = settle && (held_q > DEPTH_W'(1)) && second_kind_q[0];
+
+  always_comb begin
+    if (release_held || (settle && !settle_one)) begin
+      held_left = '0;
+    end else if (settle_one) begin
+      held_left = held_q - 1'b1;
+    end else begin
+      held_left = held_q;
+    end
+  end
 
   // Step pointers
   always_comb begin
@@ -289,7 +318,10 @@ module lnc_ibuf_vc
     held_start_d = held_start_q;
     read_d = read_q;
     write_d = write_q;
-    if (read_held && (held_q == '0)) begin
+    if (settle_one) begin
+      held_start_d = next_q[held_start_q];
+    end
+    if (read_held && (held_left == '0)) begin
       held_start_d = read_q;
     end
     if (rewinding) begin
@@ -345,11 +377,11 @@ module lnc_ibuf_vc
       held_d   = '0;
     end else begin
       unread_d = unread_q + DEPTH_W'(write_valid) - DEPTH_W'(read_valid);
-      held_d   = (release_held ? '0 : held_q) + DEPTH_W'(read_held);
+      held_d   = held_left + DEPTH_W'(read_held);
     end
 
     // A granted free takes the oldest releasing flit, or the read itself
-    releasing_d = releasing_q + (release_held ? held_q : '0) + DEPTH_W'(read_deferred)
+    releasing_d = releasing_q + (held_q - held_left) + DEPTH_W'(read_deferred)
         - DEPTH_W'(free && (releasing_q != '0));
   end
 
@@ -391,15 +423,17 @@ module lnc_ibuf_vc
       releasing_q <= releasing_d;
       ring_size_q <= ring_size_d;
       room_q <= count_d < ring_size_d;
-      if (release_held || rewind) begin
+      if (release_held || rewind || recall) begin
         tail_held_q <= 1'b0;
-      end else if (read_held && front_kind_q[1]) begin
+      end else if (read_valid && hold && front_kind_q[1]) begin
         tail_held_q <= 1'b1;
       end
     end
   end
 
   // Keep the front of the first held flit
+  // When a settled head leaves a second kept head behind, that head becomes
+  // the first.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_kind_q <= FLIT_BODY;
@@ -408,13 +442,39 @@ module lnc_ibuf_vc
       held_switch_q <= 1'b0;
       held_qos_q <= 1'b0;
       held_age_q <= '0;
-    end else if (read_held && (held_q == '0)) begin
+    end else if (read_held && (held_left == '0)) begin
       held_kind_q <= front_kind_q;
       held_slot_q <= front_slot_q;
       held_port_q <= route_port_q;
       held_switch_q <= route_switch_q;
       held_qos_q <= route_qos_q;
       held_age_q <= age_q;
+    end else if (settle_one) begin
+      held_kind_q <= second_kind_q;
+      held_slot_q <= second_slot_q;
+      held_port_q <= second_port_q;
+      held_switch_q <= second_switch_q;
+      held_qos_q <= second_qos_q;
+      held_age_q <= second_age_q;
+    end
+  end
+
+  // Keep the front of the second held flit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_kind_q <= FLIT_BODY;
+      second_slot_q <= SLOT_AW'(FIRST_SLOT);
+      second_port_q <= PORT_LOCAL;
+      second_switch_q <= 1'b0;
+      second_qos_q <= 1'b0;
+      second_age_q <= '0;
+    end else if (read_held && (held_left == DEPTH_W'(1))) begin
+      second_kind_q <= front_kind_q;
+      second_slot_q <= front_slot_q;
+      second_port_q <= route_port_q;
+      second_switch_q <= route_switch_q;
+      second_qos_q <= route_qos_q;
+      second_age_q <= age_q;
     end
   end
 

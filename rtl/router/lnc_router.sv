@@ -78,6 +78,7 @@ module lnc_router #(
   logic [NUM_PORTS-1:0] retired;
   logic [NUM_PORTS-1:0] port_dead;
   logic [NUM_PORTS-1:0] input_dead;
+  logic [NUM_PORTS-1:0] output_link_dead;
   logic [NUM_PORTS-1:0][NVC-1:0] vc_room;
   logic [NUM_PORTS-1:0][NVC-1:0] vc_credit;
   logic [NUM_PORTS-1:0][NVC-1:0] tail_room;
@@ -156,11 +157,15 @@ module lnc_router #(
   // ahead of the fault map, so it reads no flit for a link that has stopped.
   assign port_dead[PORT_LOCAL] = 1'b0;
   assign input_dead[PORT_LOCAL] = 1'b0;
+  assign output_link_dead[PORT_LOCAL] = 1'b0;
 
   for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_port_dead
     assign port_dead[m+1]  = faults.map.own_dead[m] || faults.map.neighbor_router_dead[m]
         || link_dead[m];
     assign input_dead[m+1] = link_dead[m];
+
+    // Tell the allocator which flits reach a link that has stopped
+    assign output_link_dead[m+1] = link_dead[m];
   end
 
   // Connect the local port to the network interface
@@ -262,6 +267,9 @@ module lnc_router #(
         .in_route_port  (route_port[p]),
         .in_route_switch(route_switch[p]),
         .ivc            (ivc[p]),
+        .read_keep      (ivc[p].read_keep),
+        .keep_settle    (ivc[p].keep_settle),
+        .keep_recall    (ivc[p].keep_recall),
         .out            (read_out[p]),
         .credit         (upstream_credit[p]),
         .bist           (bist),
@@ -391,6 +399,7 @@ module lnc_router #(
       .circuit   (pin),
       .hold      (hold),
       .port_dead (port_dead),
+      .link_dead (output_link_dead),
       .probe_send(probe_send),
       .read_age  (read_age),
       .va_vc_hot (va_vc_hot),
