@@ -1621,7 +1621,9 @@ package tb_circuit_test_pkg;
       if (contend) begin
         blocker = send(here, tile(3, 1), 1'b0, 4 * cfg.depth_normal, 1'b1);
         blocker.at_risk = kill_at >= 0;
-        wait_cycles(6);
+        // Let the blocker's credit loop settle, because its kept head at (2, 1)
+        // returns its first credits two cycles late
+        wait_cycles(14);
       end
       packet = send(tile(0, 1), tile(3, 1), 1'b0, length);
       packet.switch_at = expect_switch;
