@@ -132,6 +132,18 @@ top_uc1_unreachable               an inner tile cut off by its four fused links 
                                   writes to it from four tiles: each ends with DECERR and never SLVERR, its notice within the DECERR
                                   bound (printed with the worst time), CNT_DECERR per source, no timeout; ``_8x8`` from six tiles in
                                   the regression
+top_uc1_group_cut                 tiles 2, 3, 6 and 7 cut off by the four links around them, cut on their wires before use case 1 load   1
+                                  from every tile: every transaction between connected tiles OKAY with its data and in per-ID order, 16
+                                  requests into the group and 8 out of it each DECERR with its notice within the DECERR bound (worst
+                                  time printed), CNT_DECERR per source, no SLVERR or timeout; ``_8x8`` (regression) cuts off a block of
+                                  six tiles and six more links elsewhere
+top_stale_neighbor                tile 9 loses its links one by one under use case 1 load, first the one from tile 5 at tile 5's side,   1
+                                  so that tile 5 never learns of the later deaths: reads and writes to tile 9, the first through switch
+                                  router 5, and from it, each DECERR within the DECERR bound (992 cycles at PROBE_TTL 32 and
+                                  BACKOFF_LIMIT 16, with NI_TIMEOUT 2000)
+top_decerr_afar                   two rounds from a mesh reset, each with a tile cut off and a dead link that makes a router three hops  1
+                                  away the switch router of the first request to it, under use case 1 load: that request and five more
+                                  DECERR within the DECERR bound, with no cut-off entry cached beforehand (regression)
 top_tag_losses                    reads one at a time from tile 5 toward links cut on their wires: 8 answers lost on tag 0 fill its      1
                                   window in the first slice, then one more after each slice boundary up to 17; a lone read takes
                                   another tag while the window is full and tag 0 after the next boundary, the epoch of every use of tag

@@ -102,7 +102,7 @@ module tb_top;
   initial begin
     string name;
     top_env env;
-    top_tests tests;
+    top_cut_tests tests;
     int unsigned value;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     if (name.len() > 4 && name.substr(0, 3) == "top_") name = name.substr(4, name.len() - 1);

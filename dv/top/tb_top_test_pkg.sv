@@ -762,7 +762,8 @@ package tb_top_test_pkg;
       // Every transaction ends by NI_TIMEOUT, so a long silence in the fault tests is a hang
       // After a timeout the NI holds new requests to that tile for up to two drain bounds and the
       // errored tag for up to three, so the limit covers three drain bounds past NI_TIMEOUT.
-      if (name.substr(0, 2) == "uc1" || name.substr(0, 2) == "uc3") begin
+      if (name.substr(0, 2) == "uc1" || name.substr(0, 2) == "uc3" ||
+          name inside {"stale_neighbor", "decerr_afar"}) begin
         env.stall_limit = 3 * env.drain_bound() + 32'h1000 + 64;
         if (env.stall_limit < 8000) env.stall_limit = 8000;
         env.report_every = 1000;
@@ -819,9 +820,14 @@ package tb_top_test_pkg;
         "k_change_detours_short": k_change(0, 1, 1);
         "uc1_unreachable": uc1_unreachable();
         "tag_losses", "tag_losses_short": tag_losses();
-        default: $fatal(1, "unknown test %s on the %0d x %0d build", name, MESH_X, MESH_Y);
+        default: other_test(test);
       endcase
       env.finish();
+    endtask
+
+    // Tests of a derived class
+    virtual task automatic other_test(string test);
+      $fatal(1, "unknown test %s on the %0d x %0d build", name, MESH_X, MESH_Y);
     endtask
 
     // One write and its read-back from every tile
@@ -3230,5 +3236,7 @@ package tb_top_test_pkg;
       env.slaves[source].latency_max = 0;
     endtask
   endclass
+
+`include "tb_top_cut_tests.svh"
 
 endpackage
