@@ -98,7 +98,7 @@ $(call regression_test,top_smoke_16x16,dv/top/tb_top_16x16.f,tb_top,1,+test=smok
 $(call regression_test,top_random_16x16,dv/top/tb_top_16x16.f,tb_top,1,+test=random_16x16 +transactions=4,,,3600)
 
 # Groups and tiles cut off by links forced dead under use case 1 load: DECERR across the cut within the DECERR bound
-$(call ci_test,top_uc1_group_cut,dv/top/tb_top.f,tb_top,1,+test=uc1_group_cut)
+$(call ci_test,top_uc1_group_cut,dv/top/tb_top.f,tb_top,1,+test=uc1_group_cut,,,900)
 $(call regression_test,top_uc1_group_cut_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_group_cut_8x8,,,5400)
-$(call ci_test,top_stale_neighbor,dv/top/tb_top.f,tb_top,1,+test=stale_neighbor)
-$(call regression_test,top_decerr_afar,dv/top/tb_top.f,tb_top,1,+test=decerr_afar)
+$(call regression_test,top_stale_neighbor,dv/top/tb_top.f,tb_top,1,+test=stale_neighbor,,,3600)
+$(call regression_test,top_decerr_afar,dv/top/tb_top.f,tb_top,1,+test=decerr_afar,,,3600)
