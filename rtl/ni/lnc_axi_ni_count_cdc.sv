@@ -11,6 +11,8 @@ module lnc_axi_ni_count_cdc #(
     output logic [1:0] dst_count
 );
 
+  localparam int SYNC_STAGES = 2;
+
   logic [WIDTH-1:0] src_binary;
   logic [WIDTH-1:0] src_gray;
   logic [WIDTH-1:0] dst_gray;
@@ -38,7 +40,8 @@ module lnc_axi_ni_count_cdc #(
   end
 
   lnc_sync #(
-      .WIDTH(WIDTH)
+      .WIDTH (WIDTH),
+      .STAGES(SYNC_STAGES)
   ) u_sync (
       .clk  (dst_clk),
       .rst_n(dst_rst_n),
@@ -51,9 +54,26 @@ module lnc_axi_ni_count_cdc #(
   // difference after it is dropped rather than counted.
   assign dst_binary = to_binary(dst_gray);
 
+  // Take the source count as the base while the synchronizer refills
+  // The source side keeps its count through a reset of this side, so counting
+  // from zero would count its old events again.
+  localparam int SETTLE_CYCLES = SYNC_STAGES + 1;
+  logic [1:0] settle_q;
+
+  always_ff @(posedge dst_clk) begin
+    if (!dst_rst_n) begin
+      settle_q <= '0;
+    end else if (settle_q != 2'(SETTLE_CYCLES)) begin
+      settle_q <= settle_q + 2'd1;
+    end
+  end
+
   always_ff @(posedge dst_clk) begin
     if (!dst_rst_n) begin
       dst_seen  <= '0;
+      dst_count <= '0;
+    end else if (settle_q != 2'(SETTLE_CYCLES)) begin
+      dst_seen  <= dst_binary;
       dst_count <= '0;
     end else begin
       dst_seen  <= dst_binary;
