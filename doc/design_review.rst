@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, rows 36 to 43 faults that later tests, synthesis runs and reasoning found, rows 44 and 45 faults of the circuit protocol under load, rows 46 to 55 the review of the changed circuit protocol, and rows 56 to 69 faults that later tests, synthesis runs, a model and reading the RTL found, listed with their fixes in the same way.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, rows 36 to 43 faults that later tests, synthesis runs and reasoning found, rows 44 and 45 faults of the circuit protocol under load, rows 46 to 55 the review of the changed circuit protocol, rows 56 to 69 faults that later tests, synthesis runs, a model and reading the RTL found, rows 70 to 75 the mesh-wide fault records and reach sets, rows 76 to 79 the probe unit's and slot pool's timing, rows 80 to 82 the heads kept until their link takes them, and row 83 a count that a mesh reset repeated, listed with their fixes in the same way.
 
 Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<name>``. Most ``lnc_ibuf`` tests are also registered for the local, minimum and maximum configurations (for example ``ibuf_local_retire``, ``ibuf_min_retire`` and ``ibuf_max_retire`` beside ``ibuf_retire``). Model runs are named as ``make model`` prints them, where ``probe_s<n>_k*`` stands for scenario n of the probe model at K = 0 to 4. The counterexample cases of ``dv/tests/cases`` run as the ``circuit_case_*`` tests. A test marked pending is not written yet. This table does not record results, and a failing test is listed in *Known issues*.
 
@@ -277,8 +277,8 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
    * - 53
      - A group of two or more live tiles cut off together still gets DECERR only from a search without a busy refusal.
      - medium
-     - Listed in *Known issues*.
-     - none
+     - Every router keeps the fault record of every router and computes the set of tiles it reaches (row 70), and the launch step gives DECERR for a destination outside it.
+     - ``reach_group_cut``, ``top_uc1_group_cut``
    * - 54
      - The probe model lets the younger packet retry only after the older one is done, so its claims check cannot fail.
      - medium
@@ -357,5 +357,75 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
    * - 69
      - A head wins its VC, and its link's own dead flag rises one cycle later, before the head leaves. Nothing crosses the link, yet the packet is lost and the initiator's timeout answers SLVERR.
      - medium
-     - Not fixed. The head must be kept and routed again, or link deaths must get the grace that deaths through the fault manager get. Listed in *Known issues*.
-     - ``top_reroute_won_late`` (fails), ``top_reroute_won``
+     - A head read from a normal VC toward a link on a VC-allocated route, and a flit of its VC read in the next cycle, stay in their input VC until the link takes them two cycles later. A head that the dead link refuses is rewound, its route cleared and its output VC given back, and it switches to a circuit.
+     - ``router_circuit_late``, ``top_reroute_won_late``, ``top_reroute_won``, the kept-read rules of ``lnc_alloc_in_chk``
+   * - 70
+     - A group of two or more live tiles cut off together gets DECERR only from a search that met no busy refusal, so under load the initiator's timeout answers SLVERR first.
+     - high
+     - Every router keeps a record (router dead, four links dead) of every router, floods each record that gains a death to its live neighbors, and computes the set of tiles it reaches over live links. The launch step gives DECERR, and a probe arrival KILL(unreachable), for a destination outside a completed set.
+     - ``reach_group_cut``, ``reach_random``, ``fmgr_flood``, ``top_uc1_group_cut``
+   * - 71
+     - A neighbor whose own link to the destination died first never learns the destination's later deaths, so it cannot give the cut-off verdict.
+     - high
+     - The records reach it over every other live path.
+     - ``reach_stale_neighbor``, ``top_stale_neighbor``
+   * - 72
+     - The first request from a switch router that is not next to a cut-off tile has no DECERR bound under load.
+     - medium
+     - Every router holds the reach set, so the switch router decides at launch once its set is complete (T_REACH after the last death).
+     - ``top_decerr_afar``, ``reach_random``
+   * - 73
+     - A fault record sent on a link that dies is lost.
+     - medium
+     - Other paths carry the record, and the far end reports the death itself after its heartbeat times out.
+     - ``reach_random``, ``reach_group_cut``
+   * - 74
+     - A reach pass in progress holds too few tiles, so publishing it would give a false DECERR.
+     - critical
+     - Only a completed pass is published, and reset publishes every tile as reachable, so a stale set only claims more tiles.
+     - the every-cycle safety check of the ``reach_*`` tests
+   * - 75
+     - The fault records sent at reset shift the link sequence that the circuit testbench's link monitor follows, so it reads flits outside a packet.
+     - low
+     - The monitor samples from the end of reset.
+     - ``circuit_case_busy_ttl_unreachable``
+   * - 76
+     - Stage 1 of the probe unit encoded its pick through a chain over 74 entries, behind the link CRC and the arrival decode (layout estimate -204 ps).
+     - medium
+     - Each arbiter's pick is encoded by an OR per bit, and the arrival-first choice is made after them.
+     - the ``probe_*`` unit tests, the ``probe_pipe`` models, ``make synth TOP=lnc_router_syn``
+   * - 77
+     - Stage 4 of the probe unit started with a choice by event kind, and the ``tile`` input reached its destination compares (-251 and -181 ps).
+     - medium
+     - Stage 3 registers the view of the step, and the router's coordinate is registered. A launch samples K, PROBE_TTL and DETOUR_LIMIT one cycle earlier.
+     - ``probe_k_carried`` and the other probe unit tests, the circuit CI tests, ``make synth TOP=lnc_router_syn``
+   * - 78
+     - The allocator's late ``notice_sent`` reached the load enable of the notice head and, for a withdrawn notice, of the context's head.
+     - low
+     - The notice head loads whenever no notice is offered, and a withdrawn notice goes through ``CTX_DECERR``. The context's state flop is still reached (-202 ps, *Known issues*).
+     - ``probe_notice_circuit``, ``probe_decerr``, ``circuit_notice_dead_port``, ``make synth TOP=lnc_router_syn``
+   * - 79
+     - The slot pool encoded its free grant with a loop behind the late read grant.
+     - low
+     - The waiting free and the read's free are encoded apart and chosen at the end.
+     - the ``ibuf_*`` and ``bist_*`` unit tests
+   * - 80
+     - A kept single-flit packet is followed in the next cycle by a head of the same VC toward another port, and a recall of the first sends the second twice.
+     - high
+     - That head waits one cycle unless it goes to the same link.
+     - ``router_circuit_late`` (fails with the wait removed)
+   * - 81
+     - A flit granted toward a link waits in the link's 4-entry transmit queue while the link replays, and the queue is cleared when the link detects its own death. The flit never left, but its VC has freed it.
+     - medium
+     - Not fixed. Listed in *Known issues*.
+     - none; found by reading ``lnc_link_tx``
+   * - 82
+     - A kept head and the flit behind it return their credits two cycles late, and while the port is read every cycle the rest of the packet's credits stay late, so a single-VC stream whose credit loop needs the whole depth slows down.
+     - low
+     - Not changed. ``mesh_throughput`` gives 0.375 flits/node/cycle against 0.35, and the blocker of ``circuit_reroute`` starts 14 cycles ahead of its packet.
+     - ``mesh_throughput``, ``circuit_reroute``
+   * - 83
+     - The NI's count crossing compares the synchronized source count with zero after a reset of the mesh side, while the tile side keeps its count, so DECERR and SLVERR events counted before a mesh reset are counted again after it.
+     - medium
+     - The crossing takes the source count as its base for the synchronizer's depth plus one cycle after that reset.
+     - ``top_decerr_afar`` (round 1 checks CNT_DECERR after a mesh reset)

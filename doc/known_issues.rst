@@ -12,8 +12,8 @@ Features not yet built
 
    * - Issue
      - Reason
-   * - Coverage has been run on one unit test only
-     - ``make coverage`` builds the testbench in Verilator with line, branch and cover-point coverage. It ran on ``common_crc16``. The tiles now build once as Verilator hierarchical blocks, but the coverage of the unit and top-level suites was not run.
+   * - Coverage in CI measures 22 design files only
+     - ``make coverage``, which CI runs, builds 11 unit testbench models in Verilator and gives 99.0% of line and 95.2% of branch points over the 22 design files they reach (*Coverage results* in *Verification*). The router, probe unit, allocator, crossbar, AXI NI, stream NI and tile files are reached only by the models that ``make coverage COVERAGE_FULL=1`` adds, and none of those builds finished on the loaded machine, so those 49 files have no figure and stand in ``dv/coverage_shortfalls.txt``. ``lnc_ibuf_pool`` reaches 87.5% and ``lnc_bist`` 85.7% of their branches, for the reasons given in that list. Six of the test plan's cover points have no cover statement (fault kind per port, NACK cause, K 0 to 4, circuit messages, retirement, stream TUSER marks), and the AXI response and mid-traffic reset points exist only in the top-level cover group, which CI does not build. ``tb_lnc_route_cache`` does not run in Verilator, because ``randomize()`` fails on its ``dist`` constraints there.
    * - Formal proofs run at small sizes, with models at their edges
      - ``make formal`` proves the redirection table, the credit invariant, link replay, one-hot grants and the crossing FIFO's order (*Formal proofs* in *Verification*). The credit proof takes a model of the input VC and a lossless link, and the pool proof issues one test command at a time. ``link_progress`` (``make formal-full``) bounds replay progress at 19 cycles, to depth 22, only for a word after which no fault comes. With one fault the bound is above 32 cycles and was not found. The crossing FIFO proof starts after the reset handshake and takes each synchronizer word whole, so it does not show why the pointers cross in Gray code. Larger sizes rely on the simulation assertions.
    * - Layout runs on the memory build tile at 64-bit flits only
@@ -38,8 +38,8 @@ Missed and unmeasured targets
      - Reason
    * - Use case 1 latency is 2.02 times the fault-free mean, against at most 2
      - ``circuit_use_case1_window`` (8 x 8, six dead links, 0.1 flits/node/cycle, 4-flit packets, a 1,000-cycle window, seed 1) measured 59.7 cycles against 29.6. Every normal VC now has its own switch context, but a VC carries one circuit at a time and a probe hop costs about 12 cycles round trip, so the next switching head of a VC waits for the COMPLETE of the packet ahead of it. The 3,000-cycle ``circuit_use_case1`` did not complete. On the memory build the ratio was 2.46 on 2 x 2 with one dead link and 5.02 on 3 x 5 with two, where the target does not apply.
-   * - The router misses the mesh clock of 1,876 ps in several path groups
-     - ``make synth TOP=lnc_router_syn`` on the present tree gives stage 1 -249 ps (an input VC's priority register), stage 2 -287 ps (an input VC's room flag), slot pool -211, probe unit -289 and buffer test -14 ps, with stage 3, stage 4, the link and the fault manager met. The layout estimate misses by 204 ps, on the probe unit's path from a link's input register through the arrival-first stage 1 into ``s1_id``. The record stage's path to the claim timers (-557 ps) is gone since the probe unit gained a read stage, and the ring insert no longer waits for the flit valid (stage 1 at +107 ps in the run of that change alone). Runs of this router move by up to about 350 ps from one build to the next after small changes. Two next steps for the probe unit were not tried: an OR tree for the encoding of the picked entry, and a registered event kind for stage 4. The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address passes (+143 ps in a trial) once the buffer reads from the input arbiter's early request, which needs a new signal in ``lnc_ivc_if``.
+   * - The router misses the mesh clock of 1,876 ps before placement
+     - ``make synth TOP=lnc_router_syn`` gave stage 1 -118, stage 2 -356 (an input VC's release state, from an output unit's credit flag), slot pool -15, probe unit -202 and buffer test -108 ps before placement, with stage 3, stage 4, the link and the fault manager met, and a layout estimate that meets the clock with 2 ps to spare. That run predates the reach set and the kept heads. A run with the reach set alone, at the 16 x 16 default, gave the fault manager -24 ps on the forward choice of records, stage 2 -308 and probe unit -307 ps, and a layout estimate of -138 ps. The tree with both was not synthesized. The probe unit's worst path reaches a switch context's state through the allocator's late ``notice_sent``. Runs of this router move by up to about 350 ps from one build to the next after small changes (stage 1 was +71 ps in the run before). The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address needs an early read request in ``lnc_ivc_if``. The slot pool path ends in ``lnc_ibuf``'s credit compare and ``lnc_route``'s tail choice, which a registered freed flag from the pool and a prefix OR would shorten.
    * - The memory build tile misses the mesh clock
      - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 278 ps short with clock trees (408 ps with ideal clocks). Before placement the probe unit is at -459, stage 2 at -336, the NI's delivery at -172, the buffer test at -118 and the tag table at -80 ps. The register block's path to ``irq`` now meets the clock (+291 ps), as does the read release (+414 ps). Every top is built flat (*Synthesis*). The layout figures of ``make pnr`` predate the flat build.
    * - The stream build tile misses the mesh clock
@@ -53,7 +53,7 @@ Missed and unmeasured targets
    * - A slot test waits on a port without traffic once the spares are in use
      - No VC frees a credit to lend, so the take is cancelled after 1,023 cycles and the slot is tested in a later pass. A lending VC whose only empty entry is its write entry waits for its next read.
    * - Use case 1 on the 8 x 8 memory build misses its latency target
-     - ``top_uc1_fuses_8x8`` gives a ratio of 6.91 against at most 2 (see *Failing tests*). The hotspot and kill variants have no verdict.
+     - ``top_uc1_fuses_8x8`` measured a ratio of 6.91 against at most 2 (see *Failing tests*) at about 0.119 flits/node/cycle, because the testbench counted 3.2 flits per transaction where its traffic takes 3.8. The load is now computed from the flits of each transaction, and the 8 x 8 run at 0.1 was not repeated. The traced 4 x 4 run (``top_uc1_fuses_trace``) gives 4.29 at 0.1 and 2.01 at 0.05, and shows the cause (*Use case 1 latency* in *Performance*): a normal VC carries one circuit at a time, its switch context is busy for about 18 cycles plus 13 a circuit hop, and packets queued behind a switching head wait for it. The memory build's packets average 1.9 flits, so each class carries about twice the circuits of 4-flit traffic. ``dv/top/uc1_capacity.py`` estimates a use of 1.96 at the worst switch port of the 8 x 8 fault set, so the circuit throughput must rise about fourfold, which needs circuits that carry more than one packet or hops held for less than a round trip. The hotspot and kill variants have no verdict.
    * - The slot test's detection bound is computed, not simulated at the defaults
      - One sweep is 2 (S - 1) test periods, 116,736 cycles for a mesh port at the defaults. The unit tests run at BIST_RETENTION 4 and a 48-cycle period.
 
@@ -74,14 +74,10 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
      - PORT_FAILED comes 525 cycles after T_DETECT, after 29 retirements. With every slot faulty each test also retires a slot and borrows an entry, so it takes about 159 cycles instead of the 64 the bound assumes. Link death, DECERR and every transaction are then correct.
    * - ``top_bist_port_fail`` (regression)
      - PORT_FAILED came within the bound (5,777 of 7,688 cycles) and the link died, but the run did not complete.
-   * - ``top_uc1_fuses_16x2`` (regression)
-     - With links 1-17 and 26-27 fused at 0.031 requests per tile and cycle, 73 requests end with SLVERR from NI_TIMEOUT from cycle 5,880 on. The bisection of 16 x 2 is two links wide, and the circuits around the fused links do not carry the load.
    * - ``top_tag_losses`` (regression)
      - Losing more than 16 answers on one tag takes at least nine 65,536-cycle slices, about 720,000 mesh cycles and 17 hours in the simulator here. Its first stage passed, and the run was not completed. ``top_tag_losses_short`` (regression) runs the same test with 4,096-cycle slices (``LNC_SLICE_W``). A run at 8,192-cycle slices reached its pass line at cycle 84,191 (17 answers lost on tag 0, 64 reads open at once), and the registered run at 4,096 cycles was not run. ``ni_lost_answers`` loses 17 answers on one tag at the NI alone and passes.
-   * - ``top_reroute_won_late`` (regression)
-     - A head that won its VC toward a link that dies on its own (heartbeat, error window, or the testbench's force of the link's dead flag) one cycle after the grant is lost with no flit past the link, and its read and its write end with SLVERR by the initiator's timeout (seed 1, grants at cycles 552 and 2,972). This is the departure *A head granted in the two cycles before its link detects its own death is lost*, now shown by a test. The head must be kept and routed again, or link deaths must get the grace that deaths through the fault manager get.
    * - ``top_uc1_fuses_8x8`` (regression)
-     - From the Verilator build at seed 1, with links 14-15, 32-40, 39-47, 42-43, 50-51 and 52-60 fused: the faulty-phase mean latency is 184.2 mesh cycles (worst 2,294) against 26.7 fault-free, a ratio of 6.91 against at most 2. All 2,560 transactions of each phase completed once with OKAY, and the 8 requests to the two cut-off tiles ended with DECERR, the worst after 140 cycles against 3,840. The cause was not investigated. ``top_uc1_fuses_hotspot_8x8`` was stopped at cycle 5,000 with every completed transaction OKAY, and ``top_uc1_kill_8x8`` was not run.
+     - From the Verilator build at seed 1, with links 14-15, 32-40, 39-47, 42-43, 50-51 and 52-60 fused, at about 0.119 flits/node/cycle: the faulty-phase mean latency is 184.2 mesh cycles (worst 2,294) against 26.7 fault-free, a ratio of 6.91 against at most 2. All 2,560 transactions of each phase completed once with OKAY, and the 8 requests to the two cut-off tiles ended with DECERR, the worst after 140 cycles against 3,840. The cause is the circuit throughput at the switch routers next to the fused links (above). ``top_uc1_fuses_hotspot_8x8`` was stopped at cycle 5,000 with every completed transaction OKAY, and ``top_uc1_kill_8x8`` was not run.
 
 Departures from the specification
 ---------------------------------
@@ -100,10 +96,10 @@ The specification keeps its rule for each of these, because the built behavior i
      - Every beat takes a strobe or response flit and a data flit.
    * - At 256-bit flits, single-beat writes enter the network at one every two cycles
      - Every write carries a header flit before its data.
-   * - A head granted in the two cycles before its link detects its own death is lost
-     - A link that dies by heartbeat loss or the error threshold stops sending when its dead flag rises, and a flit reaches the link two cycles after its grant. The allocator stops grants in the cycle the flag rises, so such a packet is answered by the initiator's timeout. Deaths that go through the fault manager (fuses, FAULT_SET, a failed pool, a neighbor's report) are exact.
    * - A notice circuit whose first hop dies after COMPLETE, before the notice leaves, is dropped
      - It is counted as ``class1_dropped``, and the initiator's timeout answers.
+   * - A flit waiting in a link's transmit queue when the link detects its own death is lost
+     - The link takes granted flits into its 4-entry queue while it replays or its replay buffer is full, and clears the queue when its dead flag rises. Those flits never left on the link, but their VC freed them when the link took them, so a head among them is lost and its transaction ends by the initiator's timeout. This was found by reading ``lnc_link_tx``, and no test shows it.
    * - The link counts each error one cycle late
      - The error pulses are registered ahead of the window count, so a link dies one cycle later than the error that crosses the threshold.
    * - A stream message of which no beat reached ``m_axis`` before a mesh reset is lost without a mark
@@ -124,10 +120,12 @@ Design limitations and open points
 
    * - Issue
      - Reason
-   * - An unreachable group of two or more live tiles gets DECERR only from a search without a busy refusal
-     - The fault map decides DECERR at once only for a tile that is cut off alone (its router dead or every link of it dead), at a router next to it. For a group of live tiles that no live path joins to the switch router, under load the initiator's timeout can answer SLVERR first. A search that looks past busy hops needs per-router state that a bounded table cannot give without waiting.
-   * - The DECERR bound under load needs routers that know the cut
-     - The cut-off verdict needs a router next to the destination that has learned every link death of it, and a neighbor whose own link to the destination died first never receives the later fault-state messages. The first request from a switch router that is not next to a cut-off tile has no DECERR bound under load, because its probe must reach a router that knows. Later requests use the cut-off entry that the KILL left in the reroute cache.
+   * - A request launched before every reach set is complete depends on the search for its DECERR
+     - Reach sets are complete T_REACH after the last death (at most 424 cycles on 8 x 8 at HEARTBEAT_TIMEOUT 64, *Reach sets* in *Interface*). A request launched earlier searches and can be refused as busy, and its DECERR is bounded by T_REACH + 6 PROBE_TTL + 4 BACKOFF_LIMIT (1,448 cycles on 8 x 8 at the defaults) only through its next launch.
+   * - Fault records go ahead of probe messages on a link
+     - A burst of deaths, or a reset with many fuses, delays the circuit messages of a link by one cycle for every record it carries.
+   * - A kept head delays its packet's credits by two cycles
+     - A head read toward a link, and the flit read behind it, return their credits once the link has taken them, two cycles late, and while the port is read every cycle the rest of the packet's credits stay two cycles late. A single-VC stream whose credit loop needs the whole VC depth slows down (``mesh_throughput`` gives 0.375 flits/node/cycle). After a kept single-flit packet, the next head of the same VC waits one cycle if it goes to another port, so that a recall does not send it twice.
    * - The progress bound of the oldest packet is a liveness bound
      - B_PROGRESS is 6,720 cycles with one competing claim at the defaults, above NI_TIMEOUT, and holds only when every hop passes one flit of a circuit per cycle. Rank ages saturate at 15, after which the order falls back to a fixed one by router, context and destination, and with one recovery VC per class a claim left by a packet that finished elsewhere closes that port to lower-ranked packets for up to the claim timeout.
    * - A router's death notice can be lost
@@ -196,8 +194,8 @@ Design limitations and open points
      - They are below the 4,096 bits at which the wrapper places a macro, so the logic is the same, but the wrapper's checker does not see them.
    * - The RAM macro's write mask is tied high
      - This assumes that a high mask bit means write, which the PDK does not state.
-   * - ``lnc_probe.sv``, ``lnc_probe_decide.sv``, ``lnc_axi_ni_mesh.sv``, ``lnc_regs_file.sv``, ``lnc_axis_ni_recv.sv`` and ``lnc_axis_ni_send.sv`` are longer than about 600 lines
-     - Most of ``lnc_probe.sv`` (994 lines) and ``lnc_axi_ni_mesh.sv`` is the port wiring of their sub-units, and the probe unit's stage 1 and read stage are the next parts to split from it. The stream channel counters would be the next unit to split from ``lnc_regs_file`` (733 lines), and the sync and probe logic from the stream sender.
+   * - ``lnc_probe.sv`` and ``lnc_probe_decide.sv`` are longer than about 600 lines of logic
+     - ``lnc_probe.sv`` has 623 lines of logic, mostly the declarations and wiring of the switch contexts, and ``lnc_probe_decide.sv`` 667, most of them one decision block. The search and backtrack tail is the next part to split from it. The AXI NI's mesh side, the register file and the stream sender and receiver are below 600 lines.
    * - A mesh port with every slot faulty fails only through a corrected error whose take runs out of time
      - Its idle recovery VCs can never lend, so retirement stops at 30 of 58 slots, and a take of a slot with a corrected error that times out with no spare left fails the port.
    * - The slot test's read right after its write checks the sideband write register
@@ -208,8 +206,8 @@ Design limitations and open points
      - B_ARRIVAL (62 cycles at the defaults, *Order of steps* in *Probe unit*) does not count cycles spent waiting for the ABORT of a killed circuit, cycles in which the VC still holds flits after the drain, or cycles on a dead input link. Any other request of the probe unit now waits up to S_O = 665 cycles (73 with one round robin), because probe arrivals go first, and the per-hop times behind the claim timeout assume far less, as they did before.
    * - A read that finds the release idle gives its first R beat one tile cycle later
      - The next tag is chosen a cycle ahead. Bursts with different IDs still follow each other with no idle cycle, and two bursts with the same ARID have two idle tile cycles between them (one before), because the tag table makes the next read of an ID ready only after the previous one is released. NI to NI stays at 9 mesh cycles (``top_ni_latency``).
-   * - Lint is clean at the default parameters only
-     - At 2 x 2 with FLIT_W 64, NUM_VC 1 and VC_DEPTH 4, Verilator warns of VC indices truncated in ``lnc_ibuf``, ``lnc_alloc_in``, ``lnc_probe`` and ``lnc_probe_switch``, and of slices past the flit in ``lnc_axi_ni_req_unpack`` and ``lnc_axi_ni_resp_unpack``. The simulations at those parameters pass.
+   * - The narrow tiles are not linted in CI
+     - ``make lint`` runs the AXI NI at 64-bit and 512-bit flits and both tiles at 512-bit flits, three VCs of each kind and 16 slots. ``lnc_tile_axi_small`` and ``lnc_tile_axis_small`` (64-bit flits, one VC of each kind, 4 slots) are left out (``LINT_EXTREME_PENDING`` in ``rtl/lint/tops.mk``): Verilator warns that the probe unit indexes 4-entry vectors with 4-bit VC numbers (``lnc_probe_switch``, ``lnc_probe_track``, ``lnc_probe``), and elab finds slot pool reads that can pass the end of flop RAMs of 10 and 18 words in ``lnc_ram_1r1w``. The simulations at those parameters pass.
    * - Stream sequence numbers are 8 bits and generations 4 bits
      - A segment held longer than the drain bound could be taken as new after 256 later segments, and a stale sync can reach a receiver again after 16 TDEST changes within one drain bound.
    * - The per-channel stream events travel in reserved STREAM_STATUS bits inside the tile
@@ -250,8 +248,14 @@ Verification gaps
      - The testbench cannot stop a router at a given step, so each case is repeated at a range of offsets on 3 x 3.
    * - The credit queue's merging of depth changes is checked only by the link testbench's model
      - ``lnc_link_chk`` does not see the queue's state.
-   * - Propagation bounds of fault state are checked only in the three-router fault manager testbench on idle links
-     - No test has probe messages competing for the link's circuit queue, or replays.
+   * - Propagation bounds of fault state are checked on modelled links only
+     - The three-router fault manager testbench checks them on idle links, and the ``reach_*`` tests check the flood and the reach sets on 4 x 4 and 5 x 3 with random readiness and lost messages on modelled links. No test has probe messages competing for the link's circuit queue, or replays.
+   * - The probe unit tests give a full reach set, and the probe model has no reach verdict
+     - A partial reach set reaches the probe unit only in the circuit and top-level tests.
+   * - The 4 x 4 cut-off tests were timed only on a loaded machine
+     - ``top_uc1_group_cut`` (CI) took 575 s and ``top_stale_neighbor`` (regression) 2,250 s at a machine load of 25 to 30. ``top_uc1_group_cut_8x8`` has not been run.
+   * - The use case 1 tests print an offered load below the real one
+     - The load is divided by the span until the last generator finishes.
    * - The probe model leaves out a link death together with a competing packet
      - The combined run took more than five minutes. The model also leaves out credits in flight, more than one recovery VC per port, the second message class, the reroute cache order, NACK causes other than busy, the link's error window and early replay timeouts.
    * - ``make model`` has not been run as one command since the claim and verdict rules changed

@@ -31,8 +31,10 @@ tb_top_harness.svh      clocks, the design and its port wiring, shared with ``dv
 tb_top_tile_if.sv       one tile's ports, protocol and reset assertions
 tb_top_mesh_if.sv       mesh reset and fuses
 tb_top_pkg.sv           transaction, address map, reference model, scoreboard, cover group
-tb_top_agent_pkg.sv     AXI4 master, AXI4 slave memory and APB master
+tb_top_agent_pkg.sv     AXI4 master, AXI4 slave memory, and the APB master of ``dv/common/tb_apb_master.svh``
 tb_top_test_pkg.sv      environment, traffic generator, register map and every test
+tb_top_cut_tests.svh    tests of tiles and groups cut off under load
+tb_top_trace_pkg.sv     trace of heads, probe controls, circuit messages and AXI handshakes (``tb_top_trace.f``)
 ======================  ======================================================================================
 
 The AXI4 master issues random IDs, lengths, sizes and bursts within the AXI4 rules (WRAP of 2 to 16 beats, FIXED of up to 16 beats, INCR of up to 256 beats that never cross 4 KB, unaligned INCR starts), partial and empty write strobes, and random gaps on AW, W and AR. W data may lead its AW. BREADY and RREADY are random. The slave memory answers with a random latency and random ready on every channel, interleaves read bursts of different IDs, and keeps the response order of one ID.
@@ -249,7 +251,8 @@ Tests                         What they check
 ``bist_*``                    ``lnc_bist`` with ``lnc_ibuf`` under traffic (``dv/bist``): stuck-at-0, stuck-at-1 and transition faults in random RAM and sideband bits, each found within one sweep and retired with no flit lost or changed; spares exhausted, then VC depth shrinking, then port failure; a coupling fault that only the descending pass finds; a slot failing while it holds the only flit of a tail; held copies under test; a 2 x 2 mesh with the credit-invariant checker of ``dv/checkers`` across every link
 ``ibuf_circuit``              held reads, release and rewind under traffic, in every pool configuration
 ``ibuf_cancel``               a take cancelled after 1,023 cycles with no spare, its SHRINK given back with a GROW
-``fmgr_*``                    ``lnc_fmgr`` (``dv/fmgr``): fuses at boot, every in-field cause, fault-state messages between two routers over real links, router death seen by the neighbors, and the propagation bounds of *Interface*
+``fmgr_*``                    ``lnc_fmgr`` (``dv/fmgr``): fuses at boot, every in-field cause, fault-state messages between two routers over real links, router death seen by the neighbors, the propagation bounds of *Interface*, and the flood of fault records (``fmgr_flood``)
+``reach_*``                   ``lnc_reach`` with modelled links on 4 x 4 and 5 x 3 (``dv/fmgr/tb_lnc_reach.f``): fuses, a group of live tiles cut off together, a neighbor whose own link died first, deaths that cross in flight, a reset, random deaths with lost messages; every cycle the published set holds every reachable tile, and it is exact within the stated time
 ``link_error_window``         exactly ERROR_THRESHOLD errors keep a link alive, and a burst split across a window edge kills it
 ``link_credit_changes``       runs of three and more SHRINK and GROW messages of one VC at one message per cycle, on a clean and a faulty line; a reference model checks every delivery, keeps the sender's counter within its depth after every message and checks the final depth and counter
 ``regs_fault``                FAULT_STATUS, FAULT_ENABLE, ``irq`` and FAULT_MAP through a mesh reset
@@ -268,6 +271,7 @@ Tests                         What they check
 ``probe_k_carried``           a hop uses the K that the probe carries, not its own tile's
 ``probe_notice_circuit``      a notice whose port dies before its grant is withdrawn and sent by a circuit
 ``router_circuit_reroute``    a head that won a VC toward a link that dies switches to a circuit, its VC comes back free with its credits unchanged
+``router_circuit_late``       a head read toward a link whose dead flag rises two cycles later, and a single-flit packet with the head behind it: both come back to their VC, switch to a circuit and leave once
 ``ni_stale_response``         a read and a write held at the slave past NI_TIMEOUT, the tag reused with a new generation, the late answers discarded and counted in CNT_LATE
 ``ni_stale_tile_resets``      32 tile resets while a held response is out, then the tag reused with a new generation
 ``ni_timeout_write_order``    a slave holding a timed-out write, an old write and an old read overtaken in the network: the order rule after a timeout
