@@ -117,6 +117,9 @@ module tb_top_axis;
   lnc_mesh_axis #(
       .MESH_X          (MESH_X),
       .MESH_Y          (MESH_Y),
+      .FLIT_W          (FLIT_W),
+      .NUM_VC          (NORMAL_VCS),
+      .VC_DEPTH        (NORMAL_DEPTH),
       .STREAM_CHANNELS (CHANNELS),
       .SEGMENT_FLITS   (SEGMENT_FLITS),
       .CHANNEL_SEGMENTS(CHANNEL_SEGMENTS)
@@ -198,7 +201,7 @@ module tb_top_axis;
 `define LNC_CREDIT_ROUTER(y, x) dut.g_row[y].g_column[x].u_tile.u_core.u_router
 `define LNC_CREDIT_CLK clk_mesh
 `define LNC_CREDIT_RST_N rst_mesh_n
-`define LNC_CREDIT_NVC (lnc_pkg::NUM_CLASSES * (lnc_pkg::NUM_VC_DEFAULT + lnc_pkg::NUM_RVC_DEFAULT))
+`define LNC_CREDIT_NVC (lnc_pkg::NUM_CLASSES * (NORMAL_VCS + lnc_pkg::NUM_RVC_DEFAULT))
 `include "lnc_credit_links.svh"
 `undef LNC_CREDIT_ROUTER
 `undef LNC_CREDIT_CLK
@@ -218,7 +221,8 @@ module tb_top_axis;
     if ($value$plusargs("messages=%d", value)) top_config::messages = value;
     if ($value$plusargs("watchdog=%d", value)) top_config::watchdog = value;
     if ($test$plusargs("short_bounds")) top_config::short_bounds = 1;
-    $display("test top_axis_%s on a %0d x %0d mesh", name, MESH_X, MESH_Y);
+    $display("test top_axis_%s on a %0d x %0d mesh, FLIT_W %0d, NUM_VC %0d, VC_DEPTH %0d", name,
+             MESH_X, MESH_Y, FLIT_W, NORMAL_VCS, NORMAL_DEPTH);
     #1;
     env   = new(name, tile_vifs, mesh);
     tests = new(env);

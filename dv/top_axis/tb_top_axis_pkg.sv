@@ -6,6 +6,15 @@
 `ifndef TB_TOP_AXIS_MESH_Y
 `define TB_TOP_AXIS_MESH_Y 4
 `endif
+`ifndef TB_TOP_AXIS_FLIT_W
+`define TB_TOP_AXIS_FLIT_W 256
+`endif
+`ifndef TB_TOP_AXIS_NUM_VC
+`define TB_TOP_AXIS_NUM_VC 2
+`endif
+`ifndef TB_TOP_AXIS_VC_DEPTH
+`define TB_TOP_AXIS_VC_DEPTH 8
+`endif
 
 package tb_top_axis_pkg;
 
@@ -15,7 +24,9 @@ package tb_top_axis_pkg;
   localparam int unsigned CHANNELS = 4;
   localparam int unsigned SEGMENT_FLITS = 4;
   localparam int unsigned CHANNEL_SEGMENTS = 4;
-  localparam int unsigned FLIT_W = lnc_pkg::FLIT_W_DEFAULT;
+  localparam int unsigned FLIT_W = `TB_TOP_AXIS_FLIT_W;
+  localparam int unsigned NORMAL_VCS = `TB_TOP_AXIS_NUM_VC;
+  localparam int unsigned NORMAL_DEPTH = `TB_TOP_AXIS_VC_DEPTH;
   localparam int unsigned LINK_W = lnc_pkg::link_word_w(FLIT_W);
 
   // Registers

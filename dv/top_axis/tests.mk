@@ -25,3 +25,15 @@ $(call regression_test,top_axis_mesh_reset_long,dv/top_axis/tb_top_axis.f,tb_top
 $(call regression_test,top_axis_tile_reset_long,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=tile_reset +name=top_axis_tile_reset_long +messages=12 +watchdog=400000,2,,3600)
 $(call regression_test,top_axis_decerr_end_long,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=decerr_end +name=top_axis_decerr_end_long,2,,1800)
 $(call regression_test,top_axis_uncredited_drop_long,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=uncredited_drop +name=top_axis_uncredited_drop_long +rounds=2,2,,3600)
+
+# The suite at the sizes and parameter extremes of the specification
+# The 2 x 2 build has FLIT_W 64, NUM_VC 1 and VC_DEPTH 4, the 3 x 5 build FLIT_W 512, NUM_VC 3 and VC_DEPTH 16,
+# and the 16 x 2 and 16 x 16 builds the defaults
+$(call ci_test,top_axis_smoke_2x2,dv/top_axis/tb_top_axis_2x2.f,tb_top_axis,1,+test=smoke +name=top_axis_smoke_2x2)
+$(call regression_test,top_axis_random_2x2,dv/top_axis/tb_top_axis_2x2.f,tb_top_axis,1,+test=random +messages=3 +name=top_axis_random_2x2,2)
+$(call regression_test,top_axis_smoke_3x5,dv/top_axis/tb_top_axis_3x5.f,tb_top_axis,1,+test=smoke +name=top_axis_smoke_3x5,,,1800)
+$(call regression_test,top_axis_random_3x5,dv/top_axis/tb_top_axis_3x5.f,tb_top_axis,1,+test=random +messages=3 +name=top_axis_random_3x5,2,,3600)
+$(call regression_test,top_axis_smoke_16x2,dv/top_axis/tb_top_axis_16x2.f,tb_top_axis,1,+test=smoke +name=top_axis_smoke_16x2,,,1800)
+$(call regression_test,top_axis_random_16x2,dv/top_axis/tb_top_axis_16x2.f,tb_top_axis,1,+test=random +messages=3 +name=top_axis_random_16x2,2,,3600)
+$(call regression_test,top_axis_smoke_16x16,dv/top_axis/tb_top_axis_16x16.f,tb_top_axis,1,+test=smoke +name=top_axis_smoke_16x16,,,3600)
+$(call regression_test,top_axis_random_16x16,dv/top_axis/tb_top_axis_16x16.f,tb_top_axis,1,+test=random +messages=1 +name=top_axis_random_16x16,,,3600)
