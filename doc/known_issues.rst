@@ -20,8 +20,10 @@ Features not yet built
      - ``make pnr`` lays out ``lnc_tile_axi_syn`` with FLIT_W 64. The 2 x 2 mesh and the tile at 256-bit flits were not laid out, because the tile's detailed route alone peaked at 7 GB. The routed netlist is not checked for equivalence with the RTL, not simulated, and not checked for DRC and LVS in KLayout.
    * - The mesh tops are not synthesized
      - The router, the AXI NI and both tiles are (``make synth TOP=lnc_router_syn``, ``lnc_axi_ni_syn``, ``lnc_tile_axi_syn``, ``lnc_tile_axis_syn``).
-   * - No 16 x 16 mesh has been simulated, and the stream build runs at 2 x 2 and 4 x 4 only
-     - ``top_smoke_16x16`` and ``top_random_16x16`` are registered in the regression and were not run. In the simulator a 4 x 4 top takes 3 to 4 GB. The Verilator build's planning step now reads only the tile's header, so every 16 x 16 verilation stays under 1.4 GB (it needed about 22 GB before), but the compile of 76 MB of C++ for the tile and 136 MB for the rest was not completed. The memory build's top-level suite ran at 2 x 2, 3 x 5, 16 x 2, 4 x 4 and 8 x 8 (*Sizes and parameters* in *Verification*).
+   * - No 16 x 16 mesh has been simulated
+     - The 16 x 16 memory build fits the machine in Verilator at 256-bit flits (the tile's verilation took 0.8 GB, the rest's 1.4 GB, no compile above 1.8 GB). An optimized build was not finished, and with the rest compiled without optimization ``top_smoke_16x16`` did not pass its reset in 7 minutes, so ``top_smoke_16x16`` and ``top_random_16x16`` have no verdict. The stream build's 16 x 16 list was not run. The stream build's smoke and random tests pass at 2 x 2, 3 x 5 and 16 x 2 (*Sizes and parameters* in *Verification*).
+   * - The hierarchical Verilator build compiles each block library twice
+     - The top's verilation keeps ``--binary``, so its own make builds the block library beside the hierarchical make, under the same job slots. ``make regression`` runs the 8 x 8 and 16 x 16 acceptance tests in the simulator, where the 16 x 16 ones need more memory than the machine has; they have been run only from ``make test-verilator``.
    * - The mutant table has no rows for ``lnc_probe`` and ``lnc_axis_ni``
      - Their lines were being rewritten when the rows were drawn. The table holds 39 rows, 12 of them from ``lnc_bist``, ``lnc_link``, ``lnc_route`` and ``lnc_xbar``. Three rows left it because their lines are gone (m011, m034, m049). The proof of m051 covers FLIT_W 64 with one VC and one recovery VC of depth 4 only.
    * - ``lnc_axis_ni`` has no lint top of its own
@@ -53,7 +55,7 @@ Missed and unmeasured targets
    * - A slot test waits on a port without traffic once the spares are in use
      - No VC frees a credit to lend, so the take is cancelled after 1,023 cycles and the slot is tested in a later pass. A lending VC whose only empty entry is its write entry waits for its next read.
    * - Use case 1 on the 8 x 8 memory build misses its latency target
-     - ``top_uc1_fuses_8x8`` measured a ratio of 6.91 against at most 2 (see *Failing tests*) at about 0.119 flits/node/cycle, because the testbench counted 3.2 flits per transaction where its traffic takes 3.8. The load is now computed from the flits of each transaction, and the 8 x 8 run at 0.1 was not repeated. The traced 4 x 4 run (``top_uc1_fuses_trace``) gives 4.29 at 0.1 and 2.01 at 0.05, and shows the cause (*Use case 1 latency* in *Performance*): a normal VC carries one circuit at a time, its switch context is busy for about 18 cycles plus 13 a circuit hop, and packets queued behind a switching head wait for it. The memory build's packets average 1.9 flits, so each class carries about twice the circuits of 4-flit traffic. ``dv/top/uc1_capacity.py`` estimates a use of 1.96 at the worst switch port of the 8 x 8 fault set, so the circuit throughput must rise about fourfold, which needs circuits that carry more than one packet or hops held for less than a round trip. The hotspot and kill variants have no verdict.
+     - ``top_uc1_fuses_8x8`` measured a ratio of 6.91 against at most 2 (see *Failing tests*) at about 0.119 flits/node/cycle, because the testbench counted 3.2 flits per transaction where its traffic takes 3.8. The load is now computed from the flits of each transaction, and the 8 x 8 run at 0.1 was not repeated. The traced 4 x 4 run (``top_uc1_fuses_trace``) gives 4.29 at 0.1 and 2.01 at 0.05, and shows the cause (*Use case 1 latency* in *Performance*): a normal VC carries one circuit at a time, its switch context is busy for about 18 cycles plus 13 a circuit hop, and packets queued behind a switching head wait for it. The memory build's packets average 1.9 flits, so each class carries about twice the circuits of 4-flit traffic. ``dv/top/uc1_capacity.py`` estimates a use of 1.96 at the worst switch port of the 8 x 8 fault set, so the circuit throughput must rise about fourfold, which needs circuits that carry more than one packet or hops held for less than a round trip. The hotspot variant gives 6.38, and the kill variant has no verdict.
    * - The slot test's detection bound is computed, not simulated at the defaults
      - One sweep is 2 (S - 1) test periods, 116,736 cycles for a mesh port at the defaults. The unit tests run at BIST_RETENTION 4 and a 48-cycle period.
 
@@ -77,7 +79,9 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
    * - ``top_tag_losses`` (regression)
      - Losing more than 16 answers on one tag takes at least nine 65,536-cycle slices, about 720,000 mesh cycles and 17 hours in the simulator here. Its first stage passed, and the run was not completed. ``top_tag_losses_short`` (regression) runs the same test with 4,096-cycle slices (``LNC_SLICE_W``). A run at 8,192-cycle slices reached its pass line at cycle 84,191 (17 answers lost on tag 0, 64 reads open at once), and the registered run at 4,096 cycles was not run. ``ni_lost_answers`` loses 17 answers on one tag at the NI alone and passes.
    * - ``top_uc1_fuses_8x8`` (regression)
-     - From the Verilator build at seed 1, with links 14-15, 32-40, 39-47, 42-43, 50-51 and 52-60 fused, at about 0.119 flits/node/cycle: the faulty-phase mean latency is 184.2 mesh cycles (worst 2,294) against 26.7 fault-free, a ratio of 6.91 against at most 2. All 2,560 transactions of each phase completed once with OKAY, and the 8 requests to the two cut-off tiles ended with DECERR, the worst after 140 cycles against 3,840. The cause is the circuit throughput at the switch routers next to the fused links (above). ``top_uc1_fuses_hotspot_8x8`` was stopped at cycle 5,000 with every completed transaction OKAY, and ``top_uc1_kill_8x8`` was not run.
+     - From the Verilator build at seed 1, with links 14-15, 32-40, 39-47, 42-43, 50-51 and 52-60 fused, at about 0.119 flits/node/cycle: the faulty-phase mean latency is 184.2 mesh cycles (worst 2,294) against 26.7 fault-free, a ratio of 6.91 against at most 2. All 2,560 transactions of each phase completed once with OKAY, and the 8 requests to the two cut-off tiles ended with DECERR, the worst after 140 cycles against 3,840. The cause is the circuit throughput at the switch routers next to the fused links (above). ``top_uc1_fuses_hotspot_8x8`` fails likewise (below).
+   * - ``top_uc1_fuses_hotspot_8x8`` (regression)
+     - From a Verilator build that predates the present probe unit, router and NIs, at seed 1 and about 0.119 flits/node/cycle: 27.3 cycles fault-free and 174.4 with the six fused links (worst 138 and 2,372), a ratio of 6.38 against at most 2. All 5,120 transactions completed once with OKAY, and all 8 requests to unreachable tiles got DECERR, the slowest after 106 cycles NI to NI against 3,840. ``top_uc1_kill_8x8`` was stopped in its drain wait at cycle 8,000 with no error, which is no result.
 
 Departures from the specification
 ---------------------------------
