@@ -65,6 +65,14 @@ module lnc_fmgr #(
   logic reach_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [INDEX_W-1:0] own_index;
+  lnc_pkg::coord_t tile_q;
+
+  // Register the coordinate
+  // It is a strap, so the copy is taken in every cycle, reset included, and
+  // keeps the port's input delay off the record selects.
+  always_ff @(posedge clk) begin
+    tile_q <= tile;
+  end
   links_t neighbor_valid;
   logic [NUM_MESH_PORTS-1:0][INDEX_W-1:0] neighbor_index;
   fstate_t [NUM_MESH_PORTS-1:0] neighbor_record;
@@ -84,21 +92,21 @@ module lnc_fmgr #(
   endfunction
 
   // Find the own and neighbor records
-  assign own_index = INDEX_W'(int'(tile.y) * MESH_X + int'(tile.x));
+  assign own_index = INDEX_W'(int'(tile_q.y) * MESH_X + int'(tile_q.x));
 
   for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_neighbor
     localparam port_e PORT = port_e'(m + 1);
     coord_t there;
 
-    assign there = neighbor(tile, PORT);
+    assign there = neighbor(tile_q, PORT);
     if (m == 0) begin : g_north
-      assign neighbor_valid[m] = tile.y != '0;
+      assign neighbor_valid[m] = tile_q.y != '0;
     end else if (m == 1) begin : g_east
-      assign neighbor_valid[m] = int'(tile.x) + 1 < int'(MESH_X);
+      assign neighbor_valid[m] = int'(tile_q.x) + 1 < int'(MESH_X);
     end else if (m == 2) begin : g_south
-      assign neighbor_valid[m] = int'(tile.y) + 1 < int'(MESH_Y);
+      assign neighbor_valid[m] = int'(tile_q.y) + 1 < int'(MESH_Y);
     end else begin : g_west
-      assign neighbor_valid[m] = tile.x != '0;
+      assign neighbor_valid[m] = tile_q.x != '0;
     end
     assign neighbor_index[m] = neighbor_valid[m] ?
         INDEX_W'(int'(there.y) * MESH_X + int'(there.x)) : own_index;
@@ -181,7 +189,7 @@ module lnc_fmgr #(
     always_comb begin
       neighbor_record[m] = records_q[neighbor_index[m]];
       for (int p = 0; p < NUM_MESH_PORTS; p++) begin
-        if (received_valid[p] && rx_msg[p].router == neighbor(tile, port_e'(m + 1))) begin
+        if (received_valid[p] && rx_msg[p].router == neighbor(tile_q, port_e'(m + 1))) begin
           neighbor_record[m] |= rx_msg[p].state;
         end
       end
@@ -336,7 +344,7 @@ module lnc_fmgr #(
       message = '0;
       if (pending_q[m]) begin
         message.op = CIRC_FSTATE;
-        message.router = tile;
+        message.router = tile_q;
         message.state = own_state_q;
       end else if (forward_valid_q[m]) begin
         message.op = CIRC_FSTATE;
@@ -373,7 +381,7 @@ module lnc_fmgr #(
   ) u_reach (
       .clk    (clk),
       .rst_n  (rst_n),
-      .tile   (tile),
+      .tile   (tile_q),
       .records(records_q),
       .restart(records_changed_q),
       .reach  (faults.reach),
