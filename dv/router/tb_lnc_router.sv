@@ -1031,7 +1031,11 @@ module tb_lnc_router;
     if (!$value$plusargs("test=%s", test)) test = "random";
     $display("tb_lnc_router: test %s", test);
     if (test == "fault") begin
-      for (int m = 0; m < NUM_MESH_PORTS; m++) fuse_neighbor_links[m] = 4'($urandom());
+      // Fuse no neighbor's link back to this router, which would fuse this
+      // router's own link as well
+      for (int m = 0; m < NUM_MESH_PORTS; m++) begin
+        fuse_neighbor_links[m] = 4'($urandom()) & ~(4'(1) << ((m + 2) % NUM_MESH_PORTS));
+      end
     end
     reset_dut();
     case (test)
