@@ -736,8 +736,7 @@ These runs left CI for the regression, each with the twin that stays in CI:
 Run                             2-core time   Twin in CI
 ==============================  ============  ==============================================================
 top_stale_response              559 s         ``ni_stale_response``, ``ni_stale_tile_resets``, ``top_lifetime``
-top_k_change_detours_short      108 s         ``circuit_mixed_k``, ``probe_k_carried``, ``regs_access`` (K in ROUTE_CFG)
-top_k_change                    105 s         the same
+top_k_change                    105 s         ``circuit_mixed_k``, ``probe_k_carried``, ``regs_access`` (K in ROUTE_CFG), ``top_k_change_detours_short``
 circuit_use_case1_short         124 s         ``top_uc1_fuses``
 circuit_boot_link_k2            88 s          ``circuit_mixed_k``, ``probe_k2``
 circuit_smoke                   52 s          ``mesh_smoke_2x2``, ``mesh_sizes_3x5_w64``

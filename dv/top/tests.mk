@@ -51,7 +51,7 @@ $(call ci_test,top_lifetime,dv/top/tb_top_lifetime.f,tb_top_lifetime,1,+test=lif
 $(call regression_test,top_timeout_write_order,dv/top/tb_top.f,tb_top,1,+test=timeout_write_order)
 
 # The detour faults of top_k_change_detours with fewer transactions, and a tile cut off under use case 1 load
-$(call regression_test,top_k_change_detours_short,dv/top/tb_top.f,tb_top,1,+test=k_change_detours_short +transactions=36)
+$(call ci_test,top_k_change_detours_short,dv/top/tb_top.f,tb_top,1,+test=k_change_detours_short +transactions=36)
 $(call ci_test,top_uc1_unreachable,dv/top/tb_top.f,tb_top,1,+test=uc1_unreachable)
 $(call regression_test,top_uc1_unreachable_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_unreachable_8x8,,,5400)
 
