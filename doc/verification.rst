@@ -342,7 +342,7 @@ It also counts probes, NACK, KILL, COMPLETE and ABORT messages and records the h
 Tests
 ~~~~~
 
-Every test is short enough for CI except the two in ``REGRESSION_TESTS``. All use seed 1 unless the table says otherwise.
+The tests registered with ``regression_test`` in ``dv/circuit/tests.mk`` run in the regression only. Among them ``circuit_smoke``, ``circuit_boot_link_k2``, ``circuit_use_case1_short`` and ``circuit_death_router`` left CI with twins that stay there (*Continuous integration*). All use seed 1 unless the table says otherwise.
 
 ==================================  ===============  ===================================================================================================
 Test                                Mesh             What it checks
@@ -507,17 +507,17 @@ regs_stream                    STREAM_CREDITS and STREAM_TIMEOUT fields, reset v
 top_axis_smoke                 one message per channel, 4 x 4                                                                         CI
 top_axis_random                random all-to-all traffic with backpressure                                                            regression
 top_axis_credit_stall          one channel's sink stalled until s_axis holds, other channels flowing                                  regression
-top_axis_credit_loss           the last credit return of a burst lost: repaired by the sync                                           CI
-top_axis_segment_loss          the last segment of a burst lost: skipped after the drain bound, CNT_TIMEOUT, NI_TIMEOUT interrupt     CI
+top_axis_credit_loss           the last credit return of a burst lost: repaired by the sync                                           regression
+top_axis_segment_loss          the last segment of a burst lost: skipped after the drain bound, CNT_TIMEOUT, NI_TIMEOUT interrupt     regression
 top_axis_dest_cut              a destination cut off with FAULT_SET: its messages accepted and dropped, CNT_DECERR one per message,   regression
                                at full rate while the channel is marked, and the source's other channels never waiting behind it
                                for more than NI_TIMEOUT + B_DECERR + 64
 top_axis_mesh_reset            the mesh reset alone in mid traffic                                                                    regression
 top_axis_tile_reset            one tile reset alone in mid traffic                                                                    regression
 top_axis_perf                  latency at zero load and the rate of one channel between neighbors                                     regression
-top_axis_quiet_loss            the last segment lost on a channel that then goes quiet: the message ended within the stated bound     CI
+top_axis_quiet_loss            the last segment lost on a channel that then goes quiet: the message ended within the stated bound     regression
 top_axis_credit_limit          STREAM_CREDITS at 1, 3 and 4 between messages: segments past the reader stay within the credits        regression
-top_axis_decerr_end            a corner tile's last link cut by force while a long message to it is half sent, the channel then       CI
+top_axis_decerr_end            a corner tile's last link cut by force while a long message to it is half sent, the channel then       regression
                                quiet: the added beat within B_DRAIN + NI_TIMEOUT + the receive timeout of the cut, CNT_DECERR 1,
                                UNREACHABLE, ``s_axis`` held for at most NI_TIMEOUT + B_DECERR + 64
 top_axis_uncredited_drop       a source reset with a segment open while its receiver is stalled and full: the segment is sent         CI
