@@ -456,12 +456,12 @@ Size   FLIT_W  NUM_VC  VC_DEPTH  Tests                                          
                                  uc1_kill
 16x2   256     2       8         smoke, regs, decerr, tile_reset, random                pass                          regression
 16x2   256     2       8         uc1_fuses, uc1_fuses_inside                            pass                          regression
-16x2   256     2       8         uc1_fuses_over                                         see below                     regression
+16x2   256     2       8         uc1_fuses_over                                         pass, 8 SLVERR by NI_TIMEOUT  regression
 16x2   256     2       8         uc1_kill                                               not rerun                     regression
 16x16  256     2       8         smoke, random                                          not completed                 regression
 =====  ======  ======  ========  =====================================================  ============================  ==========
 
-All runs are seed 1, ``make test T=<test>_<size>``. The 16 x 2 use case 1 runs are named ``top_uc1_fuses_16x2``, ``top_uc1_fuses_16x2_inside`` and ``top_uc1_fuses_16x2_over``, and ``dv/top/tests.mk`` works out the circuit capacity of their fault set. They ran before the testbench's load accounting was corrected, so at about 1.2 times their nominal load: ``top_uc1_fuses_16x2`` completed every transaction with OKAY (ratio 9.29, 29.3 against 271.9 cycles), and ``top_uc1_fuses_16x2_inside`` likewise (ratio 3.09, 28.1 against 86.9 cycles, no busy NACK). Use case 1 on these builds gave a latency ratio of 2.46 on 2 x 2 with one dead link and 5.02 on 3 x 5 with two. The 16 x 16 list is built by Verilator only, because a 4 x 4 top already takes 3 to 4 GB in the simulator. With the plan made from the tile's header, no verilation of it takes more than 1.4 GB. The tile's verilation takes 0.8 GB and makes 75.7 MB of C++, as at 8 x 8, and the rest takes 1.4 GB and makes 136 MB of C++, against 37 MB for the 8 x 8 list. The 16 x 16 list builds at 256-bit flits with no process above 1.8 GB, but the rest's C++ compiles slowly. On the shared machine, at a load of 25 to 37, the build took 71 minutes with the rest compiled without optimization, and ``top_smoke_16x16`` then did not reach the end of reset (mesh cycle 40) in 7 minutes, so it was stopped. Samples of that run were in the rest's trigger evaluation, which runs at every tile clock edge. ``top_smoke_16x16`` and ``top_random_16x16`` have no result. In the simulator, the 8 x 8 acceptance run ``top_uc1_fuses_8x8`` reached cycle 6,000 of its faulty phase with 2,110 of 2,560 requests completed, all OKAY, and then reached its time-out, so it printed no ratio. Built by Verilator (``make test-verilator T=top_uc1_fuses_8x8``), seed 1 runs whole in 724 s and 240 MB and fails its latency check. Each of the 2,560 transactions of both phases completed once with OKAY and its data, and the mean latency is 26.7 mesh cycles fault-free and 184.2 with the six dead links (worst 76 and 2,294), a ratio of 6.91 against at most 2. The links carried 8,856 probe hops in the faulty phase, with 317 busy and 20 other NACKs, 207 KILL, 207 ABORT and 8,312 COMPLETE messages. With ``+verilator+error+limit+100`` the run goes on past that check, and all eight requests to the fused-off tile and the cut-off tile completed with DECERR, the slowest 140 mesh cycles NI to NI (157 at the ports) against a bound of 3,840. ``top_uc1_fuses_hotspot_8x8`` (10% of the requests to tile 36) fails the same check in the same build at seed 1 with the same six fused links. Each of the 2,560 transactions of both phases completed once with OKAY, and the mean latency is 27.3 mesh cycles fault-free and 174.4 with the dead links (worst 138 and 2,372), a ratio of 6.38. The links carried 9,177 probe hops in the faulty phase, with 605 busy and 14 other NACKs, 278 KILL, 278 ABORT and 8,280 COMPLETE messages. All eight requests to the fused-off tile and the cut-off tile completed with DECERR, the slowest 106 mesh cycles NI to NI (124 at the ports) against 3,840. The run took 598 s of processor time and 205 MB. This Verilator build of the 8 x 8 list predates the present probe unit, router and NIs, so both ratios must be measured again. ``top_uc1_kill_8x8`` has not completed in either build.
+All runs are seed 1, ``make test T=<test>_<size>``. The 16 x 2 use case 1 runs are named ``top_uc1_fuses_16x2``, ``top_uc1_fuses_16x2_inside`` and ``top_uc1_fuses_16x2_over``, and ``dv/top/tests.mk`` works out the circuit capacity of their fault set. They ran before the testbench's load accounting was corrected, so at about 1.2 times their nominal load: ``top_uc1_fuses_16x2`` completed every transaction with OKAY (ratio 9.29, 29.3 against 271.9 cycles), and ``top_uc1_fuses_16x2_inside`` likewise (ratio 3.09, 28.1 against 86.9 cycles, no busy NACK). ``top_uc1_fuses_16x2_over`` ended 8 transactions around the faults with SLVERR, each after NI_TIMEOUT, and every other one with OKAY and its data (ratio 9.79, 36.3 against 355.0 cycles). Use case 1 on these builds gave a latency ratio of 2.46 on 2 x 2 with one dead link and 5.02 on 3 x 5 with two. The 16 x 16 list is built by Verilator only, because a 4 x 4 top already takes 3 to 4 GB in the simulator. With the plan made from the tile's header, no verilation of it takes more than 1.4 GB. The tile's verilation takes 0.8 GB and makes 75.7 MB of C++, as at 8 x 8, and the rest takes 1.4 GB and makes 136 MB of C++, against 37 MB for the 8 x 8 list. The 16 x 16 list builds at 256-bit flits with no process above 1.8 GB, but the rest's C++ compiles slowly. On the shared machine, at a load of 25 to 37, the build took 71 minutes with the rest compiled without optimization, and ``top_smoke_16x16`` then did not reach the end of reset (mesh cycle 40) in 7 minutes, so it was stopped. Samples of that run were in the rest's trigger evaluation, which runs at every tile clock edge. ``top_smoke_16x16`` and ``top_random_16x16`` have no result. In the simulator, the 8 x 8 acceptance run ``top_uc1_fuses_8x8`` reached cycle 6,000 of its faulty phase with 2,110 of 2,560 requests completed, all OKAY, and then reached its time-out, so it printed no ratio. Built by Verilator (``make test-verilator T=top_uc1_fuses_8x8``), seed 1 runs whole in 724 s and 240 MB and fails its latency check. Each of the 2,560 transactions of both phases completed once with OKAY and its data, and the mean latency is 26.7 mesh cycles fault-free and 184.2 with the six dead links (worst 76 and 2,294), a ratio of 6.91 against at most 2. The links carried 8,856 probe hops in the faulty phase, with 317 busy and 20 other NACKs, 207 KILL, 207 ABORT and 8,312 COMPLETE messages. With ``+verilator+error+limit+100`` the run goes on past that check, and all eight requests to the fused-off tile and the cut-off tile completed with DECERR, the slowest 140 mesh cycles NI to NI (157 at the ports) against a bound of 3,840. ``top_uc1_fuses_hotspot_8x8`` (10% of the requests to tile 36) fails the same check in the same build at seed 1 with the same six fused links. Each of the 2,560 transactions of both phases completed once with OKAY, and the mean latency is 27.3 mesh cycles fault-free and 174.4 with the dead links (worst 138 and 2,372), a ratio of 6.38. The links carried 9,177 probe hops in the faulty phase, with 605 busy and 14 other NACKs, 278 KILL, 278 ABORT and 8,280 COMPLETE messages. All eight requests to the fused-off tile and the cut-off tile completed with DECERR, the slowest 106 mesh cycles NI to NI (124 at the ports) against 3,840. The run took 598 s of processor time and 205 MB. This Verilator build of the 8 x 8 list predates the present probe unit, router and NIs, so both ratios must be measured again. ``top_uc1_kill_8x8`` has not completed in either build.
 
 The stream build's top-level suite runs ``smoke`` and ``random`` at the same sizes and parameter sets. A file list ``dv/top_axis/tb_top_axis_<X>x<Y>.f`` sets ``TB_TOP_AXIS_MESH_X``, ``TB_TOP_AXIS_MESH_Y``, ``TB_TOP_AXIS_FLIT_W``, ``TB_TOP_AXIS_NUM_VC`` and ``TB_TOP_AXIS_VC_DEPTH``, and the test is named after its size with ``+name`` (for example ``top_axis_smoke_3x5``). The fault tests stay at 4 x 4, because they pick their tiles by index.
 
