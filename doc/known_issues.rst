@@ -12,8 +12,8 @@ Features not yet built
 
    * - Issue
      - Reason
-   * - Coverage in CI measures 22 design files only
-     - ``make coverage``, which CI runs, builds 11 unit testbench models in Verilator and gives 99.0% of line and 95.2% of branch points over the 22 design files they reach (*Coverage results* in *Verification*). The router, probe unit, allocator, crossbar, AXI NI, stream NI and tile files are reached only by the models that ``make coverage COVERAGE_FULL=1`` adds, and none of those builds finished on the loaded machine, so those 49 files have no figure and stand in ``dv/coverage_shortfalls.txt``. ``lnc_ibuf_pool`` reaches 87.5% and ``lnc_bist`` 85.7% of their branches, for the reasons given in that list. Six of the test plan's cover points have no cover statement (fault kind per port, NACK cause, K 0 to 4, circuit messages, retirement, stream TUSER marks), and the AXI response and mid-traffic reset points exist only in the top-level cover group, which CI does not build. ``tb_lnc_route_cache`` does not run in Verilator, because ``randomize()`` fails on its ``dist`` constraints there.
+   * - Coverage in CI measures 20 design files only
+     - ``make coverage``, which CI runs, builds 10 unit testbench models in Verilator and gives about 99% of line and 95% of branch points over the design files they reach (22 files with ``lnc_fmgr`` and ``lnc_reach``, whose model left CI, see below) (*Coverage results* in *Verification*). The router, probe unit, allocator, crossbar, AXI NI, stream NI and tile files are reached only by the models that ``make coverage COVERAGE_FULL=1`` adds, and none of those builds finished on the loaded machine, so those 49 files have no figure and stand in ``dv/coverage_shortfalls.txt``. ``lnc_ibuf_pool`` reaches 87.5% and ``lnc_bist`` 85.7% of their branches, for the reasons given in that list. Six of the test plan's cover points have no cover statement (fault kind per port, NACK cause, K 0 to 4, circuit messages, retirement, stream TUSER marks), and the AXI response and mid-traffic reset points exist only in the top-level cover group, which CI does not build. ``tb_lnc_route_cache`` does not run in Verilator, because ``randomize()`` fails on its ``dist`` constraints there.
    * - Formal proofs run at small sizes, with models at their edges
      - ``make formal`` proves the redirection table, the credit invariant, link replay, one-hot grants and the crossing FIFO's order (*Formal proofs* in *Verification*). The credit proof takes a model of the input VC and a lossless link, and the pool proof issues one test command at a time. ``link_progress`` (``make formal-full``) bounds replay progress at 19 cycles, to depth 22, only for a word after which no fault comes. With one fault the bound is above 32 cycles and was not found. The crossing FIFO proof starts after the reset handshake and takes each synchronizer word whole, so it does not show why the pointers cross in Gray code. Larger sizes rely on the simulation assertions.
    * - Layout runs on the memory build tile at 64-bit flits only
@@ -82,6 +82,8 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
      - From the Verilator build at seed 1, with links 14-15, 32-40, 39-47, 42-43, 50-51 and 52-60 fused, at about 0.119 flits/node/cycle: the faulty-phase mean latency is 184.2 mesh cycles (worst 2,294) against 26.7 fault-free, a ratio of 6.91 against at most 2. All 2,560 transactions of each phase completed once with OKAY, and the 8 requests to the two cut-off tiles ended with DECERR, the worst after 140 cycles against 3,840. The cause is the circuit throughput at the switch routers next to the fused links (above). ``top_uc1_fuses_hotspot_8x8`` fails likewise (below).
    * - ``top_uc1_fuses_hotspot_8x8`` (regression)
      - From a Verilator build that predates the present probe unit, router and NIs, at seed 1 and about 0.119 flits/node/cycle: 27.3 cycles fault-free and 174.4 with the six fused links (worst 138 and 2,372), a ratio of 6.38 against at most 2. All 5,120 transactions completed once with OKAY, and all 8 requests to unreachable tiles got DECERR, the slowest after 106 cycles NI to NI against 3,840. ``top_uc1_kill_8x8`` was stopped in its drain wait at cycle 8,000 with no error, which is no result.
+   * - ``top_uc1_group_cut_8x8`` (regression)
+     - At seed 1, with tiles 21, 22, 29, 30, 37 and 38 cut off and six more links dead, all 36 requests across the cut ended with DECERR within the bound (worst 2,007 mesh cycles NI to NI against 3,840), but transactions between connected tiles ended with SLVERR by the initiator's timeout from cycle 4,766 (for example a write from tile 1 to tile 61 and a read from tile 56 to tile 44), with a mean packet latency of 413 cycles and a worst of 4,849. The circuits around the group and the other dead links do not carry the load, as in ``top_uc1_fuses_8x8``, so a reachable destination is still answered SLVERR under use case 1 load on 8 x 8.
 
 Departures from the specification
 ---------------------------------
@@ -226,8 +228,10 @@ Verification gaps
 
    * - Issue
      - Reason
-   * - CI takes 48 minutes on two cores, against 45
-     - ``.ci/run`` pinned to two cores with ``taskset`` on a clean clone with an empty HOME, with at most three single-core simulations on the other six cores, took 2,882 s (lint 172, test 2,245, elab 5, formal 273 and mutants 187 s) and 81 minutes of processor time, with 278 test runs passed. Its lint step failed on an unused-bits warning of the stamp function, which the next commit waives with its reason, and a separate ``make lint`` of all 17 tops is clean. The simulator restarted in its slower mode in four 4 x 4 top-level tests (``top_smoke``, ``top_ni_latency``, ``top_stale_response``, ``top_uc3_cut``), which it did not do in single runs pinned to one core or in two concurrent runs on two cores outside CI, and the cause was not found. Coverage is not yet part of CI. Three 4 x 4 stream and buffer-test runs whose unit tests stay in CI moved to the regression before this run (``top_axis_mesh_reset``, ``top_axis_tile_reset``, ``top_bist_coupling``).
+   * - CI takes 53 minutes on two cores, against 45
+     - ``.ci/run`` pinned to two cores with ``taskset`` on a clean clone with an empty HOME took 3,169 s: lint 512, test 1,859 (289 runs passed), coverage 319, elab 10, formal 301 and mutants 168 s. Lint grew from 172 s with the four tops at the parameter extremes. Its coverage step failed, because seven files split from larger units were not yet in ``dv/coverage_shortfalls.txt`` and ``fmgr_causes`` and ``fmgr_flood`` stopped in Verilator (below). Both were corrected after the run, and ``make coverage`` then passed on six cores, so the corrected ``.ci/run`` was not timed on two cores. Moving more runs to the regression would bring CI within 45 minutes. The simulator restarted in its slower mode in some 4 x 4 runs, and a simulation started with one thread keeps a second thread busy, so two jobs on two cores run up to four busy threads.
+   * - ``fmgr_causes`` and ``fmgr_flood`` stop at an assertion in the Verilator build
+     - Built by Verilator they stop at ``a_received`` of ``lnc_fmgr_chk`` (``fmgr_flood`` seed 1, cycle 335: router 0 took a fault record from its east neighbor that the map did not show a cycle later), while both pass in the simulator. The cause, a race in the RTL or the checker or a difference between the simulators, was not found. The CI coverage step therefore does not build ``dv/fmgr/tb_lnc_fmgr.f``, and ``lnc_fmgr`` and ``lnc_reach`` have no coverage figure in CI (``COVERAGE_FULL=1`` builds it).
    * - The flop build of ``lnc_ram_1r1w`` and ``lnc_ibuf_vc`` read past their end at sizes that are not a power of two
      - ``make elab`` now fails on any read that can pass the end of an array, and no lint top has one. The flop build of the RAM wrapper reads past its end when the slot count is not a power of two (FLIT_W 64 in the 2 x 2 tests), and ``lnc_ibuf_vc`` reads past its ring arrays at VC depths that are not a power of two, which the specification allows but no test uses.
    * - The full regression has not been run as a whole

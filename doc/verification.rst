@@ -750,18 +750,19 @@ top_axis_quiet_loss             63 s          ``axis_lost_final``
 top_axis_decerr_end             72 s          ``axis_cut_open``
 ==============================  ============  ==============================================================
 
-The step times below are estimates for two cores of an otherwise idle machine. Lint, test, elab, formal and mutants take the times of the last complete run of ``.ci/run`` pinned to two cores, with the test step recomputed from its per-run times for the runs that stay in CI, scheduled on two jobs in the order make starts them. Coverage takes the processor time of its eleven models, measured on the loaded machine, halved for two jobs.
+``.ci/run`` on a clean clone with an empty HOME, pinned to two cores with ``taskset``, took these times while up to three other simulations or builds ran on the other six cores:
 
-========  ==============  ====================================================================
-Step      Time            Basis
-========  ==============  ====================================================================
-lint      172 s           the two-core run
-test      1,536 s         266 runs, 3,052 s of run time on two jobs
-coverage  about 380 s     668 s of build time and about 40 s of runs, on two jobs
-elab      5 s             the two-core run
-formal    273 s           the two-core run
-mutants   187 s           the two-core run
-total     about 2,560 s   about 43 minutes, against 45
-========  ==============  ====================================================================
+========  ==========  ====================================================================
+Step      Time        Note
+========  ==========  ====================================================================
+lint      512 s       21 tops, four of them at the parameter extremes
+test      1,859 s     289 runs passed
+coverage  319 s       failed on seven split files missing from the shortfall list and on the
+                      fault manager testbench in Verilator, both corrected after the run
+elab      10 s
+formal    301 s
+mutants   168 s
+total     3,169 s     53 minutes, against 45
+========  ==========  ====================================================================
 
-A check of ``.ci/run`` on a clean copy of the tree, pinned to two cores with an empty HOME, ran while the machine carried a load of 34 to 40 on eight cores, with other runs on the same two cores. Its lint step took 660 s (490 s of processor time) against 172 s in the earlier run, and its test step ran its runs 2.5 times slower than that run (``axis_smoke`` 86 s against 35 s), so the check was stopped in the test step and the coverage step was measured on its own.
+The corrected coverage step passed on six cores (``make coverage``) and was not timed on two.
