@@ -226,11 +226,11 @@ module tb_lnc_probe;
   function automatic head_t probe_head(coord_t src, coord_t dst, logic [7:0] ttl,
                                        logic [3:0] detour, logic [2:0] u, logic hold,
                                        logic [5:0] tag, logic [3:0] age);
-    return probe_launch(src, 5'(tag), 12'(tag), dst, ttl, detour, u, hold, age, probe_k);
+    return probe_launch(src, SWITCH_CONTEXT_W'(tag), LAUNCH_SEQ_W'(tag), dst, ttl, detour, u, hold, age, probe_k);
   endfunction
 
-  function automatic head_t probe_launch(coord_t switch_tile, logic [4:0] switch_context,
-                                         logic [11:0] launch_seq, coord_t dst, logic [7:0] ttl,
+  function automatic head_t probe_launch(coord_t switch_tile, logic [SWITCH_CONTEXT_W-1:0] switch_context,
+                                         logic [LAUNCH_SEQ_W-1:0] launch_seq, coord_t dst, logic [7:0] ttl,
                                          logic [3:0] detour, logic [2:0] u, logic hold,
                                          logic [3:0] age, logic [2:0] k);
     probe_head_t h;
@@ -273,7 +273,7 @@ module tb_lnc_probe;
   // Deliver one circuit message from the neighbor on mesh port m
   task automatic send_msg(int m, circ_op_e op, logic [VC_W-1:0] vc, logic [7:0] info = '0,
                           cause_t cause = '0, logic cut = 1'b0);
-    rx_msg[m] = '{op: op, vc: vc, cause: cause, cut: cut, info: info};
+    rx_msg[m] = '{op: op, vc: vc, tag: 1'b0, cause: cause, cut: cut, info: info};
     tick();
     rx_msg[m] = '0;
   endtask

@@ -149,8 +149,8 @@ package lnc_pkg;
   } head_t;
 
   // Probe launch tag
-  localparam int unsigned SWITCH_CONTEXT_W = 5;
-  localparam int unsigned LAUNCH_SEQ_W = 12;
+  localparam int unsigned SWITCH_CONTEXT_W = 6;
+  localparam int unsigned LAUNCH_SEQ_W = 11;
   localparam int unsigned K_W = 3;
 
   // Bits 63:0 of a probe; ptype, la_port, age, mclass and dst sit where head_t has them
@@ -166,7 +166,7 @@ package lnc_pkg;
     pkt_type_e                   ptype;
     port_e                       la_port;
     logic [AGE_W-1:0]            age;
-    logic                        reserved;
+    logic                        tag;
     logic                        mclass;
     coord_t                      switch_tile;
     coord_t                      dst;
@@ -210,6 +210,7 @@ package lnc_pkg;
   typedef struct packed {
     circ_op_e               op;
     logic [VC_W-1:0]        vc;
+    logic                   tag;
     cause_t                 cause;
     logic                   cut;
     logic [CIRC_INFO_W-1:0] info;
