@@ -155,18 +155,49 @@ recovery VCs from (3,5) to (3,4)                                                
 
 The two fused links between columns 2 and 3 in rows 5 and 6 are crossed by all XY traffic of those rows from the west part to columns 3 to 7, and their detours share the links of rows 4 and 7. Because the per-circuit costs are fixed and do not shrink with the packet, the memory build's short packets make the load per class about twice that of 4-flit traffic. With the testbench's earlier load accounting of 3.2 flits per transaction, the 8 x 8 run offered about 0.119 flits/node/cycle, and it measured 6.91 (*Known issues*). The ratio at 0.1 has not been measured on 8 x 8.
 
-What the estimate needs from the router
+Circuit load of the redesigned circuits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Neither the NI nor the testbench holds the cause. On 4 x 4 a use of 0.6 to 0.8 already gives a ratio above 4, so the circuit throughput at the worst 8 x 8 ports and links must rise about fourfold. The estimates for the router changes below were made with ``uc1_capacity.py`` and were not simulated.
+On 4 x 4 a use of 0.6 to 0.8 already gives a ratio above 4. The redesigned circuits target a worst use of at most 0.7 at every switch port and link at 0.1 flits/node/cycle, and they differ from the present ones as follows:
 
-=====================================================================  ==================  ===============
-Change in the router                                                   Worst context use   Worst link use
-=====================================================================  ==================  ===============
-none                                                                   1.96                1.91
-a third normal VC per class (NUM_VC 3)                                 1.31                1.91
-probe and message round trip halved (context 12 + 6.5 a hop)           1.04                0.95
-the same and two circuits in flight per normal VC                      0.52                0.95
-=====================================================================  ==================  ===============
+* A hop's recovery VC is freed once the packet's tail has left it and every credit is back, as a wormhole VC is. The circuit record stays until the circuit's last message has passed, and each recovery VC has two circuit tags, so a VC can carry a second circuit while the first one's messages are on their way. A third circuit must wait until COMPLETE of the first has passed the hop.
+* A switching packet does not block its normal VC, and each normal VC has two switch contexts. A packet behind a switching packet waits at most for that packet's launch, its bind on the first hop and its length.
+* The probe, ACK and launch steps are shortened.
 
-Even the last row leaves the recovery VCs of the detour links near saturation, because a hop stays held until COMPLETE has passed it. Use case 1 on the memory build therefore needs circuits that carry more than one packet or are held for less than a round trip, and each of these touches the probe protocol and its models.
+``uc1_capacity.py --design new`` (the default) models these changes. The use of a switch port is the larger of two figures. One is the context use, with a context busy for the launch, the probe's way to the destination, COMPLETE's way back and 23 cycles after it, which is the remainder of the 18 + 13 per hop measured on 4 x 4. The other is the use of the port's normal VCs by switching packets, each held for launch, bind and length. A hop commits on the ACK from K hops beyond it, or on COMPLETE near the destination. Its recovery VC is held from the probe's arrival until the tail has crossed it at 4 cycles a hop behind the commits, plus 6 cycles for the credit. The use of a link is the larger of the recovery VC use by these holds and the use of the circuit tags, which are held from the probe's arrival until COMPLETE passes the hop. ``--design old`` gives the figures of the present router.
+
+The per-hop figures of the present router were measured at zero load with ``make test T=circuit_fused_detour`` and ``make test T=probe_k0``, and the chosen figures are those of *Circuit timing* in *Probe unit*. The forward step keeps the probe unit's pick, locate, read and decide stages, the output register and the one-cycle link, and the ACK step of 3 cycles is what the last column needs.
+
+==============================================  ==============  ===========
+Step                                            Present router  Redesign
+==============================================  ==============  ===========
+probe, one hop forward                          7 cycles        6 cycles
+ACK or COMPLETE, one hop back                   6 cycles        3 cycles
+launch, VC front to the first probe             8 cycles        6 cycles
+==============================================  ==============  ===========
+
+The estimate covers the fault sets of ``top_uc1_fuses_8x8`` at seed 1 as drawn in the Verilator build (the set quoted above), the sets that the simulator draws at seeds 1 to 3 for ``make test``, and the fixed set of ``circuit_use_case1`` (links 9-10, 13-14, 26-34, 37-45, 42-43 and 54-55, 4-flit packets, no traffic to the own tile). Both message classes give the same figures, because the responses retrace the requests' pairs in reverse and the traffic is uniform. Each entry gives the worst switch port use and then the worst link use.
+
+======================================  ===========  ===========  ===========  ===========  ===========
+Fault set                               Present      Redesign,    Redesign,    Redesign,    Redesign,
+                                        router       NUM_VC 2,    NUM_VC 3,    NUM_VC 3,    NUM_VC 3,
+                                                     K 2          K 2          K 1          K 1, ACK 3
+======================================  ===========  ===========  ===========  ===========  ===========
+seed 1, Verilator (14-15, 32-40,        1.96, 1.91   0.80, 0.96   0.54, 0.96   0.54, 0.73   0.50, 0.66
+39-47, 42-43, 50-51, 52-60)
+seed 1 (0-8, 8-16, 18-19, 34-35,        2.09, 1.45   0.85, 0.67   0.57, 0.67   0.57, 0.56   0.53, 0.50
+54-55, 58-59)
+seed 2 (1-9, 15-23, 21-29, 42-43,       1.77, 1.06   0.73, 0.59   0.49, 0.59   0.49, 0.43   0.46, 0.40
+49-57, 51-59)
+seed 3 (17-18, 17-25, 20-28, 36-37,     1.70, 1.21   0.73, 0.69   0.49, 0.69   0.47, 0.51   0.44, 0.47
+40-41, 53-54)
+``circuit_use_case1``                   0.85, 0.59   0.37, 0.37   0.25, 0.37   0.23, 0.28   0.22, 0.26
+======================================  ===========  ===========  ===========  ===========  ===========
+
+These figures are estimates from the script and were not simulated. The estimate therefore sets the defaults of the redesign at NUM_VC 3 and K 1 (``K_DISTANCE``), with the steps of the table. NUM_RVC is 3 in every column. With the chosen steps, the ports meet 0.7 on every set at NUM_VC 3. The links meet it at K 1 or 0 except on the Verilator seed-1 set, where the two circuit tags of the links from (2,5) to (2,4) are the limit at 0.73. An ACK step of 3 cycles brings that link to 0.66, and with NUM_VC 3 and K 1 every set then stays within 0.7. At K 2 data waits for ACKs from three hops ahead, which holds the detour links longer than the tail alone would. K 0 gives the same worst figures as K 1.
+
+You reproduce a column with, for example::
+
+    python3 dv/top/uc1_capacity.py --width 8 --height 8 --dead 14-15,32-40,39-47,42-43,50-51,52-60 --vcs 3 --k 1
+    python3 dv/top/uc1_capacity.py --width 8 --height 8 --dead 14-15,32-40,39-47,42-43,50-51,52-60 --design old
+    python3 dv/top/uc1_capacity.py --width 8 --height 8 --dead 9-10,26-34,13-14,42-43,37-45,54-55 --flits 8 --packet-flits 4 --no-self
