@@ -107,6 +107,8 @@ module lnc_fmgr_chk #(
     fstate_msg_t received;
     fstate_msg_t sent;
     fstate_t info;
+    fstate_t info_q;
+    logic received_q;
     logic from_neighbor;
 
     assign received = fstate_msg_t'(rx_msg[m]);
@@ -127,17 +129,25 @@ module lnc_fmgr_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) force_dead[m] |-> map.own_dead[m])
     else $error("link %0d forced dead but live in the map", m);
 
+    // Register the received record for the next cycle's check
+    // The copy is a register, because in Verilator 5.052 every generate block
+    // shares one copy of a $past or |=> operand that names only the block's
+    // own signals.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        received_q <= 1'b0;
+        info_q <= '0;
+      end else begin
+        received_q <= received.op == CIRC_FSTATE;
+        info_q <= info;
+      end
+    end
+
     a_received :
-    assert property (@(posedge clk) disable iff (!rst_n) received.op == CIRC_FSTATE |=>
-        ((map.neighbor_dead[m] & $past(
-        info.link_dead
-    )) == $past(
-        info.link_dead
-    )) && (map.neighbor_router_dead[m] || !$past(
-        info.router_dead
-    )) && (map.own_dead[m] || !$past(
-        info.link_dead[m^2] || info.router_dead
-    )))
+    assert property (@(posedge clk) disable iff (!rst_n) received_q |->
+        ((map.neighbor_dead[m] & info_q.link_dead) == info_q.link_dead)
+        && (map.neighbor_router_dead[m] || !info_q.router_dead)
+        && (map.own_dead[m] || !(info_q.link_dead[m^2] || info_q.router_dead)))
     else $error("fault state from neighbor %0d not entered in the map", m);
 
     a_tx_current :
