@@ -227,10 +227,10 @@ test-verilator:
 # take too long to build for CI. The summary and the annotated sources go to
 # $(COVERAGE_DIR).
 COVERAGE_DIR := $(BUILD)/coverage
-COVERAGE_CI_LISTS := dv/bist/tb_lnc_bist.f dv/ibuf/tb_lnc_ibuf.f dv/link/tb_lnc_link.f \
+COVERAGE_CI_LISTS := dv/bist/tb_lnc_bist.f dv/ibuf/tb_lnc_ibuf.f dv/fmgr/tb_lnc_fmgr.f dv/link/tb_lnc_link.f \
   dv/regs/tb_lnc_regs.f dv/regs/tb_lnc_regs_stream.f dv/common/tb_lnc_secded.f dv/common/tb_lnc_crc16.f \
   dv/common/tb_lnc_cdc_fifo.f dv/common/tb_lnc_arb.f dv/common/tb_lnc_ram_1r1w.f
-COVERAGE_FULL_LISTS := dv/top/tb_top_2x2.f dv/top_axis/tb_top_axis.f dv/router/tb_lnc_router_circuit.f dv/fmgr/tb_lnc_fmgr.f \
+COVERAGE_FULL_LISTS := dv/top/tb_top_2x2.f dv/top_axis/tb_top_axis.f dv/router/tb_lnc_router_circuit.f \
   dv/ni/tb_lnc_axi_ni.f dv/alloc/tb_lnc_alloc.f dv/probe/tb_lnc_probe.f
 COVERAGE_FULL ?=
 COVERAGE_LISTS ?= $(if $(COVERAGE_FULL),$(COVERAGE_FULL_LISTS)) $(COVERAGE_CI_LISTS)
