@@ -12,8 +12,8 @@ Features not yet built
 
    * - Issue
      - Reason
-   * - Coverage in CI measures 20 design files only
-     - ``make coverage``, which CI runs, builds 10 unit testbench models in Verilator and gives about 99% of line and 95% of branch points over the design files they reach (22 files with ``lnc_fmgr`` and ``lnc_reach``, whose model left CI, see below) (*Coverage results* in *Verification*). The router, probe unit, allocator, crossbar, AXI NI, stream NI and tile files are reached only by the models that ``make coverage COVERAGE_FULL=1`` adds, and none of those builds finished on the loaded machine, so those 49 files have no figure and stand in ``dv/coverage_shortfalls.txt``. ``lnc_ibuf_pool`` reaches 87.5% and ``lnc_bist`` 85.7% of their branches, for the reasons given in that list. Six of the test plan's cover points have no cover statement (fault kind per port, NACK cause, K 0 to 4, circuit messages, retirement, stream TUSER marks), and the AXI response and mid-traffic reset points exist only in the top-level cover group, which CI does not build. ``tb_lnc_route_cache`` does not run in Verilator, because ``randomize()`` fails on its ``dist`` constraints there.
+   * - Coverage in CI measures 21 design files only
+     - ``make coverage``, which CI runs, builds 11 unit testbench models in Verilator and gives 98.9% of line and 95.2% of branch points over the 21 design files they measure, ``lnc_fmgr`` and ``lnc_reach`` at 100% of both (*Coverage results* in *Verification*). The router, probe unit, allocator, crossbar, AXI NI, stream NI and tile files are reached only by the models that ``make coverage COVERAGE_FULL=1`` adds, and none of those builds finished on the loaded machine, so those 49 files have no figure and stand in ``dv/coverage_shortfalls.txt``. ``lnc_ibuf_pool`` reaches 87.8% and ``lnc_bist`` 85.7% of their branches, for the reasons given in that list. Six of the test plan's cover points have no cover statement (fault kind per port, NACK cause, K 0 to 4, circuit messages, retirement, stream TUSER marks), and the AXI response and mid-traffic reset points exist only in the top-level cover group, which CI does not build. ``tb_lnc_route_cache`` does not run in Verilator, because ``randomize()`` fails on its ``dist`` constraints there.
    * - Formal proofs run at small sizes, with models at their edges
      - ``make formal`` proves the redirection table, the credit invariant, link replay, one-hot grants and the crossing FIFO's order (*Formal proofs* in *Verification*). The credit proof takes a model of the input VC and a lossless link, and the pool proof issues one test command at a time. ``link_progress`` (``make formal-full``) bounds replay progress at 19 cycles, to depth 22, only for a word after which no fault comes. With one fault the bound is above 32 cycles and was not found. The crossing FIFO proof starts after the reset handshake and takes each synchronizer word whole, so it does not show why the pointers cross in Gray code. Larger sizes rely on the simulation assertions.
    * - Layout runs on the memory build tile at 64-bit flits only
@@ -229,9 +229,9 @@ Verification gaps
    * - Issue
      - Reason
    * - CI takes 53 minutes on two cores, against 45
-     - ``.ci/run`` pinned to two cores with ``taskset`` on a clean clone with an empty HOME took 3,169 s: lint 512, test 1,859 (289 runs passed), coverage 319, elab 10, formal 301 and mutants 168 s. Lint grew from 172 s with the four tops at the parameter extremes. Its coverage step failed, because seven files split from larger units were not yet in ``dv/coverage_shortfalls.txt`` and ``fmgr_causes`` and ``fmgr_flood`` stopped in Verilator (below). Both were corrected after the run, and ``make coverage`` then passed on six cores, so the corrected ``.ci/run`` was not timed on two cores. Moving more runs to the regression would bring CI within 45 minutes. The simulator restarted in its slower mode in some 4 x 4 runs, and a simulation started with one thread keeps a second thread busy, so two jobs on two cores run up to four busy threads.
-   * - ``fmgr_causes`` and ``fmgr_flood`` stop at an assertion in the Verilator build
-     - Built by Verilator they stop at ``a_received`` of ``lnc_fmgr_chk`` (``fmgr_flood`` seed 1, cycle 335: router 0 took a fault record from its east neighbor that the map did not show a cycle later), while both pass in the simulator. The cause, a race in the RTL or the checker or a difference between the simulators, was not found. The CI coverage step therefore does not build ``dv/fmgr/tb_lnc_fmgr.f``, and ``lnc_fmgr`` and ``lnc_reach`` have no coverage figure in CI (``COVERAGE_FULL=1`` builds it).
+     - ``.ci/run`` pinned to two cores with ``taskset`` on a clean clone with an empty HOME took 3,169 s: lint 512, test 1,859 (289 runs passed), coverage 319, elab 10, formal 301 and mutants 168 s. Lint grew from 172 s with the four tops at the parameter extremes. Its coverage step failed, because seven files split from larger units were not yet in ``dv/coverage_shortfalls.txt`` and ``fmgr_causes`` and ``fmgr_flood`` stopped in Verilator (see the Verilator entry below). Both were corrected after the run, and ``make coverage JOBS=2``, with the fault manager testbench back in the CI set, then passed on the shared machine (*Coverage results* in *Verification*), but the corrected ``.ci/run`` was not timed on two cores. Moving more runs to the regression would bring CI within 45 minutes. The simulator restarted in its slower mode in some 4 x 4 runs, and a simulation started with one thread keeps a second thread busy, so two jobs on two cores run up to four busy threads.
+   * - Verilator 5.052 keeps one copy of a ``$past`` operand for all generate blocks of a module
+     - When a ``$past`` or ``|=>`` operand in a generate block names only signals declared in that block, Verilator 5.052 keeps a single copy of it, taken from the first block, and every other block checks with those values. This stopped ``fmgr_causes`` and ``fmgr_flood`` at ``a_received`` of ``lnc_fmgr_chk`` in the Verilator build, while the simulator passed them: at ``fmgr_flood`` seed 1, time 335 (cycle 33), the assertion of router 0's east link checked the record that had arrived on its north link. ``a_received`` now registers the received record in its own block, and both tests pass in both builds at seeds 1 to 5. A reading of the other checkers found no other assertion of this form, but no check keeps a new one out.
    * - The flop build of ``lnc_ram_1r1w`` and ``lnc_ibuf_vc`` read past their end at sizes that are not a power of two
      - ``make elab`` now fails on any read that can pass the end of an array, and no lint top has one. The flop build of the RAM wrapper reads past its end when the slot count is not a power of two (FLIT_W 64 in the 2 x 2 tests), and ``lnc_ibuf_vc`` reads past its ring arrays at VC depths that are not a power of two, which the specification allows but no test uses.
    * - The full regression has not been run as a whole

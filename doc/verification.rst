@@ -277,6 +277,8 @@ Tests                         What they check
 ``ni_timeout_write_order``    a slave holding a timed-out write, an old write and an old read overtaken in the network: the order rule after a timeout
 ============================  ==============================================================================================================
 
+The fault manager tests also pass when built by Verilator (``make test-verilator T="fmgr_causes fmgr_flood"``). Verilator 5.052 keeps one copy of a ``$past`` or ``|=>`` operand for all generate blocks of a module when the operand names only signals declared in the block, so every block checks with the values of the first. A checker in a generate block must therefore register such a value itself, as ``a_received`` of ``lnc_fmgr_chk`` does for each link.
+
 Every NI unit test fails if RVALID is raised while the NI's mesh side is down. ``lnc_axi_ni_rob_chk`` checks that no reorder-buffer word is read in the cycle it is written. The router scoreboard accepts a head age between the hop's value and that plus one step per 16 cycles since the head was sent, and ``lnc_alloc_out_chk`` checks that the one-hot VC and switch grants match the binary ones.
 
 Circuit tests
@@ -672,31 +674,35 @@ Of the test plan's cover points, only the AXI responses and the resets in mid-tr
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These figures were measured by ``make coverage`` on a clean copy of the tree, with two jobs on six shared cores at a load of 22 to 40, from 86 runs of the CI lists, all passed. The step took 174 s there with most models already built, and the two models it built took 62 s and 52 s of processor time. Over the files run, 309 of 312 line points (99.0%) and 396 of 416 branch points (95.2%) were hit. The models of ``COVERAGE_FULL=1`` were not completed there, so the router, the AXI NI, the allocator, the probe unit and the stream NI have no figures yet.
+These figures were measured by ``make coverage JOBS=2`` on the shared machine at a load of 25 to 45, from 88 runs of the 45 CI tests of the eleven CI lists, all passed. The step built ten of the models and took 1,175 s (914 s of processor time), and the fault manager's model had been built for the run below. Over the files run, 363 of 367 line points (98.9%) and 434 of 456 branch points (95.2%) were hit, and no file or cover point failed beyond the listed shortfalls. The models of ``COVERAGE_FULL=1`` were not completed, so the router, the AXI NI, the allocator, the probe unit and the stream NI have no figures yet.
 
-===============================  ===================  ===================  ====================
+===============================  ===================  ===================  =========================================
 Design file                      Line points          Branch points        Testbench
-===============================  ===================  ===================  ====================
+===============================  ===================  ===================  =========================================
 ``lnc_sync``                     5 of 5, 100%         4 of 4, 100%         ``tb_lnc_cdc_fifo``
 ``lnc_cdc_reset_ctrl``           7 of 7, 100%         10 of 10, 100%       ``tb_lnc_cdc_fifo``
 ``lnc_cdc_fifo``                 10 of 10, 100%       10 of 10, 100%       ``tb_lnc_cdc_fifo``
 ``lnc_rr_arb``                   5 of 5, 100%         4 of 4, 100%         ``tb_lnc_arb``
 ``lnc_prio_rr_arb``              7 of 7, 100%         4 of 4, 100%         ``tb_lnc_arb``
 ``lnc_ram_1r1w``                 5 of 5, 100%         6 of 6, 100%         ``tb_lnc_ram_1r1w``
-``lnc_ibuf``                     23 of 23, 100%       32 of 32, 100%       ``tb_lnc_ibuf``
-``lnc_ibuf_vc``                  34 of 34, 100%       70 of 70, 100%       ``tb_lnc_ibuf``
-``lnc_ibuf_pool``                60 of 62, 96.8%      63 of 72, 87.5%      ``tb_lnc_ibuf``
+``lnc_ibuf``                     26 of 26, 100%       32 of 32, 100%       ``tb_lnc_ibuf``
+``lnc_ibuf_vc``                  40 of 41, 97.6%      72 of 74, 97.3%      ``tb_lnc_ibuf``
+``lnc_ibuf_pool``                64 of 66, 97.0%      65 of 74, 87.8%      ``tb_lnc_ibuf``
 ``lnc_bist``                     29 of 30, 96.7%      48 of 56, 85.7%      ``tb_lnc_bist``
 ``lnc_link``                     9 of 9, 100%         14 of 14, 100%       ``tb_lnc_link``
 ``lnc_link_tx``                  17 of 17, 100%       32 of 32, 100%       ``tb_lnc_link``
 ``lnc_link_rx``                  6 of 6, 100%         12 of 12, 100%       ``tb_lnc_link``
 ``lnc_link_credit``              16 of 16, 100%       18 of 18, 100%       ``tb_lnc_link``
-``lnc_fmgr``                     10 of 10, 100%       14 of 14, 100%       ``tb_lnc_fmgr``
-``lnc_regs``                     6 of 6, 100%         none                 ``tb_lnc_regs``
-``lnc_regs_apb``                 7 of 7, 100%         8 of 8, 100%         ``tb_lnc_regs``
-``lnc_regs_mesh``                4 of 4, 100%         4 of 4, 100%         ``tb_lnc_regs``
-``lnc_regs_file``                49 of 49, 100%       43 of 46, 93.5%      ``tb_lnc_regs``, ``tb_lnc_regs_stream``
-===============================  ===================  ===================  ====================
+``lnc_fmgr``                     38 of 38, 100%       32 of 32, 100%       ``tb_lnc_fmgr``
+``lnc_reach``                    15 of 15, 100%       16 of 16, 100%       ``tb_lnc_fmgr``
+``lnc_regs``                     6 of 6, 100%         none                 ``tb_lnc_regs``, ``tb_lnc_regs_stream``
+``lnc_regs_apb``                 7 of 7, 100%         8 of 8, 100%         ``tb_lnc_regs``, ``tb_lnc_regs_stream``
+``lnc_regs_mesh``                4 of 4, 100%         4 of 4, 100%         ``tb_lnc_regs``, ``tb_lnc_regs_stream``
+``lnc_regs_file``                24 of 24, 100%       35 of 38, 92.1%      ``tb_lnc_regs``, ``tb_lnc_regs_stream``
+``lnc_regs_counters``            23 of 23, 100%       8 of 8, 100%         ``tb_lnc_regs``, ``tb_lnc_regs_stream``
+===============================  ===================  ===================  =========================================
+
+``make coverage T="fmgr_causes fmgr_flood" JOBS=2`` (5 runs) on its own hits every point of ``lnc_reach`` and every line point and 31 of 32 branch points (96.9%) of ``lnc_fmgr``. The branch it misses is the count of the death notice timer, which ``fmgr_router_death`` reaches. That step fails, because it counts every other file of the CI lists as not run.
 
 ``lnc_crc16``, ``lnc_secded_enc`` and ``lnc_secded_dec`` compute their outputs in continuous assignments, which Verilator does not count, and their only procedural code is the waived mask functions. The C++ that Verilator writes for a coverage model is large, and its compile takes most of the step:
 
@@ -712,7 +718,7 @@ Testbench                  C++ files   Build
 ``tb_lnc_regs_stream``     21          176 s, 48 s of processor time
 ``tb_lnc_ibuf``            44          348 s, 94 s of processor time
 ``tb_lnc_link``            39          252 s, 70 s of processor time
-``tb_lnc_fmgr``            29          253 s, 71 s of processor time
+``tb_lnc_fmgr``            35          116 s, 102 s of processor time
 ``tb_lnc_bist``            48          373 s, 110 s of processor time
 ``tb_lnc_route_cache``     28          145 s, 43 s of processor time
 ``tb_lnc_probe``           32          not completed
@@ -765,4 +771,4 @@ mutants   168 s
 total     3,169 s     53 minutes, against 45
 ========  ==========  ====================================================================
 
-The corrected coverage step passed on six cores (``make coverage``) and was not timed on two.
+The corrected coverage step, with the fault manager testbench back in its lists, passed with ``make coverage JOBS=2`` in 1,175 s on the shared machine (*Coverage results*), which is no time for two cores of an idle machine.
