@@ -277,7 +277,7 @@ Tests                         What they check
 ``ni_timeout_write_order``    a slave holding a timed-out write, an old write and an old read overtaken in the network: the order rule after a timeout
 ============================  ==============================================================================================================
 
-The fault manager tests also pass when built by Verilator (``make test-verilator T="fmgr_causes fmgr_flood"``). Verilator 5.052 keeps one copy of a ``$past`` or ``|=>`` operand for all generate blocks of a module when the operand names only signals declared in the block, so every block checks with the values of the first. A checker in a generate block must therefore register such a value itself, as ``a_received`` of ``lnc_fmgr_chk`` does for each link.
+The ``fmgr_*`` and ``reach_*`` tests also pass when built by Verilator (for example ``make test-verilator T="fmgr_causes fmgr_flood"``). The 4 x 4 list of ``reach_*`` took 1,227 s to build on the loaded machine, with a largest process of 1.7 GB. Verilator 5.052 keeps one copy of a ``$past`` or ``|=>`` operand for all generate blocks of a module when the operand names only signals declared in the block, so every block checks with the values of the first. A checker in a generate block must therefore register such a value itself, as ``a_received`` of ``lnc_fmgr_chk`` does for each link.
 
 Every NI unit test fails if RVALID is raised while the NI's mesh side is down. ``lnc_axi_ni_rob_chk`` checks that no reorder-buffer word is read in the cycle it is written. The router scoreboard accepts a head age between the hop's value and that plus one step per 16 cycles since the head was sent, and ``lnc_alloc_out_chk`` checks that the one-hot VC and switch grants match the binary ones.
 
