@@ -172,7 +172,7 @@ module tb_lnc_fmgr;
 
     assign map[r] = faults.map;
     assign changed[r] = faults.changed;
-    assign far_record[r] = u_fmgr.records_q[0];
+    assign far_record[r] = u_fmgr.records[0];
   end
 
   // Observation counters

@@ -107,7 +107,7 @@ module tb_lnc_reach;
 
     assign map[r]   = faults.map;
     assign reach[r] = faults.reach;
-    assign records[r] = u_fmgr.records_q;
+    assign records[r] = u_fmgr.records;
   end
 
   function automatic void fail(string text);

@@ -55,7 +55,8 @@ module lnc_fmgr #(
   records_t static_records;
   records_t reset_records;
   records_t records_q;
-  records_t records_next;
+  records_t records_merged;
+  records_t records;
   routers_t record_changed;
   routers_t [NUM_MESH_PORTS-1:0] dirty_q;
   routers_t [NUM_MESH_PORTS-1:0] dirty_next;
@@ -64,8 +65,11 @@ module lnc_fmgr #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic reach_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [INDEX_W-1:0] own_index;
   lnc_pkg::coord_t tile_q;
+  routers_t own_select;
+  routers_t [NUM_MESH_PORTS-1:0] neighbor_select;
+  fstate_t own_reset;
+  fstate_t own_static;
 
   // Register the coordinate
   // It is a strap, so the copy is taken in every cycle, reset included, and
@@ -74,15 +78,16 @@ module lnc_fmgr #(
     tile_q <= tile;
   end
   links_t neighbor_valid;
-  logic [NUM_MESH_PORTS-1:0][INDEX_W-1:0] neighbor_index;
   fstate_t [NUM_MESH_PORTS-1:0] neighbor_record;
+  fstate_t [NUM_MESH_PORTS-1:0] neighbor_record_q;
+  fstate_t [NUM_MESH_PORTS-1:0] neighbor_reset;
 
   // One forwarded record per link
   links_t forward_valid_q;
   logic [NUM_MESH_PORTS-1:0][INDEX_W-1:0] forward_index_q;
   fstate_t [NUM_MESH_PORTS-1:0] forward_state_q;
   links_t forward_taken;
-  links_t forward_load;
+  links_t forward_free;
   logic [NUM_MESH_PORTS-1:0][INDEX_W-1:0] forward_pick;
   routers_t [NUM_MESH_PORTS-1:0] forward_first;
   fstate_t [NUM_MESH_PORTS-1:0] forward_record;
@@ -91,25 +96,48 @@ module lnc_fmgr #(
     return coord_t'{y: COORD_W'(index / MESH_X), x: COORD_W'(index % MESH_X)};
   endfunction
 
-  // Find the own and neighbor records
-  assign own_index = INDEX_W'(int'(tile_q.y) * MESH_X + int'(tile_q.x));
+  // Find the ports that have a neighbor
+  always_comb begin
+    neighbor_valid[0] = tile_q.y != '0;
+    neighbor_valid[1] = int'(tile_q.x) + 1 < int'(MESH_X);
+    neighbor_valid[2] = int'(tile_q.y) + 1 < int'(MESH_Y);
+    neighbor_valid[3] = tile_q.x != '0;
+  end
 
-  for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_neighbor
-    localparam port_e PORT = port_e'(m + 1);
-    coord_t there;
+  // Decode the own and neighbor positions one-hot
+  // The reset values take these instead of records chosen by index, because a
+  // 256-way choice between the coordinate and pending_q missed the clock. A
+  // router is the north neighbor when the own router lies one row below it, and
+  // likewise for the other ports.
+  for (genvar r = 0; r < ROUTERS; r++) begin : g_select
+    localparam int unsigned ROW = r / MESH_X;
+    localparam int unsigned COLUMN = r % MESH_X;
 
-    assign there = neighbor(tile_q, PORT);
-    if (m == 0) begin : g_north
-      assign neighbor_valid[m] = tile_q.y != '0;
-    end else if (m == 1) begin : g_east
-      assign neighbor_valid[m] = int'(tile_q.x) + 1 < int'(MESH_X);
-    end else if (m == 2) begin : g_south
-      assign neighbor_valid[m] = int'(tile_q.y) + 1 < int'(MESH_Y);
-    end else begin : g_west
-      assign neighbor_valid[m] = tile_q.x != '0;
+    assign own_select[r] = tile_q == router_coord(r);
+
+    if (ROW + 1 < MESH_Y) begin : g_north
+      assign neighbor_select[0][r] = own_select[r+MESH_X];
+    end else begin : g_north_edge
+      assign neighbor_select[0][r] = 1'b0;
     end
-    assign neighbor_index[m] = neighbor_valid[m] ?
-        INDEX_W'(int'(there.y) * MESH_X + int'(there.x)) : own_index;
+
+    if (COLUMN > 0) begin : g_east
+      assign neighbor_select[1][r] = own_select[r-1];
+    end else begin : g_east_edge
+      assign neighbor_select[1][r] = 1'b0;
+    end
+
+    if (ROW > 0) begin : g_south
+      assign neighbor_select[2][r] = own_select[r-MESH_X];
+    end else begin : g_south_edge
+      assign neighbor_select[2][r] = 1'b0;
+    end
+
+    if (COLUMN + 1 < MESH_X) begin : g_west
+      assign neighbor_select[3][r] = own_select[r+1];
+    end else begin : g_west_edge
+      assign neighbor_select[3][r] = 1'b0;
+    end
   end
 
   // Take the fault-state messages of every link
@@ -158,40 +186,86 @@ module lnc_fmgr #(
 
   // Start the records from the fuses of the router and its neighbors
   always_comb begin
-    reset_records = static_records;
-    for (int m = 0; m < NUM_MESH_PORTS; m++) begin
-      if (neighbor_valid[m]) begin
-        reset_records[neighbor_index[m]].router_dead = fuse_neighbor_dead[m];
-        reset_records[neighbor_index[m]].link_dead |= fuse_neighbor_link_dead[m]
-            | {NUM_MESH_PORTS{fuse_neighbor_dead[m]}};
+    for (int r = 0; r < int'(ROUTERS); r++) begin
+      reset_records[r] = static_records[r];
+      for (int m = 0; m < NUM_MESH_PORTS; m++) begin
+        if (neighbor_select[m][r]) begin
+          reset_records[r].router_dead = fuse_neighbor_dead[m];
+          reset_records[r].link_dead |= fuse_neighbor_link_dead[m]
+              | {NUM_MESH_PORTS{fuse_neighbor_dead[m]}};
+        end
+      end
+      if (own_select[r]) begin
+        reset_records[r].router_dead = fuse_tile_dead;
+        reset_records[r].link_dead |= fuse_map.own_dead;
       end
     end
-    reset_records[own_index].router_dead = fuse_tile_dead;
-    reset_records[own_index].link_dead |= fuse_map.own_dead;
   end
 
-  // Merge received records into the copies, the own record from the own state
+  // Build the own record at reset from the edge ports
+  always_comb begin
+    own_static = '0;
+    own_static.link_dead = ~neighbor_valid;
+    own_reset.router_dead = fuse_tile_dead;
+    own_reset.link_dead = own_static.link_dead | fuse_map.own_dead;
+  end
+
+  // Merge received records into the copies
   // Records only add deaths until reset, so a merge is an OR and the flood ends.
   always_comb begin
     for (int r = 0; r < int'(ROUTERS); r++) begin
-      records_next[r] = records_q[r];
+      records_merged[r] = records_q[r];
       for (int m = 0; m < NUM_MESH_PORTS; m++) begin
         if (received_valid[m] && rx_msg[m].router == router_coord(r)) begin
-          records_next[r] |= rx_msg[m].state;
+          records_merged[r] |= rx_msg[m].state;
         end
       end
     end
-    records_next[own_index] = own_state;
+  end
+
+  // Read the own record from the state last sent
+  // The own entry of records_q is left unused, so that the late own state
+  // loads one register and not a select in front of every record.
+  always_comb begin
+    for (int r = 0; r < int'(ROUTERS); r++) begin
+      records[r] = own_select[r] ? own_state_q : records_q[r];
+    end
   end
 
   // Merge the neighbors' records apart from the own one, which depends on them
+  // Each neighbor's record is also kept in a register of its own, equal to its
+  // entry in records_q, so that no choice by the coordinate lies on the path
+  // from a received message to the own state.
   for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_record
+    coord_t there;
+
+    assign there = neighbor(tile_q, port_e'(m + 1));
+
+    // Start from the neighbor's mesh edge and fuses
     always_comb begin
-      neighbor_record[m] = records_q[neighbor_index[m]];
+      neighbor_reset[m].router_dead  = fuse_neighbor_dead[m];
+      neighbor_reset[m].link_dead[0] = there.y == '0;
+      neighbor_reset[m].link_dead[1] = int'(there.x) == int'(MESH_X) - 1;
+      neighbor_reset[m].link_dead[2] = int'(there.y) == int'(MESH_Y) - 1;
+      neighbor_reset[m].link_dead[3] = there.x == '0;
+      neighbor_reset[m].link_dead |= fuse_neighbor_link_dead[m]
+          | {NUM_MESH_PORTS{fuse_neighbor_dead[m]}};
+    end
+
+    always_comb begin
+      neighbor_record[m] = neighbor_record_q[m];
       for (int p = 0; p < NUM_MESH_PORTS; p++) begin
-        if (received_valid[p] && rx_msg[p].router == neighbor(tile_q, port_e'(m + 1))) begin
+        if (received_valid[p] && rx_msg[p].router == there) begin
           neighbor_record[m] |= rx_msg[p].state;
         end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        neighbor_record_q[m] <= neighbor_reset[m];
+      end else begin
+        neighbor_record_q[m] <= neighbor_record[m];
       end
     end
 
@@ -256,19 +330,22 @@ module lnc_fmgr #(
   // A link whose message already carried the merged record needs no copy back.
   always_comb begin
     for (int r = 0; r < int'(ROUTERS); r++) begin
-      record_changed[r] = records_next[r] != records_q[r];
+      record_changed[r] = !own_select[r] && records_merged[r] != records_q[r];
     end
-    record_changed[own_index] = 1'b0;
     for (int m = 0; m < NUM_MESH_PORTS; m++) begin
       dirty_next[m] = dirty_q[m];
-      if (forward_load[m]) dirty_next[m] = dirty_next[m] & ~forward_first[m];
+      if (forward_free[m]) dirty_next[m] = dirty_next[m] & ~forward_first[m];
       for (int r = 0; r < int'(ROUTERS); r++) begin
         if (record_changed[r] && !(received_valid[m] && rx_msg[m].router == router_coord(r)
-            && (rx_msg[m].state | static_records[r]) == records_next[r])) begin
+            && (rx_msg[m].state | static_records[r]) == records_merged[r])) begin
           dirty_next[m][r] = 1'b1;
         end
       end
-      if (map_next.own_dead[m]) dirty_next[m] = '0;
+
+      // Clear the records pending on a dead link one cycle after its death
+      // The valid flag of the forward register drops at once, so nothing is
+      // sent, and the late death does not reach all 256 dirty bits.
+      if (map_q.own_dead[m]) dirty_next[m] = '0;
     end
   end
 
@@ -299,7 +376,7 @@ module lnc_fmgr #(
     end
 
     assign forward_taken[m] = forward_valid_q[m] && !pending_q[m] && tx_ready[m];
-    assign forward_load[m] = (!forward_valid_q[m] || forward_taken[m]) && dirty_q[m] != '0;
+    assign forward_free[m]  = !forward_valid_q[m] || forward_taken[m];
   end
 
   always_ff @(posedge clk) begin
@@ -308,7 +385,7 @@ module lnc_fmgr #(
       records_changed_q <= 1'b0;
       for (int m = 0; m < NUM_MESH_PORTS; m++) begin
         for (int r = 0; r < int'(ROUTERS); r++) begin
-          dirty_q[m][r] <= reset_records[r] != static_records[r] && r != int'(own_index)
+          dirty_q[m][r] <= reset_records[r] != static_records[r] && !own_select[r]
               && !fuse_map.own_dead[m];
         end
       end
@@ -316,18 +393,23 @@ module lnc_fmgr #(
       forward_index_q <= '0;
       forward_state_q <= '0;
     end else begin
-      records_q <= records_next;
-      records_changed_q <= records_next != records_q;
+      records_q <= records_merged;
+      records_changed_q <= (|record_changed) || (own_state != own_state_q);
       dirty_q <= dirty_next;
+
+      // Load a free forward register even when no record is pending
+      // The pick is then empty and the valid flag stays low. The test for a
+      // pending record, an OR over 256 bits, so reaches only the valid flag and
+      // not the enables of the whole register and the dirty bits.
       for (int m = 0; m < NUM_MESH_PORTS; m++) begin
-        if (map_next.own_dead[m]) begin
-          forward_valid_q[m] <= 1'b0;
-        end else if (forward_load[m]) begin
-          forward_valid_q[m] <= 1'b1;
+        if (forward_free[m]) begin
           forward_index_q[m] <= forward_pick[m];
           forward_state_q[m] <= forward_record[m];
-        end else if (forward_taken[m]) begin
+        end
+        if (map_next.own_dead[m]) begin
           forward_valid_q[m] <= 1'b0;
+        end else if (forward_free[m]) begin
+          forward_valid_q[m] <= dirty_q[m] != '0;
         end
       end
     end
@@ -362,10 +444,9 @@ module lnc_fmgr #(
   // than the mesh edge, because the neighbors know their own fuses.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      own_state_q <= reset_records[own_index];
+      own_state_q <= own_reset;
       for (int m = 0; m < NUM_MESH_PORTS; m++) begin
-        pending_q[m] <= reset_records[own_index] != static_records[own_index]
-            && !fuse_map.own_dead[m];
+        pending_q[m] <= own_reset != own_static && !fuse_map.own_dead[m];
       end
     end else begin
       own_state_q <= own_state;
@@ -382,7 +463,7 @@ module lnc_fmgr #(
       .clk    (clk),
       .rst_n  (rst_n),
       .tile   (tile_q),
-      .records(records_q),
+      .records(records),
       .restart(records_changed_q),
       .reach  (faults.reach),
       .busy   (reach_busy)

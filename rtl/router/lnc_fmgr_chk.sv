@@ -21,7 +21,8 @@ module lnc_fmgr_chk #(
     input logic                                              changed,
     input logic                                              router_dead,
     input logic                [                        3:0] link_died,
-    input lnc_pkg::fstate_t    [         MESH_X*MESH_Y-1:0] records,
+    input lnc_pkg::fstate_t    [          MESH_X*MESH_Y-1:0] records,
+    input lnc_pkg::fstate_t    [lnc_pkg::NUM_MESH_PORTS-1:0] neighbor_records,
     input lnc_pkg::tile_set_t                                reach,
     input logic                                              reach_busy
 );
@@ -108,6 +109,8 @@ module lnc_fmgr_chk #(
     fstate_msg_t sent;
     fstate_t info;
     logic from_neighbor;
+    logic neighbor_exists;
+    coord_t there;
 
     assign received = fstate_msg_t'(rx_msg[m]);
     assign sent = fstate_msg_t'(tx_msg[m]);
@@ -158,6 +161,23 @@ module lnc_fmgr_chk #(
         && sent.reserved == '0 && sent.router.x < MESH_X && sent.router.y < MESH_Y
         && (records[int'(sent.router.y)*MESH_X+int'(sent.router.x)] & sent.state) == sent.state)
     else $error("record sent on link %0d holds a death this router does not know", m);
+
+    if (m == 0) begin : g_north
+      assign neighbor_exists = tile.y != '0;
+    end else if (m == 1) begin : g_east
+      assign neighbor_exists = int'(tile.x) + 1 < int'(MESH_X);
+    end else if (m == 2) begin : g_south
+      assign neighbor_exists = int'(tile.y) + 1 < int'(MESH_Y);
+    end else begin : g_west
+      assign neighbor_exists = tile.x != '0;
+    end
+
+    assign there = neighbor(tile, port_e'(m + 1));
+
+    a_neighbor_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) neighbor_exists |->
+        neighbor_records[m] == records[int'(there.y)*MESH_X+int'(there.x)])
+    else $error("copy of neighbor %0d differs from its record", m);
 
     a_tx_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
