@@ -96,7 +96,7 @@ Missed stages
 
 Stage 2 misses by 289 ps. It was redesigned after two attempts that kept its structure (-175 ps before the probe unit was added). The class arbiter (``lnc_prio_rr_arb``) no longer searches its requests: it works out from the classes and pointers which input goes before which, so a grant is one AND across the requests, and it gives the grant's class. The output units take the VC and switch grants as one-hot vectors, the grant registers and the notice head load every cycle instead of on the late grant, and an idle VC loads its offered route in advance, so that the grant only sets its active bit. These changes took the stage from -254 to -187 ps with the other units unchanged, and the allocator's own endpoints are now at -170 to -226 ps. The worst endpoints are in the input buffer's VC state, which the late switch grant still drives. A trial in which the slot RAM read address is taken from the input arbiter's winner, so that the output grant only validates the read in stage 3, brought the RAM address to +143 ps. It needs a read-request signal in ``lnc_ivc_if`` and the input buffer's VC advance applied from a registered grant, which were not made.
 
-Stage 1 missed by 261 ps, where the late flit valid reached the VC ring pointers through an insert's link choice. It met the clock in the run of that change alone (`Register block, read release and stage 1`_), and missed by 249 ps at an input VC's priority register in the run of the whole tree above. The sideband write, which missed by 538 ps before, is now made one cycle after its flit from a register. The probe unit misses by 202 ps on paths that the allocator's late notice grant starts (`Probe unit stages and slot pool credit`_), and its own pipeline no longer holds the worst path. The slot pool's worst path runs from its credit register through the input buffer and the route unit, and the buffer test misses into its raw access, where the allocator's read grant arrives late. The fault map reaches the allocator through a registered dead-port mask, and the link monitor counts registered error pulses, which closes both of their earlier misses. *Known issues* lists the misses.
+Stage 1 missed by 261 ps, where the late flit valid reached the VC ring pointers through an insert's link choice. It met the clock in the run of that change alone (`Register block, read release and stage 1`_), and missed by 249 ps at an input VC's priority register in the run of the whole tree above. The sideband write, which missed by 538 ps before, is now made one cycle after its flit from a register. The probe unit misses by 202 ps on paths that the allocator's late notice grant starts (`Probe unit stages and slot pool credit`_), and its own pipeline no longer holds the worst path. The slot pool's worst path runs from its credit register through the input buffer and the route unit, and the buffer test misses into its raw access, where the allocator's read grant arrives late. The fault map reaches the allocator through a registered dead-port mask, and the link monitor counts registered error pulses, which closes both of their earlier misses. The fault manager's later miss at its reset values is closed as given in `Fault manager and buffer test`_. *Known issues* lists the misses.
 
 Network interface
 -----------------
@@ -402,6 +402,41 @@ Cells            345,275  343,348  348,772     345,055  344,593  349,234
 The probe unit's worst path moved with each step. Before, it ran from a link's input register through stage 1 into ``s1_id``. After step 1 it ran from the ``tile`` port into the message queues, after steps 2 and 3 from the registered event kind of stage 4 through the choice of the view into a claim timer, and after step 4 from an output unit's credit flag through the allocator's notice grant into a switch port's notice head. After steps 5 and 6 it still starts in the allocator and arrives through the same grant, now at a context's head and then at a context's state. These last paths are the allocator's stage 2 paths extended by one or two gates, so they move with stage 2.
 
 The layout estimate meets the clock from step 1 on, and its worst path is then the link transmitter's own, from its state to ``link_tx_word``. The slot pool's worst path starts at its credit register and runs through the input buffer's credit check and the route unit's choice of a VC for a synthesized tail into a VC's ring state, so only the register lies inside the pool. Its slack moved from -211 to +57 ps between the first two runs, which did not change it.
+
+Fault manager and buffer test
+-----------------------------
+
+Three changes were made against the fault manager's miss of 533 ps. The router was synthesized with ``make synth TOP=lnc_router_syn`` before them and after each, on one tree that gained them in turn, and the table gives every group's worst slack before placement, the layout estimate and the cell count.
+
+#. The reset values of ``pending_q``, ``own_state_q``, the dirty bits and the records chose the router's own record and its neighbors' among the 256 records by the registered coordinate, through multiplexers built from the index. The coordinate is now decoded into a one-hot vector of the own router, and each neighbor's vector is that vector shifted by a row or a column, so a record's reset value is an AND-OR of these bits and the fuses. The own record at reset is built from the edge ports and the fuses alone. Each neighbor's record is also kept in a register of its own beside ``records_q``, so a received message reaches the link kill and the own state without a choice by the coordinate. The restart flag of the reach set is formed from the changed records and a compare of the own state.
+#. The forward register of each link loads whenever it is free, and only its valid flag takes the test for a pending record, an OR over 256 dirty bits. Before, that OR drove the load enables of the register and of the dirty bits.
+#. The own record is read from the state last sent (``own_state_q``) where the records leave the fault manager, and it is no longer written into ``records_q`` by the late own state. The dirty bits of a dead link are cleared one cycle after its death, while the forward register's valid flag still drops at once.
+
+No change alters a message, the fault map or the reach set in any cycle. The reset values still come from the registered coordinate, as before, so the reset length that the router needs is unchanged.
+
+The row "link to fault manager" holds the paths from a link's receiver into the fault manager's registers, which no group holds because ``5_fmgr`` starts at the fault manager. They were timed on the same netlists.
+
+======================  =======  =======  =======  =======
+Group                   Before   Step 1   Step 2   Step 3
+======================  =======  =======  =======  =======
+1_bw_rc                 -267     -141     -147     -252
+2_va_sa                 -404     -293     -271     -296
+3_st                    +194     +172     +169     +153
+4_lt                    +232     +162     +196     +237
+4_lt_capture            +134     +134     +135     +135
+5_bist                  -127     -113     -22      -99
+5_fmgr                  -533     -47      +166     +208
+5_link                  +116     +177     +24      +65
+5_pool                  +109     -30      +64      -190
+5_probe                 -278     -189     -195     -192
+Link to fault manager   -304     -170     -114     -101
+Layout estimate         -7       0        -24      +15
+Cells                   405,047  393,476  391,978  392,296
+======================  =======  =======  =======  =======
+
+The fault manager's worst path after step 3 runs from the fault map (``map_q``) into a notice head of the probe switch, as in the earlier runs. Its path into ``pending_q`` ran from the registered coordinate through the choice of the own record, and after step 1 it ran from the dirty bits through the forward pick into the forward register. The worst path from a link now runs through the receiver's CRC check to the valid flag of the received message and ends in the restart flag of the reach set. The valid flag drives a merge into every one of the 256 records, about 240 loads, a net of the kind that the figures before placement treat pessimistically (`Results`_). The other groups moved only by the spread between runs, since none of their logic changed.
+
+The buffer test misses in every run at the input buffer's raw read flag (``access_read_q`` in ``lnc_ibuf``), which is set when the engine requests a read and the allocator grants no read of the port (``!ivc.read_valid``). The path starts at an output unit's credit flag or the allocator's state and reaches the flag through the allocator's read grant, so all of its gates lie in the allocator and the input buffer. The engine's request comes from its own registers, and the engine's registers met the clock with 244 ps to spare before the changes. ``lnc_bist`` therefore cannot mend this path. An engine register that took the acceptance from ``access_ready`` would end the same path one gate later. The raw read must instead be decided from registered state in the input buffer, for example in a cycle reserved for it in which the input buffer offers the allocator no read of that port.
 
 Layout
 ------
