@@ -434,9 +434,9 @@ Layout estimate         -7       0        -24      +15
 Cells                   405,047  393,476  391,978  392,296
 ======================  =======  =======  =======  =======
 
-The fault manager's worst path after step 3 runs from the fault map (``map_q``) into a notice head of the probe switch, as in the earlier runs. Its path into ``pending_q`` ran from the registered coordinate through the choice of the own record, and after step 1 it ran from the dirty bits through the forward pick into the forward register. The worst path from a link now runs through the receiver's CRC check to the valid flag of the received message and ends in the restart flag of the reach set. The valid flag drives a merge into every one of the 256 records, about 240 loads, a net of the kind that the figures before placement treat pessimistically (`Results`_). The other groups moved only by the spread between runs, since none of their logic changed.
+Before the changes the fault manager's worst path ran from the registered coordinate through the choice of the own record into ``pending_q``, and after step 1 from the dirty bits through the forward pick into the forward register. After step 3 it runs from the fault map (``map_q``) into a notice head of the probe switch, as in the earlier runs. The worst path from a link now runs through the receiver's CRC check to the valid flag of the received message and ends in the restart flag of the reach set. The valid flag drives a merge into every one of the 256 records, about 240 loads, a net of the kind that the figures before placement treat pessimistically (`Results`_). The other groups moved only by the spread between runs, since none of their logic changed.
 
-The buffer test misses in every run at the input buffer's raw read flag (``access_read_q`` in ``lnc_ibuf``), which is set when the engine requests a read and the allocator grants no read of the port (``!ivc.read_valid``). The path starts at an output unit's credit flag or the allocator's state and reaches the flag through the allocator's read grant, so all of its gates lie in the allocator and the input buffer. The engine's request comes from its own registers, and the engine's registers met the clock with 244 ps to spare before the changes. ``lnc_bist`` therefore cannot mend this path. An engine register that took the acceptance from ``access_ready`` would end the same path one gate later. The raw read must instead be decided from registered state in the input buffer, for example in a cycle reserved for it in which the input buffer offers the allocator no read of that port.
+The buffer test misses in every run at the input buffer's raw read flag (``access_read_q`` in ``lnc_ibuf``), which is set when the engine requests a read and the allocator grants no read of the port (``!ivc.read_valid``). The path starts in an output unit, the allocator or an input VC's front state and reaches the flag through the allocator's read grant, so all of its gates lie in the allocator and the input buffer. The engine's request comes from its own registers, and the engine's registers met the clock with 244 ps to spare before the changes. ``lnc_bist`` therefore cannot mend this path. An engine register that took the acceptance from ``access_ready`` would end the same path one gate later. The raw read must instead be decided from registered state in the input buffer, for example in a cycle reserved for it in which the input buffer offers the allocator no read of that port.
 
 Layout
 ------
