@@ -41,7 +41,7 @@ Missed and unmeasured targets
    * - Use case 1 latency is 2.02 times the fault-free mean, against at most 2
      - ``circuit_use_case1_window`` (8 x 8, six dead links, 0.1 flits/node/cycle, 4-flit packets, a 1,000-cycle window, seed 1) measured 59.7 cycles against 29.6. Every normal VC now has its own switch context, but a VC carries one circuit at a time and a probe hop costs about 12 cycles round trip, so the next switching head of a VC waits for the COMPLETE of the packet ahead of it. The 3,000-cycle ``circuit_use_case1`` did not complete. On the memory build the ratio was 2.46 on 2 x 2 with one dead link and 5.02 on 3 x 5 with two, where the target does not apply.
    * - The router misses the mesh clock of 1,876 ps
-     - ``make synth TOP=lnc_router_syn`` on the present tree (16 x 16 records) gives stage 1 -267, stage 2 -404 (an input VC's state), probe unit -278, buffer test -127 and fault manager -533 ps before placement, with stage 3, stage 4, the link and the slot pool met, and a layout estimate 7 ps short on the link transmitter's path to ``link_tx_word``. The fault manager's path runs from the registered coordinate through the choice of the router's own record among the fuse records into ``pending_q``, which loads only in reset, so registering that choice during reset would remove it. The probe unit's worst path reaches a switch context's state through the allocator's late ``notice_sent``. Runs of this router move by up to about 350 ps from one build to the next after small changes (the run before the kept heads and the reach set gave stage 1 -118, stage 2 -356 and a layout estimate of +2 ps). The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address needs an early read request in ``lnc_ivc_if``. The slot pool path ends in ``lnc_ibuf``'s credit compare and ``lnc_route``'s tail choice, which a registered freed flag from the pool and a prefix OR would shorten.
+     - ``make synth TOP=lnc_router_syn`` on the tree before the circuit tags gives stage 1 -252, stage 2 -296 (an input VC's state), probe unit -192, slot pool -190 and buffer test -99 ps before placement, with stage 3, stage 4, the link and the fault manager met (*Fault manager and buffer test* in *Synthesis*), and a layout estimate 15 ps to spare. Runs of this router move by up to about 350 ps from one build to the next after small changes. The buffer test's path ends at ``access_read_q`` in ``lnc_ibuf``, which the allocator's late read grant sets, so it needs the raw read decided from a register in the input buffer. The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address needs an early read request in ``lnc_ivc_if``. The slot pool path ends in ``lnc_ibuf``'s credit compare and ``lnc_route``'s tail choice, which a registered freed flag from the pool and a prefix OR would shorten. The paths from a link's input register through the CRC check into the fault manager belong to no path group and were timed apart at -101 ps.
    * - The memory build tile misses the mesh clock
      - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 278 ps short with clock trees (408 ps with ideal clocks). Before placement the probe unit is at -459, stage 2 at -336, the NI's delivery at -172, the buffer test at -118 and the tag table at -80 ps. The register block's path to ``irq`` now meets the clock (+291 ps), as does the read release (+414 ps). Every top is built flat (*Synthesis*). The layout figures of ``make pnr`` predate the flat build.
    * - The stream build tile misses the mesh clock
