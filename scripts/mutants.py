@@ -61,7 +61,7 @@ UNIT_TESTS = {
     "lnc_axi_ni_tracker": "ni_loopback ni_faults",
     "lnc_axi_ni_release": "ni_loopback ni_tile_reset",
     "lnc_axi_ni_exclusive": "ni_exclusive",
-    "lnc_axis_ni": "mesh_axis",
+    "lnc_axis_ni": "axis_smoke",
     "lnc_regs": "regs_access",
     "lnc_regs_file": "regs_access regs_counters regs_reset regs_fault",
     "lnc_regs_counters": "regs_access regs_counters regs_reset regs_fault",
