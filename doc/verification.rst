@@ -490,6 +490,7 @@ Test                           Checks                                           
 axis_smoke, axis_smoke_w64     full delivery on every channel and every credit home at the end                                        CI
 axis_backpressure              the same with random TREADY gaps                                                                       CI
 axis_lost_segment              one segment lost: exactly one skip, TUSER on its message, STREAM_SKIPPED and CNT_TIMEOUT 1             CI
+axis_lost_segment_ch0          the same with the segment lost on channel 0, whose sender is tile 2                                    CI
 axis_lost_last                 the segment holding TLAST lost: the added TKEEP=0 TLAST TUSER beat                                     CI
 axis_lost_credit               credit returns dropped: the credits come back through syncs                                            CI
 axis_tile_reset                a tile reset: the sender restarts, the receiver discards                                               CI

@@ -58,6 +58,7 @@ module tb_lnc_axis_ni;
   bit lose_last = 0;
   bit lose_final = 0;
   int recv_timeout = 0;
+  int lost_channel = 2;
   longint lost_at = -1;
   longint closed_at = -1;
   longint gap_start = -1;
@@ -215,6 +216,10 @@ module tb_lnc_axis_ni;
 
   function automatic int dest_of(int src, int ch);
     return (src + ch + 1) % NT;
+  endfunction
+
+  function automatic int source_of(int dst, int ch);
+    return (dst + 2 * NT - ch - 1) % NT;
   endfunction
 
   // An XY route that passes through a tile on its way
@@ -696,18 +701,18 @@ module tb_lnc_axis_ni;
       if (r == 3 && u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_data_ok &&
           (lose_final ? (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.last &&
                          !u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.first &&
-                         ends_seen == plan_msgs[0][2] - 1) :
+                         ends_seen == plan_msgs[source_of(3, lost_channel)][lost_channel] - 1) :
            lose_last ? (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.last &&
                         !u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.first &&
                         u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.seq >=
                         8'(seq)) :
            (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.seq == 8'(seq))) &&
-          u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_ch == 2'd2) begin
+          u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_ch == 2'(lost_channel)) begin
         @(negedge clk_mesh);
         force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_poison = 1'b1;
         lost_at = mesh_cycle;
-        $display("[%0d] poisoning segment %0d of channel 2 at tile 3", mesh_cycle,
-                 u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_seq);
+        $display("[%0d] poisoning segment %0d of channel %0d at tile 3", mesh_cycle,
+                 u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_seq, lost_channel);
         wait (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.parse == 3'd0);
         @(negedge clk_mesh);
         release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_poison;
@@ -715,20 +720,21 @@ module tb_lnc_axis_ni;
       end
       if (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_data_ok &&
           u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.last &&
-          u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_ch == 2'd2) begin
+          u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_ch == 2'(lost_channel)) begin
         ends_seen++;
       end
     end
   endtask
 
-  // Time the gap of channel 2 at tile 3, from its start to the skip
+  // Time the gap of the lost channel at tile 3, from its start to the skip
   always @(posedge clk_mesh) begin
-    if (!u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.gap[2]) begin
+    if (!u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.gap[lost_channel]) begin
       gap_start = -1;
     end else if (gap_start < 0) begin
       gap_start = mesh_cycle;
     end
-    if (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.skip[2] && gap_length < 0) begin
+    if (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.skip[lost_channel] &&
+        gap_length < 0) begin
       gap_length = mesh_cycle - gap_start;
       skip_at = mesh_cycle;
     end
@@ -767,6 +773,8 @@ module tb_lnc_axis_ni;
     lose_final = $test$plusargs("lose_final");
     reverse_notices = $test$plusargs("reverse_notices");
     void'($value$plusargs("recv_timeout=%d", recv_timeout));
+    void'($value$plusargs("lost_channel=%d", lost_channel));
+    void'($value$plusargs("watchdog=%d", watchdog));
     s_axis_tvalid = '0;
     m_axis_tready = '0;
     for (int t = 0; t < NT; t++) begin
@@ -858,7 +866,7 @@ module tb_lnc_axis_ni;
                    value, user_marks + added_beats);
           failed = 1;
         end
-        check_channel_counters(3, 2, 1);
+        check_channel_counters(3, lost_channel, 1);
         check_credits_home();
 
         // A message whose last segment was lost ends with no later message

@@ -1,6 +1,7 @@
 $(call ci_test,axis_smoke,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=smoke +messages=30,2)
 $(call ci_test,axis_backpressure,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=backpressure +messages=20,2)
 $(call ci_test,axis_lost_segment,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_segment +messages=12,2)
+$(call ci_test,axis_lost_segment_ch0,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_segment +lost_channel=0 +messages=6 +watchdog=10000 +name=axis_lost_segment_ch0,2)
 $(call ci_test,axis_lost_credit,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_credit +messages=20,2)
 $(call ci_test,axis_tile_reset,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=tile_reset +messages=12,2)
 $(call ci_test,axis_mesh_reset,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=mesh_reset +messages=12,2)
