@@ -525,7 +525,7 @@ top_axis_credit_limit          STREAM_CREDITS at 1, 3 and 4 between messages: se
 top_axis_decerr_end            a corner tile's last link cut by force while a long message to it is half sent, the channel then       regression
                                quiet: the added beat within B_DRAIN + NI_TIMEOUT + the receive timeout of the cut, CNT_DECERR 1,
                                UNREACHABLE, ``s_axis`` held for at most NI_TIMEOUT + B_DECERR + 64
-top_axis_uncredited_drop       a source reset with a segment open while its receiver is stalled and full: the segment is sent         CI
+top_axis_uncredited_drop       a source reset with a segment open while its receiver is stalled and full: the segment is sent         regression
                                without a credit, STREAM_DROPPED 1, then skipped one receive timeout after the buffered beats
                                (STREAM_SKIPPED, CNT_TIMEOUT) and its message ended at once with the added beat
 =============================  =====================================================================================================  ==========

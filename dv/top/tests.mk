@@ -1,5 +1,5 @@
 # Top-level tests of the memory build
-$(call ci_test,top_smoke,dv/top/tb_top.f,tb_top,1,+test=smoke)
+$(call regression_test,top_smoke,dv/top/tb_top.f,tb_top,1,+test=smoke)
 $(call regression_test,top_random,dv/top/tb_top.f,tb_top,1,+test=random,2)
 $(call regression_test,top_same_id_reads,dv/top/tb_top.f,tb_top,1,+test=same_id_reads)
 $(call regression_test,top_fifo_order,dv/top/tb_top.f,tb_top,1,+test=fifo_order)
@@ -7,7 +7,7 @@ $(call regression_test,top_same_awid_writes,dv/top/tb_top.f,tb_top,1,+test=same_
 $(call regression_test,top_decerr,dv/top/tb_top.f,tb_top,1,+test=decerr)
 $(call regression_test,top_slave_errors,dv/top/tb_top.f,tb_top,1,+test=slave_errors)
 $(call regression_test,top_timeout,dv/top/tb_top.f,tb_top,1,+test=timeout)
-$(call ci_test,top_ni_latency,dv/top/tb_top.f,tb_top,1,+test=ni_latency)
+$(call regression_test,top_ni_latency,dv/top/tb_top.f,tb_top,1,+test=ni_latency)
 $(call regression_test,top_mesh_reset,dv/top/tb_top.f,tb_top,1,+test=mesh_reset,2)
 $(call regression_test,top_tile_reset,dv/top/tb_top.f,tb_top,1,+test=tile_reset,2)
 $(call regression_test,top_tile_reset_long_write,dv/top/tb_top.f,tb_top,1,+test=tile_reset_long_write)

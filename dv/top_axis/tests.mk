@@ -1,7 +1,7 @@
 # Top-level tests of the stream build
 # CI runs short variants; the fault tests there shorten the probe budgets, and
 # with them the drain bound, through ROUTE_CFG.
-$(call ci_test,top_axis_smoke,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=smoke)
+$(call regression_test,top_axis_smoke,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=smoke)
 $(call regression_test,top_axis_random,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=random +messages=3,2 3)
 $(call regression_test,top_axis_credit_stall,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=credit_stall +messages=2)
 $(call regression_test,top_axis_credit_loss,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=credit_loss +short_bounds)
@@ -13,7 +13,7 @@ $(call regression_test,top_axis_mesh_reset,dv/top_axis/tb_top_axis.f,tb_top_axis
 $(call regression_test,top_axis_tile_reset,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=tile_reset +short_bounds +messages=3)
 $(call regression_test,top_axis_perf,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=perf)
 $(call regression_test,top_axis_decerr_end,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=decerr_end +short_bounds)
-$(call ci_test,top_axis_uncredited_drop,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=uncredited_drop +short_bounds)
+$(call regression_test,top_axis_uncredited_drop,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=uncredited_drop +short_bounds,,,900)
 
 # Long runs at the reset register values
 $(call regression_test,top_axis_random_long,dv/top_axis/tb_top_axis.f,tb_top_axis,1,+test=random +name=top_axis_random_long +messages=40 +watchdog=400000,2 3,,3600)
