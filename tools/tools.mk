@@ -8,7 +8,7 @@ EQUIV := eqcheck
 
 # Simulate one seed
 # $(1) file list, $(2) top, $(3) seed, $(4) plusargs, $(5) modules that start from random two-state values
-sim_run = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) --cache $(abspath $(BUILD))/sim_cache -f $(1) --top $(2) --seed $(3) $(4) \
+sim_run = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) $(if $(filter 1,$(SIM_THREADS)),--repeat) --cache $(abspath $(BUILD))/sim_cache -f $(1) --top $(2) --seed $(3) $(4) \
   $(if $(strip $(5)),--two-state=random:$(3) $(foreach module,$(5),--two-state-module $(module)))
 
 # Compile without running
