@@ -124,19 +124,20 @@ The payload layout of each NI packet (AXI fields, beat packing, strobes) and the
 Link word and control messages
 ------------------------------
 
-A link word is ``{link_ctl_t, payload[FLIT_W-1:0], crc[15:0]}``, so LINK_W = 45 + FLIT_W + 16 (317 at the default width). The CRC is CRC-16-CCITT (polynomial 0x1021, initial value 0xFFFF, MSB first) over the control part and the payload. The payload is zero in a word without a flit and is still covered.
+A link word is ``{link_ctl_t, payload[FLIT_W-1:0], crc[15:0]}``, so LINK_W = 46 + FLIT_W + 16 (318 at the default width). The CRC is CRC-16-CCITT (polynomial 0x1021, initial value 0xFFFF, MSB first) over the control part and the payload. The payload is zero in a word without a flit and is still covered.
 
 ======  =====================  ==================================================================
 Bits    Field                  Meaning
 ======  =====================  ==================================================================
-44      has_flit               the word carries a flit
-43:42   sb.kind                flit sideband
-41:38   sb.vc
-37      sb.poison
-36:35   credit.op              ``CREDIT_NONE``, ``CREDIT_RETURN``, ``CREDIT_SHRINK``, ``CREDIT_GROW``
-34:31   credit.vc
-30:28   circ.op                ``CIRC_NONE`` 0, ``ACK`` 1, ``COMPLETE`` 2, ``NACK`` 3, ``KILL`` 4, ``ABORT`` 5, ``FSTATE`` 6
-27:24   circ.vc                VC of the circuit on this hop
+45      has_flit               the word carries a flit
+44:43   sb.kind                flit sideband
+42:39   sb.vc
+38      sb.poison
+37:36   credit.op              ``CREDIT_NONE``, ``CREDIT_RETURN``, ``CREDIT_SHRINK``, ``CREDIT_GROW``
+35:32   credit.vc
+31:29   circ.op                ``CIRC_NONE`` 0, ``ACK`` 1, ``COMPLETE`` 2, ``NACK`` 3, ``KILL`` 4, ``ABORT`` 5, ``FSTATE`` 6
+28:25   circ.vc                VC of the circuit on this hop
+24      circ.tag               circuit tag of the circuit on this hop
 23:20   circ.cause             ttl, busy, budget, dead (bit 23 to 20), accumulated over an attempt
 19      circ.cut               KILL only: the sender had sent a flit of the packet onto the dead hop
 18:11   circ.info              ACK: hops still to travel
@@ -147,7 +148,7 @@ Bits    Field                  Meaning
 0       heartbeat              keep-alive word
 ======  =====================  ==================================================================
 
-Bit positions are those of ``link_ctl_t`` within the control part (bit 44 is link word bit LINK_W - 1). An ``FSTATE`` message takes bits 27:11 as a whole (``fstate_msg_t``), so the link word keeps its width: the router whose record it carries in bits 27:20 (y in 27:24, x in 23:20), that router's router-dead bit in bit 19, its four link-dead bits in bits 18:15 (by mesh index) and zero in bits 14:11.
+Bit positions are those of ``link_ctl_t`` within the control part (bit 45 is link word bit LINK_W - 1). An ``FSTATE`` message takes bits 28:11 as a whole (``fstate_msg_t``), so the link word keeps its width: the router whose record it carries in bits 28:21 (y in 28:25, x in 24:21), that router's router-dead bit in bit 20, its four link-dead bits in bits 19:16 (by mesh index) and zero in bits 15:11.
 
 Router pipeline
 ---------------
@@ -313,8 +314,9 @@ The graph stays acyclic for the following reasons. Assertions in the bound check
 
 #. Within N0 and within N1, packets follow XY routes, whose channel order is acyclic.
 #. A normal VC may wait on a recovery VC of its own class (at a switch router), and a class 0 normal VC on a class 1 recovery VC for a notice circuit, never the reverse, because recovery data never re-enters a normal VC.
-#. Within R0 and R1, a reserved VC waits only on the next hop of its own circuit, which is reserved for it, and the circuit ends in the destination NI. Every reserved VC has exactly one successor and no two circuits share one, so the reserved VCs form chains that end in NIs.
-#. Probes never wait, and backward circuit messages travel as link control, which the receiver always accepts. Keeping a circuit record until both the tail and COMPLETE have passed adds no wait, and a claimed VC is refused, not waited for.
+#. Within R0 and R1, a reserved VC waits only on the next hop of the circuit whose data it holds, which is reserved for that circuit, and the circuit ends in the destination NI. A hop VC holds the data of at most one circuit at a time, so at every moment it has exactly one successor, and the reserved VCs form chains that end in NIs.
+#. Probes never wait, and backward circuit messages travel as link control, which the receiver always accepts. The control state that a hop keeps after its VC has been freed behind the tail holds no buffer, and a VC whose two circuit tags are both in use is refused as busy, not waited for. A claimed VC is refused, not waited for.
+#. A switching packet is set aside into a held run of its normal VC, and the packets behind it read on. The run holds slots of the normal VC and waits only on the recovery VCs of its own circuit, which is the normal-to-recovery edge of rule 2. A packet longer than the room its VC has left keeps the VC until its held flits are freed, which is the same edge.
 #. Class 0 may wait on class 1 (at a target NI, and when a switch router turns a request into a notice), never the reverse. Class 1 packets never become notices.
 #. The NI sinks class 1 without condition. An initiator reserves reorder-buffer space before it sends a request, and a stream sender holds a credit before it sends a segment.
 
@@ -348,21 +350,21 @@ The NI-to-NI figure is measured at the router's local port inside each tile, on 
 Recovery VC hold
 ~~~~~~~~~~~~~~~~
 
-Assume four cycles per hop for the probe and the flits, two per hop for a control message going back, a circuit of n hops from the switch router to the destination NI and a packet of F flits. By the rule of `Circuit records`_, a hop is held from the probe's arrival until both the tail and COMPLETE have passed it.
+Assume four cycles per hop for the probe and the flits, two per hop for a control message going back, a circuit of n hops from the switch router to the destination NI and a packet of F flits. By the rule of *Circuit tags* in *Probe unit*, the data of a circuit holds a hop's VC from the probe's arrival until its tail has left the hop and every credit has come back, and the hop's control state holds one of the VC's two tags until COMPLETE has passed it.
 
-* First attempt: hop 1 is held for about max(6K + F + 9, 6n) cycles. The second term holds when COMPLETE, which takes about 6n cycles to return, comes after the tail.
-* Hold mode: every hop is held for about 6n + F cycles, because data starts only after COMPLETE.
+* First attempt: hop 1's VC is held for about 6K + F + 13 cycles, and its tag for about max(6K + F + 9, 6n) cycles. The second term holds when COMPLETE, which takes about 6n cycles to return, comes after the tail.
+* Hold mode: every hop's VC and tag are held for about 6n + F cycles, because data starts only after COMPLETE.
 
-With n = 8, K = 2 and F = 4, hop 1 is held about 48 cycles, against about 25 when the tail alone released it. The effect on the recovery VC load of use case 1 is estimated in *Protocol models*.
+With n = 8, K = 2 and F = 4, hop 1's VC is held about 29 cycles in a first attempt and its tag about 48, so with two tags a VC takes a new circuit about every 29 cycles, against one every 48 when COMPLETE released the VC. The effect on the recovery VC load of use case 1 is estimated in *Performance*.
 
 Recovery VC capacity
 ~~~~~~~~~~~~~~~~~~~~
 
 The recovery VCs of one class on one link direction carry at most
 
-  C_LINK = NUM_RVC / T_HOLD
+  C_LINK = NUM_RVC min(1 / T_VC, 2 / T_TAG)
 
-circuits per cycle, where T_HOLD is the mean time that the circuits crossing the hop hold it, by the estimates above. When circuits are offered faster than C_LINK, their packets wait in their normal VCs and retry without end, and the initiator's timeout answers SLVERR for a reachable destination. Below C_LINK a refused packet is retried and, by the order of claims, gets through. While a claimant holds none of a port's VCs, a packet of lower rank sees NUM_RVC - 1 VCs there, and with NUM_RVC of 1 none, also for up to the claim timeout after a claimant that ended elsewhere. With the defaults, K = 2, F = 4 and circuits of four hops, T_HOLD is about 25 cycles and C_LINK about 0.12 circuits per cycle. A tile whose only live link carries all its traffic must stay below C_LINK in each direction and class.
+circuits per cycle, where T_VC is the mean time that the data of a circuit holds a hop's VC and T_TAG the mean time that its control state holds one of the VC's two tags, by the estimates above. When circuits are offered faster than C_LINK, their packets wait in their normal VCs and retry without end, and the initiator's timeout answers SLVERR for a reachable destination. Below C_LINK a refused packet is retried and, by the order of claims, gets through. While a claimant holds none of a port's VCs, a packet of lower rank sees NUM_RVC - 1 VCs there, and with NUM_RVC of 1 none, also for up to the claim timeout after a claimant that ended elsewhere. With the defaults, K = 2, F = 4 and circuits of four hops, T_VC is about 29 cycles and T_TAG about 25, so C_LINK is about 0.10 circuits per cycle. A tile whose only live link carries all its traffic must stay below C_LINK in each direction and class.
 
 DECERR bound
 ~~~~~~~~~~~~

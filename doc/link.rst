@@ -30,7 +30,7 @@ The parameter NVC (default 16) is the number of VCs whose credits are queued. Th
 Link word
 ---------
 
-A word is ``{link_ctl_t, payload, crc}`` with a CRC-16-CCITT (initial value 0xFFFF, polynomial 0x1021, MSB first) over the control fields and the payload. LINK_W is 317 bits at 256-bit flits.
+A word is ``{link_ctl_t, payload, crc}`` with a CRC-16-CCITT (initial value 0xFFFF, polynomial 0x1021, MSB first) over the control fields and the payload. LINK_W is 318 bits at 256-bit flits.
 
 ============  ===================================================================================
 Field         Meaning

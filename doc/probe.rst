@@ -95,17 +95,41 @@ A record or entry is freed as rule 9 says. An input record is freed when its tai
 Packet identity
 ~~~~~~~~~~~~~~~
 
-Every probe carries the launch tag of its attempt: the coordinates of the switch router, the index of the switch context that launched it, and the launch sequence number of that context. The switch context index of the normal VC i of class c at port p is ``p * 2 * NUM_VC + c * NUM_VC + i``, in the order of the switch records. A context advances its sequence number at every launch of a new attempt, both for a new packet and for every retry, and keeps it through a wait (see *Waiting for the router's own circuits*). The sequence number is never reset for a new packet.
+Every probe carries the launch tag of its attempt: the coordinates of the switch router, the index of the switch context that launched it, and the launch sequence number of that context. The switch context index is given in `Switch contexts`_, in the order of the switch records. A context advances its sequence number at every launch of a new attempt, both for a new packet and for every retry, and keeps it through a wait (see *Waiting for the router's own circuits*). The sequence number is never reset for a new packet.
 
 Two probes belong to one packet when class, switch router, switch context and destination agree, and to one attempt when the sequence number agrees as well. A context holds one packet at a time, so no two packets in flight share a launch tag, whatever their msg, source and return handle. Two segments of one stream channel on separate VCs are two packets, for example.
 
 A hop held by the same attempt is a loop while it is not completed. A hop of another attempt of the same packet, or of any other packet, is busy. A completed hop is busy as well, because a probe never meets a completed hop of its own attempt.
 
-The sequence number is 12 bits wide and wraps after 4,096 launches of one context. A fragment of an earlier attempt would be taken for a loop only if it still held an uncompleted hop when the sequence number came round again, and no fragment lives that long:
+The sequence number is 11 bits wide and wraps after 2,048 launches of one context. A fragment of an earlier attempt would be taken for a loop only if it still held an uncompleted hop when the sequence number came round again, and no fragment lives that long:
 
-* A context advances its sequence number only after its previous attempt has ended and a backoff or cooldown of at least one cycle has passed, and its entry is masked for four cycles while its step is in the pipeline. A wrap therefore takes more than 16,000 cycles.
+* A context advances its sequence number only after its previous attempt has ended and a backoff or cooldown of at least one cycle has passed, and its entry is masked for four cycles while its step is in the pipeline. A wrap therefore takes more than 8,000 cycles.
 * A fragment of a killed attempt is freed hop by hop by the ABORT that every hop sends ``ABORT_DELAY`` cycles after the KILL passed it, so it is gone a few cycles after the KILL reaches the switch router.
 * A fragment cut off from its switch router by a dead link lasts until its front completes or fails, which takes at most the attempt time of 6 PROBE_TTL cycles (1,530 cycles at the largest TTL), and is then freed by ABORT.
+
+Circuit tags
+~~~~~~~~~~~~
+
+A hop is one recovery VC of one class on one link direction, or a local recovery VC at the destination. The data of a circuit holds a hop only from the probe's arrival until the packet's tail has left the hop, as a wormhole packet holds a normal VC. The control state of the hop, which routes ACK, NACK, KILL, COMPLETE and ABORT, stays until the circuit's last message has passed it. Every hop VC therefore has two circuit tags (``CIRCUIT_TAGS``), so that the VC can carry the data of the next circuit while the messages of the previous one are still on their way. A circuit on a hop is named by its VC and tag.
+
+The upstream router chooses the tag when a search takes the VC, and the probe carries it in ``tag`` of its head. The accepting router keeps it in the record, and every message that either end sends for that hop carries the VC and the tag in ``circ_msg_t``. ACK, NACK, KILL and COMPLETE go upstream, and ABORT goes downstream. A message acts only on the record or entry of its own VC and tag, and never on the other circuit of the same VC.
+
+A recovery VC of a port and class is free for a new circuit when all of the following hold:
+
+* no entry of the VC holds its data, where an entry holds the data from its allocation until the grant of its tail,
+* at least one tag of the VC has no entry, and
+* ``credit_full`` shows every credit of the VC back.
+
+The new circuit takes the lowest free tag. With both tags in use the VC is busy, and a probe is refused as for any busy VC, so no probe waits for the control state of a hop. Because the upstream end takes a VC only after the previous circuit's tail was granted and every credit has come back, the downstream VC is empty when the next probe arrives, and a record sees in its VC only the flits of its own circuit until its tail has been read. After that it ignores the VC.
+
+Discard and drain belong to the circuit and not to the VC. A killed record discards its VC until its ABORT only while its tail has not been read. A record freed after its tail was read does not drain, because its VC may already carry the next circuit. A record freed before (on NACK, on the ABORT after a KILL, or on an input death without a flit) drains as before. A probe arrival is taken only when its own record is free and drained and the record of the other tag of the VC is neither discarding nor draining. While a record holds an arrival, the record of the other tag of its VC is served by the arrival arbiter of stage 1 as well, so the step that frees it (its ABORT or its drain) waits no longer than a probe step.
+
+The following cases show the rules at work.
+
+* A freed VC is taken by a new circuit while the old circuit's COMPLETE is still coming back. The new probe carries the other tag, so the COMPLETE reaches only the old entry, which is freed once it has passed COMPLETE back.
+* The old circuit is killed after its tail left the hop. KILL goes back through the old entry, which queues ABORT for the old tag. The downstream record of the old circuit has its tail read and discards nothing, so the new circuit's flits in the same VC are untouched, and the ABORT frees only the old record.
+* A link dies behind the tail, before COMPLETE. The entry on the dead link sends KILL(dead) back, marked cut because flits were granted onto it, and the switch router drops its copies. The packet may still reach its destination over the hops ahead, because their records keep it until its tail has been read, so it is delivered at most once.
+* A link dies ahead of the tail. The hops behind the tail are as today: the records on the dead link's far side keep the data until the datapath's synthesized poisoned tail has been read, and the switch router's copies are dropped on the cut KILL.
 
 Probe head
 ~~~~~~~~~~
@@ -121,12 +145,12 @@ Bits   Field           Meaning
 48     hold            hold mode
 47:45  k               K applied by the switch router
 44     busy            the attempt met a busy refusal
-43:39  switch_context  switch context index at the switch router
-38:27  launch_seq      launch sequence number of that context
+43:38  switch_context  switch context index at the switch router
+37:27  launch_seq      launch sequence number of that context
 26:25  ptype           ``PKT_PROBE``
 24:22  la_port         ``PORT_LOCAL``
 21:18  age             age of the packet when it switched
-17     reserved        zero
+17     tag             circuit tag of the hop the probe crosses
 16     mclass          message class
 15:8   switch_tile     switch router, y in 15:12 and x in 11:8
 7:0    dst             destination tile, y in 7:4 and x in 3:0
@@ -177,22 +201,38 @@ Order of steps
 
 Stage 1 has two round-robin arbiters. One serves the input records that hold a probe arrival, the arrival of the current cycle included, whatever event they raise. The other serves every other request. Records with an arrival go first, but after ``ARRIVAL_RUN`` (8) of their steps in a row while other requests wait, the next step goes to the other arbiter.
 
-With N_IN input records (24), N entries (74) and P stages (4), the waits below hold by construction. They count the cycles in which stage 3 does not wait for queue room.
+With N_IN input records (48), N entries (148) and P stages (4), the waits below hold by construction. They count the cycles in which stage 3 does not wait for queue room.
 
 ===================================  ===================================================  ========
 Wait                                 Bound in cycles                                      Defaults
 ===================================  ===================================================  ========
-S_A, a record with an arrival,       (N_IN - 1) + floor((N_IN - 1) / ARRIVAL_RUN) + 1     26
+S_A, a record with an arrival,       (N_IN - 1) + floor((N_IN - 1) / ARRIVAL_RUN) + 1     53
 from its request to its pick
-S_O, any other request, from its     (N - 1) + N ARRIVAL_RUN                              665
+S_O, any other request, from its     (N - 1) + N ARRIVAL_RUN                              1,331
 request to its pick
-B_ARRIVAL, a probe arrival, from     2 S_A + DRAIN_CYCLES + 2 P - 1                       62
+B_ARRIVAL, a probe arrival, from     3 S_A + 2 DRAIN_CYCLES + 3 P - 1                     176
 the cycle after it to its step
 ===================================  ===================================================  ========
 
 Each other record with an arrival is picked at most once before a waiting one, because the arbiter's pointer must pass the waiting record to return. The other arbiter gets at most one step at the start and one after every ``ARRIVAL_RUN`` arrival steps, which gives S_A. A request of the other arbiter sees each of the other N - 1 entries picked once at most, and each of those steps and its own follows at most ``ARRIVAL_RUN`` arrival steps, which gives S_O.
 
-A probe arrives only after the upstream router has freed the hop, so the record's previous circuit has by then passed its tail and COMPLETE, sent NACK, or been killed. The arrival therefore needs at most two steps of its record: the one that frees it (release, ABORT or input link dead), when it is still held, and the probe step. Between them lie the P - 1 cycles from pick to decision, the drain of ``DRAIN_CYCLES`` cycles and one cycle for the drain timer to show zero. The probe step then takes P - 1 cycles more, which gives B_ARRIVAL. B_ARRIVAL does not count the cycles in which the record waits for the ABORT of its killed circuit, its VC still shows flits after the drain, or its input link is dead, because none of these depends on the pipeline. The checker asserts the three bounds (``a_arrival_step``, ``a_other_step`` and ``a_probe_taken``), and the pipeline model checks them at small sizes (*Protocol models*).
+A probe arrives only after the upstream router has freed the hop's entry of its tag, so the record's previous circuit of that tag has by then passed its tail and COMPLETE, sent NACK, or been killed. The arrival therefore needs at most three steps: the one that frees its record (release, ABORT or input link dead), when it is still held, the one that frees or ends the drain of the other tag's record of the VC, when that record is still discarding or draining, and the probe step. The arrival arbiter serves all three. Between them lie the P - 1 cycles from pick to decision, two drains of ``DRAIN_CYCLES`` cycles and one cycle for a drain timer to show zero. The probe step then takes P - 1 cycles more, which gives B_ARRIVAL. B_ARRIVAL does not count the cycles in which either record waits for the ABORT of its killed circuit, the VC still shows flits after a drain, or the input link is dead, because none of these depends on the pipeline. The checker asserts the three bounds (``a_arrival_step``, ``a_other_step`` and ``a_probe_taken``), and the pipeline model checks them at small sizes (*Protocol models*).
+
+Circuit timing
+~~~~~~~~~~~~~~
+
+At zero load a circuit moves at the following rates. Each figure is counted at the link ports, so it holds whatever the pipeline does inside, and ``circuit_probe_timing`` measures each one for K from 0 to 4.
+
+==========================================  ==========  ==================================================================
+Step                                        Cycles      From and to
+==========================================  ==========  ==================================================================
+launch (PROBE_LAUNCH_MAX)                   6           switching head at the front of its VC to the first probe on a link
+probe forward, per hop (PROBE_FORWARD_HOP)  6           probe on one link to the same probe on the next link
+ACK back, per hop (ACK_HOP)                 3           ACK or COMPLETE on one link to the one it causes on the next link
+                                                        upstream
+==========================================  ==========  ==================================================================
+
+A probe takes the four pipeline stages of its arrival step, the output register and the link, so its forward step cannot be shortened further without a bypass of the pipeline. ACK(d) with d above zero and COMPLETE change nothing at a hop but its u, commit and cache fill, so they are passed upstream from the message flags without waiting for their step, and the step that updates the record follows. The capacity estimate of *Performance* chose these figures.
 
 Message handling
 ----------------
@@ -264,9 +304,17 @@ The claim names the packet by its context and destination, so the next packet of
 Switch contexts
 ---------------
 
-Every normal VC of every input port has a switch context of its own, so with the defaults a port has four (two per class). The packets that switch at one port set up their circuits in parallel, one per VC, and a class 1 head never waits for a class 0 context. A context whose VC has ``switch_front`` set peeks that head, keeps it, and launches the probe. The contexts of a port share the peek port in round-robin order, and a peek takes a few cycles, so a context waits for the peek at most that long for every other context of the port.
+Every normal VC of every input port has two switch contexts (``CONTEXTS_PER_VC``), so with the defaults a port has eight (four per class) and the router 40. The switch context index of context s of the normal VC i of class c at port p is ``((p * 2 + c) * NUM_VC + i) * 2 + s``. The packets that switch at one port set up their circuits in parallel, up to two per VC, and a class 1 head never waits for a class 0 context. When a VC has ``switch_front`` set, its free context peeks that head, keeps it, and launches the probe. With both contexts of the VC busy the head waits at the front. The contexts of a port share the peek port in round-robin order, and a peek takes a few cycles, so a context waits for the peek at most that long for every other context of the port.
 
-A context stays with its packet until COMPLETE (or the end of the packet's last attempt) and a cooldown of ``COOLDOWN_CYCLES`` (4) cycles, and until the VC has no held copies. It then takes the next switching head of its VC. Only one packet per VC is held at a time, because ``rewind`` returns the VC to its oldest held flit.
+A switching packet does not keep its VC while the VC has room. Once its context has the head, the packet is set aside into the context's held run, provided that the queue and both runs of the VC then leave at least ``SET_ASIDE_ROOM`` (4) slots of the VC's advertised depth free, which covers the credit round trip of the packets behind. Each flit of the packet, as it reaches the front of the VC, is moved from the VC's queue into the run without a RAM read, until its tail. Its slots stay occupied and counted in the VC's occupancy, so no credit returns for them. Once the tail has been set aside, the front of the VC goes on to the packet behind, which is read to its own port or taken by the other context. Without that room the packet stays at the front and is read from there at its bind, as a packet of one context per VC was, and the packets behind it wait for its COMPLETE.
+
+A packet behind a set-aside packet therefore waits at most for the peek and for the switching packet's flits to reach the front, one per cycle. This meets the bound of a packet behind a switching packet of at most VC_DEPTH flits, which is that packet's launch, its bind on the first hop and its length. A packet whose flits do not fit is not set aside, or, once set aside, keeps the front until its rest has been set aside, which needs its held flits to be read and freed after COMPLETE.
+
+A held run is a read source of its own. It has its own front flit, its own active state and route in the allocator from its context's ``bind_load``, and it takes part in switch allocation beside the VCs of the port, so a bound run waits only on the credits of its own circuit's recovery VC, and never on the packet at the front of its VC. The input port still reads one slot per cycle, for whichever VC or run the switch allocator has granted. The two runs of a VC belong to two circuits and are read independently of each other.
+
+Reads of a run in hold mode keep their flits. ``rewind`` of a context returns the read point of its own run to the run's first flit, wherever the run stands, and leaves the other run, the queue and their active states untouched. ``release_held`` of a context frees the flits of its run that have been read and drops hold, after which every later read of the run frees its flit. ``sink_packet`` of a context frees its run and drops every later flit of the packet as it reaches the front, up to the tail. The runs are kept as lists of their own with their own counts, and the VC's empty and full flags and their cross-check count the queue and both runs together. A freed run slot returns to the VC's free side and its credit is returned. Two circuits of one VC can therefore finish in either order, and one can be rewound while the other is bound.
+
+A context stays with its packet until COMPLETE (or the end of the packet's last attempt) and a cooldown of ``COOLDOWN_CYCLES`` (4) cycles, until the packet's tail has been set aside or sunk, and until its run holds no flit. It then takes the next switching head of its VC.
 
 ===============  ================================================================================
 Outcome          Action of the context
@@ -328,7 +376,7 @@ The following cases show the rules at work.
 Waiting for the router's own circuits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two contexts of one router can want the same recovery VCs. A launch whose search takes no VC, met a busy refusal, and finds every live mesh port of its class held only by this router's switch contexts (or freed with credits still out, and not claimed by an older foreign packet) does not count as an attempt. The step frees the context's record, keeps any claim the search set, and answers ``ACT_WAIT``. The context then waits in ``CTX_WAIT`` and launches again, with the same launch sequence number and no change to its backoff, when an output VC of the router is freed or after ``WAIT_CYCLES`` (64) cycles. A launch that would wait for the fifth time in a row (``WAIT_LIMIT``) counts as a failure with a busy refusal instead and backs off, so the waits stay within the interval that the claim timeout covers. The normal VC waits for recovery VCs of its own class at its switch router, which is an edge the deadlock argument allows. Without the wait, two packets of one port would refuse each other busy, and the loser's backoffs would be spent waiting for a neighbor in the same router.
+Two contexts of one router can want the same recovery VCs. A launch whose search takes no VC, met a busy refusal, and finds every live mesh port of its class held only by this router's switch contexts (or freed with credits still out, and not claimed by an older foreign packet) does not count as an attempt. The step frees the context's record, keeps any claim the search set, and answers ``ACT_WAIT``. The context then waits in ``CTX_WAIT`` and launches again, with the same launch sequence number and no change to its backoff, when a recovery output VC of the router becomes free for a new circuit (see `Circuit tags`_) or after ``WAIT_CYCLES`` (64) cycles. A launch that would wait for the fifth time in a row (``WAIT_LIMIT``) counts as a failure with a busy refusal instead and backs off, so the waits stay within the interval that the claim timeout covers. The normal VC waits for recovery VCs of its own class at its switch router, which is an edge the deadlock argument allows. Without the wait, two packets of one port would refuse each other busy, and the loser's backoffs would be spent waiting for a neighbor in the same router.
 
 Backoff and claim timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -342,11 +390,11 @@ backoff, failure without busy       R
 backoff, busy failure               R * 2^min(n - 1, 2), at most 4 BACKOFF_LIMIT
 waits in a row                      at most ``WAIT_LIMIT`` (4), W = 4 (WAIT_CYCLES + 8) = 288
 port interval I                     at most 10 PROBE_TTL + 4 BACKOFF_LIMIT + W
-claim timeout C                     12 PROBE_TTL + 8 BACKOFF_LIMIT + 512
+claim timeout C                     12 PROBE_TTL + 8 BACKOFF_LIMIT + 512 + S_O
 hold bound H                        8 PROBE_TTL + 512
 ==================================  =================================================================
 
-I is the longest time between two steps of one packet at one port: the rest of the attempt after its step there (at most 6 PROBE_TTL), one backoff, the waits in ``CTX_WAIT`` before the next launch, and the next attempt up to its step there (at most 4 PROBE_TTL of forward hops). A launch that would wait a fifth time in a row counts as a failure with a busy refusal instead, so W bounds the waits. C exceeds I by 2 PROBE_TTL + 4 BACKOFF_LIMIT + 224 cycles, which covers the pipeline and the queueing of probes and messages, so a claim does not lapse between two steps of its claimant at the port (rule 14). The backoff only spreads the retries of packets that met each other. It does not have to outlast the competitor's circuits, because the order of claims keeps every packet of lower rank off the VC that a claimant of higher rank needs (rule 13). With the defaults the backoff is at most 256 cycles, I at most 1,824 and C is 2,560. At the largest register values C is 5,612, which the 16-bit claim timer holds.
+I is the longest time between two steps of one packet at one port: the rest of the attempt after its step there (at most 6 PROBE_TTL), one backoff, the waits in ``CTX_WAIT`` before the next launch, and the next attempt up to its step there (at most 4 PROBE_TTL of forward hops). A launch that would wait a fifth time in a row counts as a failure with a busy refusal instead, so W bounds the waits. C exceeds I by 2 PROBE_TTL + 4 BACKOFF_LIMIT + 224 + S_O cycles. S_O (see `Order of steps`_) covers the wait of the claimant's launch step in the switch router's pipeline, and the rest covers the queueing of probes and messages and the arrival steps at the hops, so a claim does not lapse between two steps of its claimant at the port (rule 14). The backoff only spreads the retries of packets that met each other. It does not have to outlast the competitor's circuits, because the order of claims keeps every packet of lower rank off the VC that a claimant of higher rank needs (rule 13). With the defaults the backoff is at most 256 cycles, I at most 1,824 and C is 3,891 (S_O of 1,331). At the largest register values and VC counts C is 7,123, which the 16-bit claim timer holds.
 
 H bounds the time a hop is held by one circuit: 6 n + F cycles in hold mode for n up to PROBE_TTL and packets up to 512 flits, when the destination NI accepts what is ejected to it and every hop passes one flit of the circuit per cycle. Under switch contention a hop is held longer, in proportion to the circuit's share of each output. PROBE_TTL must be at least 8, or H is shorter than the first-attempt hold of the longest packet.
 
@@ -369,9 +417,9 @@ Reroute cache
 Link death
 ----------
 
-When an own link dies (``faults.map.own_dead``), every output entry on it raises a death event after its waiting messages. An uncommitted hop counts as NACK(dead) and its record searches on. A committed hop before COMPLETE sends KILL(dead) back, marked cut when a flit was granted onto it. At the switch router the same case is a retry or a cut. After COMPLETE the entry is freed and nothing is sent. The probe queue of the port is flushed.
+When an own link dies (``faults.map.own_dead``), every output entry on it raises a death event after its waiting messages. An uncommitted hop counts as NACK(dead) and its record searches on. A committed hop before COMPLETE sends KILL(dead) back, marked cut when a flit was granted onto it, also when its tail was granted already. At the switch router the same case is a retry or a cut. After COMPLETE the entry is freed and nothing is sent. The probe queue of the port is flushed.
 
-Every record on a dead input link raises an event. A killed record is freed. A record that received a flit stays until its tail, which the datapath synthesizes, has been read and COMPLETE has passed, and it absorbs COMPLETE. A record without a flit sends ABORT forward and frees itself if COMPLETE had passed, and otherwise waits for the last message from downstream: NACK frees it, COMPLETE and KILL send ABORT forward, and ACKs are absorbed. No message is sent toward a dead link.
+Every record on a dead input link raises an event. A killed record is freed. A record that received a flit stays until its tail, which the datapath synthesizes unless the circuit's own tail was read already, has been read and COMPLETE has passed, and it absorbs COMPLETE. A record without a flit sends ABORT forward and frees itself if COMPLETE had passed, and otherwise waits for the last message from downstream: NACK frees it, COMPLETE and KILL send ABORT forward, and ACKs are absorbed. No message is sent toward a dead link.
 
 Deadlock edges
 --------------
@@ -383,7 +431,7 @@ The unit keeps the edges of *Architecture*, "Deadlock freedom", and its checkers
 * A claim is replaced only by a packet of higher rank, and a packet of lower rank never takes the last free VC of a claimed port and class while the claimant holds none there (``a_claim_order``, ``a_claim_hold``). The claim timeout exceeds the longest interval between two steps of one packet at one port as given in `Backoff and claim timeout`_, and no backoff exceeds 4 BACKOFF_LIMIT (``a_claim_outlasts``, ``a_backoff_cap``). The first is checked on the register values, not on the packets, because a claimant's steps happen at other routers.
 * Only normal VCs are bound to recovery VCs at a switch router, and only of their own class (``a_bind_target``). Recovery VCs are bound only to recovery VCs of their class, and hold, rewind, sink and release touch normal VCs only (``a_bind_recovery``, ``a_normal_only``).
 * Every recovery output VC has at most one owner (``a_one_owner``, ``a_owner_holds``, ``a_taken_once``).
-* A class 1 head never waits for a class 0 switch context, and each normal VC has its own context, so a head waits only for the circuit of the packet ahead of it in its own VC.
+* A class 1 head never waits for a class 0 switch context, and each normal VC has two contexts of its own, so a switching head waits only for the circuits of the two switching packets ahead of it in its own VC.
 * A context in ``CTX_WAIT`` holds only its normal VC and waits for recovery VCs of its own class at its own router, which is the normal-to-recovery edge of the argument.
 * No arriving message is lost (``a_term_once``, ``a_ack_room``, ``a_abort_once``, ``a_probe_once``, ``a_backward_held``), and the message queues never overflow (``a_txq_room``).
 * A NACK never arrives for a committed hop (``a_nack_uncommitted``), and the u it carries equals the receiver's (``a_nack_u``).
@@ -393,7 +441,7 @@ Datapath assumptions
 
 * ``discard`` takes precedence over an active binding of the VC and must clear it. A circuit that ends with no tail in the VC (KILL or ABORT before any flit arrived, or a cut) leaves the VC bound otherwise, and the next circuit's ``bind_load`` finds it active.
 * The allocator registers ``discard``, so a ``bind_load`` takes effect only when ``discard`` was already low in the cycle before it.
-* ``rewind`` clears the VC's active state, and ``hold`` may drop in a later cycle without ``release_held``, after which reads of the rewound flits free them.
+* ``rewind`` of a context clears the active state of its own run only, and ``hold`` may drop in a later cycle without ``release_held``, after which reads of the rewound flits free them. A run is not read in the cycle of its own rewind.
 * ``credit_full`` is low from the cycle after a switch grant of the VC until the credit returns.
 
 Timing
@@ -490,5 +538,5 @@ Limitations
 -----------
 
 * Until the reach sets are complete after a death (T_REACH in *Interface*), an unreachable destination gets DECERR only from a router whose set is already complete, from a cut-off neighbor or entry, or on the search verdict. A launch in that time can retry on busy refusals, and the next launch after T_REACH gives the verdict.
-* Only one packet per normal VC can be in circuit mode, because ``rewind`` returns the VC to its oldest held flit. The next switching head of a VC waits for the COMPLETE of the packet ahead of it, which returns after the round trip of that packet's probe and COMPLETE.
+* At most two packets per normal VC are in circuit mode. A third switching head waits at the front of its VC until one of the two contexts is free, after the COMPLETE of its packet.
 * A claim lapses once its claimant no longer reaches the port, for example when its later attempts take another way, and after a DECERR or a cut it holds back one VC for up to C cycles. With one recovery VC per class such a claim closes the port to packets of lower rank for that time.
