@@ -32,11 +32,11 @@ module lnc_probe #(
 
   // Table sizes
   localparam int unsigned NRV = NUM_CLASSES * NUM_RVC;
-  localparam int unsigned NREC_IN = NUM_MESH_PORTS * NRV;
+  localparam int unsigned NREC_IN = NUM_MESH_PORTS * NRV * CIRCUIT_TAGS;
   localparam int unsigned NCTX = NUM_CLASSES * NUM_VC;
   localparam int unsigned NSW = NUM_PORTS * NCTX;
   localparam int unsigned NREC = NREC_IN + NSW;
-  localparam int unsigned NOVC = NUM_PORTS * NRV;
+  localparam int unsigned NOVC = NUM_PORTS * NRV * CIRCUIT_TAGS;
   localparam int unsigned NREQ = NREC + NOVC;
   localparam int unsigned REQ_W = $clog2(NREQ);
   localparam int unsigned TXQ_DEPTH = 4;
@@ -92,7 +92,9 @@ module lnc_probe #(
   port_e action_port_q;
   logic [VC_W-1:0] action_vc_q;
   logic [NSW-1:0] action_hot_q;
-  logic ovc_freed_q;
+  logic [NUM_PORTS*NRV-1:0] vc_open;
+  logic [NUM_PORTS*NRV-1:0] vc_open_q;
+  logic vc_opened_q;
 
   // Coordinate and fault state
   coord_t tile_q;
@@ -125,8 +127,8 @@ module lnc_probe #(
 
   for (genvar r = 0; r < NREC; r++) begin : g_rec_facts
     if (r < NREC_IN) begin : g_input
-      localparam int unsigned M = r / NRV;
-      localparam int unsigned RV = r % NRV;
+      localparam int unsigned M = r / (NRV * CIRCUIT_TAGS);
+      localparam int unsigned RV = (r / CIRCUIT_TAGS) % NRV;
       assign rec_port[r] = 3'(M + 1);
       assign rec_class[r] = 1'(RV / NUM_RVC);
       assign rec_vc[r] = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
@@ -142,8 +144,8 @@ module lnc_probe #(
   end
 
   for (genvar e = 0; e < NOVC; e++) begin : g_out_facts
-    localparam int unsigned Q = e / NRV;
-    localparam int unsigned RV = e % NRV;
+    localparam int unsigned Q = e / (NRV * CIRCUIT_TAGS);
+    localparam int unsigned RV = (e / CIRCUIT_TAGS) % NRV;
     assign out_port[e] = 3'(Q);
     assign out_vc[e]   = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
     localparam logic [VC_W-1:0] VC = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
@@ -231,21 +233,30 @@ module lnc_probe #(
 
   // Input records that hold a probe arrival or have drained
   logic [NREC_IN-1:0] arrival_waiting;
+  logic [NREC_IN-1:0] arrival_class;
   logic [NREC_IN-1:0] rec_front;
   logic [NREC_IN-1:0] drained;
 
   for (genvar r = 0; r < NREC_IN; r++) begin : g_rec_waiting
-    localparam int unsigned M = r / NRV;
-    localparam int unsigned RV = r % NRV;
+    localparam int unsigned M = r / (NRV * CIRCUIT_TAGS);
+    localparam int unsigned RV = (r / CIRCUIT_TAGS) % NRV;
     localparam logic [VC_W-1:0] VC = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
     assign rec_front[r] = front_valid[M+1][VC];
     assign drained[r] = rec[r].drain && drain_timer[r] == '0 && !rec_front[r];
     assign arrival_waiting[r] = arrival_valid[r] || probe_arrive[r];
   end
 
+  // Serve both records of a VC first while either holds a probe arrival
+  // The arrival can wait for the other tag's ABORT step, which must then
+  // meet the arrival bound as well.
+  for (genvar r = 0; r < NREC_IN; r++) begin : g_arrival_class
+    assign arrival_class[r] = arrival_waiting[r] || arrival_waiting[r^1];
+  end
+
   lnc_probe_pick #(
       .NUM_VC (NUM_VC),
-      .NUM_RVC(NUM_RVC)
+      .NUM_RVC(NUM_RVC),
+      .NSW    (NSW)
   ) u_pick (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -254,6 +265,7 @@ module lnc_probe #(
       .own_dead       (own_dead),
       .rec            (rec[NREC_IN-1:0]),
       .arrival_waiting(arrival_waiting),
+      .arrival_class  (arrival_class),
       .drained        (drained),
       .abort_flag     (abort_flag),
       .abort_arrive   (abort_arrive),
@@ -266,7 +278,6 @@ module lnc_probe #(
       .term_arrive    (term_arrive),
       .abort_timer    (abort_timer),
       .tail_sent      (tail_sent),
-      .credit_full    (out_credit_full),
       .s2_valid       (s2_valid),
       .s2_id          (s2_id),
       .s3_valid       (s3_valid),
@@ -287,7 +298,8 @@ module lnc_probe #(
 
   lnc_probe_locate #(
       .NUM_VC (NUM_VC),
-      .NUM_RVC(NUM_RVC)
+      .NUM_RVC(NUM_RVC),
+      .NSW    (NSW)
   ) u_locate (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -320,7 +332,8 @@ module lnc_probe #(
 
   lnc_probe_read #(
       .NUM_VC (NUM_VC),
-      .NUM_RVC(NUM_RVC)
+      .NUM_RVC(NUM_RVC),
+      .NSW    (NSW)
   ) u_read (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -441,8 +454,16 @@ module lnc_probe #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec <= '0;
-    end else if (fire && decision.rec_we) begin
-      rec[s3_rec] <= decision.rec_data;
+    end else if (fire) begin
+      if (decision.rec_we) rec[s3_rec] <= decision.rec_data;
+
+      // End the drain of the other tag when a probe takes the VC
+      // The other record was drained when the probe was picked, and the
+      // upstream router had every credit back before it sent the probe, so
+      // the flits that follow belong to the new circuit.
+      for (int r = 0; r < NREC_IN; r++) begin
+        if (decision.init_rec && s3_rec == REC_W'(r ^ 1)) rec[r].drain <= 1'b0;
+      end
     end
   end
 
@@ -493,6 +514,10 @@ module lnc_probe #(
   logic [NREC_IN-1:0] rec_valid;
   logic [NREC_IN-1:0] rec_drain;
   logic [NREC_IN-1:0] rec_killed;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NREC_IN-1:0] record_discard;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_PORTS-1:0][NVC-1:0] record_bind_load;
   port_e [NUM_PORTS-1:0][NVC-1:0] record_bind_port;
   logic [NUM_PORTS-1:0][NVC-1:0][VC_W-1:0] record_bind_vc;
@@ -545,6 +570,7 @@ module lnc_probe #(
       .record_bind_load(record_bind_load),
       .record_bind_port(record_bind_port),
       .record_bind_vc  (record_bind_vc),
+      .record_discard  (record_discard),
       .discard_q       (discard_q)
   );
 
@@ -567,12 +593,22 @@ module lnc_probe #(
 
   // ---------------------------------------------------------------- switch contexts
 
-  // Wake the waiting contexts when an output VC is freed
+  // Wake the waiting contexts when a recovery VC opens for a new circuit
+  // A VC opens when its data owner's tail was granted, a tag is free and
+  // every credit is back, which no pipeline step marks.
+  for (genvar h = 0; h < NUM_PORTS * NRV; h++) begin : g_vc_open
+    localparam int unsigned E = h * CIRCUIT_TAGS;
+    assign vc_open[h] = !(out[E].valid && !tail_sent[E]) && !(out[E+1].valid && !tail_sent[E+1])
+        && !(out[E].valid && out[E+1].valid) && out_credit_full[E];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ovc_freed_q <= 1'b0;
+      vc_open_q   <= '1;
+      vc_opened_q <= 1'b0;
     end else begin
-      ovc_freed_q <= fire && decision.mod_we && !decision.mod_data.valid;
+      vc_open_q   <= vc_open;
+      vc_opened_q <= (vc_open & ~vc_open_q) != '0;
     end
   end
 
@@ -616,7 +652,7 @@ module lnc_probe #(
         .tile           (tile_q),
         .fault_map      (faults.map),
         .backoff_seed   (backoff_seed),
-        .wake           (ovc_freed_q),
+        .wake           (vc_opened_q),
         .switch_front   (pin[p].switch_front),
         .peek_valid     (pin[p].peek_valid),
         .peek_vc        (pin[p].peek_vc),

@@ -3,6 +3,7 @@
 bind lnc_probe lnc_probe_chk #(
     .NUM_VC   (NUM_VC),
     .NUM_RVC  (NUM_RVC),
+    .NSW      (NSW),
     .TXQ_DEPTH(TXQ_DEPTH)
 ) u_probe_chk (
     .clk             (clk),
@@ -12,6 +13,7 @@ bind lnc_probe lnc_probe_chk #(
     .request         (request),
     .pick            (pick),
     .arrival_waiting (arrival_waiting),
+    .arrival_class   (arrival_class),
     .rec_front       (rec_front),
     .drain_timer     (drain_timer),
     .decision        (decision),
@@ -22,6 +24,7 @@ bind lnc_probe lnc_probe_chk #(
     .rx_msg          (rx_msg),
     .probe_valid     (probe_valid),
     .probe_vc        (probe_vc),
+    .probe_head      (probe_head),
     .arrival_valid   (arrival_valid),
     .abort_flag      (abort_flag),
     .ack_count       (ack_count),
@@ -33,6 +36,10 @@ bind lnc_probe lnc_probe_chk #(
     .tile            (tile),
     .fault_map       (faults.map),
     .step_kind       (s3_kind),
+    .step_rec        (s3_rec),
+    .step_out        (s3_out),
+    .tail_out        (tail_out),
+    .tail_sent       (tail_sent),
     .step_term       (s3_term),
     .step_cached_cut (s3_cached_cut),
     .claim           (claim),

@@ -4,10 +4,12 @@ module lnc_probe_chk #(
     parameter int unsigned NUM_VC = lnc_pkg::NUM_VC_DEFAULT,
     parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
     localparam int unsigned NVC = lnc_pkg::NUM_CLASSES * (NUM_VC + NUM_RVC),
+    parameter int unsigned NSW = lnc_pkg::NUM_PORTS * lnc_pkg::NUM_CLASSES * NUM_VC,
     localparam int unsigned NRV = lnc_pkg::NUM_CLASSES * NUM_RVC,
-    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV,
-    localparam int unsigned NREC = NREC_IN + lnc_pkg::NUM_PORTS * lnc_pkg::NUM_CLASSES * NUM_VC,
-    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV,
+    localparam int unsigned TAGS = lnc_probe_pkg::CIRCUIT_TAGS,
+    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV * TAGS,
+    localparam int unsigned NREC = NREC_IN + NSW,
+    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV * TAGS,
     localparam int unsigned NREQ = NREC + NOVC,
     parameter int unsigned TXQ_DEPTH = 4,
     localparam int unsigned ARRIVAL_STEP_MAX = lnc_probe_pkg::arrival_step_max(NREC_IN),
@@ -23,6 +25,7 @@ module lnc_probe_chk #(
     input logic [NREQ-1:0] request,
     input logic [NREQ-1:0] pick,
     input logic [NREC_IN-1:0] arrival_waiting,
+    input logic [NREC_IN-1:0] arrival_class,
     input logic [NREC_IN-1:0] rec_front,
     input logic [NREC_IN-1:0][$clog2(lnc_probe_pkg::DRAIN_CYCLES+1)-1:0] drain_timer,
     input lnc_probe_pkg::decision_t decision,
@@ -33,6 +36,7 @@ module lnc_probe_chk #(
     input lnc_pkg::circ_msg_t [3:0] rx_msg,
     input logic [3:0] probe_valid,
     input logic [3:0][lnc_pkg::VC_W-1:0] probe_vc,
+    input lnc_pkg::head_t [3:0] probe_head,
     input logic [NREC_IN-1:0] arrival_valid,
     input logic [NREC_IN-1:0] abort_flag,
     input logic [NOVC-1:0][lnc_probe_pkg::ACK_COUNT_W-1:0] ack_count,
@@ -44,6 +48,10 @@ module lnc_probe_chk #(
     input lnc_pkg::coord_t tile,
     input lnc_pkg::fault_map_t fault_map,
     input lnc_probe_pkg::event_e step_kind,
+    input logic [lnc_probe_pkg::REC_W-1:0] step_rec,
+    input logic [lnc_probe_pkg::OVC_W-1:0] step_out,
+    input logic [NREC_IN-1:0] tail_out,
+    input logic [NOVC-1:0] tail_sent,
     input lnc_pkg::circ_msg_t step_term,
     input logic step_cached_cut,
     input lnc_probe_pkg::claim_t [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES-1:0] claim,
@@ -90,7 +98,49 @@ module lnc_probe_chk #(
 
   a_taken_once :
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> !protocol_error.taken_twice)
-  else $error("output VC %0d given while held", decision.alloc_index);
+  else $error("output VC entry %0d given while held", decision.alloc_index);
+
+  // A message acts only on the entry and record of its own tag
+  logic step_input;
+  logic [lnc_probe_pkg::OVC_W-1:0] step_rec_out;
+  assign step_input   = step_rec < REC_W'(NREC_IN);
+  assign step_rec_out = rec[step_rec].out;
+
+  a_own_tag_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && decision.mod_we && step_kind inside {EV_ACK, EV_TERM} |-> decision.mod_index == step_out)
+  else $error("message for entry %0d wrote entry %0d", step_out, decision.mod_index);
+
+  a_own_tag_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && decision.mod_we && step_kind == EV_ABORT |-> decision.mod_index == step_rec_out)
+  else $error("ABORT of record %0d wrote entry %0d", step_rec, decision.mod_index);
+
+  a_own_tag_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && decision.rec_we && step_kind inside {EV_ACK, EV_TERM} |-> out[step_out].src == step_rec)
+  else $error("message for entry %0d wrote record %0d", step_out, step_rec);
+
+  // Every message names the tag of its hop
+  a_message_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && step_input |->
+        (!decision.up_first || decision.up_first_msg.tag == step_rec[0])
+        && (!decision.up_second || decision.up_second_msg.tag == step_rec[0]))
+  else $error("message of record %0d with tag %0d", step_rec, decision.up_first_msg.tag);
+
+  a_forward_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && decision.forward |-> decision.forward_msg.tag == decision.mod_index[0])
+  else $error("ABORT with tag %0d for entry %0d", decision.forward_msg.tag, decision.mod_index);
+
+  probe_head_t step_probe;
+  assign step_probe = probe_head_t'(decision.probe_head);
+
+  a_probe_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && decision.probe |-> step_probe.tag == decision.alloc_index[0])
+  else $error("probe for entry %0d with another tag", decision.alloc_index);
 
   // One owner per recovery output VC
   logic [NOVC-1:0][REC_W-1:0] owners;
@@ -108,6 +158,21 @@ module lnc_probe_chk #(
     else $error("output VC entry %0d has %0d owners", e, owners[e]);
   end
 
+  // At most one circuit owns the data of a hop VC
+  for (genvar h = 0; h < NOVC / TAGS; h++) begin : g_out_data
+    a_one_data_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(out[h*TAGS].valid && !tail_sent[h*TAGS] && out[h*TAGS+1].valid && !tail_sent[h*TAGS+1]))
+    else $error("both tags of output VC entry pair %0d own data", h);
+  end
+
+  for (genvar h = 0; h < NREC_IN / TAGS; h++) begin : g_in_data
+    a_one_data_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rec[h*TAGS].valid && !tail_out[h*TAGS] && rec[h*TAGS+1].valid && !tail_out[h*TAGS+1]))
+    else $error("both tags of input record pair %0d wait for data", h);
+  end
+
   for (genvar i = 0; i < NREC; i++) begin : g_owner
     a_owner_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,9 +186,11 @@ module lnc_probe_chk #(
     logic [OVC_W-1:0] e;
     logic [$clog2(NREC_IN)-1:0] r;
     logic [$clog2(NREC_IN)-1:0] rp;
-    assign e  = OVC_W'((m + 1) * NRV + rv_index(rx_msg[m].vc));
-    assign r  = ($clog2(NREC_IN))'(m * NRV + rv_index(rx_msg[m].vc));
-    assign rp = ($clog2(NREC_IN))'(m * NRV + rv_index(probe_vc[m]));
+    probe_head_t head;
+    assign head = probe_head_t'(probe_head[m]);
+    assign e = OVC_W'(((m + 1) * NRV + rv_index(rx_msg[m].vc)) * TAGS + int'(rx_msg[m].tag));
+    assign r = ($clog2(NREC_IN))'((m * NRV + rv_index(rx_msg[m].vc)) * TAGS + int'(rx_msg[m].tag));
+    assign rp = ($clog2(NREC_IN))'((m * NRV + rv_index(probe_vc[m])) * TAGS + int'(head.tag));
 
     a_message_vc :
     assert property (@(posedge clk) disable iff (!rst_n) rx_valid[m] |-> vc_is_recovery(
@@ -134,7 +201,14 @@ module lnc_probe_chk #(
     a_backward_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         rx_valid[m] && rx_msg[m].op != CIRC_ABORT |-> out[e].valid)
-    else $error("%s on port %0d for released hop VC %0d", rx_msg[m].op.name(), m, rx_msg[m].vc);
+    else
+      $error(
+          "%s on port %0d for released hop VC %0d tag %0d",
+          rx_msg[m].op.name(),
+          m,
+          rx_msg[m].vc,
+          rx_msg[m].tag
+      );
 
     a_term_once :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,16 +242,19 @@ module lnc_probe_chk #(
   end
 
   // A probe arrival is taken within ARRIVAL_WAIT_MAX cycles: it never waits for a resource
-  // Cycles in which stage 3 waits for queue room, the record waits for the ABORT of its
-  // killed circuit, or its VC still holds flits after the drain, or the input link is dead,
-  // are not the pipeline's and are not counted.
+  // Cycles in which stage 3 waits for queue room, a record of the VC waits for the ABORT
+  // of its killed circuit, or the VC still holds flits after a drain, or the input link is
+  // dead, are not the pipeline's and are not counted.
   for (genvar r = 0; r < NREC_IN; r++) begin : g_wait
-    localparam int unsigned M = r / NRV;
-    int waited;
+    localparam int unsigned M = r / (NRV * TAGS);
+    localparam int unsigned OTHER = r ^ 1;
+    int   waited;
     logic counted;
     assign counted = !stall && !fault_map.own_dead[M]
         && !(rec[r].valid && rec[r].killed && !abort_flag[r])
-        && !(rec[r].drain && drain_timer[r] == '0 && rec_front[r]);
+        && !(rec[r].drain && drain_timer[r] == '0 && rec_front[r])
+        && !(rec[OTHER].valid && rec[OTHER].killed && !tail_out[OTHER] && !abort_flag[OTHER])
+        && !(rec[OTHER].drain && drain_timer[OTHER] == '0 && rec_front[OTHER]);
 
     always_ff @(posedge clk) begin
       if (!rst_n || !arrival_valid[r]) waited <= 0;
@@ -191,19 +268,19 @@ module lnc_probe_chk #(
 
   // Every request is picked within the wait of its class
   for (genvar i = 0; i < NREQ; i++) begin : g_step_wait
-    logic arrival_class;
-    int arrival_waited;
-    int other_waited;
+    logic first_class;
+    int   arrival_waited;
+    int   other_waited;
     if (i < NREC_IN) begin : g_record
-      assign arrival_class = arrival_waiting[i];
+      assign first_class = arrival_class[i];
     end else begin : g_other
-      assign arrival_class = 1'b0;
+      assign first_class = 1'b0;
     end
 
     always_ff @(posedge clk) begin
-      if (!rst_n || !request[i] || !arrival_class || (pick[i] && !stall)) arrival_waited <= 0;
+      if (!rst_n || !request[i] || !first_class || (pick[i] && !stall)) arrival_waited <= 0;
       else if (!stall) arrival_waited <= arrival_waited + 1;
-      if (!rst_n || !request[i] || arrival_class || (pick[i] && !stall)) other_waited <= 0;
+      if (!rst_n || !request[i] || first_class || (pick[i] && !stall)) other_waited <= 0;
       else if (!stall) other_waited <= other_waited + 1;
     end
 
@@ -311,16 +388,24 @@ module lnc_probe_chk #(
     logic claimant_holds;
     claim_t held;
     hold_ok = 1'b1;
-    port = int'(decision.alloc_index) / int'(NRV);
-    mclass = (int'(decision.alloc_index) % int'(NRV)) / int'(NUM_RVC);
+    port = int'(decision.alloc_index) / int'(NRV * TAGS);
+    mclass = ((int'(decision.alloc_index) / int'(TAGS)) % int'(NRV)) / int'(NUM_RVC);
     held = claim[port][mclass];
     free = 0;
     claimant_holds = 1'b0;
     for (int i = 0; i < int'(NUM_RVC); i++) begin
-      int e;
-      e = port * int'(NRV) + mclass * int'(NUM_RVC) + i;
-      if (!out[e].valid && out_credit_full[e]) free++;
-      if (out[e].valid && out[e].owner == held.owner) claimant_holds = 1'b1;
+      int   e;
+      logic owns_data;
+      logic tag_free;
+      e = (port * int'(NRV) + mclass * int'(NUM_RVC) + i) * int'(TAGS);
+      owns_data = 1'b0;
+      tag_free = 1'b0;
+      for (int t = 0; t < int'(TAGS); t++) begin
+        if (out[e+t].valid && !tail_sent[e+t]) owns_data = 1'b1;
+        if (!out[e+t].valid) tag_free = 1'b1;
+        if (out[e+t].valid && out[e+t].owner == held.owner) claimant_holds = 1'b1;
+      end
+      if (!owns_data && tag_free && out_credit_full[e]) free++;
     end
     if (held.valid && held.owner != decision.alloc_data.owner && !claimant_holds && rank_of(
             held.age, held.owner

@@ -4,7 +4,7 @@ module lnc_probe_decide #(
     parameter int unsigned NUM_VC = lnc_pkg::NUM_VC_DEFAULT,
     parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
     localparam int unsigned NRV = lnc_pkg::NUM_CLASSES * NUM_RVC,
-    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV
+    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS
 ) (
     input lnc_pkg::coord_t tile,
     input logic [3:0] dead,
@@ -63,9 +63,13 @@ module lnc_probe_decide #(
   logic out_owned;
   logic [2:0] rec_out_port;
   logic [VC_W-1:0] rec_out_vc;
+  logic rec_tag;
+  logic out_tag;
+  logic rec_out_tag;
 
   // Search inputs and results
   logic [3:0][NUM_RVC-1:0] vc_ready;
+  logic [3:0][NUM_RVC-1:0] vc_tag;
   logic [3:0][NUM_RVC-1:0] vc_held;
   logic [3:0][NUM_RVC-1:0] vc_same_launch;
   logic [3:0][NUM_RVC-1:0] vc_same_packet;
@@ -77,6 +81,7 @@ module lnc_probe_decide #(
   logic out_of_ttl;
   logic [1:0] take_index;
   logic [VC_INDEX_W-1:0] take_vc;
+  logic take_tag;
   logic take_productive;
   logic [3:0] tried_next;
   logic refused_busy;
@@ -96,6 +101,7 @@ module lnc_probe_decide #(
 
   // Local recovery VCs at the destination
   logic [NUM_RVC-1:0] local_ready;
+  logic [NUM_RVC-1:0] local_tag;
   logic [NUM_RVC-1:0] local_foreign;
   logic local_grantable;
   logic local_claim_ours;
@@ -106,20 +112,17 @@ module lnc_probe_decide #(
   ovc_t [NOVC_PAD-1:0] out_pad;
   logic [NOVC_PAD-1:0][2:0] port_pad;
   logic [NOVC_PAD-1:0][VC_W-1:0] vc_pad;
-  logic [NOVC_PAD-1:0] credit_pad;
   logic [NOVC_PAD-1:0] tail_pad;
 
   always_comb begin
-    out_pad = '0;
+    out_pad  = '0;
     port_pad = '0;
-    vc_pad = '0;
-    credit_pad = '0;
+    vc_pad   = '0;
     tail_pad = '0;
     for (int e = 0; e < NOVC; e++) begin
-      out_pad[e] = table_out[e];
+      out_pad[e]  = table_out[e];
       port_pad[e] = table_port[e];
-      vc_pad[e] = table_vc[e];
-      credit_pad[e] = credit_full[e];
+      vc_pad[e]   = table_vc[e];
       tail_pad[e] = tail_sent[e];
     end
   end
@@ -132,12 +135,18 @@ module lnc_probe_decide #(
   assign rec_owns_out = rec_read.valid && rec_read.out_valid && rec_read.out == out_index;
   assign out_owned = out_read.valid && out_read.src == rec_index;
 
-  // Messages
-  function automatic circ_msg_t message(circ_op_e op, logic [VC_W-1:0] vc);
+  // Take the tags of the hops from bit 0 of their indices
+  assign rec_tag = rec_index[0];
+  assign out_tag = out_index[0];
+  assign rec_out_tag = rec_read.out[0];
+
+  // Messages name the VC and tag of their hop
+  function automatic circ_msg_t message(circ_op_e op, logic [VC_W-1:0] vc, logic tag);
     circ_msg_t msg;
     msg = '0;
     msg.op = op;
     msg.vc = vc;
+    msg.tag = tag;
     return msg;
   endfunction
 
@@ -151,9 +160,11 @@ module lnc_probe_decide #(
       .out_committed    (out_read.com),
       .table_out        (table_out),
       .credit_full      (credit_full),
+      .tail_sent        (tail_sent),
       .claim            (claim),
       .view             (view),
       .vc_ready         (vc_ready),
+      .vc_tag           (vc_tag),
       .vc_held          (vc_held),
       .vc_same_launch   (vc_same_launch),
       .vc_same_packet   (vc_same_packet),
@@ -163,6 +174,7 @@ module lnc_probe_decide #(
       .claim_open       (claim_open),
       .port_local_busy  (port_local_busy),
       .local_ready      (local_ready),
+      .local_tag        (local_tag),
       .local_foreign    (local_foreign),
       .local_grantable  (local_grantable),
       .local_claim_ours (local_claim_ours),
@@ -218,6 +230,7 @@ module lnc_probe_decide #(
       .dead           (dead),
       .dead_end       (dead_end),
       .vc_ready       (vc_ready),
+      .vc_tag         (vc_tag),
       .vc_held        (vc_held),
       .vc_same_launch (vc_same_launch),
       .vc_same_packet (vc_same_packet),
@@ -229,6 +242,7 @@ module lnc_probe_decide #(
       .out_of_ttl     (out_of_ttl),
       .take_index     (take_index),
       .take_vc        (take_vc),
+      .take_tag       (take_tag),
       .take_productive(take_productive),
       .tried_next     (tried_next),
       .refused_busy   (refused_busy),
@@ -244,6 +258,7 @@ module lnc_probe_decide #(
     logic back_no_ttl;
     logic free_record;
     logic [VC_INDEX_W-1:0] local_pick;
+    logic local_pick_tag;
     logic local_found;
     probe_head_t probe;
     circ_msg_t up;
@@ -260,6 +275,7 @@ module lnc_probe_decide #(
     up = '0;
     up_valid = 1'b0;
     local_pick = '0;
+    local_pick_tag = 1'b0;
     local_found = 1'b0;
     probe = '0;
 
@@ -271,7 +287,7 @@ module lnc_probe_decide #(
 
     if (ack_first) begin
       decision.up_first = 1'b1;
-      decision.up_first_msg = message(CIRC_ACK, rec_vc);
+      decision.up_first_msg = message(CIRC_ACK, rec_vc, rec_tag);
       decision.up_first_msg.info = CIRC_INFO_W'(view.k);
     end
 
@@ -284,13 +300,16 @@ module lnc_probe_decide #(
         if (at_destination) begin
           for (int i = NUM_RVC - 1; i >= 0; i--) begin
             if (local_ready[i]) begin
-              local_pick  = VC_INDEX_W'(i);
+              local_pick = VC_INDEX_W'(i);
+              local_pick_tag = local_tag[i];
               local_found = local_grantable;
             end
           end
           if (local_found) begin
             decision.alloc_we = 1'b1;
-            decision.alloc_index = OVC_W'(int'(rec_class) * NUM_RVC) + OVC_W'(local_pick);
+            decision.alloc_index = {
+              (OVC_W - 1)'(int'(rec_class) * NUM_RVC) + (OVC_W - 1)'(local_pick), local_pick_tag
+            };
             decision.alloc_data.valid = 1'b1;
             decision.alloc_data.owner = view.owner;
             decision.alloc_data.launch_seq = view.launch_seq;
@@ -302,7 +321,7 @@ module lnc_probe_decide #(
             r.out = decision.alloc_index;
             r.committed = 1'b1;
             r.cpl = 1'b1;
-            up = message(CIRC_COMPLETE, rec_vc);
+            up = message(CIRC_COMPLETE, rec_vc, rec_tag);
             up_valid = 1'b1;
             decision.bind_valid = 1'b1;
             decision.bind_in_port = port_e'(rec_port);
@@ -318,7 +337,7 @@ module lnc_probe_decide #(
           end
         end else if (cut_off) begin
           // Answer with the cut-off verdict behind any ACK of this step
-          up = message(CIRC_KILL, rec_vc);
+          up = message(CIRC_KILL, rec_vc, rec_tag);
           up.cause = r.causes;
           up.cause.busy = r.busy;
           up.info = CIRC_INFO_W'(KILL_UNREACHABLE);
@@ -368,7 +387,7 @@ module lnc_probe_decide #(
           decision.rec_we = 1'b1;
           r.u = rec_read.u - 1'b1;
           if (!rec_read.indead) begin
-            up = message(CIRC_ACK, rec_vc);
+            up = message(CIRC_ACK, rec_vc, rec_tag);
             up.info = CIRC_INFO_W'(ack_d - 1'b1);
             up_valid = 1'b1;
           end
@@ -403,7 +422,7 @@ module lnc_probe_decide #(
                   decision.mod_data = '0;
                   decision.forward = !own_dead[2'(out_port-3'd1)];
                   decision.forward_mesh = 2'(out_port - 3'd1);
-                  decision.forward_msg = message(CIRC_ABORT, out_vc);
+                  decision.forward_msg = message(CIRC_ABORT, out_vc, out_tag);
                   free_record = 1'b1;
                 end else begin
                   if (!r.committed) begin
@@ -411,7 +430,7 @@ module lnc_probe_decide #(
                     decision.bind_valid = 1'b1;
                   end
                   if (!r.indead) begin
-                    up = message(CIRC_COMPLETE, rec_vc);
+                    up = message(CIRC_COMPLETE, rec_vc, rec_tag);
                     up_valid = 1'b1;
                   end
                 end
@@ -459,6 +478,7 @@ module lnc_probe_decide #(
               end else begin
                 up = term;
                 up.vc = rec_vc;
+                up.tag = rec_tag;
                 up.cause.busy = busy_total;
                 up.cause.budget = term.cause.budget || rec_read.causes.budget;
                 up.cause.dead = term.cause.dead || rec_read.causes.dead;
@@ -499,7 +519,7 @@ module lnc_probe_decide #(
             end else if (rec_read.indead) begin
               free_record = 1'b1;
             end else begin
-              up = message(CIRC_KILL, rec_vc);
+              up = message(CIRC_KILL, rec_vc, rec_tag);
               up.cause = rec_read.causes;
               up.cause.dead = 1'b1;
               up.cause.busy = rec_read.busy;
@@ -530,7 +550,7 @@ module lnc_probe_decide #(
               decision.mod_data = '0;
               decision.forward = rec_out_port != 3'(PORT_LOCAL) && !own_dead[2'(rec_out_port-3'd1)];
               decision.forward_mesh = 2'(rec_out_port - 3'd1);
-              decision.forward_msg = message(CIRC_ABORT, rec_out_vc);
+              decision.forward_msg = message(CIRC_ABORT, rec_out_vc, rec_out_tag);
             end
           end
         end else begin
@@ -552,7 +572,7 @@ module lnc_probe_decide #(
               decision.mod_data = '0;
               decision.forward = rec_out_port != 3'(PORT_LOCAL) && !own_dead[2'(rec_out_port-3'd1)];
               decision.forward_mesh = 2'(rec_out_port - 3'd1);
-              decision.forward_msg = message(CIRC_ABORT, rec_out_vc);
+              decision.forward_msg = message(CIRC_ABORT, rec_out_vc, rec_out_tag);
             end
           end
         end
@@ -579,14 +599,13 @@ module lnc_probe_decide #(
           decision.mod_data = '0;
           decision.forward = out_port != 3'(PORT_LOCAL) && !own_dead[2'(out_port-3'd1)];
           decision.forward_mesh = 2'(out_port - 3'd1);
-          decision.forward_msg = message(CIRC_ABORT, out_vc);
+          decision.forward_msg = message(CIRC_ABORT, out_vc, out_tag);
         end
       end
 
       // Free a finished hop and let its record forget it
       EV_OVC_RELEASE: begin
-        if (out_read.valid && !out_read.abort_due && out_read.cpl && tail_pad[out_index]
-            && credit_pad[out_index]) begin
+        if (out_read.valid && !out_read.abort_due && out_read.cpl && tail_pad[out_index]) begin
           decision.mod_we = 1'b1;
           decision.mod_index = out_index;
           decision.mod_data = '0;
@@ -617,8 +636,11 @@ module lnc_probe_decide #(
       end
       if (taken) begin
         decision.alloc_we = 1'b1;
-        decision.alloc_index = OVC_W'((int'(take_index) + 1) * NRV + int'(rec_class) * NUM_RVC)
-            + OVC_W'(take_vc);
+        decision.alloc_index = {
+          (OVC_W - 1)'((int'(take_index) + 1) * NRV + int'(rec_class) * NUM_RVC)
+              + (OVC_W - 1)'(take_vc),
+          take_tag
+        };
         decision.alloc_data.valid = 1'b1;
         decision.alloc_data.owner = view.owner;
         decision.alloc_data.launch_seq = view.launch_seq;
@@ -639,6 +661,7 @@ module lnc_probe_decide #(
         probe.ptype = PKT_PROBE;
         probe.la_port = PORT_LOCAL;
         probe.age = r.age;
+        probe.tag = take_tag;
         probe.mclass = r.owner.mclass;
         probe.switch_tile = r.owner.switch_tile;
         probe.dst = r.owner.dst;
@@ -674,7 +697,7 @@ module lnc_probe_decide #(
       if (r.indead) begin
         free_record = 1'b1;
       end else if (back_no_ttl || r.ttl == '0) begin
-        up = message(CIRC_KILL, rec_vc);
+        up = message(CIRC_KILL, rec_vc, rec_tag);
         up.cause = r.causes;
         up.cause.ttl = 1'b1;
         up.cause.busy = r.busy;
@@ -684,7 +707,7 @@ module lnc_probe_decide #(
         r.out_valid = 1'b0;
         decision.kill = 1'b1;
       end else if (r.hold || r.u != '0) begin
-        up = message(CIRC_NACK, rec_vc);
+        up = message(CIRC_NACK, rec_vc, rec_tag);
         up.cause = r.causes;
         up.cause.busy = r.busy;
         {up.cut, up.cause.ttl} = 2'(r.u - 1'b1);
@@ -693,7 +716,7 @@ module lnc_probe_decide #(
         free_record = 1'b1;
         decision.nack = 1'b1;
       end else begin
-        up = message(CIRC_KILL, rec_vc);
+        up = message(CIRC_KILL, rec_vc, rec_tag);
         up.cause = r.causes;
         up.cause.ttl = 1'b0;
         up.cause.busy = r.busy;
@@ -705,11 +728,12 @@ module lnc_probe_decide #(
       end
     end
 
-    // Free the record and let its VC drain
+    // Free the record and drain its VC unless its tail has passed
+    // After the tail the VC may already carry the circuit of the other tag.
     if (free_record) begin
       decision.rec_we = 1'b1;
       r.valid = 1'b0;
-      r.drain = 1'b1;
+      r.drain = !rec_tail_out;
       r.killed = 1'b0;
       r.out_valid = 1'b0;
     end

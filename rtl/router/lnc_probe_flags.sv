@@ -4,8 +4,8 @@ module lnc_probe_flags #(
     parameter int unsigned NUM_VC = lnc_pkg::NUM_VC_DEFAULT,
     parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
     localparam int unsigned NRV = lnc_pkg::NUM_CLASSES * NUM_RVC,
-    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV,
-    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV
+    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS,
+    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,21 +55,34 @@ module lnc_probe_flags #(
     return RV_W'(mclass ? offset + VC_W'(NUM_RVC) : offset);
   endfunction
 
+  // Tag of every arriving probe
+  logic [NUM_MESH_PORTS-1:0] probe_tag;
+
+  for (genvar m = 0; m < NUM_MESH_PORTS; m++) begin : g_probe_tag
+    // Only the tag of a head is read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    probe_head_t head;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign head = probe_head_t'(probe_head[m]);
+    assign probe_tag[m] = head.tag;
+  end
+
   for (genvar r = 0; r < NREC_IN; r++) begin : g_rec_flags
-    localparam int unsigned M = r / NRV;
-    localparam int unsigned RV = r % NRV;
+    localparam int unsigned M = r / (NRV * CIRCUIT_TAGS);
+    localparam int unsigned RV = (r / CIRCUIT_TAGS) % NRV;
+    localparam logic TAG = 1'(r % CIRCUIT_TAGS);
     logic probe_here;
     logic abort_here;
     logic consumed;
 
     assign probe_here = probe_valid[M] && rv_of(
         probe_vc[M]
-    ) == RV_W'(RV) && vc_is_recovery(
+    ) == RV_W'(RV) && probe_tag[M] == TAG && vc_is_recovery(
         probe_vc[M], NUM_VC, NUM_RVC
     );
     assign abort_here = rx_valid[M] && rx_msg[M].op == CIRC_ABORT && rv_of(
         rx_msg[M].vc
-    ) == RV_W'(RV);
+    ) == RV_W'(RV) && rx_msg[M].tag == TAG;
     assign consumed = fire && step_rec == REC_W'(r);
     assign probe_arrive[r] = probe_here;
     assign abort_arrive[r] = abort_here;
@@ -90,8 +103,9 @@ module lnc_probe_flags #(
   end
 
   for (genvar e = 0; e < NOVC; e++) begin : g_out_flags
-    localparam int unsigned Q = e / NRV;
-    localparam int unsigned RV = e % NRV;
+    localparam int unsigned Q = e / (NRV * CIRCUIT_TAGS);
+    localparam int unsigned RV = (e / CIRCUIT_TAGS) % NRV;
+    localparam logic TAG = 1'(e % CIRCUIT_TAGS);
     logic ack_here;
     logic term_here;
     logic consume_ack;
@@ -103,11 +117,11 @@ module lnc_probe_flags #(
     end else begin : g_mesh
       assign ack_here = rx_valid[Q-1] && rx_msg[Q-1].op == CIRC_ACK && rv_of(
           rx_msg[Q-1].vc
-      ) == RV_W'(RV);
+      ) == RV_W'(RV) && rx_msg[Q-1].tag == TAG;
       assign term_here = rx_valid[Q-1] && rv_of(
           rx_msg[Q-1].vc
-      ) == RV_W'(RV) && (rx_msg[Q-1].op == CIRC_COMPLETE || rx_msg[Q-1].op == CIRC_NACK ||
-                         rx_msg[Q-1].op == CIRC_KILL);
+      ) == RV_W'(RV) && rx_msg[Q-1].tag == TAG && (rx_msg[Q-1].op == CIRC_COMPLETE || rx_msg[Q-1].op
+                                                   == CIRC_NACK || rx_msg[Q-1].op == CIRC_KILL);
     end
 
     assign ack_arrive[e] = ack_here;

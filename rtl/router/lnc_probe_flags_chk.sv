@@ -3,8 +3,8 @@
 module lnc_probe_flags_chk #(
     parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
     localparam int unsigned NRV = lnc_pkg::NUM_CLASSES * NUM_RVC,
-    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV,
-    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV
+    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS,
+    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS
 ) (
     input logic clk,
     input logic rst_n,

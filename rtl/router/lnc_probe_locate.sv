@@ -3,11 +3,11 @@
 module lnc_probe_locate #(
     parameter int unsigned NUM_VC = lnc_pkg::NUM_VC_DEFAULT,
     parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
+    parameter int unsigned NSW = lnc_pkg::NUM_PORTS * lnc_pkg::NUM_CLASSES * NUM_VC,
     localparam int unsigned NRV = lnc_pkg::NUM_CLASSES * NUM_RVC,
-    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV,
-    localparam int unsigned NSW = lnc_pkg::NUM_PORTS * lnc_pkg::NUM_CLASSES * NUM_VC,
+    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS,
     localparam int unsigned NREC = NREC_IN + NSW,
-    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV,
+    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS,
     localparam int unsigned REQ_W = $clog2(NREC + NOVC)
 ) (
     input logic clk,

@@ -3,11 +3,11 @@
 module lnc_probe_pick #(
     parameter int unsigned NUM_VC = lnc_pkg::NUM_VC_DEFAULT,
     parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
+    parameter int unsigned NSW = lnc_pkg::NUM_PORTS * lnc_pkg::NUM_CLASSES * NUM_VC,
     localparam int unsigned NRV = lnc_pkg::NUM_CLASSES * NUM_RVC,
-    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV,
-    localparam int unsigned NSW = lnc_pkg::NUM_PORTS * lnc_pkg::NUM_CLASSES * NUM_VC,
+    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS,
     localparam int unsigned NREC = NREC_IN + NSW,
-    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV,
+    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS,
     localparam int unsigned NREQ = NREC + NOVC,
     localparam int unsigned REQ_W = $clog2(NREQ),
     localparam int unsigned ABORT_W = $clog2(lnc_probe_pkg::ABORT_DELAY + 1)
@@ -21,6 +21,7 @@ module lnc_probe_pick #(
     // Input records and their flags
     input lnc_probe_pkg::rec_t [NREC_IN-1:0] rec,
     input logic [NREC_IN-1:0] arrival_waiting,
+    input logic [NREC_IN-1:0] arrival_class,
     input logic [NREC_IN-1:0] drained,
     input logic [NREC_IN-1:0] abort_flag,
     input logic [NREC_IN-1:0] abort_arrive,
@@ -37,7 +38,6 @@ module lnc_probe_pick #(
     input logic [NOVC-1:0] term_arrive,
     input logic [NOVC-1:0][ABORT_W-1:0] abort_timer,
     input logic [NOVC-1:0] tail_sent,
-    input logic [NOVC-1:0] credit_full,
 
     // Steps in later stages
     input logic s2_valid,
@@ -75,9 +75,14 @@ module lnc_probe_pick #(
   logic [KIND_W-1:0] other_kind;
 
   // Raise the first event of every input record
-  // A drained record with a probe waiting takes the probe in the same step.
+  // A drained record with a probe waiting takes the probe in the same step. A
+  // probe also waits while the other tag of its VC discards or drains.
   for (genvar r = 0; r < NREC_IN; r++) begin : g_rec_request
-    localparam int unsigned M = r / NRV;
+    localparam int unsigned M = r / (NRV * CIRCUIT_TAGS);
+    localparam int unsigned OTHER = r ^ 1;
+    logic other_clears;
+    assign other_clears = (rec[OTHER].valid && rec[OTHER].killed && !tail_out[OTHER])
+        || (rec[OTHER].drain && !drained[OTHER]);
 
     always_comb begin
       request_kind[r] = EV_NONE;
@@ -89,7 +94,8 @@ module lnc_probe_pick #(
         request_kind[r] = EV_DRAIN;
       end else if (rec[r].valid && !rec[r].killed && rec[r].cpl && tail_out[r]) begin
         request_kind[r] = EV_RELEASE;
-      end else if (arrival_waiting[r] && !rec[r].valid && (!rec[r].drain || drained[r])) begin
+      end else if (arrival_waiting[r] && !rec[r].valid && (!rec[r].drain || drained[r])
+                   && !other_clears) begin
         request_kind[r] = EV_PROBE;
       end
     end
@@ -101,7 +107,7 @@ module lnc_probe_pick #(
 
   // Raise the first event of every output VC entry
   for (genvar e = 0; e < NOVC; e++) begin : g_out_request
-    localparam int unsigned Q = e / NRV;
+    localparam int unsigned Q = e / (NRV * CIRCUIT_TAGS);
     logic link_dead;
     if (Q == 0) begin : g_local
       assign link_dead = 1'b0;
@@ -119,8 +125,7 @@ module lnc_probe_pick #(
         request_kind[NREC+e] = EV_DEAD;
       end else if (out[e].valid && out[e].abort_due && abort_timer[e] == '0) begin
         request_kind[NREC+e] = EV_ABORT_SEND;
-      end else if (out[e].valid && !out[e].abort_due && out[e].cpl && tail_sent[e]
-                   && credit_full[e]) begin
+      end else if (out[e].valid && !out[e].abort_due && out[e].cpl && tail_sent[e]) begin
         request_kind[NREC+e] = EV_OVC_RELEASE;
       end
     end
@@ -151,12 +156,12 @@ module lnc_probe_pick #(
     assign request[i] = request_kind[i] != EV_NONE && !in_flight[i];
   end
 
-  // Split the requests into records with an arrival and all others
+  // Split the requests into records with an arrival on their VC and all others
   always_comb begin
     other_request = request;
     for (int r = 0; r < NREC_IN; r++) begin
-      arrival_request[r] = request[r] && arrival_waiting[r];
-      other_request[r]   = request[r] && !arrival_waiting[r];
+      arrival_request[r] = request[r] && arrival_class[r];
+      other_request[r]   = request[r] && !arrival_class[r];
     end
   end
 

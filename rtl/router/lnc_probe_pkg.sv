@@ -4,8 +4,13 @@ package lnc_probe_pkg;
   import lnc_pkg::*;
 
   // Table sizes at the largest VC count
-  localparam int unsigned REC_W = 6;
-  localparam int unsigned OVC_W = 5;
+  localparam int unsigned REC_W = 7;
+  localparam int unsigned OVC_W = 6;
+
+  // Circuit tags of every hop VC
+  // An input record and an output entry exist for every tag of a recovery VC,
+  // and the tag is bit 0 of their index.
+  localparam int unsigned CIRCUIT_TAGS = 2;
   localparam int unsigned ACK_COUNT_W = 3;
 
   // Retry, claim, drain and ABORT timing, in cycles

@@ -17,6 +17,7 @@ module lnc_probe_search #(
 
     // Recovery VCs of the probe's class at every mesh output
     input logic [3:0][NUM_RVC-1:0] vc_ready,
+    input logic [3:0][NUM_RVC-1:0] vc_tag,
     input logic [3:0][NUM_RVC-1:0] vc_held,
     input logic [3:0][NUM_RVC-1:0] vc_same_launch,
     input logic [3:0][NUM_RVC-1:0] vc_same_packet,
@@ -29,6 +30,7 @@ module lnc_probe_search #(
     output logic out_of_ttl,
     output logic [1:0] take_index,
     output logic [$clog2(NUM_RVC+1)-1:0] take_vc,
+    output logic take_tag,
     output logic take_productive,
     output logic [3:0] tried_next,
     output logic refused_busy,
@@ -110,17 +112,21 @@ module lnc_probe_search #(
     end
   end
 
-  // Take the first free recovery VC of the winner
+  // Take the first free recovery VC of the winner and its lowest free tag
   always_comb begin
     take_index = '0;
     take_vc = '0;
+    take_tag = 1'b0;
     take_productive = 1'b0;
     for (int m = 3; m >= 0; m--) begin
       if (winner[m]) begin
         take_index = 2'(m);
         take_productive = productive[m];
         for (int i = NUM_RVC - 1; i >= 0; i--) begin
-          if (free_vc[m][i]) take_vc = VC_INDEX_W'(i);
+          if (free_vc[m][i]) begin
+            take_vc  = VC_INDEX_W'(i);
+            take_tag = vc_tag[m][i];
+          end
         end
       end
     end

@@ -5,8 +5,8 @@ module lnc_probe_track #(
     parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
     localparam int unsigned NVC = lnc_pkg::NUM_CLASSES * (NUM_VC + NUM_RVC),
     localparam int unsigned NRV = lnc_pkg::NUM_CLASSES * NUM_RVC,
-    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV,
-    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV,
+    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS,
+    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS,
     localparam int unsigned DRAIN_W = $clog2(lnc_probe_pkg::DRAIN_CYCLES + 1),
     localparam int unsigned ABORT_W = $clog2(lnc_probe_pkg::ABORT_DELAY + 1)
 ) (
@@ -54,6 +54,7 @@ module lnc_probe_track #(
     output logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] record_bind_load,
     output lnc_pkg::port_e [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] record_bind_port,
     output logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0][lnc_pkg::VC_W-1:0] record_bind_vc,
+    output logic [NREC_IN-1:0] record_discard,
     output logic [lnc_pkg::NUM_PORTS-1:0][NVC-1:0] discard_q
 );
   import lnc_pkg::*;
@@ -112,9 +113,11 @@ module lnc_probe_track #(
   end
 
   // Watch the flits of every record and output VC
+  // A record or entry watches its VC only until its tail has passed, because
+  // the VC may then carry the circuit of the other tag.
   for (genvar r = 0; r < NREC_IN; r++) begin : g_rec_monitor
-    localparam int unsigned P = r / NRV + 1;
-    localparam int unsigned RV = r % NRV;
+    localparam int unsigned P = r / (NRV * CIRCUIT_TAGS) + 1;
+    localparam int unsigned RV = (r / CIRCUIT_TAGS) % NRV;
     localparam logic [VC_W-1:0] VC = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
     logic front;
     logic tail_read;
@@ -128,16 +131,16 @@ module lnc_probe_track #(
       end else if (fire && step_rec == REC_W'(r) && decision.init_rec) begin
         got[r] <= 1'b0;
         tail_out[r] <= 1'b0;
-      end else if (rec_valid[r]) begin
+      end else if (rec_valid[r] && !tail_out[r]) begin
         got[r] <= got[r] || front;
-        tail_out[r] <= tail_out[r] || tail_read;
+        tail_out[r] <= tail_read;
       end
     end
   end
 
   for (genvar e = 0; e < NOVC; e++) begin : g_out_monitor
-    localparam int unsigned Q = e / NRV;
-    localparam int unsigned RV = e % NRV;
+    localparam int unsigned Q = e / (NRV * CIRCUIT_TAGS);
+    localparam int unsigned RV = (e / CIRCUIT_TAGS) % NRV;
     localparam logic [VC_W-1:0] VC = recovery_vc(1'(RV / NUM_RVC), RV % NUM_RVC, NUM_VC, NUM_RVC);
     logic granted;
     assign granted = st_valid[Q] && st_vc[Q] == VC;
@@ -149,9 +152,9 @@ module lnc_probe_track #(
       end else if (fire && decision.alloc_we && decision.alloc_index == OVC_W'(e)) begin
         flit_sent[e] <= 1'b0;
         tail_sent[e] <= 1'b0;
-      end else if (out_valid[e]) begin
+      end else if (out_valid[e] && !tail_sent[e]) begin
         flit_sent[e] <= flit_sent[e] || granted;
-        tail_sent[e] <= tail_sent[e] || (granted && st_tail[Q]);
+        tail_sent[e] <= granted && st_tail[Q];
       end
     end
   end
@@ -172,14 +175,20 @@ module lnc_probe_track #(
     end
   end
 
-  // End the discard once the drain is done
+  // Discard for a killed circuit until its tail, and for a drain until it is done
   // A probe step can end the drain and, at the destination, bind the VC at once.
   // The allocator registers the discard, so it must fall before that step.
+  for (genvar r = 0; r < NREC_IN; r++) begin : g_discard
+    assign record_discard[r] = (rec_valid[r] && rec_killed[r] && !tail_out[r])
+        || (rec_drain[r] && !drained[r]);
+  end
+
   always_comb begin
     discard_next = '0;
     for (int r = 0; r < NREC_IN; r++) begin
-      discard_next[r/NRV+1][recovery_vc(1'((r%NRV)/NUM_RVC), (r%NRV)%NUM_RVC, NUM_VC, NUM_RVC)] |=
-          rec_killed[r] || (rec_drain[r] && !drained[r]);
+      discard_next[r/(NRV*CIRCUIT_TAGS)+1][
+          recovery_vc(1'(((r/CIRCUIT_TAGS)%NRV)/NUM_RVC), ((r/CIRCUIT_TAGS)%NRV)%NUM_RVC, NUM_VC,
+                      NUM_RVC)] |= record_discard[r];
     end
   end
 

@@ -3,8 +3,8 @@
 module lnc_probe_view #(
     parameter int unsigned NUM_RVC = lnc_pkg::NUM_RVC_DEFAULT,
     localparam int unsigned NRV = lnc_pkg::NUM_CLASSES * NUM_RVC,
-    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV,
-    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV
+    localparam int unsigned NREC_IN = lnc_pkg::NUM_MESH_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS,
+    localparam int unsigned NOVC = lnc_pkg::NUM_PORTS * NRV * lnc_probe_pkg::CIRCUIT_TAGS
 ) (
     input logic [3:0] dead,
 
@@ -17,6 +17,7 @@ module lnc_probe_view #(
     // Output VC tables
     input lnc_probe_pkg::ovc_t [NOVC-1:0] table_out,
     input logic [NOVC-1:0] credit_full,
+    input logic [NOVC-1:0] tail_sent,
     input lnc_probe_pkg::claim_t [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES-1:0] claim,
 
     // Record as the event sees it
@@ -24,6 +25,7 @@ module lnc_probe_view #(
 
     // Recovery VCs of the record's class at every mesh port
     output logic [3:0][NUM_RVC-1:0] vc_ready,
+    output logic [3:0][NUM_RVC-1:0] vc_tag,
     output logic [3:0][NUM_RVC-1:0] vc_held,
     output logic [3:0][NUM_RVC-1:0] vc_same_launch,
     output logic [3:0][NUM_RVC-1:0] vc_same_packet,
@@ -35,6 +37,7 @@ module lnc_probe_view #(
 
     // Local recovery VCs at the destination
     output logic [NUM_RVC-1:0] local_ready,
+    output logic [NUM_RVC-1:0] local_tag,
     output logic [NUM_RVC-1:0] local_foreign,
     output logic local_grantable,
     output logic local_claim_ours,
@@ -43,8 +46,7 @@ module lnc_probe_view #(
   import lnc_pkg::*;
   import lnc_probe_pkg::*;
 
-  logic [3:0][NUM_RVC-1:0] vc_switch_held;
-  logic [3:0][NUM_RVC-1:0] vc_pending;
+  logic [3:0][NUM_RVC-1:0] vc_local;
   logic [3:0][NUM_RVC-1:0] vc_claimant;
   logic [NUM_RVC-1:0] local_claimant;
   logic local_open;
@@ -72,27 +74,44 @@ module lnc_probe_view #(
   end
 
   // Recovery VCs of the probe's class at every mesh port
+  // A VC takes a new circuit when no entry of it owns data, a tag is free and
+  // every credit is back. The new circuit takes the lowest free tag.
   for (genvar m = 0; m < 4; m++) begin : g_port
     for (genvar i = 0; i < NUM_RVC; i++) begin : g_vc
-      localparam int unsigned E = (m + 1) * NRV + i;
+      localparam int unsigned E0 = ((m + 1) * NRV + i) * CIRCUIT_TAGS;
+      localparam int unsigned E1 = ((m + 1) * NRV + NUM_RVC + i) * CIRCUIT_TAGS;
       // Only the owner, launch, source and flags of an entry are read.
       /* verilator lint_off UNUSEDSIGNAL */
-      ovc_t entry;
+      ovc_t [CIRCUIT_TAGS-1:0] entry;
       /* verilator lint_on UNUSEDSIGNAL */
+      logic [CIRCUIT_TAGS-1:0] sent;
       logic credit;
-      assign entry = rec_class ? table_out[E+NUM_RVC] : table_out[E];
-      assign credit = rec_class ? credit_full[E+NUM_RVC] : credit_full[E];
-      assign vc_ready[m][i] = !entry.valid && credit;
-      assign vc_held[m][i] = entry.valid;
-      assign vc_same_packet[m][i] = entry.valid && entry.owner == view.owner;
-      // Count only an uncompleted hop of the same launch as a loop
-      assign vc_same_launch[m][i] = vc_same_packet[m][i] && entry.launch_seq == view.launch_seq
-          && !entry.cpl;
-      assign vc_switch_held[m][i] = entry.valid && entry.src >= REC_W'(NREC_IN);
-      assign vc_pending[m][i] = !entry.valid && !credit;
-      assign vc_claimant[m][i] = entry.valid && entry.owner == claim[m+1][rec_class].owner;
+      logic [CIRCUIT_TAGS-1:0] valid;
+      logic [CIRCUIT_TAGS-1:0] same_packet;
+      logic [CIRCUIT_TAGS-1:0] same_launch;
+      logic [CIRCUIT_TAGS-1:0] foreign_router;
+      logic [CIRCUIT_TAGS-1:0] claimant;
+      for (genvar t = 0; t < CIRCUIT_TAGS; t++) begin : g_tag
+        assign entry[t] = rec_class ? table_out[E1+t] : table_out[E0+t];
+        assign sent[t] = rec_class ? tail_sent[E1+t] : tail_sent[E0+t];
+        assign valid[t] = entry[t].valid;
+        assign same_packet[t] = entry[t].valid && entry[t].owner == view.owner;
+        // Count only an uncompleted hop of the same launch as a loop
+        assign same_launch[t] = same_packet[t] && entry[t].launch_seq == view.launch_seq
+            && !entry[t].cpl;
+        assign foreign_router[t] = entry[t].valid && entry[t].src < REC_W'(NREC_IN);
+        assign claimant[t] = entry[t].valid && entry[t].owner == claim[m+1][rec_class].owner;
+      end
+      assign credit = rec_class ? credit_full[E1] : credit_full[E0];
+      assign vc_ready[m][i] = (valid & ~sent) == '0 && valid != '1 && credit;
+      assign vc_tag[m][i] = valid[0];
+      assign vc_held[m][i] = valid != '0;
+      assign vc_same_packet[m][i] = valid != '0 && (valid & ~same_packet) == '0;
+      assign vc_same_launch[m][i] = same_launch != '0;
+      assign vc_local[m][i] = !vc_ready[m][i] && foreign_router == '0;
+      assign vc_claimant[m][i] = claimant != '0;
     end
-    assign port_local_busy[m] = dead[m] || ((vc_switch_held[m] | vc_pending[m]) == '1
+    assign port_local_busy[m] = dead[m] || (vc_local[m] == '1
         && !(claim_valid[m] && !claim_ours[m] && claim_older[m]));
     assign claim_valid[m] = claim[m+1][rec_class].valid;
     assign claim_ours[m] = claim[m+1][rec_class].owner == view.owner;
@@ -106,18 +125,30 @@ module lnc_probe_view #(
     assign claim_open[m] = two_free(vc_ready[m]) || vc_claimant[m] != '0;
   end
 
-
   for (genvar i = 0; i < NUM_RVC; i++) begin : g_local
+    localparam int unsigned E0 = i * CIRCUIT_TAGS;
+    localparam int unsigned E1 = (NUM_RVC + i) * CIRCUIT_TAGS;
     // Only the owner and valid bit of an entry are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    ovc_t entry;
+    ovc_t [CIRCUIT_TAGS-1:0] entry;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [CIRCUIT_TAGS-1:0] sent;
     logic credit;
-    assign entry = rec_class ? table_out[i+NUM_RVC] : table_out[i];
-    assign credit = rec_class ? credit_full[i+NUM_RVC] : credit_full[i];
-    assign local_ready[i] = !entry.valid && credit;
-    assign local_foreign[i] = entry.valid && entry.owner != view.owner;
-    assign local_claimant[i] = entry.valid && entry.owner == claim[PORT_LOCAL][rec_class].owner;
+    logic [CIRCUIT_TAGS-1:0] valid;
+    logic [CIRCUIT_TAGS-1:0] foreign;
+    logic [CIRCUIT_TAGS-1:0] claimant;
+    for (genvar t = 0; t < CIRCUIT_TAGS; t++) begin : g_tag
+      assign entry[t] = rec_class ? table_out[E1+t] : table_out[E0+t];
+      assign sent[t] = rec_class ? tail_sent[E1+t] : tail_sent[E0+t];
+      assign valid[t] = entry[t].valid;
+      assign foreign[t] = entry[t].valid && entry[t].owner != view.owner;
+      assign claimant[t] = entry[t].valid && entry[t].owner == claim[PORT_LOCAL][rec_class].owner;
+    end
+    assign credit = rec_class ? credit_full[E1] : credit_full[E0];
+    assign local_ready[i] = (valid & ~sent) == '0 && valid != '1 && credit;
+    assign local_tag[i] = valid[0];
+    assign local_foreign[i] = foreign != '0;
+    assign local_claimant[i] = claimant != '0;
   end
 
   assign local_claim_older = rank_of(
