@@ -89,6 +89,21 @@ module tb_lnc_probe;
   int count_notice;
   int count_dropped;
 
+  // Circuit tags as the neighbors see them
+  // As the upstream router of an input port the testbench holds a tag from its
+  // probe until NACK, its own ABORT, or COMPLETE and the tail. As the router
+  // behind an output it holds the unit's tag from the probe until its own NACK,
+  // the unit's ABORT, or its own COMPLETE and the tail.
+  localparam int TAGS = lnc_probe_pkg::CIRCUIT_TAGS;
+  bit up_held[4][NVC][TAGS];
+  bit up_cpl[4][NVC][TAGS];
+  bit up_tail[4][NVC][TAGS];
+  bit up_last[4][NVC];
+  bit down_held[4][NVC][TAGS];
+  bit down_cpl[4][NVC][TAGS];
+  bit down_tail[4][NVC][TAGS];
+  bit down_last[4][NVC];
+
   always #5 clk = ~clk;
 
   always @(posedge clk) begin
@@ -173,10 +188,19 @@ module tb_lnc_probe;
   // Collect messages, probes, binds and pulses
   for (genvar m = 0; m < 4; m++) begin : g_collect
     always @(posedge clk) begin
-      if (rst_n && tx_circ[m].msg.op != CIRC_NONE) tx_seen[m].push_back(tx_circ[m].msg);
+      if (rst_n && tx_circ[m].msg.op != CIRC_NONE) begin
+        tx_seen[m].push_back(tx_circ[m].msg);
+        note_unit_msg(m, tx_circ[m].msg);
+      end
       if (rst_n && pout[m+1].send_valid) begin
         probe_seen[m].push_back('{vc: pout[m+1].send_vc, head: pout[m+1].send_head});
+        note_unit_probe(m, pout[m+1].send_vc, tag_of(pout[m+1].send_head));
       end
+      if (rst_n && read_valid[m+1] && front_kind[m+1][read_vc[m+1]][1]) begin
+        note_tail(1'b1, m, read_vc[m+1]);
+      end
+      if (rst_n && st_valid[m+1] && st_tail[m+1]) note_tail(1'b0, m, st_vc[m+1]);
+      if (rst_n && fault_map.own_dead[m]) drop_tags(m);
     end
   end
 
@@ -217,16 +241,177 @@ module tb_lnc_probe;
     $display("FAIL %s cycle %0d: %s", test_name, cycle, what);
   endtask
 
+  // Circuit tag of a probe head
+  function automatic logic tag_of(head_t h);
+    probe_head_t p;
+    p = probe_head_t'(h);
+    return p.tag;
+  endfunction
+
+  // Table indices of a hop VC and tag
+  function automatic int rv_of(logic [VC_W-1:0] vc);
+    return vc >= VC_W'(NUM_VC + NUM_RVC) ? int'(vc) - 2 * NUM_VC : int'(vc) - NUM_VC;
+  endfunction
+
+  function automatic int rec_index(int m, logic [VC_W-1:0] vc, int tag);
+    return (m * NUM_CLASSES * NUM_RVC + rv_of(vc)) * TAGS + tag;
+  endfunction
+
+  function automatic int out_index(int port, logic [VC_W-1:0] vc, int tag);
+    return (port * NUM_CLASSES * NUM_RVC + rv_of(vc)) * TAGS + tag;
+  endfunction
+
+  // Lowest tag of a VC that the testbench does not hold as the upstream router
+  function automatic int up_free_tag(int m, logic [VC_W-1:0] vc);
+    for (int t = 0; t < TAGS; t++) begin
+      if (!up_held[m][vc][t]) return t;
+    end
+    return -1;
+  endfunction
+
+  // Free the tags of both ends of a hop once its last message and its tail have passed
+  task automatic settle_tags(int m, logic [VC_W-1:0] vc);
+    for (int t = 0; t < TAGS; t++) begin
+      if (up_held[m][vc][t] && up_cpl[m][vc][t] && up_tail[m][vc][t]) up_held[m][vc][t] = 1'b0;
+      if (down_held[m][vc][t] && down_cpl[m][vc][t] && down_tail[m][vc][t]) begin
+        down_held[m][vc][t] = 1'b0;
+      end
+    end
+  endtask
+
+  // Follow a message of the unit on mesh port m
+  task automatic note_unit_msg(int m, circ_msg_t msg);
+    case (msg.op)
+      CIRC_NACK: up_held[m][msg.vc][msg.tag] = 1'b0;
+      CIRC_COMPLETE: up_cpl[m][msg.vc][msg.tag] = 1'b1;
+      CIRC_ABORT: down_held[m][msg.vc][msg.tag] = 1'b0;
+      default: ;
+    endcase
+    settle_tags(m, msg.vc);
+  endtask
+
+  // Check that a probe of the unit takes a tag that the testbench does not hold
+  // The unit frees its entry a few cycles after the hop ends here, so the
+  // tests check the exact tag where it matters.
+  task automatic note_unit_probe(int m, logic [VC_W-1:0] vc, logic tag);
+    if (down_held[m][vc][tag]) begin
+      fail($sformatf("probe on port %0d VC %0d takes tag %0d, which is still held", m, vc, tag));
+    end
+    down_held[m][vc][tag] = 1'b1;
+    down_cpl[m][vc][tag]  = 1'b0;
+    down_tail[m][vc][tag] = 1'b0;
+    down_last[m][vc]      = tag;
+  endtask
+
+  // Give a tail to the circuit of the VC that still owns data
+  task automatic note_tail(bit upstream, int m, logic [VC_W-1:0] vc);
+    for (int t = 0; t < TAGS; t++) begin
+      if (upstream && up_held[m][vc][t] && !up_tail[m][vc][t]) begin
+        up_tail[m][vc][t] = 1'b1;
+        break;
+      end
+      if (!upstream && down_held[m][vc][t] && !down_tail[m][vc][t]) begin
+        down_tail[m][vc][t] = 1'b1;
+        break;
+      end
+    end
+    settle_tags(m, vc);
+  endtask
+
+  // A dead link ends every hop on it
+  task automatic drop_tags(int m);
+    for (int v = 0; v < NVC; v++) begin
+      for (int t = 0; t < TAGS; t++) begin
+        up_held[m][v][t]   = 1'b0;
+        down_held[m][v][t] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic clear_tags();
+    up_held   = '{default: 1'b0};
+    up_cpl    = '{default: 1'b0};
+    up_tail   = '{default: 1'b0};
+    up_last   = '{default: 1'b0};
+    down_held = '{default: 1'b0};
+    down_cpl  = '{default: 1'b0};
+    down_tail = '{default: 1'b0};
+    down_last = '{default: 1'b0};
+  endtask
+
+  // Take a tag for a probe that the testbench sends into the unit
+  function automatic head_t tagged_probe(int m, logic [VC_W-1:0] vc, head_t h, int tag);
+    probe_head_t p;
+    p = probe_head_t'(h);
+    p.tag = tag < 0 ? 1'(up_free_tag(m, vc)) : 1'(tag);
+    return head_t'(p);
+  endfunction
+
+  task automatic hold_up_tag(int m, logic [VC_W-1:0] vc, head_t h);
+    logic tag;
+    tag = tag_of(h);
+    if (up_held[m][vc][tag]) fail($sformatf("probe into port %0d VC %0d on held tag %0d", m, vc, tag));
+    up_held[m][vc][tag] = 1'b1;
+    up_cpl[m][vc][tag]  = 1'b0;
+    up_tail[m][vc][tag] = 1'b0;
+    up_last[m][vc]      = tag;
+  endtask
+
+  // Present a probe on mesh input m for one cycle, the caller ticks
+  task automatic offer_probe(int m, logic [VC_W-1:0] vc, head_t h, int tag = -1);
+    head_t with_tag;
+    with_tag = tagged_probe(m, vc, h, tag);
+    hold_up_tag(m, vc, with_tag);
+    arrive_valid[m+1] = 1'b1;
+    arrive_vc[m+1] = vc;
+    arrive_head[m+1] = with_tag;
+  endtask
+
+  // Message into the unit on mesh port m, with the tag of the hop it names
+  // ABORT travels with the probes, so it names the testbench's own tag, and
+  // every other message names the tag of the unit's probe.
+  function automatic circ_msg_t msg_in(int m, circ_op_e op, logic [VC_W-1:0] vc,
+                                       logic [7:0] info = '0, cause_t cause = '0,
+                                       logic cut = 1'b0, int tag = -1);
+    circ_msg_t msg;
+    msg = '0;
+    msg.op = op;
+    msg.vc = vc;
+    msg.tag = tag >= 0 ? 1'(tag) : (op == CIRC_ABORT ? up_last[m][vc] : down_last[m][vc]);
+    msg.cause = cause;
+    msg.cut = cut;
+    msg.info = info;
+    return msg;
+  endfunction
+
+  // Follow a message of the testbench into the unit
+  task automatic note_tb_msg(int m, circ_msg_t msg);
+    case (msg.op)
+      CIRC_NACK: down_held[m][msg.vc][msg.tag] = 1'b0;
+      CIRC_COMPLETE: down_cpl[m][msg.vc][msg.tag] = 1'b1;
+      CIRC_ABORT: up_held[m][msg.vc][msg.tag] = 1'b0;
+      default: ;
+    endcase
+    settle_tags(m, msg.vc);
+  endtask
+
+  // Present messages on several ports for one cycle, the caller ticks
+  task automatic offer_msg(int m, circ_msg_t msg);
+    note_tb_msg(m, msg);
+    rx_msg[m] = msg;
+  endtask
+
   task automatic tick(int n = 1);
     repeat (n) @(posedge clk);
     #1;
   endtask
 
-  // Probe of a packet switched at tile src; tag names its switch context and launch
+  // Probe of a packet switched at tile src; launch names its switch context and sequence
   function automatic head_t probe_head(coord_t src, coord_t dst, logic [7:0] ttl,
                                        logic [3:0] detour, logic [2:0] u, logic hold,
-                                       logic [5:0] tag, logic [3:0] age);
-    return probe_launch(src, SWITCH_CONTEXT_W'(tag), LAUNCH_SEQ_W'(tag), dst, ttl, detour, u, hold, age, probe_k);
+                                       logic [5:0] launch, logic [3:0] age);
+    return probe_launch(src, SWITCH_CONTEXT_W'(launch), LAUNCH_SEQ_W'(launch), dst, ttl, detour,
+                        u, hold, age, probe_k);
   endfunction
 
   function automatic head_t probe_launch(coord_t switch_tile, logic [SWITCH_CONTEXT_W-1:0] switch_context,
@@ -261,36 +446,38 @@ module tb_lnc_probe;
     return c;
   endfunction
 
-  // Present one probe flit on mesh input m
-  task automatic send_probe(int m, logic [VC_W-1:0] vc, head_t h);
-    arrive_valid[m+1] = 1'b1;
-    arrive_vc[m+1] = vc;
-    arrive_head[m+1] = h;
+  // Present one probe flit on mesh input m, on the lowest free tag unless one is given
+  task automatic send_probe(int m, logic [VC_W-1:0] vc, head_t h, int tag = -1);
+    offer_probe(m, vc, h, tag);
     tick();
     arrive_valid[m+1] = 1'b0;
   endtask
 
   // Deliver one circuit message from the neighbor on mesh port m
   task automatic send_msg(int m, circ_op_e op, logic [VC_W-1:0] vc, logic [7:0] info = '0,
-                          cause_t cause = '0, logic cut = 1'b0);
-    rx_msg[m] = '{op: op, vc: vc, tag: 1'b0, cause: cause, cut: cut, info: info};
+                          cause_t cause = '0, logic cut = 1'b0, int tag = -1);
+    offer_msg(m, msg_in(m, op, vc, info, cause, cut, tag));
     tick();
     rx_msg[m] = '0;
   endtask
 
   task automatic send_nack(int m, logic [VC_W-1:0] vc, logic [1:0] u, logic [7:0] ttl,
-                           logic busy = 1'b0);
+                           logic busy = 1'b0, int tag = -1);
     cause_t cause;
     cause = '0;
     cause.busy = busy;
     cause.ttl = u[0];
-    send_msg(m, CIRC_NACK, vc, ttl, cause, u[1]);
+    send_msg(m, CIRC_NACK, vc, ttl, cause, u[1], tag);
   endtask
 
   // Wait for the next message on mesh port m and compare it
+  // A message toward the testbench's probes names its tag, and ABORT the tag
+  // of the unit's probe, unless the test gives one.
   task automatic expect_msg(int m, circ_op_e op, logic [VC_W-1:0] vc, int info = -1,
-                            output circ_msg_t seen);
+                            output circ_msg_t seen, input int tag = -1);
     int waited;
+    int expected_tag;
+    expected_tag = tag >= 0 ? tag : int'(op == CIRC_ABORT ? down_last[m][vc] : up_last[m][vc]);
     waited = 0;
     while (tx_seen[m].size() == 0 && waited < WAIT_CYCLES) begin
       tick();
@@ -302,23 +489,27 @@ module tb_lnc_probe;
       return;
     end
     seen = tx_seen[m].pop_front();
-    if (seen.op != op || seen.vc != vc || (info >= 0 && int'(seen.info) != info)) begin
+    if (seen.op != op || seen.vc != vc || int'(seen.tag) != expected_tag
+        || (info >= 0 && int'(seen.info) != info)) begin
       fail($sformatf(
-           "port %0d expected %s VC %0d info %0d, saw %s VC %0d info %0d",
+           "port %0d expected %s VC %0d tag %0d info %0d, saw %s VC %0d tag %0d info %0d",
            m,
            op.name(),
            vc,
+           expected_tag,
            info,
            seen.op.name(),
            seen.vc,
+           seen.tag,
            seen.info
            ));
     end else begin
-      $display("  cycle %0d: %s on port %0d VC %0d info %0d", cycle, op.name(), m, vc, seen.info);
+      $display("  cycle %0d: %s on port %0d VC %0d tag %0d info %0d", cycle, op.name(), m, vc,
+               seen.tag, seen.info);
     end
   endtask
 
-  task automatic expect_probe(int m, logic [VC_W-1:0] vc, output head_t seen);
+  task automatic expect_probe(int m, logic [VC_W-1:0] vc, output head_t seen, input int tag = -1);
     int waited;
     probe_t p;
     waited = 0;
@@ -333,11 +524,13 @@ module tb_lnc_probe;
     end
     p = probe_seen[m].pop_front();
     seen = p.head;
-    if (p.vc != vc || p.head.ptype != PKT_PROBE) begin
-      fail($sformatf("probe on port %0d VC %0d, expected VC %0d", m, p.vc, vc));
+    if (p.vc != vc || p.head.ptype != PKT_PROBE || (tag >= 0 && int'(tag_of(p.head)) != tag)) begin
+      fail($sformatf("probe on port %0d VC %0d tag %0d, expected VC %0d tag %0d", m, p.vc,
+                     tag_of(p.head), vc, tag));
     end else begin
-      $display("  cycle %0d: probe on port %0d VC %0d ttl %0d u %0d detour %0d hold %0d", cycle, m,
-               p.vc, p.head.ttl, p.head.uncommitted, p.head.detour, p.head.hold);
+      $display("  cycle %0d: probe on port %0d VC %0d tag %0d ttl %0d u %0d detour %0d hold %0d",
+               cycle, m, p.vc, tag_of(p.head), p.head.ttl, p.head.uncommitted,
+               p.head.detour, p.head.hold);
     end
   endtask
 
@@ -359,8 +552,9 @@ module tb_lnc_probe;
     p = probe_seen[m].pop_front();
     vc = p.vc;
     seen = p.head;
-    $display("  cycle %0d: probe on port %0d VC %0d ttl %0d u %0d detour %0d hold %0d", cycle, m,
-             p.vc, p.head.ttl, p.head.uncommitted, p.head.detour, p.head.hold);
+    $display("  cycle %0d: probe on port %0d VC %0d tag %0d ttl %0d u %0d detour %0d hold %0d",
+             cycle, m, p.vc, tag_of(p.head), p.head.ttl, p.head.uncommitted,
+             p.head.detour, p.head.hold);
   endtask
 
   task automatic expect_bind(int p, logic [VC_W-1:0] vc, port_e out_port, logic [VC_W-1:0] out_vc);
@@ -477,6 +671,7 @@ module tb_lnc_probe;
     count_kill = 0;
     count_notice = 0;
     count_dropped = 0;
+    clear_tags();
     tick(5);
     rst_n = 1'b1;
     tick(2);

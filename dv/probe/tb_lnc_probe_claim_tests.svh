@@ -80,7 +80,7 @@ task automatic test_probe_verdict_kill();
   expect_quiet(10);
   send_msg(MW, CIRC_ABORT, R0);
   tick(10);
-  if (dut.rec[3*6].valid) fail("record not freed by ABORT");
+  if (dut.rec[rec_index(MW, R0, 0)].valid) fail("record not freed by ABORT");
 
   $display("step: a switch attempt refused busy at N gets KILL(unreachable) from S");
   fault_map = '0;

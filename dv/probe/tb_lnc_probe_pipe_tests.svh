@@ -64,11 +64,10 @@ task automatic test_probe_arrival_first();
   $display("step: %0d probes enter, four a cycle", CIRCUITS);
   for (int c = 0; c < CIRCUITS; c += 4) begin
     for (int i = c; i < c + 4; i++) begin
-      arrive_valid[in_mesh[i]+1] = 1'b1;
-      arrive_vc[in_mesh[i]+1] = in_vc[i];
-      arrive_head[in_mesh[i]+1] = probe_head(src[i], dst[i], 8'd20, 4'd6, 3'd0, 1'b0, 6'(i + 1),
-                                             4'd2);
-      arrive_head[in_mesh[i]+1].mclass = mclass[i];
+      head_t h;
+      h = probe_head(src[i], dst[i], 8'd20, 4'd6, 3'd0, 1'b0, 6'(i + 1), 4'd2);
+      h.mclass = mclass[i];
+      offer_probe(in_mesh[i], in_vc[i], h);
     end
     tick();
   end
@@ -96,12 +95,11 @@ task automatic test_probe_arrival_first();
   $display("step: every hop commits and completes");
   for (int k = 0; k < CIRCUITS / 4; k++) begin
     for (int m = 0; m < 4; m++) begin
-      rx_msg[out_mesh[k*4+m]] = '{op: CIRC_ACK, vc: out_vc[k*4+m], cause: '0, cut: 1'b0, info: '0};
+      offer_msg(out_mesh[k*4+m], msg_in(out_mesh[k*4+m], CIRC_ACK, out_vc[k*4+m]));
     end
     tick();
     for (int m = 0; m < 4; m++) begin
-      rx_msg[out_mesh[k*4+m]] = '{op: CIRC_COMPLETE, vc: out_vc[k*4+m], cause: '0, cut: 1'b0,
-                                  info: '0};
+      offer_msg(out_mesh[k*4+m], msg_in(out_mesh[k*4+m], CIRC_COMPLETE, out_vc[k*4+m]));
     end
     tick();
   end
@@ -140,11 +138,11 @@ task automatic test_probe_arrival_first();
   $display("step: new probes reach every record while the releases wait");
   for (int c = 0; c < CIRCUITS; c += 4) begin
     for (int i = c; i < c + 4; i++) begin
-      arrive_valid[in_mesh[i]+1] = 1'b1;
-      arrive_vc[in_mesh[i]+1] = in_vc[i];
-      arrive_head[in_mesh[i]+1] = probe_head(src[i], i < 3 ? tile : dst[i], 8'd20, 4'd6, 3'd0,
-                                             1'b0, 6'(CIRCUITS + i + 1), 4'd2);
-      arrive_head[in_mesh[i]+1].mclass = mclass[i];
+      head_t h;
+      h = probe_head(src[i], i < 3 ? tile : dst[i], 8'd20, 4'd6, 3'd0, 1'b0, 6'(CIRCUITS + i + 1),
+                     4'd2);
+      h.mclass = mclass[i];
+      offer_probe(in_mesh[i], in_vc[i], h);
       arrival_cycle[i] = cycle;
       ack_cycle[in_mesh[i]][in_vc[i]] = 0;
     end
@@ -154,7 +152,8 @@ task automatic test_probe_arrival_first();
   tick(200);
 
   // Every arrival is answered by the ACK(0) of its probe step
-  limit = int'(lnc_probe_pkg::arrival_wait_max(NUM_MESH_PORTS * NUM_CLASSES * NUM_RVC)) + ACK_DELAY;
+  limit = int'(lnc_probe_pkg::arrival_wait_max(NUM_MESH_PORTS * NUM_CLASSES * NUM_RVC * TAGS))
+      + ACK_DELAY;
   longest = 0;
   for (int c = 0; c < CIRCUITS; c++) begin
     int waited;

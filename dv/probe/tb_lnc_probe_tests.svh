@@ -68,7 +68,7 @@ task automatic test_probe_k2();
   st_valid[PORT_EAST] = 1'b0;
   st_tail[PORT_EAST] = 1'b0;
   tick(10);
-  if (dut.out[NUM_CLASSES * NUM_RVC * PORT_EAST].valid) fail("output hop kept after its tail");
+  if (dut.out[out_index(PORT_EAST, R0, 0)].valid) fail("output hop kept after its tail");
   front_valid[PORT_WEST][R0] = 1'b1;
   front_kind[PORT_WEST][R0] = FLIT_TAIL;
   tick();
@@ -78,7 +78,7 @@ task automatic test_probe_k2();
   read_valid[PORT_WEST] = 1'b0;
   front_valid[PORT_WEST][R0] = 1'b0;
   tick(10);
-  if (dut.rec[MW * NUM_CLASSES * NUM_RVC].valid) fail("input record kept after its tail");
+  if (dut.rec[rec_index(MW, R0, 0)].valid) fail("input record kept after its tail");
   expect_quiet(10);
 endtask
 
@@ -411,7 +411,7 @@ task automatic test_probe_switch_complete();
   st_valid[PORT_NORTH] = 1'b0;
   st_tail[PORT_NORTH] = 1'b0;
   tick(10);
-  if (dut.out[6].valid) fail("hop N still held");
+  if (dut.out[out_index(PORT_NORTH, R0, 0)].valid) fail("hop N still held");
 
   $display("step: the freed hop serves the next switch");
   switch_front[PORT_LOCAL][N0] = 1'b1;
@@ -565,7 +565,9 @@ task automatic test_probe_input_dead();
   tick(10);
   if (tx_seen[MW].size() != 0) fail("message toward the dead link");
   tx_seen[MW].delete();
-  if (dut.rec[0].valid || dut.out[NUM_CLASSES * NUM_RVC * 2].valid) fail("record kept");
+  if (dut.rec[rec_index(MW, R0, 0)].valid || dut.out[out_index(PORT_EAST, R0, 0)].valid) begin
+    fail("record kept");
+  end
   expect_quiet(10);
 
   $display("step: a circuit with a flit in its VC absorbs COMPLETE and waits for the tail");
@@ -580,13 +582,11 @@ task automatic test_probe_input_dead();
   tick(6);
   send_msg(ME, CIRC_COMPLETE, R0);
   tick(10);
-  if (!dut.rec[NUM_CLASSES * NUM_RVC * 0].valid && !dut.rec[0].valid) begin
-    ;
-  end
+  if (!dut.rec[rec_index(MN, R0, 0)].valid) fail("record freed before its tail");
   if (tx_seen[MN].size() != 0 || tx_seen[ME].size() != 0) fail("COMPLETE not absorbed");
   pass_packet(PORT_NORTH, R0, PORT_EAST, R0, 2);
   tick(10);
-  if (dut.rec[0].valid) fail("record kept after the poisoned tail");
+  if (dut.rec[rec_index(MN, R0, 0)].valid) fail("record kept after the poisoned tail");
   expect_quiet(10);
 endtask
 
@@ -604,15 +604,12 @@ task automatic test_probe_pipe_race(bit ack_first);
   send_probe(MS, R0, probe_head(at(1, 2), at(1, 0), 8'd20, 4'd6, 3'd0, 1'b0, 6'd1, 4'd2));
   expect_probe(MN, R0, h1);
   if (ack_first) begin
-    rx_msg[MN] = '{op: CIRC_ACK, vc: R0, cause: '0, cut: 1'b0, info: 8'd1};
+    offer_msg(MN, msg_in(MN, CIRC_ACK, R0, 8'd1));
     tick();
   end
   $display("step: N answers while circuit 0 enters on W");
-  rx_msg[MN] = '{op: CIRC_NACK, vc: R0, cause: '{default: 1'b0, ttl: !ack_first}, cut: 1'b0,
-                 info: 8'd17};
-  arrive_valid[PORT_WEST] = 1'b1;
-  arrive_vc[PORT_WEST] = R0;
-  arrive_head[PORT_WEST] = probe_head(at(0, 1), at(3, 1), 8'd20, 4'd6, 3'd0, 1'b0, 6'd2, 4'd9);
+  offer_msg(MN, msg_in(MN, CIRC_NACK, R0, 8'd17, '{default: 1'b0, ttl: !ack_first}));
+  offer_probe(MW, R0, probe_head(at(0, 1), at(3, 1), 8'd20, 4'd6, 3'd0, 1'b0, 6'd2, 4'd9));
   tick();
   rx_msg[MN] = '0;
   arrive_valid[PORT_WEST] = 1'b0;
