@@ -82,6 +82,8 @@ module tb_lnc_probe;
   // Discard of the cycle before, as the allocator registers it
   logic discard_seen[5][NVC];
   int sinks[5][NVC];
+  // Cycles with the discard of a VC set
+  int discards[5][NVC];
   int releases[5][NVC];
   int count_launched;
   int count_nack;
@@ -216,6 +218,7 @@ module tb_lnc_probe;
             fail($sformatf("port %0d VC %0d bound while its discard is on", p, v));
           end
           discard_seen[p][v] <= pin[p].discard[v];
+          if (pin[p].discard[v]) discards[p][v]++;
           if (pin[p].rewind[v]) rewinds[p][v]++;
           if (pin[p].sink_packet[v]) sinks[p][v]++;
           if (pin[p].release_held[v]) releases[p][v]++;
@@ -665,6 +668,7 @@ module tb_lnc_probe;
     rewinds = '{default: 0};
     discard_seen = '{default: 1'b0};
     sinks = '{default: 0};
+    discards = '{default: 0};
     releases = '{default: 0};
     count_launched = 0;
     count_nack = 0;
@@ -729,6 +733,7 @@ module tb_lnc_probe;
   `include "tb_lnc_probe_claim_tests.svh"
   `include "tb_lnc_probe_tests.svh"
   `include "tb_lnc_probe_pipe_tests.svh"
+  `include "tb_lnc_probe_tag_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "probe_k0";

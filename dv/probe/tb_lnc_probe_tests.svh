@@ -984,6 +984,9 @@ task automatic run_test(string name);
     "probe_claim_kept": test_probe_claim_kept();
     "probe_backoff_cap": test_probe_backoff_cap();
     "probe_wait_limit": test_probe_wait_limit();
+    "probe_tag_reuse": test_probe_tag_reuse();
+    "probe_tag_kill_behind_tail": test_probe_tag_kill_behind_tail();
+    "probe_tags_full": test_probe_tags_full();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
