@@ -39,12 +39,12 @@ lnc_probe_track_chk.sv     monitor checker, bound by ``lnc_probe_track_bind.sv``
 Tables
 ------
 
-All tables are flops. With the defaults there are 44 records, 30 output VC entries and 10 claims.
+All tables are flops. Every recovery VC of a link direction, and every local recovery VC, carries two circuit tags (``CIRCUIT_TAGS``), so the data of one circuit and the control state of one more can share it. A circuit on a hop is named by its VC and tag, and each tag has an input record at the downstream end and an output VC entry at the upstream end. With the defaults there are 68 records, 60 output VC entries and 10 claims.
 
 Circuit records
 ~~~~~~~~~~~~~~~
 
-A record exists for every recovery VC of every mesh input (24) and for every switch context (20). The index of an input record is ``mesh_index * 6 + class * NUM_RVC + i``. Switch records follow at 24 onward, ``2 * NUM_VC`` per port in the order of the port's normal VCs. The record index is ``REC_W`` (6) bits wide, which holds the 54 records of the largest VC counts, and elaboration stops with an error if a build needs more.
+A record exists for every tag of every recovery VC of every mesh input (48) and for every switch context (20). The index of an input record is ``(mesh_index * 2 * NUM_RVC + class * NUM_RVC + i) * 2 + tag``, so bit 0 is the tag. Switch records follow at 48 onward, ``2 * NUM_VC`` per port in the order of the port's normal VCs. The switch record count is the single parameter ``NSW`` of ``lnc_probe``, which the sub-units and the checker take from it. The record index is ``REC_W`` (7) bits wide, which holds the 102 records of the largest VC counts, and elaboration stops with an error if a build needs more.
 
 ==============  ==================================================================================
 Field           Meaning
@@ -69,12 +69,12 @@ indead          the input link is dead
 out_dead        the output link died after COMPLETE
 ==============  ==================================================================================
 
-Two monitors sit beside every input record. ``got`` is set once the VC shows a front flit, and ``tail_out`` once a tail is read from it. Both are cleared when a probe creates the record.
+Two monitors sit beside every input record. ``got`` is set once the VC shows a front flit, and ``tail_out`` once a tail is read from it, a drop read included. They follow the VC only while the record is valid and until ``tail_out`` is set, because the VC may then carry the circuit of the other tag. Both are cleared when a probe creates the record.
 
 Output VC state
 ~~~~~~~~~~~~~~~
 
-An entry exists for every recovery VC of every output, the local output included.
+An entry exists for every tag of every recovery VC of every output, the local output included. The index of an entry is ``(port * 2 * NUM_RVC + class * NUM_RVC + i) * 2 + tag``, and ``OVC_W`` (6) bits hold the 60 entries of the defaults and of the largest VC counts.
 
 ==========  =========================================================================
 Field       Meaning
@@ -88,29 +88,42 @@ cpl         COMPLETE was received
 abort_due   KILL was received, and ABORT follows after ``ABORT_DELAY`` cycles
 ==========  =========================================================================
 
-Two monitors sit beside every entry. ``flit_sent`` is set by a switch grant of the VC and ``tail_sent`` by the grant of its tail.
+Two monitors sit beside every entry. ``flit_sent`` is set by a switch grant of the VC and ``tail_sent`` by the grant of its tail. Like the record monitors they follow the VC only while the entry is valid and until ``tail_sent`` is set.
 
-A record or entry is freed as rule 9 says. An input record is freed when its tail has been read and COMPLETE has passed, when it sends NACK, or when the ABORT after its KILL arrives. Every freed input record then drains for at least ``DRAIN_CYCLES`` (3) cycles, with ``discard`` set, until its VC shows no front flit, and only then takes the next probe. An output entry is freed when its tail was granted, COMPLETE was received and ``credit_full`` shows every credit back, at once on NACK, after its ABORT is queued on KILL, or when its link dies. A record that is still open when its output entry is freed drops its pointer, so every pointer names an entry that the record owns.
+A valid entry whose tail has not been granted is the data owner of its VC, and a VC has at most one. A search finds a VC free for a new circuit when no entry of it is the data owner, at least one tag has no valid entry and ``credit_full`` shows every credit back. The new circuit takes the lowest free tag, and its probe carries that tag. The claim rules count free VCs the same way, and every valid entry of either tag counts as a holder of the port for the busy, loop and claim rules. A VC whose two tags are both valid is refused busy.
+
+==================  ====================================================================
+Table entry         Freed
+==================  ====================================================================
+input record        its tail was read and COMPLETE has passed, it sends NACK, or the
+                    ABORT after its KILL arrives
+output entry        its tail was granted and COMPLETE was received, at once on NACK,
+                    after its ABORT is queued on KILL, or when its link dies
+==================  ====================================================================
+
+An entry whose tail was granted keeps only control state until COMPLETE, and it still routes KILL and COMPLETE of its circuit. The data of the next circuit can then use the VC under the other tag. A record that is still open when its output entry is freed drops its pointer, so every pointer names an entry that the record owns.
+
+An input record that is freed before its tail was read drains for at least ``DRAIN_CYCLES`` (3) cycles, with ``discard`` set, until its VC shows no front flit, and only then takes the next probe. A record freed after its tail was read does not drain, and a killed record discards its VC only until its tail is read, because the VC may already hold the flits of the other tag's circuit. A probe arrival on one tag waits while the record of the other tag discards or drains. The step that takes the probe ends the drain of the other tag, because the upstream router sent the probe only once every credit of the VC was back, so every flit that follows belongs to the new circuit.
 
 Packet identity
 ~~~~~~~~~~~~~~~
 
-Every probe carries the launch tag of its attempt: the coordinates of the switch router, the index of the switch context that launched it, and the launch sequence number of that context. The switch context index of the normal VC i of class c at port p is ``p * 2 * NUM_VC + c * NUM_VC + i``, in the order of the switch records. A context advances its sequence number at every launch of a new attempt, both for a new packet and for every retry, and keeps it through a wait (see *Waiting for the router's own circuits*). The sequence number is never reset for a new packet.
+Every probe carries the launch identity of its attempt: the coordinates of the switch router, the index of the switch context that launched it, and the launch sequence number of that context. The switch context index of the normal VC i of class c at port p is ``p * 2 * NUM_VC + c * NUM_VC + i``, in the order of the switch records. A context advances its sequence number at every launch of a new attempt, both for a new packet and for every retry, and keeps it through a wait (see *Waiting for the router's own circuits*). The sequence number is never reset for a new packet.
 
-Two probes belong to one packet when class, switch router, switch context and destination agree, and to one attempt when the sequence number agrees as well. A context holds one packet at a time, so no two packets in flight share a launch tag, whatever their msg, source and return handle. Two segments of one stream channel on separate VCs are two packets, for example.
+Two probes belong to one packet when class, switch router, switch context and destination agree, and to one attempt when the sequence number agrees as well. A context holds one packet at a time, so no two packets in flight share a launch identity, whatever their msg, source and return handle. Two segments of one stream channel on separate VCs are two packets, for example.
 
 A hop held by the same attempt is a loop while it is not completed. A hop of another attempt of the same packet, or of any other packet, is busy. A completed hop is busy as well, because a probe never meets a completed hop of its own attempt.
 
-The sequence number is 12 bits wide and wraps after 4,096 launches of one context. A fragment of an earlier attempt would be taken for a loop only if it still held an uncompleted hop when the sequence number came round again, and no fragment lives that long:
+The sequence number is 11 bits wide and wraps after 2,048 launches of one context. A fragment of an earlier attempt would be taken for a loop only if it still held an uncompleted hop when the sequence number came round again, and no fragment lives that long:
 
-* A context advances its sequence number only after its previous attempt has ended and a backoff or cooldown of at least one cycle has passed, and its entry is masked for four cycles while its step is in the pipeline. A wrap therefore takes more than 16,000 cycles.
+* A context advances its sequence number only after its previous attempt has ended and a backoff or cooldown of at least one cycle has passed, and its entry is masked for four cycles while its step is in the pipeline. A wrap therefore takes more than 8,000 cycles.
 * A fragment of a killed attempt is freed hop by hop by the ABORT that every hop sends ``ABORT_DELAY`` cycles after the KILL passed it, so it is gone a few cycles after the KILL reaches the switch router.
 * A fragment cut off from its switch router by a dead link lasts until its front completes or fails, which takes at most the attempt time of 6 PROBE_TTL cycles (1,530 cycles at the largest TTL), and is then freed by ABORT.
 
 Probe head
 ~~~~~~~~~~
 
-A probe is a single flit, and its bits 63:0 are ``lnc_pkg::probe_head_t``. The fields that the route unit reads from every head (``ptype``, ``la_port``, ``age``, ``mclass`` and ``dst``) sit where ``head_t`` has them. A probe carries no msg, return handle, source or QoS bit, and its launch tag and K take their bits.
+A probe is a single flit, and its bits 63:0 are ``lnc_pkg::probe_head_t``. The fields that the route unit reads from every head (``ptype``, ``la_port``, ``age``, ``mclass`` and ``dst``) sit where ``head_t`` has them. A probe carries no msg, return handle, source or QoS bit, and its launch identity, circuit tag and K take their bits.
 
 =====  ==============  =========================================================
 Bits   Field           Meaning
@@ -121,12 +134,12 @@ Bits   Field           Meaning
 48     hold            hold mode
 47:45  k               K applied by the switch router
 44     busy            the attempt met a busy refusal
-43:39  switch_context  switch context index at the switch router
-38:27  launch_seq      launch sequence number of that context
+43:38  switch_context  switch context index at the switch router
+37:27  launch_seq      launch sequence number of that context
 26:25  ptype           ``PKT_PROBE``
 24:22  la_port         ``PORT_LOCAL``
 21:18  age             age of the packet when it switched
-17     reserved        zero
+17     tag             circuit tag of the hop that the probe enters
 16     mclass          message class
 15:8   switch_tile     switch router, y in 15:12 and x in 11:8
 7:0    dst             destination tile, y in 7:4 and x in 3:0
@@ -136,6 +149,8 @@ Pipeline
 --------
 
 Messages do not enter a queue in front of the pipeline. Each arrival sets a flag of the entry it names, in the cycle it arrives, and raises the entry's request in that same cycle, so stage 1 can pick it before the flag is set:
+
+Every message and probe names the VC and tag of its hop and sets the flag of that record or entry only, so the bounds below hold per tag.
 
 ===============  ==========================================  ======================================
 Arrival          Flag                                        Bound
@@ -175,24 +190,24 @@ A record whose drain is done and that holds a probe arrival takes the probe in t
 Order of steps
 ~~~~~~~~~~~~~~
 
-Stage 1 has two round-robin arbiters. One serves the input records that hold a probe arrival, the arrival of the current cycle included, whatever event they raise. The other serves every other request. Records with an arrival go first, but after ``ARRIVAL_RUN`` (8) of their steps in a row while other requests wait, the next step goes to the other arbiter.
+Stage 1 has two round-robin arbiters. One serves the input records of every VC that holds a probe arrival on either tag, the arrival of the current cycle included, whatever event they raise. The other serves every other request. Records with an arrival go first, but after ``ARRIVAL_RUN`` (8) of their steps in a row while other requests wait, the next step goes to the other arbiter.
 
-With N_IN input records (24), N entries (74) and P stages (4), the waits below hold by construction. They count the cycles in which stage 3 does not wait for queue room.
+With N_IN input records (48), N entries (128) and P stages (4), the waits below hold by construction. They count the cycles in which stage 3 does not wait for queue room.
 
 ===================================  ===================================================  ========
 Wait                                 Bound in cycles                                      Defaults
 ===================================  ===================================================  ========
-S_A, a record with an arrival,       (N_IN - 1) + floor((N_IN - 1) / ARRIVAL_RUN) + 1     26
+S_A, a record with an arrival,       (N_IN - 1) + floor((N_IN - 1) / ARRIVAL_RUN) + 1     53
 from its request to its pick
-S_O, any other request, from its     (N - 1) + N ARRIVAL_RUN                              665
+S_O, any other request, from its     (N - 1) + N ARRIVAL_RUN                              1,151
 request to its pick
-B_ARRIVAL, a probe arrival, from     2 S_A + DRAIN_CYCLES + 2 P - 1                       62
+B_ARRIVAL, a probe arrival, from     2 S_A + DRAIN_CYCLES + 2 P - 1                       116
 the cycle after it to its step
 ===================================  ===================================================  ========
 
 Each other record with an arrival is picked at most once before a waiting one, because the arbiter's pointer must pass the waiting record to return. The other arbiter gets at most one step at the start and one after every ``ARRIVAL_RUN`` arrival steps, which gives S_A. A request of the other arbiter sees each of the other N - 1 entries picked once at most, and each of those steps and its own follows at most ``ARRIVAL_RUN`` arrival steps, which gives S_O.
 
-A probe arrives only after the upstream router has freed the hop, so the record's previous circuit has by then passed its tail and COMPLETE, sent NACK, or been killed. The arrival therefore needs at most two steps of its record: the one that frees it (release, ABORT or input link dead), when it is still held, and the probe step. Between them lie the P - 1 cycles from pick to decision, the drain of ``DRAIN_CYCLES`` cycles and one cycle for the drain timer to show zero. The probe step then takes P - 1 cycles more, which gives B_ARRIVAL. B_ARRIVAL does not count the cycles in which the record waits for the ABORT of its killed circuit, its VC still shows flits after the drain, or its input link is dead, because none of these depends on the pipeline. The checker asserts the three bounds (``a_arrival_step``, ``a_other_step`` and ``a_probe_taken``), and the pipeline model checks them at small sizes (*Protocol models*).
+A probe arrives only after the upstream router has freed the hop's entry of its tag, so the record's previous circuit on that tag has by then passed its tail and COMPLETE, sent NACK, or been killed. The record of the other tag may still discard or drain. The arrival therefore needs the step that frees its own record (release, ABORT or input link dead), when it is still held, the step that frees the other record, when it still discards, and the probe step. The two freeing steps are requests of the arrival arbiter from the same cycle, so both are picked within S_A. Between them and the probe step lie the P - 1 cycles from pick to decision, the drain of ``DRAIN_CYCLES`` cycles and one cycle for the drain timer to show zero. The probe step then takes P - 1 cycles more, which gives B_ARRIVAL. B_ARRIVAL does not count the cycles in which a record of the VC waits for the ABORT of its killed circuit, the VC still shows flits after a drain, or the input link is dead, because none of these depends on the pipeline. The checker asserts the three bounds (``a_arrival_step``, ``a_other_step`` and ``a_probe_taken``), and the pipeline model checks them at small sizes (*Protocol models*).
 
 Message handling
 ----------------
@@ -328,7 +343,7 @@ The following cases show the rules at work.
 Waiting for the router's own circuits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two contexts of one router can want the same recovery VCs. A launch whose search takes no VC, met a busy refusal, and finds every live mesh port of its class held only by this router's switch contexts (or freed with credits still out, and not claimed by an older foreign packet) does not count as an attempt. The step frees the context's record, keeps any claim the search set, and answers ``ACT_WAIT``. The context then waits in ``CTX_WAIT`` and launches again, with the same launch sequence number and no change to its backoff, when an output VC of the router is freed or after ``WAIT_CYCLES`` (64) cycles. A launch that would wait for the fifth time in a row (``WAIT_LIMIT``) counts as a failure with a busy refusal instead and backs off, so the waits stay within the interval that the claim timeout covers. The normal VC waits for recovery VCs of its own class at its switch router, which is an edge the deadlock argument allows. Without the wait, two packets of one port would refuse each other busy, and the loser's backoffs would be spent waiting for a neighbor in the same router.
+Two contexts of one router can want the same recovery VCs. A launch whose search takes no VC, met a busy refusal, and finds every live mesh port of its class held only by this router's switch contexts (or freed with credits still out, and not claimed by an older foreign packet) does not count as an attempt. The step frees the context's record, keeps any claim the search set, and answers ``ACT_WAIT``. The context then waits in ``CTX_WAIT`` and launches again, with the same launch sequence number and no change to its backoff, when a recovery VC of the router opens for a new circuit or after ``WAIT_CYCLES`` (64) cycles. A launch that would wait for the fifth time in a row (``WAIT_LIMIT``) counts as a failure with a busy refusal instead and backs off, so the waits stay within the interval that the claim timeout covers. The normal VC waits for recovery VCs of its own class at its switch router, which is an edge the deadlock argument allows. Without the wait, two packets of one port would refuse each other busy, and the loser's backoffs would be spent waiting for a neighbor in the same router.
 
 Backoff and claim timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -399,11 +414,11 @@ Datapath assumptions
 Timing
 ------
 
-Stage 4 is the long path: the owner compare against the recovery VCs of four ports, the candidate choice, the claim update and the table write decode. It starts from the registered view, so no choice by the event kind lies ahead of the compares. Stage 3 holds the record multiplexer, the bypass and the view, stage 2 the 16-entry cache compare, and stage 1 a 24-input and a 74-input round-robin arbiter side by side, fed by the arrival decode of the cycle. Each arbiter's one-hot grant is turned into an entry index and an event kind by an OR per bit, and only then does the arrival-first rule choose between the two arbiters.
+Stage 4 is the long path: the owner compare against the recovery VCs of four ports, the candidate choice, the claim update and the table write decode. It starts from the registered view, so no choice by the event kind lies ahead of the compares. Stage 3 holds the record multiplexer, the bypass and the view, stage 2 the 16-entry cache compare, and stage 1 a 48-input and a 128-input round-robin arbiter side by side, fed by the arrival decode of the cycle. Each arbiter's one-hot grant is turned into an entry index and an event kind by an OR per bit, and only then does the arrival-first rule choose between the two arbiters.
 
 The unit registers its coordinate (``tile``), which is fixed while the router runs, so that the port's input delay does not reach the destination compares of stage 4. The register loads during reset as well, so reset must be held for at least one cycle with ``tile`` stable.
 
-Every table that stages 3 and 4 read by index is padded to the full range of its pointer (64 records, 32 output VC entries), and the queues read through a multiplexer of their entries, so no index can pass the end of an array.
+Every table that stages 3 and 4 read by index is padded to the full range of its pointer (128 records, 64 output VC entries), and the queues read through a multiplexer of their entries, so no index can pass the end of an array.
 
 Synthesis of the unit alone at the ASAP7 slow corner, through a flat wrapper with the default parameters, gave these results for the design with one switch context per port and class and the arrival flags registered before stage 1. The current design has not been synthesized alone.
 
@@ -422,55 +437,65 @@ In the router, ``make synth TOP=lnc_router_syn`` times the unit as path group 5_
 Verification
 ------------
 
-``dv/probe`` holds a testbench of ``lnc_probe`` alone at tile (1,1) of a 4 x 4 mesh. It plays the four neighbors, the input units, the allocator and the output units from scripts and compares every message, probe, bind, hold, rewind, sink and notice with the specification. Run a test with ``make test T=<name> BUILD=build/<you>``.
+``dv/probe`` holds a testbench of ``lnc_probe`` alone at tile (1,1) of a 4 x 4 mesh. It plays the four neighbors, the input units, the allocator and the output units from scripts and compares every message, probe, bind, hold, rewind, sink and notice with the specification. As an upstream neighbor it sends each probe on the lowest tag it does not hold, and it holds a tag until NACK, its own ABORT, or COMPLETE and the tail. It expects every message of the unit to carry the tag of the hop it names, and every probe of the unit to take a tag that it does not hold as the downstream neighbor.
 
-========================  ========================================================================
-Test                      What it checks
-========================  ========================================================================
-probe_k0                  K = 0: ACK(0) at once, bind on ACK(0), COMPLETE, release of both ends
-probe_k2                  K = 2: no ACK below K, ACK(1) passed back as ACK(0), ACK(K) at u = K
-probe_nack                NACK to the next productive port, a detour, backtracking with NACK
-probe_busy_claim          busy refusal, claim, claimant served, younger packets refused
-probe_complete_cache      cache fill by COMPLETE, cached port first, flush on a fault map change
-probe_kill_retry          switch router: bind with hold, KILL, rewind, ABORT, retry in hold mode
-probe_switch_complete     switch router: release of held copies on COMPLETE, hop freed by the tail
-probe_kill_cut            KILL marked cut: rewind, then sink, no notice
-probe_busy_retry          refusals at the switch router's own ports, doubling backoff, claim
-probe_ttl_hold            TTL spent in hold mode: DECERR without busy, retry with busy
-probe_decerr              notice for class 0, drop for class 1, a notice circuit at a dead notice port, drop when it finds no path
-probe_notice_circuit      a notice withdrawn when its port dies before its grant, then sent by a circuit
-probe_turn_back           a switch router's probe leaves by the packet's input port
-probe_parallel            two VCs of one port and class launch, bind and complete circuits at once
-probe_handover            a context takes the next head of its VC while another VC's circuit is open
-probe_wait                a launch refused by the router's own circuits waits, then takes the freed VC
-probe_destination         local recovery VCs, COMPLETE, busy at the destination, reuse
-probe_dead_uncommitted    output death under an uncommitted hop searches on
-probe_dead_committed      output death under a committed hop: KILL cut, discard until ABORT
-probe_input_dead          input death: ABORT forward on COMPLETE, absorbed COMPLETE after a flit
-probe_identity            two packets of one switch router share a port, a loop of one launch is
-                          refused as dead, the next launch of the same packet is busy
-probe_k_carried           hops follow the K of the probe at a tile of another K, a launch takes
-                          the K of the switch router, a retry after a change of K takes the new K
-probe_verdict_launch      a launch for a cut-off neighbor ends with DECERR and no probe, also with
-                          its ports busy, and a neighbor with one live link is searched
-probe_verdict_kill        a probe for a cut-off neighbor is answered with KILL(unreachable), the
-                          switch router gives DECERR on it after a busy refusal, and the cut-off
-                          entry answers the next launches at once, also after a flush
-probe_verdict_bound       KILL(unreachable) after ACK(0) bound the VC: rewind, hold dropped, notice
-probe_dead_end            a busy port to a dead-end neighbor is refused as dead, with no busy
-                          flag and no claim, and a dead end at the destination is not one
-probe_claim_kept          a claim survives the claimant's grant and NACK, holds back the last VC
-                          from a younger packet only while the claimant holds none, is replaced
-                          by an older one, cleared by COMPLETE
-probe_backoff_cap         busy failures in a row: backoffs within 4 BACKOFF_LIMIT, claims renewed
-                          by every retry with a growing rank age, none lapses
-probe_wait_limit          the fifth wait in a row for the router's own circuits backs off
-model_pipe_no_bypass      two circuits race for one output VC in back-to-back steps
-model_pipe_stall_only     the same behind ACK(1), as in ``dv/tests/cases``
-model_pipe_arrival_first  24 circuits end within six cycles and new probes reach all 24 records
-                          while their releases wait, every probe taken within B_ARRIVAL, three
-                          of them bound to the local output in the step that ends the drain
-========================  ========================================================================
+Beside the bounds of `Pipeline`_, the unit checkers assert the rules of the tags. A hop VC has at most one data owner at each end (``a_one_data_owner`` for the entries, ``a_one_data_record`` for the records). A message acts only on the entry and record of its own tag (``a_own_tag_entry``, ``a_own_tag_record``, ``a_own_tag_abort``), and every message and probe that the unit sends carries the tag of its hop (``a_message_tag``, ``a_forward_tag``, ``a_probe_tag``). A record whose tail was read never raises ``discard`` (``a_no_discard_after_tail``). Run a test with ``make test T=<name> BUILD=build/<you>``.
+
+==========================  ========================================================================
+Test                        What it checks
+==========================  ========================================================================
+probe_k0                    K = 0: ACK(0) at once, bind on ACK(0), COMPLETE, release of both ends
+probe_k2                    K = 2: no ACK below K, ACK(1) passed back as ACK(0), ACK(K) at u = K
+probe_nack                  NACK to the next productive port, a detour, backtracking with NACK
+probe_busy_claim            busy refusal, claim, claimant served, younger packets refused
+probe_complete_cache        cache fill by COMPLETE, cached port first, flush on a fault map change
+probe_kill_retry            switch router: bind with hold, KILL, rewind, ABORT, retry in hold mode
+probe_switch_complete       switch router: release of held copies on COMPLETE, hop freed by the tail
+probe_kill_cut              KILL marked cut: rewind, then sink, no notice
+probe_busy_retry            refusals at the switch router's own ports, doubling backoff, claim
+probe_ttl_hold              TTL spent in hold mode: DECERR without busy, retry with busy
+probe_decerr                notice for class 0, drop for class 1, a notice circuit at a dead notice port, drop when it finds no path
+probe_notice_circuit        a notice withdrawn when its port dies before its grant, then sent by a circuit
+probe_turn_back             a switch router's probe leaves by the packet's input port
+probe_parallel              two VCs of one port and class launch, bind and complete circuits at once
+probe_handover              a context takes the next head of its VC while another VC's circuit is open
+probe_wait                  a launch refused by the router's own circuits waits, then takes the freed VC
+probe_destination           local recovery VCs, COMPLETE, busy at the destination, reuse
+probe_dead_uncommitted      output death under an uncommitted hop searches on
+probe_dead_committed        output death under a committed hop: KILL cut, discard until ABORT
+probe_input_dead            input death: ABORT forward on COMPLETE, absorbed COMPLETE after a flit
+probe_identity              two packets of one switch router share a port, a loop of one launch is
+                            refused as dead, the next launch of the same packet is busy
+probe_k_carried             hops follow the K of the probe at a tile of another K, a launch takes
+                            the K of the switch router, a retry after a change of K takes the new K
+probe_verdict_launch        a launch for a cut-off neighbor ends with DECERR and no probe, also with
+                            its ports busy, and a neighbor with one live link is searched
+probe_verdict_kill          a probe for a cut-off neighbor is answered with KILL(unreachable), the
+                            switch router gives DECERR on it after a busy refusal, and the cut-off
+                            entry answers the next launches at once, also after a flush
+probe_verdict_bound         KILL(unreachable) after ACK(0) bound the VC: rewind, hold dropped, notice
+probe_dead_end              a busy port to a dead-end neighbor is refused as dead, with no busy
+                            flag and no claim, and a dead end at the destination is not one
+probe_claim_kept            a claim survives the claimant's grant and NACK, holds back the last VC
+                            from a younger packet only while the claimant holds none, is replaced
+                            by an older one, cleared by COMPLETE
+probe_backoff_cap           busy failures in a row: backoffs within 4 BACKOFF_LIMIT, claims renewed
+                            by every retry with a growing rank age, none lapses
+probe_wait_limit            the fifth wait in a row for the router's own circuits backs off
+model_pipe_no_bypass        two circuits race for one output VC in back-to-back steps
+model_pipe_stall_only       the same behind ACK(1), as in ``dv/tests/cases``
+model_pipe_arrival_first    24 circuits end within six cycles and new probes reach all 24 records
+                            while their releases wait, every probe taken within B_ARRIVAL, three
+                            of them bound to the local output in the step that ends the drain
+probe_tag_reuse             a hop VC freed behind its tail is taken on the other tag at both ends
+                            while the first circuit's COMPLETE is still coming back, and that
+                            COMPLETE frees only the first circuit's record and entry
+probe_tag_kill_behind_tail  KILL of a circuit whose tail has left, while the next circuit holds
+                            the same VCs: no discard of the next circuit's flits, ABORT frees only
+                            the killed record, which does not drain
+probe_tags_full             both tags of the only VC with credits are held, a third circuit is
+                            refused busy and takes the first tag freed by COMPLETE
+==========================  ========================================================================
 
 The use case 1 runs of ``dv/circuit`` (``circuit_use_case1``, ``circuit_use_case1_window`` and ``circuit_use_case1_short``) follow every switch context through the probe unit's hierarchy and split the latency of each switched packet delivered in the window into the steps below. They also print the spread of the context wait and of the total, the retries, the NACKs and KILLs per probe hop (the refusal rate), and the eight hops whose recovery VCs were held most.
 
