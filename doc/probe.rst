@@ -44,7 +44,7 @@ All tables are flops. Every recovery VC of a link direction, and every local rec
 Circuit records
 ~~~~~~~~~~~~~~~
 
-A record exists for every tag of every recovery VC of every mesh input (48) and for every switch context (20). The index of an input record is ``(mesh_index * 2 * NUM_RVC + class * NUM_RVC + i) * 2 + tag``, so bit 0 is the tag. Switch records follow at 48 onward, ``2 * NUM_VC`` per port in the order of the port's normal VCs. The switch record count is the single parameter ``NSW`` of ``lnc_probe``, which the sub-units and the checker take from it. The record index is ``REC_W`` (7) bits wide, which holds the 102 records of the largest VC counts, and elaboration stops with an error if a build needs more.
+A record exists for every tag of every recovery VC of every mesh input (48) and for every switch context (20). The index of an input record is ``(mesh_index * 2 * NUM_RVC + class * NUM_RVC + i) * 2 + tag``, so bit 0 is the tag. Switch records follow at 48 onward, ``2 * NUM_VC`` per port in the order of the port's normal VCs. The switch record count is the single parameter ``NSW`` of ``lnc_probe``, which the sub-units and the checker take from it. The record index is ``REC_W`` (7) bits wide, which holds the 78 records of the largest VC counts, and elaboration stops with an error if a build needs more.
 
 ==============  ==================================================================================
 Field           Meaning
