@@ -5,6 +5,7 @@ package tb_circuit_pkg;
 
   localparam int unsigned MAX_TILES = MESH_DIM_MAX * MESH_DIM_MAX;
   localparam int unsigned MAX_VCS = 2 * (VC_COUNT_MAX + VC_COUNT_MAX);
+  localparam int CIRCUIT_TAGS = lnc_probe_pkg::CIRCUIT_TAGS;
   localparam int unsigned LINK_W_MAX = link_word_w(FLIT_W_MAX);
   localparam int unsigned ERROR_LIMIT = 30;
 
@@ -1212,6 +1213,7 @@ package tb_circuit_pkg;
   endclass
 
   // Per-hop view of the link words, with circuit rules that show on the wire
+  // The circuit state is kept per VC and circuit tag, and the packet framing per VC.
   class tb_circuit_monitor;
     tb_circuit_config cfg;
     virtual tb_circuit_if bus;
@@ -1220,13 +1222,14 @@ package tb_circuit_pkg;
     bit checking[MAX_TILES*4];
     bit open[MAX_TILES*4][MAX_VCS];
     longint open_key[MAX_TILES*4][MAX_VCS];
-    bit reserved[MAX_TILES*4][MAX_VCS];
-    bit committed[MAX_TILES*4][MAX_VCS];
-    bit completed[MAX_TILES*4][MAX_VCS];
-    bit killed[MAX_TILES*4][MAX_VCS];
-    bit hold[MAX_TILES*4][MAX_VCS];
-    int hop_k[MAX_TILES*4][MAX_VCS];
-    bit tail_sent[MAX_TILES*4][MAX_VCS];
+    int open_tag[MAX_TILES*4][MAX_VCS];
+    bit reserved[MAX_TILES*4][MAX_VCS][CIRCUIT_TAGS];
+    bit committed[MAX_TILES*4][MAX_VCS][CIRCUIT_TAGS];
+    bit completed[MAX_TILES*4][MAX_VCS][CIRCUIT_TAGS];
+    bit killed[MAX_TILES*4][MAX_VCS][CIRCUIT_TAGS];
+    bit hold[MAX_TILES*4][MAX_VCS][CIRCUIT_TAGS];
+    int hop_k[MAX_TILES*4][MAX_VCS][CIRCUIT_TAGS];
+    bit tail_sent[MAX_TILES*4][MAX_VCS][CIRCUIT_TAGS];
     bit seen[longint][int];
     longint probes = 0;
     longint nacks = 0;
@@ -1271,7 +1274,12 @@ package tb_circuit_pkg;
       for (int h = 0; h < MAX_TILES * 4; h++) begin
         expect_seq[h] = 0;
         checking[h]   = 1;
-        for (int v = 0; v < MAX_VCS; v++) free_hop(h, v);
+        for (int v = 0; v < MAX_VCS; v++) begin
+          open[h][v] = 0;
+          open_key[h][v] = -1;
+          open_tag[h][v] = -1;
+          for (int t = 0; t < CIRCUIT_TAGS; t++) free_hop(h, v, t);
+        end
       end
       seen.delete();
       probe_hops.delete();
@@ -1299,7 +1307,7 @@ package tb_circuit_pkg;
         int held[NUM_CLASSES] = '{0, 0};
         if (cfg.neighbor(h / 4, h % 4) < 0) continue;
         for (int v = 0; v < int'(cfg.vcs()); v++) begin
-          if (cfg.is_recovery(VC_W'(v)) && (reserved[h][v] || open[h][v] || killed[h][v])) begin
+          if (cfg.is_recovery(VC_W'(v)) && (held_tags(h, v) != 0 || open[h][v])) begin
             held[cfg.class_of(VC_W'(v))]++;
           end
         end
@@ -1308,15 +1316,34 @@ package tb_circuit_pkg;
       end
     endfunction
 
-    function void free_hop(int h, int v);
-      open[h][v] = 0;
-      open_key[h][v] = -1;
-      reserved[h][v] = 0;
-      committed[h][v] = 0;
-      completed[h][v] = 0;
-      killed[h][v] = 0;
-      hold[h][v] = 0;
-      tail_sent[h][v] = 0;
+    // End the circuit of one tag, and the packet on the VC if it was that circuit's
+    function void free_hop(int h, int v, int t);
+      if (open_tag[h][v] == t) begin
+        open[h][v] = 0;
+        open_key[h][v] = -1;
+        open_tag[h][v] = -1;
+      end
+      reserved[h][v][t] = 0;
+      committed[h][v][t] = 0;
+      completed[h][v][t] = 0;
+      killed[h][v][t] = 0;
+      hold[h][v][t] = 0;
+      tail_sent[h][v][t] = 0;
+    endfunction
+
+    // Tags of a VC that hold a circuit
+    function int held_tags(int h, int v);
+      int count = 0;
+      for (int t = 0; t < CIRCUIT_TAGS; t++) count += int'(reserved[h][v][t] || killed[h][v][t]);
+      return count;
+    endfunction
+
+    // Tag whose circuit owns the data of a VC, the one whose tail has not passed
+    function int data_tag(int h, int v);
+      for (int t = 0; t < CIRCUIT_TAGS; t++) begin
+        if ((reserved[h][v][t] || killed[h][v][t]) && !tail_sent[h][v][t]) return t;
+      end
+      return -1;
     endfunction
 
     function string hop_name(int h);
@@ -1324,8 +1351,9 @@ package tb_circuit_pkg;
       return {cfg.name(h / 4), ">", cfg.name(other)};
     endfunction
 
-    function void fail(int h, int v, string what, string expected, string seen_text);
-      tb_circuit_log::fail($sformatf("hop %s VC %0d: %s", hop_name(h), v, what), expected,
+    function void fail(int h, int v, string what, string expected, string seen_text, int t = -1);
+      tb_circuit_log::fail($sformatf("hop %s VC %0d%s: %s", hop_name(h), v,
+                                     t >= 0 ? $sformatf(" tag %0d", t) : "", what), expected,
                            seen_text);
     endfunction
 
@@ -1344,41 +1372,47 @@ package tb_circuit_pkg;
     // Handle a backward message for hop h
     function void backward(int h, circ_msg_t circ, longint cycle);
       int v = int'(circ.vc);
+      int t = int'(circ.tag);
       if (v >= MAX_VCS) return;
+      if (checking[h] && !reserved[h][v][t] && !killed[h][v][t]) begin
+        fail(h, v, {circ.op.name(), " for a hop that holds no circuit"}, "a probe first",
+             "no probe on this tag", t);
+      end
       case (circ.op)
         CIRC_ACK: begin
-          if (checking[h] && completed[h][v]) fail(h, v, "ACK after COMPLETE", "no message", "ACK");
-          if (checking[h] && int'(circ.info) > hop_k[h][v]) begin
-            fail(h, v, "ACK above the K of the circuit", $sformatf("ACK(%0d) at most", hop_k[h][v]),
-                 $sformatf("ACK(%0d)", circ.info));
+          if (checking[h] && completed[h][v][t])
+            fail(h, v, "ACK after COMPLETE", "no message", "ACK", t);
+          if (checking[h] && int'(circ.info) > hop_k[h][v][t]) begin
+            fail(h, v, "ACK above the K of the circuit", $sformatf(
+                 "ACK(%0d) at most", hop_k[h][v][t]), $sformatf("ACK(%0d)", circ.info), t);
           end
-          if (circ.info == 0) committed[h][v] = 1;
+          if (circ.info == 0) committed[h][v][t] = 1;
         end
         CIRC_COMPLETE: begin
           completes++;
-          if (checking[h] && completed[h][v])
-            fail(h, v, "second COMPLETE", "one COMPLETE", "COMPLETE");
-          completed[h][v] = 1;
-          committed[h][v] = 1;
-          if (tail_sent[h][v]) free_hop(h, v);
+          if (checking[h] && completed[h][v][t])
+            fail(h, v, "second COMPLETE", "one COMPLETE", "COMPLETE", t);
+          completed[h][v][t] = 1;
+          committed[h][v][t] = 1;
+          if (tail_sent[h][v][t]) free_hop(h, v, t);
         end
         CIRC_NACK: begin
           nacks++;
           nack_at[h].push_back(cycle);
-          if (checking[h] && completed[h][v])
-            fail(h, v, "NACK after COMPLETE", "no message", "NACK");
-          else if (checking[h] && committed[h][v]) begin
-            fail(h, v, "NACK for a committed hop", "ACK, COMPLETE or KILL", "NACK");
+          if (checking[h] && completed[h][v][t])
+            fail(h, v, "NACK after COMPLETE", "no message", "NACK", t);
+          else if (checking[h] && committed[h][v][t]) begin
+            fail(h, v, "NACK for a committed hop", "ACK, COMPLETE or KILL", "NACK", t);
           end
-          if (checking[h] && open[h][v])
-            fail(h, v, "NACK while data is on the hop", "no data before commitment", "NACK");
-          free_hop(h, v);
+          if (checking[h] && open[h][v] && open_tag[h][v] == t)
+            fail(h, v, "NACK while data is on the hop", "no data before commitment", "NACK", t);
+          free_hop(h, v, t);
         end
         CIRC_KILL: begin
           kills++;
-          if (checking[h] && completed[h][v])
-            fail(h, v, "KILL after COMPLETE", "no message", "KILL");
-          killed[h][v] = 1;
+          if (checking[h] && completed[h][v][t])
+            fail(h, v, "KILL after COMPLETE", "no message", "KILL", t);
+          killed[h][v][t] = 1;
         end
         default: ;
       endcase
@@ -1396,7 +1430,7 @@ package tb_circuit_pkg;
       // Route the circuit messages
       if (ctl.circ.op == CIRC_ABORT && int'(ctl.circ.vc) < MAX_VCS) begin
         aborts++;
-        free_hop(h, int'(ctl.circ.vc));
+        free_hop(h, int'(ctl.circ.vc), int'(ctl.circ.tag));
       end else if (ctl.circ.op != CIRC_NONE && ctl.circ.op != CIRC_FSTATE) begin
         backward(reverse, ctl.circ, cycle);
       end
@@ -1427,26 +1461,32 @@ package tb_circuit_pkg;
           if (checking[h] && !cfg.is_recovery(ctl.sb.vc)) begin
             fail(h, v, "probe on a normal VC", "a recovery VC", "a normal VC");
           end
-          if (checking[h] && (reserved[h][v] || open[h][v] || killed[h][v])) begin
-            fail(h, v, "probe on a hop that is still held", "a free recovery VC", $sformatf(
-                 "reserved %0d open %0d killed %0d completed %0d",
-                 reserved[h][v],
-                 open[h][v],
-                 killed[h][v],
-                 completed[h][v]
-                 ));
+          begin
+            int t = int'(probe.tag);
+            if (checking[h] && (reserved[h][v][t] || killed[h][v][t])) begin
+              fail(h, v, "probe on a hop that is still held", "a free tag", $sformatf(
+                   "reserved %0d killed %0d completed %0d",
+                   reserved[h][v][t],
+                   killed[h][v][t],
+                   completed[h][v][t]
+                   ), t);
+            end else if (checking[h] && (open[h][v] || data_tag(h, v) >= 0)) begin
+              fail(h, v, "probe on a VC whose data owner's tail has not passed",
+                   "the tail of the other tag first", $sformatf(
+                   "open %0d, tag %0d owns the data", open[h][v], data_tag(h, v)), t);
+            end
+            free_hop(h, v, t);
+            reserved[h][v][t] = 1;
+            hold[h][v][t] = head.hold;
+            hop_k[h][v][t] = int'(probe.k);
+            committed[h][v][t] = probe.k == '0 && !head.hold;
           end
-          free_hop(h, v);
-          reserved[h][v] = 1;
-          hold[h][v] = head.hold;
-          hop_k[h][v] = int'(probe.k);
           probe_k_count[probe.k]++;
           switch_k = id >= 0 ? int'(bus.cfg[id/(1<<SWITCH_CONTEXT_W)].k_distance) : -1;
           if (check_probe_k && int'(probe.k) != switch_k) begin
             fail(h, v, "probe K differs from its switch router", $sformatf("K %0d", switch_k),
                  $sformatf("K %0d", probe.k));
           end
-          committed[h][v] = probe.k == '0 && !head.hold;
           return;
         end
         if (head.ptype == PKT_DATA) begin
@@ -1487,20 +1527,22 @@ package tb_circuit_pkg;
 
       // Framing on every VC
       if (ctl.sb.kind == FLIT_HEAD || ctl.sb.kind == FLIT_SINGLE) begin
+        int t = cfg.is_recovery(ctl.sb.vc) ? data_tag(h, v) : -1;
         if (open[h][v])
           fail(h, v, "head inside an open packet", "a body or tail flit", ctl.sb.kind.name());
         if (cfg.is_recovery(ctl.sb.vc)) begin
           // A KILL may cross a head already on its way, so only the reservation is checked
-          if (!reserved[h][v]) begin
+          if (t < 0 || !reserved[h][v][t]) begin
             fail(h, v, "data head on a recovery VC", "a hop reserved by a probe",
-                 "no probe since the hop was freed");
-          end else if (!committed[h][v]) begin
+                 "no probe since the last tail on the VC");
+          end else if (!committed[h][v][t]) begin
             fail(h, v, "data head on an uncommitted hop", "ACK(0) or COMPLETE first",
-                 hold[h][v] ? "hold mode without COMPLETE" : "no ACK(0)");
+                 hold[h][v][t] ? "hold mode without COMPLETE" : "no ACK(0)", t);
           end
         end
         open[h][v] = ctl.sb.kind == FLIT_HEAD;
         open_key[h][v] = key;
+        open_tag[h][v] = t;
       end else begin
         if (!open[h][v]) begin
           fail(h, v, $sformatf("%s flit outside a packet", ctl.sb.kind.name()), "a head first",
@@ -1512,8 +1554,11 @@ package tb_circuit_pkg;
         if (ctl.sb.kind == FLIT_TAIL) open[h][v] = 0;
       end
       if (cfg.is_recovery(ctl.sb.vc) && !open[h][v]) begin
-        tail_sent[h][v] = 1;
-        if (completed[h][v]) free_hop(h, v);
+        int t = data_tag(h, v);
+        if (t >= 0) begin
+          tail_sent[h][v][t] = 1;
+          if (completed[h][v][t]) free_hop(h, v, t);
+        end
       end
     endfunction
 
