@@ -50,7 +50,7 @@ A record exists for every tag of every recovery VC of every mesh input (48) and 
 Field           Meaning
 ==============  ==================================================================================
 valid           the record belongs to a circuit
-drain           the circuit is over and its input VC is discarded until empty
+drain           the circuit ended before its tail was read, and its VC is discarded until empty
 owner           class, switch router, switch context and destination of the packet
 launch_seq      launch sequence number carried by the probe
 k               K carried by the probe
@@ -64,7 +64,7 @@ busy, causes    busy flag and accumulated refusal causes
 hold            hold mode
 committed       the output hop is committed and the input VC is bound to it
 cpl             COMPLETE has passed
-killed          KILL has passed, and the input VC is discarded until ABORT
+killed          KILL has passed, and the VC is discarded until ABORT or until its tail is read
 indead          the input link is dead
 out_dead        the output link died after COMPLETE
 ==============  ==================================================================================
@@ -79,7 +79,7 @@ An entry exists for every tag of every recovery VC of every output, the local ou
 ==========  =========================================================================
 Field       Meaning
 ==========  =========================================================================
-valid       the VC belongs to a circuit
+valid       the VC and tag belong to a circuit
 owner       packet, as in the record
 launch_seq  launch sequence number
 src         index of the record that holds the VC
