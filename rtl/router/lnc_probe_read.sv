@@ -97,8 +97,12 @@ module lnc_probe_read #(
   logic ack_first;
 
   // Place switch records at their record index
+  // The padded record table is cleared entry by entry, because a single fill
+  // of its whole width passes the replication limit of lint.
   always_comb begin
-    rec_pad = '0;
+    for (int r = 0; r < NREC_PAD; r++) begin
+      rec_pad[r] = '0;
+    end
     rec_port_pad = '0;
     rec_class_pad = '0;
     rec_vc_pad = '0;
