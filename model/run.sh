@@ -88,7 +88,7 @@ check() {
     if [ "$status" -eq 0 ] && grep -q 'No error found' "$base.log"; then
       verdict=pass
     else
-      verdict="FAIL $(grep -m1 -E 'Assertion failed|invariant .* failed|deadlock|read of undefined|liveness' "$base.log" | sed 's/^[[:space:]]*//')"
+      verdict="FAIL $(grep -m1 -E 'Assertion failed|invariant .* failed|deadlock|read of undefined|liveness|not hit' "$base.log" | sed 's/^[[:space:]]*//')"
     fi
   elif grep -qF "${expect[$name]}" "$base.log"; then
     verdict="pass (finds: ${expect[$name]})"
@@ -104,13 +104,18 @@ check() {
 }
 
 # Probe protocol, every scenario at every K
-# Scenario 7 is cut down: its younger packet gets no extra early retries and
-# its attempts a TTL of 8
+# Scenarios 1, 7 and 8 are cut down: their younger packet gets no extra early
+# retries, scenario 7 a TTL of 8 and scenario 8 one link that may die.
+# Scenarios 1 and 8 must also reach the cases listed as covers in the model.
 cut_down() {
-  [ "$1" = 7 ] && echo YOUNG_FREE=2 TTL_INIT=8
+  case $1 in
+    1) echo YOUNG_FREE=2 COVERS=1 ;;
+    7) echo YOUNG_FREE=2 TTL_INIT=8 ;;
+    8) echo YOUNG_FREE=2 DYN_LINK=3 COVERS=2 ;;
+  esac
 }
 
-for scenario in 1 2 3 4 5 6 7; do
+for scenario in 1 2 3 4 5 6 7 8; do
   for k in $probe_k; do
     # shellcheck disable=SC2046
     add "probe_s${scenario}_k$k" probe.m pass SCENARIO=$scenario K=$k K_SECOND=$k $(cut_down $scenario)
@@ -126,8 +131,12 @@ for scenario in 1 2 3 4 6 7; do
 done
 
 # Replaced rules must still be caught
-add probe_tail_frees_hop probe.m "COMPLETE finds no circuit record" \
+add probe_tail_frees_hop probe.m "circuit message for a released hop" \
   SCENARIO=1 K=0 TAIL_FREES_HOP=true
+add probe_match_vc_only probe.m "circuit message for another circuit's hop" \
+  SCENARIO=1 K=0 MATCH_TAG=false
+add probe_discard_after_tail probe.m "flit of another circuit discarded" \
+  SCENARIO=1 K=0 DISCARD_AFTER_TAIL=true
 add probe_shared_ttl_unreachable probe.m "SLVERR for a packet that no link death cut" \
   SCENARIO=3 K=0 SHARED_TTL=true CLAIMS=false VERDICT=false CHECK_NEAR=false RETRY_RULE=0
 add probe_no_verdict probe.m "retried after reaching a neighbor of its cut-off destination" \
