@@ -32,47 +32,73 @@ Probe protocol (``model/probe.m``)
 ----------------------------------
 
 The model is a 3 x 3 mesh with one recovery VC per mesh port and one local
-recovery VC per tile, all of one class. Two packets meet faults at their switch
-routers and set up circuits at the same time, so they compete for recovery VCs.
-The packet with the lower number is the older one. Each link direction is a FIFO
-that carries flits, PROBE and ABORT forward and ACK, NACK, COMPLETE and KILL for
-the opposite direction, in the order sent. A router handles one message as one
-step. The search tries productive ports first, then other ports while the detour
-budget lasts, and always in the order E, W, N, S within a group. A probe names
-its packet and attempt, as the launch tag does in the design, and carries the K
-of its switch router: K for packet 0 and K_SECOND for packet 1. Equal values
-stand for tiles that agree, and different values for tiles that differ or for
-a change of K between the two launches.
+recovery VC per tile, all of one class. Every mesh recovery VC has two circuit
+tags, so it holds the data of one circuit and the control state of up to two.
+Two packets meet faults at their switch routers and set up circuits at the same
+time, so they compete for recovery VCs. The packet with the lower number is the
+older one. Each link direction is a FIFO that carries flits, PROBE and ABORT
+forward and ACK, NACK, COMPLETE and KILL for the opposite direction, in the
+order sent. A router handles one message as one step. The search tries
+productive ports first, then other ports while the detour budget lasts, and
+always in the order E, W, N, S within a group. A probe names its packet and
+attempt, as the launch tag does in the design, and carries the K of its switch
+router: K for packet 0 and K_SECOND for packet 1. Equal values stand for tiles
+that agree, and different values for tiles that differ or for a change of K
+between the two launches.
+
+Circuit messages and probes carry the tag of their hop. Flits carry no tag in
+the routers. A flit goes to the record of its VC whose tail has not yet left
+(the data owner), and the model only checks the tag and packet that it keeps
+beside the flit. The upstream end gives a VC to a new circuit under rule 27, so
+a hop's VC can carry the next circuit while the previous one still waits for
+its COMPLETE or KILL. Credits return at once, so every credit is back when the
+link carries no flit of the VC and the one-flit buffer at the far end is
+empty. A probe that arrives while the other tag of its VC discards waits beside
+the VC (rule 30), and the link goes on delivering behind it.
+
+When both packets start at one switch router they arrive in one normal VC,
+packet 0 first. The VC has two switch contexts. A context takes its packet's
+switching head at the VC front and sets the whole packet aside into its held
+run in one step, and the front goes on to the next packet. A held run reads
+only when its context is bound, and the VC's single read port stays with a run
+from its first flit to its tail or its rewind. A rewind sets the run back to
+its first flit and gives up the read port. The other run is untouched.
 
 The model checks the following.
 
-* Exclusive ownership. A probe may only take a free output VC, and a PROBE that
-  arrives on a VC whose record is still held is an error.
+* Exclusive ownership. A probe may only take a VC that is free for a new
+  circuit, and a PROBE that arrives on a (VC, tag) whose record is still held
+  is an error. At most one record of a VC is the data owner.
 * Circuit messages. ACK, NACK, COMPLETE and KILL must find the hop's owner and
-  its record. ABORT must find a killed record or a completed one.
+  its record, and act on their own tag. ABORT must find a killed record or a
+  completed one of its tag. No flit is taken or discarded by a record of
+  another circuit.
 * Commitment. No flit enters an uncommitted hop, a NACK never arrives for a
   committed hop, and the u carried by a NACK equals the receiver's own count.
 * Completion. Every packet completes once. DECERR is given only when the
   destination is unreachable on the fault map, and SLVERR, a poisoned delivery
   or the initiator's time-out only when a link died under a committed hop after
   COMPLETE or after a flit had crossed it. A packet whose destination is
-  reachable and that no link death cut is delivered.
+  reachable and that no link death cut is delivered whole.
+* Order. Delivered flits arrive in order and once, nothing is delivered after
+  its packet ended, and a packet that delivered a flit ends with its tail.
 * Verdicts. A packet whose destination is cut off is never retried once its
   switch router, or a router that one of its probes reached, has the
   destination as a neighbor.
-* Order. Delivered flits arrive in order and once.
-* Draining. A state in which no rule is enabled must have every VC, record and
-  claim free and both packets finished. The retry count of a packet stays within
-  a bound.
+* Draining. A state in which no rule is enabled must have every VC, record,
+  held run and claim free and both packets finished, so every circuit ends. The
+  retry count of a packet stays within a bound.
+* Reach. Scenarios 1 and 8 must reach the cases listed under *Scenarios*. A
+  case that a run does not reach fails the run.
 
 The model has no time, so it stands in for rules 13 and 14 as follows. A packet
 may retry at any step for its first two attempts, and the younger packet for
 its first four, so that it can meet the older packet's claims. After that the
 older packet retries only when no port it claims is held by the younger
-packet, which is what a retry H cycles after its claims finds, and the
-younger packet retries only when the older one is done and its circuits and
-claims are gone. The retry bound then holds only if the younger packet never
-takes a VC that the older one has claimed.
+packet or still waits for credits, which is what a retry H cycles after its
+claims finds, and the younger packet retries only when the older one is done
+and its circuits and claims are gone. The retry bound then holds only if the
+younger packet never takes a VC that the older one has claimed.
 
 Scenarios
 ~~~~~~~~~
@@ -93,78 +119,110 @@ Scenario  Faults                                        Packets
           and (0,0)-(1,0)                               with switch routers away from (2,2)
 7         links (0,2)-(1,2), (1,1)-(1,2) and            (2,1) to (2,2) and (1,1) to (1,2), both in a
           (2,1)-(2,2)                                   group of two live tiles that nothing reaches
+8         link (0,0)-(1,0), then link (1,1)-(2,1) at    as scenario 1
+          any step
 ========  ============================================  ====================================================
 
 In scenarios 3 and 4 the switch routers are next to the cut-off tile, so the
 verdict comes at the launch. Scenario 6 needs probes to reach a neighbor of the
 cut-off tile, through routers that the two packets share, and scenario 7 needs
-the search verdict.
+the search verdict. In scenarios 1 and 8 both packets share one normal VC at
+(0,0) and both circuits start on the hop (0,0)-(0,1), so the second circuit
+can take that hop's VC behind the first one's tail.
+
+``model/run.sh`` runs scenarios 1 and 8 with ``YOUNG_FREE`` of 2, so the
+younger packet gets no early retries beyond the first two. The model must reach
+these cases, which are cover statements in ``model/probe.m``:
+
+==========================================================  ==========
+Case                                                        Scenarios
+==========================================================  ==========
+a hop VC taken behind a tail before its COMPLETE came back  1 and 8
+the second packet of a VC ends first                        1 and 8
+the first packet of a VC rewound while the second is bound  8
+a KILL comes back for a hop whose tail left                 8
+a KILL comes back for a hop VC that carries the next        8
+circuit
+a killed record's VC holds the next circuit's flit          8
+a link death ahead of the tail (a poisoned delivery)        8
+a probe arrival waits for the other tag's discard           8
+==========================================================  ==========
+
+The model has no mesh reset, so a reset in the middle of a setup is left to the
+testbenches.
 
 Results
 ~~~~~~~
 
-The model has about 1,500 lines and a state vector of 12,378 bits. The tables
-give, for every scenario and value of K, the states that ``model/run.sh``
-explored on this machine (8 cores, 24 GiB) and the time of the check. The runs
-of scenarios 1 to 5 at K = 1 to 4 and of the mixed-K pairs of scenarios 1 to 4
-ran on one thread each (``MODEL_JOBS=1``) at a load of 25 to 35. The runs
-marked with an asterisk were made earlier under the same rules, on every core
-at a load of 20 to 28. Scenario 7 runs with ``YOUNG_FREE`` of 2, so its younger
-packet gets no early retries beyond the first two, and with a TTL of 8, because
-with more it ran past five minutes at K = 4.
+The model has about 1,900 lines and a state vector of 16,260 bits. A version
+with a vector of 16,872 bits crashed in the checker's state set, so you must
+keep new state small. The
+table gives, for the runs of this version of the model, the states that
+``model/run.sh`` explored on this machine (8 cores, 24 GiB) and the time of the
+check on two threads (``MODEL_JOBS=2``) at a load of 15 to 20. Only K = 1 was
+run on this version. Generating and compiling one configuration took five to
+six minutes at that load, which is most of the time of ``make model``, so the
+other values of K and the runs with two values of K were left for a run with
+more cores (``MODEL_PROBE_K`` and ``MODEL_ONLY`` select them).
 
-=========  ================  ================  ================  ================  ================
-Scenario   K = 0             K = 1             K = 2             K = 3             K = 4
-=========  ================  ================  ================  ================  ================
-1          277,177 in 30 s*  206,288 in 19 s   292,793 in 56 s   224,533 in 59 s   137,742 in 14 s
-2          56,066 in 10 s*   41,631 in 6 s     17,820 in 4 s     4,984 in 2 s      1,010 in 1 s
-3          4 in 0 s*         4 in 0 s          4 in 0 s          4 in 0 s          4 in 0 s
-4          60 in 0 s*        42 in 0 s         22 in 0 s         22 in 0 s         22 in 0 s
-5          85,795 in 15 s*   61,225 in 10 s    87,007 in 23 s    41,080 in 5 s     15,934 in 4 s
-6          187,410 in 49 s*  178,140 in 44 s*  78,795 in 22 s*   12,276 in 3 s*    6,890 in 2 s*
-7          47,906 in 4 s*    106,132 in 15 s*  19,265 in 5 s*    4,491 in 1 s*     1,631 in 0 s*
-=========  ================  ================  ================  ================  ================
+=========  =================  ==================================================
+Scenario   K = 1              Notes
+=========  =================  ==================================================
+1          466,074 in 95 s    reaches its two cases
+2          41,631 in 6 s
+3          4 in 0 s
+4          42 in 0 s
+5          139,257 in 25 s
+6          200,368 in 44 s
+7          time-out           past 1.6 million states after 300 s
+8          time-out           past 820,000 states after 300 s
+=========  =================  ==================================================
 
-The runs with two values of K give packet 0 the first value and packet 1 the
-second. Scenario 5 has one packet, so it has no such runs.
+Scenarios 7 and 8 ran past the time limit, so they fail. Scenario 7 had
+106,132 states at K = 1 in the earlier version of the model and has more than
+1.6 million in this one, although it carries no flit and never frees a VC
+behind a tail. The cause of the growth has not been found. Scenario 8 with a
+TTL of 8 also ran past 450,000 states on one thread and did not finish, so
+the cases listed for scenario 8 are not shown to be reached by a passing run.
+An earlier run of scenario 8 reached the probe arrival that waits for the
+other tag's discard (rule 30) before that wait was modeled.
 
-=========  ================  ================
-Scenario   K 0, K_SECOND 4   K 4, K_SECOND 1
-=========  ================  ================
-1          229,979 in 62 s   164,840 in 64 s
-2          7,199 in 2 s      8,011 in 1 s
-3          4 in 0 s          4 in 0 s
-4          22 in 0 s         42 in 0 s
-6          24,705 in 4 s*    47,176 in 8 s*
-7          2,944 in 0 s*     12,418 in 2 s*
-=========  ================  ================
-
-Every run passes. The longest check, scenario 1 with K 4 and K_SECOND 1, took
-64 s on one thread. Generating and compiling a configuration took two to seven
-minutes at that load, which is most of the time of ``make model``. In
-scenarios 3 and 4 the switch routers give the cut-off verdict at the launch, so
-few states remain. The runs with replaced rules find their counterexamples, on
-one thread at the same load:
+The runs with replaced rules find their counterexamples, as they must:
 
 ================================  ======================================================  ================
 Run                               Counterexample                                          States and time
 ================================  ======================================================  ================
-``probe_tail_frees_hop``          COMPLETE finds no circuit record                        1,420 in 0 s
-``probe_shared_ttl_unreachable``  SLVERR for a packet that no link death cut              60,417 in 28 s
-``probe_shared_ttl_reachable``    SLVERR for a packet that no link death cut              9,101 in 1 s
-``probe_no_verdict``              retried after reaching a neighbor of its cut-off        1,281 in 1 s
-                                  destination
+``probe_tail_frees_hop``          COMPLETE for a hop that the upstream router freed        886 in 0 s
+``probe_match_vc_only``           an ACK acts on another circuit's hop                     1,386 in 1 s
+``probe_discard_after_tail``      a freed record drains the next circuit's flit            4,208 in 0 s
 ================================  ======================================================  ================
+
+``probe_tail_frees_hop`` frees the hop at the tail on both sides. COMPLETE then
+comes back to an upstream router that has no entry for it.
+``probe_match_vc_only`` finds a hop by its VC alone. The ACK of the second
+circuit on the hop (0,0)-(0,1) commits the first circuit's entry, whose tail
+has already left. ``probe_discard_after_tail`` lets a record drain its VC when
+it is freed after its tail left. The first circuit's COMPLETE at (0,1) then
+throws away the second circuit's flit. The runs with replaced rules of the
+earlier version (``probe_shared_ttl_unreachable``, ``probe_shared_ttl_reachable``
+and ``probe_no_verdict``) were not run on this version.
 
 What the probe model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A link death together with a competing packet. Scenario 5 has one packet, and
-  the combined run passed five minutes.
-* More than two packets, both message classes, more than one recovery VC per
-  port, and recovery VCs deeper than one flit.
+* A link death together with a competing packet, except the one link of
+  scenario 8. Scenario 5 has one packet.
+* More than two packets, so a third circuit refused busy because both tags of
+  its VC are held, and a third packet waiting for a switch context, are not
+  reached. Both message classes, more than one recovery VC per port, and
+  recovery VCs deeper than one flit are left out too.
+* The depth of a normal VC. A held run always has room, so a switching packet
+  never keeps the VC front, and the set-aside takes one step.
+* Normal traffic in the switch router's VC. Only the two held runs compete for
+  the read port.
+* Mesh resets.
 * Credits in flight. A credit returns at once, so the upstream end of a hop is
-  freed in the step in which its last condition is met.
+  free for the next circuit in the step in which the downstream buffer empties.
 * The reroute cache. The model always tries candidates in one order, which is
   one of the orders the cache can produce.
 * Causes other than busy. NACK carries only the busy bit because dead and
@@ -182,8 +240,8 @@ What the probe model leaves out
 * Fault maps that differ between routers. Every router sees every death at
   once, so a router next to a cut-off tile always knows it.
 * Cut-off entries of the reroute cache.
-* In scenario 7, searches longer than a TTL of 8 and more than two early
-  retries of the younger packet.
+* In scenarios 1, 7 and 8, more than two early retries of the younger packet,
+  and in scenario 7 searches longer than a TTL of 8.
 * A probe that passes through a dead router's neighbor before the fault map
   reaches it. Every router sees every dead link at once.
 
@@ -270,6 +328,18 @@ as a parameter, to stay within the time limit. ``probe_pipe_one_round_robin``
 goes back to one round robin over every entry with a separate drain step and
 must find an arrival that waits longer than B_ARRIVAL.
 
+The circuit tags do not change what the pipeline model checks, so it is kept
+as it is. Every record and output entry of a (VC, tag) is a table entry of its
+own, and the first part already takes its two circuits through separate
+records and overlapping output entries. The tags only raise the numbers of
+records and entries, which the bounds of *Probe unit* take as parameters. A
+probe arrival that waits for the other tag of its VC has the wait of an
+arrival at its own record while that record waits for the step that frees it,
+which the second part already tries. The other record is freed by its NACK
+step, or by the ABORT that follows its KILL, and then drains. That ABORT can
+arrive just behind the probe on the same link (rule 30), so the bound holds
+from the ABORT's arrival and not from the probe's.
+
 The model has about 620 lines.
 
 ==========================  =========  =====================================================
@@ -320,19 +390,26 @@ make a model pass or was a choice that the plan left open.
 Messages and ordering
 ~~~~~~~~~~~~~~~~~~~~~
 
-1. PROBE is a single flit on a recovery VC. ACK, NACK, COMPLETE and KILL travel
-   as link control messages on the reverse link and name the hop by its
-   recovery VC. ABORT travels forward as a link control message.
+1. PROBE is a single flit on a recovery VC and carries the tag of the hop it
+   crosses. ACK, NACK, COMPLETE and KILL travel as link control messages on the
+   reverse link and name the hop by its recovery VC and tag. ABORT travels
+   forward as a link control message and names the VC and tag too. A message
+   acts only on the record or output VC entry of its own VC and tag. Matched
+   by VC alone, an ACK for the second circuit of a VC lands on the entry of
+   the first.
 2. Flits and control messages of one link direction share one sequence space,
    so a circuit's messages on one hop arrive in the order sent. When one step
    sends ACK and then NACK or KILL on the same hop, ACK goes first.
-3. A circuit record holds the owner (the packet and its attempt, which the
-   probe names by its launch tag), the K of the probe, the output port, the
-   ports tried, its own detour budget, u, the TTL, the busy flag, hold mode,
-   and the flags for COMPLETE passed, killed and input link dead. The output
-   VC state holds the owner, the attempt, committed, COMPLETE received, flit
-   sent and tail sent. No two packets in flight share an owner, and an
-   attempt is never taken for another attempt of its packet.
+3. A circuit record exists for every input recovery VC and tag. It holds the
+   owner (the packet and its attempt, which the probe names by its launch
+   tag), the K of the probe, the output port and the tag of its output entry,
+   the ports tried, its own detour budget, u, the TTL, the busy flag, hold
+   mode, and the flags for COMPLETE passed, killed, input link dead, tail in
+   and tail out. An output VC entry exists for every output recovery VC and
+   tag and holds the owner, the attempt, the input port and tag of its record,
+   committed, COMPLETE received, flit sent and tail sent. No two packets in
+   flight share an owner, and an attempt is never taken for another attempt
+   of its packet.
 
 Commitment and backtracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -359,18 +436,22 @@ Commitment and backtracking
 Release of hops (case a)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-9. A router frees the record of an input recovery VC only when the tail has
-   left it and COMPLETE has passed back through it, or when it sends NACK, or
-   when the ABORT that follows its KILL arrives. The upstream router frees the
-   output VC only when it has sent the tail, received COMPLETE and got every
-   credit back, or at once after NACK, or after sending ABORT on a KILL.
+9. A router frees the record of an input recovery VC and tag only when the
+   tail has left it and COMPLETE has passed back through it, or when it sends
+   NACK, or when the ABORT that follows its KILL arrives. The upstream router
+   frees the output VC entry when it has granted the tail and received
+   COMPLETE, at once after NACK, or after queuing ABORT on a KILL. An entry
+   whose tail was granted but that has no COMPLETE yet holds no data and only
+   routes the hop's COMPLETE or KILL. Its VC can already carry the next
+   circuit under rule 27.
 10. No message goes backward on a hop after COMPLETE has passed it. If the hop's
     link dies later, the upstream router drops the rest of the packet without a
     message, and the initiator's timeout answers. The switch router never sends
     a SLVERR notice.
 
-With rule 9 a hop is held from the probe's arrival until both the tail and
-COMPLETE have passed. Take 4 cycles per hop for the probe and the flits, 2
+With rule 9 a hop's control state is held from the probe's arrival until both
+the tail and COMPLETE have passed, and with rule 27 its VC only until the tail
+has left it and its credits are back. Take 4 cycles per hop for the probe and the flits, 2
 cycles per hop for a control message going back, and F flits per packet. Hop 1
 of an n-hop circuit is then held for about max(6K + F + 9, 6n) cycles. The
 second term is new. At 0.05 circuits per cycle on a port beside a dead link,
@@ -420,12 +501,17 @@ Link death
 
 16. Upstream of a dead link, a router treats an uncommitted hop as NACK(dead)
     and goes on searching. It sends KILL(dead) for a committed hop that COMPLETE
-    has not passed, marked cut if any flit was sent on it. After COMPLETE it
-    applies rule 10.
+    has not passed, marked cut if any flit was sent on it, also when the tail
+    was already granted. Nothing is discarded for such a KILL at a record whose
+    tail has left, because its VC may carry the next circuit. After COMPLETE it
+    applies rule 10. Once an entry is freed behind its tail, a death of its
+    link while the tail is still on the wire is seen only downstream, which
+    closes the packet with a poisoned tail under rule 17.
 17. Downstream of a dead link, a router frees a killed record. If it had
-    received a flit, it closes the packet with a poisoned tail, absorbs the
-    COMPLETE that can no longer go back, and frees the record when the tail has
-    left and COMPLETE has arrived. If it had received no flit and COMPLETE had
+    received a flit and its tail had not arrived, it closes the packet with a
+    poisoned tail, which belongs to the VC's data owner. A record that received
+    a flit absorbs the COMPLETE that can no longer go back, and is freed when
+    the tail has left and COMPLETE has arrived. If it had received no flit and COMPLETE had
     passed, it sends ABORT forward and frees the record. Otherwise the record
     waits for the hop's last message from downstream. It frees the record on
     NACK, sends ABORT forward on COMPLETE or KILL, and absorbs ACKs.
@@ -453,6 +539,40 @@ Probe pipeline
     takes the probe in the step that ends its drain. With one round robin over
     every entry and a separate drain step, an arrival can wait for three full
     rounds.
+
+Circuit tags and switch contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+27. A recovery VC of a port and class is free for a new circuit when none of
+    its entries is the data owner (valid with the tail not yet granted), at
+    least one of its two tags has no valid entry, and every credit is back.
+    The new circuit takes the lowest free tag and its probe carries it. A VC
+    that is not free refuses the probe busy, or as a loop if a valid entry of
+    either tag belongs to the same attempt and has no COMPLETE. The owners of
+    the valid entries of both tags hold the port for the busy and claim rules.
+    A refusal for credits alone has no holder.
+28. A flit carries no tag. It belongs to the record of its VC that is valid and
+    whose tail has not left, and at most one record of a VC is such a data
+    owner. A record ignores its VC once its tail has left.
+29. Discard and drain are per circuit. A killed record discards its VC until
+    its ABORT only while its tail has not left. A record freed after its tail
+    left does not drain, and one freed before drains as before. Draining or
+    discarding after the tail left throws away the next circuit's flit.
+30. A probe arriving on a tag whose other tag discards waits beside the VC and
+    is taken when the discard ends. The discard and the drain must leave the
+    waiting probe in place, and the wait must not hold back the link's
+    control messages, because the ABORT that ends the discard arrives behind
+    the probe. This happens when a KILL not marked cut comes back after the
+    tail was granted: the killed record downstream discarded the flits, the
+    credits came back, and the upstream router gave the VC to a new circuit
+    before the KILL reached it.
+31. Each normal VC of the switch router has two switch contexts, which take its
+    switching heads in arrival order. A context sets its packet aside into a
+    held run, so the packet behind it reaches the VC front. A bound run reads
+    onto its recovery VC and keeps the VC's read port from its first flit to
+    its tail. A rewind sets the run back to its first flit and gives up the
+    read port, and the other run and the VC queue are untouched. Completion
+    frees the run (release_held), and a cut or a verdict sinks it.
 
 Link replay
 ~~~~~~~~~~~

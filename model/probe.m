@@ -12,7 +12,7 @@ const
   FMAX: 2;
   -- link that may die in scenarios 5 and 8, LINKS for any link
   DYN_LINK: 12;
-  -- review cases that the run must reach, 0 none
+  -- cases a run must reach as covers, 0 none, 1 tags, 2 tags and link deaths
   COVERS: 0;
 
   -- rules that the models replaced, kept to reproduce their counterexamples
@@ -1843,7 +1843,7 @@ invariant "quiet network has every VC free and one completion per packet"
      & (pk[x].nrecv > 0 -> pk[x].deliv != NOTHING))
   end;
 
--- review cases
+-- cases to reach
 
 function vc_after_tail(): boolean;
 begin
