@@ -134,19 +134,18 @@ can take that hop's VC behind the first one's tail.
 younger packet gets no early retries beyond the first two. The model must reach
 these cases, which are cover statements in ``model/probe.m``:
 
-==========================================================  ==========
-Case                                                        Scenarios
-==========================================================  ==========
-a hop VC taken behind a tail before its COMPLETE came back  1 and 8
-the second packet of a VC ends first                        1 and 8
-the first packet of a VC rewound while the second is bound  8
-a KILL comes back for a hop whose tail left                 8
-a KILL comes back for a hop VC that carries the next        8
-circuit
-a killed record's VC holds the next circuit's flit          8
-a link death ahead of the tail (a poisoned delivery)        8
-a probe arrival waits for the other tag's discard           8
-==========================================================  ==========
+============================================================  =========
+Case                                                          Scenarios
+============================================================  =========
+a hop VC taken behind a tail before its COMPLETE came back    1 and 8
+the second packet of a VC ends first                          1 and 8
+the first packet of a VC rewound while the second is bound    8
+a KILL comes back for a hop whose tail left                   8
+a KILL comes back for a hop VC that carries the next circuit  8
+a killed record's VC holds the next circuit's flit            8
+a link death ahead of the tail (a poisoned delivery)          8
+a probe arrival waits for the other tag's discard             8
+============================================================  =========
 
 The model has no mesh reset, so a reset in the middle of a setup is left to the
 testbenches.
@@ -192,9 +191,9 @@ The runs with replaced rules find their counterexamples, as they must:
 ================================  ======================================================  ================
 Run                               Counterexample                                          States and time
 ================================  ======================================================  ================
-``probe_tail_frees_hop``          COMPLETE for a hop that the upstream router freed        886 in 0 s
-``probe_match_vc_only``           an ACK acts on another circuit's hop                     1,386 in 1 s
-``probe_discard_after_tail``      a freed record drains the next circuit's flit            4,208 in 0 s
+``probe_tail_frees_hop``          COMPLETE for a hop that the upstream router freed       886 in 0 s
+``probe_match_vc_only``           an ACK acts on another circuit's hop                    1,386 in 1 s
+``probe_discard_after_tail``      a freed record drains the next circuit's flit           4,208 in 0 s
 ================================  ======================================================  ================
 
 ``probe_tail_frees_hop`` frees the hop at the tail on both sides. COMPLETE then
