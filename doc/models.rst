@@ -179,8 +179,12 @@ Scenario   K = 1              Notes
 
 Scenarios 7 and 8 ran past the time limit, so they fail. Scenario 7 had
 106,132 states at K = 1 in the earlier version of the model and has more than
-1.6 million in this one, although it carries no flit and never frees a VC
-behind a tail. The cause of the growth has not been found. Scenario 8 with a
+1.6 million in this one. Its destinations cannot be reached, but with K of 1
+a switch router sends its flits as soon as its first hop commits. The first
+hop's VC is then free behind the tail while the search goes on, and the other
+packet takes its other tag, so the failing searches of the two packets overlap
+far more than before. A TTL of 6 did not bring it under the limit either
+(past 910,000 states after 145 s on one thread). Scenario 8 with a
 TTL of 8 also ran past 450,000 states on one thread and did not finish, so
 the cases listed for scenario 8 are not shown to be reached by a passing run.
 An earlier run of scenario 8 reached the probe arrival that waits for the
