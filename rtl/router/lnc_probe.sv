@@ -576,7 +576,9 @@ module lnc_probe #(
 
   // ---------------------------------------------------------------- claims and backoff
 
-  lnc_probe_claim u_claim (
+  lnc_probe_claim #(
+      .STEP_WAIT(other_step_max(NREQ))
+  ) u_claim (
       .clk          (clk),
       .rst_n        (rst_n),
       .probe_ttl    (cfg.probe_ttl),

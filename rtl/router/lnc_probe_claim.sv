@@ -1,6 +1,8 @@
 // Claims and backoff of the probe unit
 
-module lnc_probe_claim (
+module lnc_probe_claim #(
+    parameter int unsigned STEP_WAIT
+) (
     input logic clk,
     input logic rst_n,
     input logic [lnc_pkg::TTL_W-1:0] probe_ttl,
@@ -22,7 +24,7 @@ module lnc_probe_claim (
   logic [BACKOFF_W-1:0] claim_timeout;
 
   // Hold a claim past the claimant's longest interval between two steps at the port
-  assign claim_timeout = claim_timeout_of(probe_ttl, backoff_limit);
+  assign claim_timeout = claim_timeout_of(probe_ttl, backoff_limit, BACKOFF_W'(STEP_WAIT));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class

@@ -1,6 +1,8 @@
 // Claim and backoff checker bind
 
-bind lnc_probe_claim lnc_probe_claim_chk u_probe_claim_chk (
+bind lnc_probe_claim lnc_probe_claim_chk #(
+    .STEP_WAIT(STEP_WAIT)
+) u_probe_claim_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .probe_ttl    (probe_ttl),

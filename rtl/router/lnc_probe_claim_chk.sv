@@ -1,6 +1,8 @@
 // Claim and backoff checker
 
-module lnc_probe_claim_chk (
+module lnc_probe_claim_chk #(
+    parameter int unsigned STEP_WAIT
+) (
     // A checker reads only the fields and bits that its rules need.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
@@ -30,7 +32,7 @@ module lnc_probe_claim_chk (
       a_claim_timeout :
       assert property (@(posedge clk) disable iff (!rst_n)
           claim[p][c].valid |-> claim_timer[p][c] <= claim_timeout_of(
-          probe_ttl, backoff_limit
+          probe_ttl, backoff_limit, lnc_probe_pkg::BACKOFF_W'(STEP_WAIT)
       ))
       else $error("claim timer of port %0d class %0d past the timeout", p, c);
 
@@ -49,12 +51,13 @@ module lnc_probe_claim_chk (
   end
 
   // Outlast the longest interval between two steps of one packet at one port
+  // The interval is taken with the pipeline's wait for the next launch step.
   a_claim_outlasts :
   assert property (@(posedge clk) disable iff (!rst_n) claim_timeout_of(
-      probe_ttl, backoff_limit
+      probe_ttl, backoff_limit, lnc_probe_pkg::BACKOFF_W'(STEP_WAIT)
   ) > port_interval_of(
       probe_ttl, backoff_limit
-  ))
+  ) + lnc_probe_pkg::BACKOFF_W'(STEP_WAIT))
   else $error("claim timeout within the port interval");
 
   // Keep the first backoff within 1 to BACKOFF_LIMIT

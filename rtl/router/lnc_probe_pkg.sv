@@ -212,10 +212,12 @@ package lnc_probe_pkg;
   endfunction
 
   // Claim timeout: above the longest interval between two steps of one packet at one port
+  // A launch step at the switch router can wait step_wait cycles in the pipeline.
   function automatic logic [BACKOFF_W-1:0] claim_timeout_of(logic [TTL_W-1:0] ttl,
-                                                            logic [7:0] backoff_limit);
+                                                            logic [7:0] backoff_limit,
+                                                            logic [BACKOFF_W-1:0] step_wait);
     return BACKOFF_W'({ttl, 3'b000}) + BACKOFF_W'({ttl, 2'b00}) + BACKOFF_W'({backoff_limit, 3'b000})
-        + BACKOFF_W'(CLAIM_SLACK);
+        + BACKOFF_W'(CLAIM_SLACK) + step_wait;
   endfunction
 
   // Longest interval between two steps of one packet at one port
