@@ -8,6 +8,21 @@ package tb_circuit_pkg;
   localparam int unsigned LINK_W_MAX = link_word_w(FLIT_W_MAX);
   localparam int unsigned ERROR_LIMIT = 30;
 
+  // Circuit timing of the probe unit, in cycles at zero load
+  // These are the figures of *Probe unit*, "Circuit timing". A value of 0
+  // means that the figure is not set yet, and every check against it fails.
+  localparam int unsigned PROBE_LAUNCH_MAX = 0;
+  localparam int unsigned PROBE_FORWARD_HOP_MAX = 0;
+  localparam int unsigned ACK_HOP_MAX = 0;
+
+  // Longest wait of a packet behind one switching packet of at most VC_DEPTH flits
+  // The packet waits for the launch, the bind on the first hop (K forward
+  // steps and K ACK steps) and the switching packet's flits.
+  function automatic longint read_on_bound(int unsigned k, int unsigned length);
+    return longint'(PROBE_LAUNCH_MAX) + longint'(k) * longint'(PROBE_FORWARD_HOP_MAX + ACK_HOP_MAX) +
+        longint'(length);
+  endfunction
+
   typedef logic [FLIT_W_MAX-1:0] word_t;
   typedef logic [LINK_W_MAX-1:0] link_word_t;
 
@@ -882,6 +897,7 @@ package tb_circuit_pkg;
     int credits[MAX_VCS];
     int depth[MAX_VCS];
     int unsigned turn = 0;
+    bit one_vc = 0;
 
     function new(tb_circuit_config cfg, virtual tb_circuit_if bus, tb_circuit_board board,
                  int unsigned tile);
@@ -941,8 +957,8 @@ package tb_circuit_pkg;
 
       // Start queued packets on idle VCs
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        for (int unsigned i = 0; i < cfg.num_vc; i++) begin
-          logic [VC_W-1:0] v = cfg.normal(1'(c), (turn + i) % cfg.num_vc);
+        for (int unsigned i = 0; i < (one_vc ? 1 : cfg.num_vc); i++) begin
+          logic [VC_W-1:0] v = one_vc ? cfg.normal(1'(c), 0) : cfg.normal(1'(c), (turn + i) % cfg.num_vc);
           if (active[v] == null && waiting[c].size() != 0) begin
             active[v] = waiting[c].pop_front();
             active[v].vc = v;
@@ -1255,6 +1271,16 @@ package tb_circuit_pkg;
     } crossing_t;
     crossing_t crossings[$];
 
+    // Every accepted word, for the timing tests
+    typedef struct {
+      longint cycle;
+      int hop;
+      link_ctl_t ctl;
+      logic [63:0] head;
+    } word_event_t;
+    bit log_words = 0;
+    word_event_t words[$];
+
     // Probe and flit traces the tests look at
     int probe_hops[longint][$];
     int data_hops[longint][$];
@@ -1274,6 +1300,7 @@ package tb_circuit_pkg;
         for (int v = 0; v < MAX_VCS; v++) free_hop(h, v);
       end
       seen.delete();
+      words.delete();
       probe_hops.delete();
       data_hops.delete();
       nack_at.delete();
@@ -1537,6 +1564,7 @@ package tb_circuit_pkg;
           // Replays repeat old numbers, so only the next number counts
           if (!sequenced || int'(ctl.seq) != int'(expect_seq[h])) continue;
           expect_seq[h] = (expect_seq[h] + 1) % (1 << SEQ_W);
+          if (log_words) words.push_back('{cycle, h, ctl, payload[63:0]});
           take_word(h, ctl, payload, cycle);
         end
       end

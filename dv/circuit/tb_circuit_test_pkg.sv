@@ -536,6 +536,8 @@ package tb_circuit_test_pkg;
         "use_case1": test_use_case1();
         "reroute": test_reroute();
         "notice_dead_port": test_notice_dead_port();
+        "probe_timing": test_probe_timing();
+        "read_on": test_read_on();
         default: $fatal(1, "unknown test '%s'", test);
       endcase
       finish();
@@ -1528,12 +1530,105 @@ package tb_circuit_test_pkg;
       end
     endfunction
 
+    // Draw dead links from the seed until every pair of tiles reaches the other
+    function void draw_dead_links(int count);
+      for (int tries = 1; tries <= 200; tries++) begin
+        bit good = 1;
+        faults.clear();
+        for (int n = 0; n < count; n++) begin
+          int t = rng.range(0, cfg.tiles() - 1);
+          int m = rng.range(1, 2);
+          if (cfg.neighbor(t, m) < 0 || faults.fused[t][m]) n--;
+          else faults.fuse_link(t, m);
+        end
+        for (int a = 0; a < int'(cfg.tiles()) && good; a++) begin
+          for (int b = 0; b < int'(cfg.tiles()) && good; b++) begin
+            if (faults.reaches(a, b) != SEARCH_FOUND) good = 0;
+          end
+        end
+        if (good) begin
+          note($sformatf("dead links drawn from the seed after %0d draws:%s", tries, faults.describe()));
+          return;
+        end
+      end
+      fail("dead link draw", "a set that leaves every pair reachable", "none in 200 draws");
+    endfunction
+
+    // Requests to a fused-off router under use case 1 load, each answered within B_DECERR
+    // The router is drawn so that every other pair of tiles still reaches the other.
+    task use_case1_unreachable(int load_ppt);
+      bit links_fused[MAX_TILES][4];
+      int dead = -1;
+      int requesters[$];
+      tb_circuit_packet requests[$];
+      foreach (links_fused[t, m]) links_fused[t][m] = faults.fused[t][m];
+      for (int tries = 0; tries < 200 && dead < 0; tries++) begin
+        bit good = 1;
+        int candidate = rng.range(0, cfg.tiles() - 1);
+        faults.tile_dead[candidate] = 1;
+        for (int a = 0; a < int'(cfg.tiles()) && good; a++) begin
+          for (int b = 0; b < int'(cfg.tiles()) && good; b++) begin
+            if (a == candidate || b == candidate) continue;
+            if (faults.reaches(a, b) != SEARCH_FOUND) good = 0;
+          end
+        end
+        if (good) dead = candidate;
+        else faults.tile_dead[candidate] = 0;
+      end
+      if (dead < 0) begin
+        fail("fused-off router draw", "a router whose loss leaves the other pairs reachable", "none in 200 draws");
+        return;
+      end
+      reset_mesh();
+      limit = cycle + 20 * cfg.b_decerr();
+      use_live_endpoints();
+      allow_self = 0;
+      min_length = 4;
+      max_length = 4;
+      rate_ppm = load_ppt * 1000 / 4;
+      budget = -1;
+      generate_on = 1;
+      wait_cycles(300);
+
+      // Send a request and a response to the dead router from several tiles
+      while (requesters.size() < (cfg.tiles() >= 64 ? 8 : 4)) begin
+        int t = rng.range(0, cfg.tiles() - 1);
+        if (t != dead && !(t inside {requesters})) requesters.push_back(t);
+      end
+      foreach (requesters[i]) begin
+        tb_circuit_packet request = send(requesters[i], dead, 1'b0, 1 + i % 4);
+        if (request.expect_outcome != OUT_NOTICE) begin
+          fail({"model of ", request.describe()}, "a DECERR notice", request.expect_outcome.name());
+        end
+        requests.push_back(request);
+        void'(send(requesters[i], dead, 1'b1, 2));
+        wait_cycles(rng.range(50, 150));
+      end
+      wait_for(requests, cfg.b_decerr(), "DECERR under use case 1 load");
+      generate_on = 0;
+      drain(cfg.b_drain(), "unreachable router");
+      $display("FIGURE use_case1_decerr router %s fused off, %0d requests, %0d notices, worst %0d cycles, bound %0d",
+               cfg.name(dead), requests.size(), board.notices, board.decerr_worst, cfg.b_decerr());
+      if (board.notices == 0) begin
+        fail("DECERR under use case 1 load", "a notice for every request", "no notice measured");
+      end else if (board.decerr_worst > cfg.b_decerr()) begin
+        fail("DECERR under use case 1 load", $sformatf("at most %0d cycles", cfg.b_decerr()),
+             $sformatf("%0d cycles", board.decerr_worst));
+      end
+      foreach (faults.fused[t, m]) faults.fused[t][m] = links_fused[t][m];
+    endtask
+
     // Uniform random traffic, fault-free and with six dead links, same seeds
+    // With +draw_faults the dead links come from the seed, six on 8 x 8 and
+    // two on smaller meshes, and a third phase fuses off one router as well.
     task test_use_case1();
       int warmup = plusarg("warmup", 500);
       int window = plusarg("window", 3000);
       int load_ppt = plusarg("load_ppt", 100);
+      bit draw = plusarg("draw_faults", 0) != 0;
       real mean[2];
+      longint measured[2];
+      longint on_circuits = 0;
       longint probe_launches = 0;
       longint switched = 0;
       longint probe_nacks = 0;
@@ -1541,7 +1636,9 @@ package tb_circuit_test_pkg;
       route_from_plusargs(2, 128, 6, 64);
       for (int phase = 0; phase < 2; phase++) begin
         faults.clear();
-        if (phase == 1 && cfg.mesh_x < 8) begin
+        if (phase == 1 && draw) begin
+          draw_dead_links(cfg.mesh_x >= 8 && cfg.mesh_y >= 8 ? 6 : 2);
+        end else if (phase == 1 && cfg.mesh_x < 8) begin
           faults.fuse_link_xy(1, 1, 2, 1);
           faults.fuse_link_xy(2, 2, 2, 3);
         end else if (phase == 1) begin
@@ -1574,6 +1671,15 @@ package tb_circuit_test_pkg;
         if (phase == 1) report_switching();
         mean[phase] = board.latency_count == 0 ? 0.0 :
             real'(board.latency_sum) / real'(board.latency_count);
+        measured[phase] = board.latency_count;
+
+        // Count the packets of the window that arrived on a local recovery VC
+        foreach (board.packets[i]) begin
+          tb_circuit_packet packet = board.packets[i];
+          if (phase == 1 && packet.deliveries != 0 && cfg.is_recovery(packet.eject_vc) &&
+              packet.tail_out >= board.window_start && packet.tail_out < board.window_end)
+            on_circuits++;
+        end
         note($sformatf(
              "%s: mean latency %0.1f cycles over %0d packets",
              phase == 0 ? "fault-free" : "dead links",
@@ -1587,8 +1693,8 @@ package tb_circuit_test_pkg;
           link_nacks = monitor.nacks;
         end
       end
-      $display("FIGURE use_case1_latency %0.1f cycles fault-free %0.1f ratio %0.2f target 2",
-               mean[1], mean[0], mean[0] == 0.0 ? 0.0 : mean[1] / mean[0]);
+      $display("FIGURE use_case1_latency ratio %0.2f, mean %0.1f cycles fault-free and %0.1f with dead links, %0d of %0d packets switched to a circuit, target 2",
+               mean[0] == 0.0 ? 0.0 : mean[1] / mean[0], mean[0], mean[1], on_circuits, measured[1]);
       $display("FIGURE use_case1_probes switched %0d launched %0d nack %0d link_nack %0d",
                switched, probe_launches, probe_nacks, link_nacks);
       if (mean[0] == 0.0 || mean[1] / mean[0] > 2.0) begin
@@ -1596,6 +1702,7 @@ package tb_circuit_test_pkg;
              "%0.2f (%0.1f over %0.1f)", mean[0] == 0.0 ? 0.0 : mean[1] / mean[0], mean[1], mean[0]
              ));
       end
+      if (draw) use_case1_unreachable(load_ppt);
     endtask
 
     // ------------------------------------------------------------ reroute
@@ -1779,6 +1886,311 @@ package tb_circuit_test_pkg;
                "%0d", board.decerr_worst));
         end
         drain(cfg.b_drain(), {"notice_dead_port ", label});
+      end
+    endtask
+
+    // ------------------------------------------------------------ circuit timing
+
+    // Launch, forward steps and ACK steps of one packet's first attempt, from the link words
+    // The launch runs from the packet's head on the link into the switch router
+    // (or on its inject port) to the first probe, a forward step from the probe
+    // on one hop to the same probe on the next hop, and an ACK step from an ACK
+    // on one hop to the ACK that the upstream router passes on.
+    function void circuit_steps(tb_circuit_packet packet, int at, output longint launch,
+                                ref longint forward[$], ref longint acks[$], output int hops);
+      longint head_at = packet.src == at ? packet.injected : -1;
+      longint first_probe = -1;
+      logic [SWITCH_CONTEXT_W-1:0] launch_context = '0;
+      logic [LAUNCH_SEQ_W-1:0] launch_seq = '0;
+      int path[$];
+      longint path_at[$];
+      logic [VC_W-1:0] path_vc[$];
+      logic path_tag[$];
+      longint ack_at[int][$];
+      int ack_info[int][$];
+      launch = -1;
+      forward.delete();
+      acks.delete();
+
+      // Find the head into the switch router and the hops of the first attempt
+      foreach (monitor.words[i]) begin
+        tb_circuit_monitor::word_event_t word = monitor.words[i];
+        head_t head = word.head;
+        probe_head_t probe = probe_head_t'(word.head);
+        if (!word.ctl.has_flit || !(word.ctl.sb.kind inside {FLIT_HEAD, FLIT_SINGLE})) continue;
+        if (head.ptype == PKT_DATA && first_probe < 0 && !cfg.is_recovery(word.ctl.sb.vc) &&
+            cfg.neighbor(word.hop / 4, word.hop % 4) == at && head.src == packet.src_coord &&
+            head.dst == packet.dst_coord && head.ret == packet.ret()) begin
+          head_at = word.cycle;
+        end
+        if (head.ptype != PKT_PROBE || probe.switch_tile != cfg.coord(at) ||
+            probe.dst != packet.dst_coord || word.cycle < packet.injected)
+          continue;
+        if (first_probe < 0) begin
+          first_probe = word.cycle;
+          launch_context = probe.switch_context;
+          launch_seq = probe.launch_seq;
+        end
+        if (probe.switch_context != launch_context || probe.launch_seq != launch_seq) continue;
+        path.push_back(word.hop);
+        path_at.push_back(word.cycle);
+        path_vc.push_back(word.ctl.sb.vc);
+        path_tag.push_back(probe.tag);
+      end
+      hops = path.size();
+      if (head_at >= 0 && first_probe >= 0) launch = first_probe - head_at;
+
+      // Step the probe from hop to hop, skipping any backtrack
+      for (int j = 1; j < path.size(); j++) begin
+        if (cfg.neighbor(path[j-1] / 4, path[j-1] % 4) == path[j] / 4) begin
+          forward.push_back(path_at[j] - path_at[j-1]);
+        end
+      end
+
+      // Sort the ACKs by the hop of the attempt they name
+      foreach (monitor.words[i]) begin
+        tb_circuit_monitor::word_event_t word = monitor.words[i];
+        int named;
+        if (word.ctl.circ.op != CIRC_ACK) continue;
+        named = cfg.neighbor(word.hop / 4, word.hop % 4) * 4 + opposite(word.hop % 4);
+        foreach (path[j]) begin
+          if (path[j] == named && path_vc[j] == word.ctl.circ.vc && path_tag[j] == word.ctl.circ.tag &&
+              word.cycle >= path_at[j]) begin
+            ack_at[j].push_back(word.cycle);
+            ack_info[j].push_back(int'(word.ctl.circ.info));
+            break;
+          end
+        end
+      end
+
+      // Pair each ACK(d) with the ACK(d - 1) passed on upstream
+      for (int j = 1; j < path.size(); j++) begin
+        longint down_at[$];
+        int down_info[$];
+        longint up_at[$];
+        int up_info[$];
+        bit used[$];
+        if (!ack_at.exists(j) || !ack_at.exists(j - 1)) continue;
+        down_at = ack_at[j];
+        down_info = ack_info[j];
+        up_at = ack_at[j-1];
+        up_info = ack_info[j-1];
+        foreach (up_at[n]) used.push_back(0);
+        foreach (down_at[m]) begin
+          if (down_info[m] == 0) continue;
+          foreach (up_at[n]) begin
+            if (used[n] || up_info[n] != down_info[m] - 1 || up_at[n] < down_at[m]) continue;
+            used[n] = 1;
+            acks.push_back(up_at[n] - down_at[m]);
+            break;
+          end
+        end
+      end
+    endfunction
+
+    // Fail on a circuit timing figure that the specification has not set yet
+    function void check_timing_limit(string figure, int unsigned limit, longint worst, int measured);
+      if (limit == 0) begin
+        fail({figure, " limit"}, "the figure of Probe unit, Circuit timing, in the testbench package",
+             "0, the figure is not set");
+      end else if (measured == 0) begin
+        fail({figure, " measurement"}, "at least one step measured", "none");
+      end else if (worst > longint'(limit)) begin
+        fail(figure, $sformatf("at most %0d cycles", limit), $sformatf("%0d cycles", worst));
+      end
+    endfunction
+
+    // One packet at a time across one dead link at K = 0 to 4, timed at the link ports
+    task test_probe_timing();
+      int source = tile(0, 1);
+      int at = tile(1, 1);
+      int targets[4] = '{tile(2, 1), tile(3, 0), tile(3, 1), tile(3, 3)};
+      longint worst_launch = 0;
+      longint worst_forward = 0;
+      longint worst_ack = 0;
+      int launches = 0;
+      int forwards = 0;
+      int ack_count = 0;
+      for (int k = 0; k <= 4; k++) begin
+        longint k_launch = 0;
+        longint k_forward = 0;
+        longint k_ack = 0;
+        route_from_plusargs(k, 128, 6, 64);
+        cfg.route.k_distance = 3'(k);
+        faults.clear();
+        faults.fuse_link_xy(1, 1, 2, 1);
+        reset_mesh();
+        limit = cycle + 40_000;
+        monitor.log_words = 1;
+
+        // Send each packet alone and time its circuit, the classes in turn
+        foreach (targets[d]) begin
+          begin
+            int c = (d + k) % 2;
+            tb_circuit_packet packet;
+            longint launch;
+            longint forward[$];
+            longint acks[$];
+            int hops;
+            string steps = "";
+            monitor.words.delete();
+            packet = send(source, targets[d], 1'(c), 4);
+            if (packet.switch_at != at) begin
+              fail({"model of ", packet.describe()}, $sformatf("switch router %s", cfg.name(at)),
+                   cfg.name(packet.switch_at));
+            end
+            wait_for('{packet}, 3000, "probe timing");
+            wait_cycles(60);
+            circuit_steps(packet, at, launch, forward, acks, hops);
+            foreach (forward[i]) steps = {steps, $sformatf(" %0d", forward[i])};
+            steps = {steps, ", ACK steps"};
+            foreach (acks[i]) steps = {steps, $sformatf(" %0d", acks[i])};
+            $display("FIGURE probe_timing K %0d %s: %0d hops, launch %0d, forward steps%s", k,
+                     packet.describe(), hops, launch, steps);
+            if (launch < 0) begin
+              fail({packet.describe(), " launch"}, "a head into the switch router and a probe out of it",
+                   "not both on the links");
+            end else begin
+              launches++;
+              if (launch > k_launch) k_launch = launch;
+            end
+            if (hops < 3) fail({packet.describe(), " circuit"}, "at least 3 hops", $sformatf("%0d", hops));
+            foreach (forward[i]) if (forward[i] > k_forward) k_forward = forward[i];
+            foreach (acks[i]) if (acks[i] > k_ack) k_ack = acks[i];
+            forwards += forward.size();
+            ack_count += acks.size();
+            if (k != 0 && acks.size() == 0) begin
+              fail($sformatf("K %0d %s ACK steps", k, packet.describe()), "ACKs passed upstream", "none");
+            end
+          end
+        end
+        monitor.log_words = 0;
+        $display("FIGURE probe_timing K %0d worst launch %0d forward step %0d ACK step %0d cycles", k, k_launch,
+                 k_forward, k_ack);
+        if (k_launch > worst_launch) worst_launch = k_launch;
+        if (k_forward > worst_forward) worst_forward = k_forward;
+        if (k_ack > worst_ack) worst_ack = k_ack;
+        drain(cfg.b_drain(), $sformatf("probe timing K %0d", k));
+      end
+
+      // Check the worst of each against the specification
+      $display("FIGURE probe_timing worst launch %0d (limit %0d), forward step %0d (limit %0d), ACK step %0d (limit %0d) cycles",
+               worst_launch, PROBE_LAUNCH_MAX, worst_forward, PROBE_FORWARD_HOP_MAX, worst_ack, ACK_HOP_MAX);
+      check_timing_limit("probe launch", PROBE_LAUNCH_MAX, worst_launch, launches);
+      check_timing_limit("probe forward step", PROBE_FORWARD_HOP_MAX, worst_forward, forwards);
+      check_timing_limit("ACK step", ACK_HOP_MAX, worst_ack, ack_count);
+    endtask
+
+    // Cycle of a packet's head leaving a router on a link, or of its first probe there, or -1
+    function longint leaves(tb_circuit_packet packet, int at, bit switching);
+      foreach (monitor.words[i]) begin
+        tb_circuit_monitor::word_event_t word = monitor.words[i];
+        head_t head = word.head;
+        probe_head_t probe = probe_head_t'(word.head);
+        if (word.hop / 4 != at || word.cycle < packet.injected || !word.ctl.has_flit ||
+            !(word.ctl.sb.kind inside {FLIT_HEAD, FLIT_SINGLE}))
+          continue;
+        if (switching && head.ptype == PKT_PROBE && probe.switch_tile == cfg.coord(at) &&
+            probe.dst == packet.dst_coord)
+          return word.cycle;
+        if (!switching && head.ptype == PKT_DATA && head.src == packet.src_coord && head.dst == packet.dst_coord &&
+            head.ret == packet.ret())
+          return word.cycle;
+      end
+      return -1;
+    endfunction
+
+    // Packets in one normal VC behind switching packets, at zero load and light load
+    // The run sends from the local port of (1, 1), whose east link is dead, on
+    // one VC of class 0: a switching packet, two that leave by live ports, a
+    // second switching packet to another tile and one more that leaves by a
+    // live port. Each packet's wait is the cycle its head leaves (its first
+    // probe for a switching packet) less the cycle it would leave if the
+    // packets ahead moved at one flit per cycle, less its own transit alone.
+    task test_read_on();
+      int at = tile(1, 1);
+      int k = plusarg("k", 2);
+      int targets[5] = '{tile(3, 1), tile(1, 3), tile(0, 1), tile(3, 0), tile(1, 0)};
+      int lengths[5] = '{4, 2, 4, 3, 2};
+      bit switching[5] = '{1, 0, 0, 1, 0};
+      longint alone[5];
+      longint worst = 0;
+      if (lengths[0] > cfg.depth_normal || lengths[3] > cfg.depth_normal) begin
+        fail("read-on setup", $sformatf("switching packets of at most %0d flits", cfg.depth_normal), "longer");
+      end
+
+      // Time each packet alone
+      for (int i = 0; i < 5; i++) begin
+        tb_circuit_packet packet;
+        route_from_plusargs(k, 128, 6, 64);
+        faults.clear();
+        faults.fuse_link_xy(1, 1, 2, 1);
+        reset_mesh();
+        limit = cycle + 200_000;
+        sources[at].one_vc = 1;
+        monitor.log_words = 1;
+        packet = send(at, targets[i], 1'b0, lengths[i]);
+        if ((packet.switch_at == at) != switching[i]) begin
+          fail({"model of ", packet.describe()}, switching[i] ? "a switch at (1,1)" : "a live XY path",
+               cfg.name(packet.switch_at));
+        end
+        wait_for('{packet}, 3000, "read-on, packet alone");
+        alone[i] = leaves(packet, at, switching[i]) - packet.injected;
+        $display("FIGURE read_on alone %s: leaves %0d cycles after its head was injected", packet.describe(), alone[i]);
+        drain(cfg.b_drain(), "read-on, packet alone");
+      end
+
+      // Send the sequence in one VC at zero load, then under light load
+      for (int phase = 0; phase < 2; phase++) begin
+        tb_circuit_packet packets[$];
+        string label = phase == 0 ? "zero load" : "light load";
+        longint ahead = 0;
+        longint bound = 0;
+        reset_mesh();
+        limit = cycle + 200_000;
+        sources[at].one_vc = 1;
+        monitor.log_words = 1;
+        if (phase == 1) begin
+          // Keep the other traffic off row 1, so that no other packet switches at (1, 1)
+          endpoints.delete();
+          for (int t = 0; t < int'(cfg.tiles()); t++) if (t / int'(cfg.mesh_x) != 1) endpoints.push_back(t);
+          allow_self = 0;
+          min_length = 4;
+          max_length = 4;
+          rate_ppm = plusarg("light_ppm", 12_500);
+          budget = -1;
+          generate_on = 1;
+          wait_cycles(300);
+        end
+        for (int i = 0; i < 5; i++) packets.push_back(send(at, targets[i], 1'b0, lengths[i]));
+        wait_for(packets, 20_000, {"read-on, ", label});
+        for (int i = 0; i < 5; i++) begin
+          longint left = leaves(packets[i], at, switching[i]);
+          longint waited = left - (packets[0].injected + ahead) - alone[i];
+          if (i > 0) begin
+            $display("FIGURE read_on %s %s: waits %0d cycles, bound %0d", label, packets[i].describe(),
+                     waited, bound);
+            if (left < 0) begin
+              fail($sformatf("read-on %s: %s", label, packets[i].describe()), "its head or probe on a link",
+                   "none");
+            end else if (waited > bound) begin
+              tb_circuit_log::fail($sformatf("read-on %s: %s behind a switching packet (cycle %0d)", label,
+                                   packets[i].describe(), left), $sformatf("a wait of at most %0d cycles", bound),
+                                   $sformatf("%0d cycles", waited));
+            end
+            if (waited > worst) worst = waited;
+          end
+          ahead += lengths[i];
+          if (switching[i]) bound += read_on_bound(k, lengths[i]);
+        end
+        drain(cfg.b_drain(), {"read-on, ", label});
+      end
+      sources[at].one_vc = 0;
+      $display("FIGURE read_on worst wait %0d cycles at K %0d, launch limit %0d, forward step limit %0d, ACK step limit %0d",
+               worst, k, PROBE_LAUNCH_MAX, PROBE_FORWARD_HOP_MAX, ACK_HOP_MAX);
+      if (PROBE_LAUNCH_MAX == 0 || PROBE_FORWARD_HOP_MAX == 0 || ACK_HOP_MAX == 0) begin
+        fail("read-on bound", "the figures of Probe unit, Circuit timing, in the testbench package",
+             "a figure of 0, not set");
       end
     endtask
   endclass

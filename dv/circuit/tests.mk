@@ -28,9 +28,13 @@ $(call regression_test,circuit_death_circuit,dv/circuit/tb_circuit.f,tb_circuit,
 $(call regression_test,circuit_death_router,dv/circuit/tb_circuit.f,tb_circuit,1,+test=death_router +name=circuit_death_router)
 $(call regression_test,circuit_use_case1_short,dv/circuit/tb_circuit.f,tb_circuit,1,+test=use_case1 +warmup=300 +window=1000 +name=circuit_use_case1_short)
 $(call regression_test,circuit_drain_8x8,dv/circuit/tb_circuit_8x8_w128.f,tb_circuit,1,+test=drain +links=6 +routers=1 +cycles=4000 +name=circuit_drain_8x8,2 3,,3600)
-$(call regression_test,circuit_use_case1,dv/circuit/tb_circuit_8x8_w128.f,tb_circuit,1,+test=use_case1 +warmup=500 +window=3000 +name=circuit_use_case1,,,3600)
+# The acceptance run draws its six dead links from the seed, and then fuses off one router for DECERR under load
+$(call regression_test,circuit_use_case1,dv/circuit/tb_circuit_8x8_w128.f,tb_circuit,1,+test=use_case1 +warmup=500 +window=3000 +draw_faults=1 +name=circuit_use_case1,2 3,,5400)
 $(call regression_test,circuit_use_case1_window,dv/circuit/tb_circuit_8x8_w128.f,tb_circuit,1,+test=use_case1 +warmup=300 +window=1000 +name=circuit_use_case1_window,,,3600)
 $(call ci_test,circuit_fused_detour,dv/circuit/tb_circuit_2x2_fused.f,tb_circuit,1,+test=fused_detour +name=circuit_fused_detour)
 $(call regression_test,circuit_fused_detour_parallel,dv/circuit/tb_circuit_2x2_fused.f,tb_circuit,1,+test=fused_detour +parallel=1 +name=circuit_fused_detour_parallel)
 $(call ci_test,circuit_reroute,dv/circuit/tb_circuit.f,tb_circuit,1,+test=reroute +name=circuit_reroute)
 $(call ci_test,circuit_notice_dead_port,dv/circuit/tb_circuit.f,tb_circuit,1,+test=notice_dead_port +name=circuit_notice_dead_port)
+# Circuit timing at zero load, checked against the figures of the probe unit, and packets read on behind switching packets
+$(call ci_test,circuit_probe_timing,dv/circuit/tb_circuit.f,tb_circuit,1,+test=probe_timing +name=circuit_probe_timing,,,1800)
+$(call ci_test,circuit_read_on,dv/circuit/tb_circuit.f,tb_circuit,1,+test=read_on +name=circuit_read_on,,,1800)
