@@ -269,18 +269,135 @@
                          what, good, crossing.size(), worst_decerr, bound));
     endfunction
 
-    // One DECERR per request at its initiator, and no SLVERR or timeout anywhere
+    // One DECERR per request at its initiator, and a SLVERR and a timeout only for each timed-out transaction
     task automatic check_counters();
       bit [31:0] counts[NT][8];
+      int timed_out[NT];
+      foreach (timed_out[t]) timed_out[t] = 0;
+      foreach (env.scoreboard.by_key[key]) begin
+        axi_txn txn = env.scoreboard.by_key[key];
+        if (txn.done && txn.got_resp.size() != 0 && txn.got_resp[0] == SLVERR) timed_out[txn.source]++;
+      end
       env.read_counters(counts);
       env.print_counters(counts);
       for (int t = 0; t < NT; t++) begin
         if (counts[t][5] != decerrs[t])
           env.fail($sformatf("tile %0d CNT_DECERR reads %0d, expected %0d", t, counts[t][5], decerrs[t]));
-        if (counts[t][6] != 0) env.fail($sformatf("tile %0d CNT_SLVERR reads %0d, expected 0", t, counts[t][6]));
-        if (counts[t][7] != 0) env.fail($sformatf("tile %0d CNT_TIMEOUT reads %0d, expected 0", t, counts[t][7]));
+        if (counts[t][6] != timed_out[t])
+          env.fail($sformatf("tile %0d CNT_SLVERR reads %0d, expected %0d", t, counts[t][6], timed_out[t]));
+        if (counts[t][7] != timed_out[t])
+          env.fail($sformatf("tile %0d CNT_TIMEOUT reads %0d, expected %0d", t, counts[t][7], timed_out[t]));
       end
     endtask
+
+    // Largest use of the recovery VCs of one link direction and class by the circuits of the load
+    // Every live tile sends rate transactions per cycle to its connected tiles,
+    // each a request and a response. A packet whose XY path meets a dead link
+    // switches there, and its circuit is spread evenly over the shortest live
+    // paths. A hop i hops from the switch router on a circuit of n hops, the
+    // NI hop included, is held max(6 K + F + 9, 6 (n - i)) cycles, and the use
+    // is the offered circuits over C_LINK = NUM_RVC / T_HOLD.
+    function real circuit_use(real rate, output string busiest);
+      int k = int'(ROUTE_CFG_RESET[K_LSB+:3]);
+      real flits = quick_flits() / 2.0;
+      real offered[NT*4][2];
+      real held[NT*4][2];
+      real worst = 0.0;
+      foreach (offered[h, c]) begin
+        offered[h][c] = 0.0;
+        held[h][c] = 0.0;
+      end
+      for (int source = 0; source < NT; source++) begin
+        int targets[$];
+        if (env.model.tile_dead[source]) continue;
+        for (int t = 0; t < NT; t++) if (env.model.connected(source, t)) targets.push_back(t);
+        foreach (targets[i]) begin
+          for (int c = 0; c < 2; c++) begin
+            int from = c == 0 ? source : targets[i];
+            int to = c == 0 ? targets[i] : source;
+            int here = from;
+            while (here != to) begin
+              int d = env.model.xy_direction(here, to);
+              if (!env.model.link_live(here, d)) begin
+                spread(here, to, c, rate / real'(targets.size()), k, flits, offered, held);
+                break;
+              end
+              here = env.model.neighbor_of(here, d);
+            end
+          end
+        end
+      end
+      busiest = "no circuit";
+      foreach (held[h, c]) begin
+        real share_used = held[h][c] / real'(RECOVERY_VCS);
+        if (offered[h][c] == 0.0 || share_used <= worst) continue;
+        worst = share_used;
+        busiest = $sformatf("link %0d to %0d class %0d, %0.4f circuits per cycle, T_HOLD %0.1f, C_LINK %0.4f", h / 4,
+                            env.model.neighbor_of(h / 4, h % 4), c, offered[h][c], held[h][c] / offered[h][c],
+                            real'(RECOVERY_VCS) * offered[h][c] / held[h][c]);
+      end
+      return worst;
+    endfunction
+
+    // Add one circuit rate over the shortest live paths from its switch router
+    function void spread(int from, int to, int c, real rate, int k, real flits, ref real offered[NT*4][2],
+                         ref real held[NT*4][2]);
+      int depth[NT];
+      real ways_from[NT];
+      real ways_to[NT];
+      int order[$];
+      int hops;
+      foreach (depth[t]) begin
+        depth[t] = -1;
+        ways_from[t] = 0.0;
+        ways_to[t] = 0.0;
+      end
+
+      // Count the shortest paths from the switch router and to the destination
+      depth[from] = 0;
+      ways_from[from] = 1.0;
+      order.push_back(from);
+      for (int i = 0; i < order.size(); i++) begin
+        for (int d = 0; d < 4; d++) begin
+          int there = env.model.neighbor_of(order[i], d);
+          if (there < 0 || !env.model.link_live(order[i], d)) continue;
+          if (depth[there] < 0) begin
+            depth[there] = depth[order[i]] + 1;
+            order.push_back(there);
+          end
+          if (depth[there] == depth[order[i]] + 1) ways_from[there] += ways_from[order[i]];
+        end
+      end
+      if (depth[to] < 0) return;
+      hops = depth[to] + 1;
+      ways_to[to] = 1.0;
+      for (int i = order.size() - 1; i >= 0; i--) begin
+        if (order[i] == to || depth[order[i]] >= depth[to]) continue;
+        for (int d = 0; d < 4; d++) begin
+          int there = env.model.neighbor_of(order[i], d);
+          if (there >= 0 && env.model.link_live(order[i], d) && depth[there] == depth[order[i]] + 1)
+            ways_to[order[i]] += ways_to[there];
+        end
+      end
+
+      // Load each hop by its share and its hold time
+      foreach (order[i]) begin
+        int here = order[i];
+        if (ways_to[here] == 0.0 || depth[here] >= depth[to]) continue;
+        for (int d = 0; d < 4; d++) begin
+          int there = env.model.neighbor_of(here, d);
+          real share;
+          real hold;
+          if (there < 0 || !env.model.link_live(here, d) || depth[there] != depth[here] + 1 || ways_to[there] == 0.0)
+            continue;
+          share = ways_from[here] * ways_to[there] / ways_to[from];
+          hold = 6.0 * real'(hops - depth[here]);
+          if (hold < 6.0 * k + flits + 9.0) hold = 6.0 * k + flits + 9.0;
+          offered[here*4+d][c] += rate * share;
+          held[here*4+d][c] += rate * share * hold;
+        end
+      end
+    endfunction
 
     function void clear_crossing();
       crossing.delete();
@@ -305,6 +422,8 @@
       int extra_directions[$];
       int sources[$];
       longint bound;
+      real capacity_use;
+      string busiest;
 
       // Pick the group, and the other dead links so that both sides stay connected
       if (NT >= 64) block(MESH_X - 3, 2, 2, 3, group);
@@ -342,6 +461,20 @@
                          outside.size()));
       cut_before_load(cut_tiles, cut_directions, "links around the group");
       if (extra_links != 0) cut_before_load(extra_tiles, extra_directions, "links elsewhere");
+
+      // Compare the circuits of the load with the recovery VC capacity
+      // Above C_LINK a transaction whose path meets a fault may end with SLVERR
+      // by the NI timeout, and below it every one must end with OKAY.
+      capacity_use = circuit_use(uc1_rate(), busiest);
+      env.model.circuit_overload = capacity_use > 1.0;
+      $display("FIGURE top_%s circuit use %0.2f of C_LINK at %0.3f flits per tile and cycle, busiest %s", name, capacity_use,
+               uc1_rate() * quick_flits(), busiest);
+      if (capacity_use > 1.0 && $test$plusargs("inside_capacity")) begin
+        report_case(tb_clock::mesh_cycle, "load of a run inside the recovery VC capacity", "a use of C_LINK of at most 1",
+                    $sformatf("%0.2f", capacity_use));
+      end
+      env.note(capacity_use > 1.0 ? "above the capacity: SLVERR only by NI_TIMEOUT around the faults" :
+                           "inside the capacity: every transaction between connected tiles OKAY");
       while (sources.size() < in_sources) begin
         int t = outside[$urandom_range(0, outside.size() - 1)];
         if (!(t inside {sources})) sources.push_back(t);
@@ -383,7 +516,9 @@
       // Check the requests across the cut, then the counters
       check_crossing("requests across the cut", bound);
       check_counters();
-      env.note($sformatf("%0d transactions between connected tiles ended with OKAY", env.scoreboard.resp_count[OKAY]));
+      env.note($sformatf("%0d transactions between connected tiles ended with OKAY, %0d with SLVERR by NI_TIMEOUT",
+                         env.scoreboard.resp_count[OKAY], env.scoreboard.over_capacity_timeouts));
+      env.model.circuit_overload = 0;
     endtask
 
     // A tile whose links die one at a time under load, the link from its north

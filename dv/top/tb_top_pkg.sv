@@ -253,6 +253,13 @@ package tb_top_pkg;
     static longint    last_flit = -1;
     static longint    port_flits[NT][4];
 
+    // Packets that switched to a circuit, one per first attempt seen on a link
+    // A first attempt is a probe out of hold mode, named by its launch tag. The
+    // tag repeats on every hop of the attempt and comes round again only after
+    // 2**LAUNCH_SEQ_W launches of its context, far more than 4,096 cycles.
+    static longint    circuit_packets;
+    static longint    launch_seen[bit [31:0]];
+
     // Links crossed by one packet, by receiving tile and port
     static bit        watching;
     static bit [7:0]  watch_source;
@@ -274,6 +281,8 @@ package tb_top_pkg;
       kills_cut = 0;
       completes = 0;
       aborts = 0;
+      circuit_packets = 0;
+      launch_seen.delete();
     endfunction
 
     static function void forget(int tile, int port);
@@ -324,7 +333,13 @@ package tb_top_pkg;
       port_flits[tile][port]++;
       last_flit = tb_clock::mesh_cycle;
       if (ctl.sb.kind inside {lnc_pkg::FLIT_HEAD, lnc_pkg::FLIT_SINGLE} && fields.ptype == lnc_pkg::PKT_PROBE) begin
+        lnc_pkg::probe_head_t probe = lnc_pkg::probe_head_t'(data);
+        bit [31:0] tag = 32'({probe.mclass, probe.switch_tile, probe.switch_context, probe.launch_seq});
         probes++;
+        if (!probe.hold && (!launch_seen.exists(tag) || tb_clock::mesh_cycle - launch_seen[tag] > 4096)) begin
+          circuit_packets++;
+        end
+        launch_seen[tag] = tb_clock::mesh_cycle;
         return;
       end
 

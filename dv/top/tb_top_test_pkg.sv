@@ -746,6 +746,8 @@ package tb_top_test_pkg;
   class top_tests;
     top_env env;
     string  name;
+    longint decerr_worst = 0;
+    int     decerr_measured = 0;
 
     function new(top_env env);
       this.env = env;
@@ -1677,6 +1679,8 @@ package tb_top_test_pkg;
       real faulty_mean;
       real faulty_load;
       real ratio;
+      longint faulty_packets;
+      longint switched;
       bit [31:0] counts[NT][8];
 
       // Measure the fault-free mesh
@@ -1696,6 +1700,8 @@ package tb_top_test_pkg;
       env.model.circuit_overload = $test$plusargs("over_capacity");
       traffic_phase($sformatf("%0d dead links", dead_links), per_tile, rate, base, hot, hot_percent, faulty_mean,
                     faulty_load);
+      faulty_packets = head_probe::latency_count;
+      switched = link_watch::circuit_packets;
       env.print_probe_traffic("dead links");
       if (env.model.circuit_overload) begin
         env.note($sformatf("load above the circuit capacity: %0d transactions around the faults ended with SLVERR by NI_TIMEOUT",
@@ -1707,6 +1713,7 @@ package tb_top_test_pkg;
       ratio = clean_mean == 0.0 ? 0.0 : faulty_mean / clean_mean;
       env.note($sformatf("mean latency %0.1f fault-free, %0.1f with %0d dead links, ratio %0.2f (target at most 2 on 8 x 8)",
                          clean_mean, faulty_mean, dead_links, ratio));
+      print_figure(ratio, clean_mean, faulty_mean, dead_links, switched, faulty_packets);
       // Hold the ratio to its target where the specification sets it, on 8 x 8
       if (clean_mean == 0.0 || (NT >= 64 && ratio > 2.0)) begin
         env.fail($sformatf("mean latency with %0d dead links is %0.2f times the fault-free mean, target at most 2",
@@ -1717,7 +1724,26 @@ package tb_top_test_pkg;
       if (env.counter_total(counts, 4) != 0) env.fail("a link died in a run without deaths in operation");
 
       decerr_targets(NT < 64);
+      report_decerr("fused-off and cut-off tiles");
     endtask
+
+    // Latency figure of a use case 1 run
+    // A packet counts as switched when a probe of its first attempt crosses a link.
+    function void print_figure(real ratio, real clean_mean, real faulty_mean, int dead_links, longint switched,
+                               longint packets);
+      $display("FIGURE top_%s ratio %0.2f, mean %0.1f mesh cycles fault-free and %0.1f with %0d dead links, %0d of %0d packets switched to a circuit, target 2",
+               name, ratio, clean_mean, faulty_mean, dead_links, switched, packets);
+    endfunction
+
+    // Worst DECERR of the requests to unreachable tiles against the bound
+    function void report_decerr(string what);
+      env.note($sformatf("%s: %0d requests ended with DECERR, worst %0d mesh cycles NI to NI, DECERR bound %0d",
+                         what, decerr_measured, decerr_worst, env.decerr_bound()));
+      if (decerr_measured == 0) env.fail($sformatf("%s: no DECERR was measured", what));
+      else if (decerr_worst > env.decerr_bound()) begin
+        env.fail($sformatf("%s: worst DECERR %0d mesh cycles, bound %0d", what, decerr_worst, env.decerr_bound()));
+      end
+    endfunction
 
     // A fused-off router and a cut-off tile as destinations, one request at a time
     task automatic decerr_targets(bit short_route);
@@ -1801,6 +1827,7 @@ package tb_top_test_pkg;
       longint answered;
       head_probe::clear();
       head_probe::enabled = 1;
+      txn.decerr_required = 1;
       env.send(txn);
       if (!txn.unreachable) env.fail($sformatf("tile %0d is reachable from tile %0d in the model", target, source));
       env.wait_done(txn, 30000, "unreachable target");
@@ -1822,6 +1849,8 @@ package tb_top_test_pkg;
       end
       env.note($sformatf("DECERR %0d mesh cycles NI to NI, %0d at the ports, bound %0d", noticed - sent + 2, answered,
                          bound));
+      decerr_measured++;
+      if (noticed - sent + 2 > decerr_worst) decerr_worst = noticed - sent + 2;
       if (noticed - sent + 2 > bound) begin
         env.fail($sformatf("%s: error notice %0d mesh cycles after the request head, DECERR bound %0d", txn.describe(),
                            noticed - sent + 2, bound));
@@ -1833,6 +1862,8 @@ package tb_top_test_pkg;
     endtask
 
     // Use case 1 in operation: links and a router die under traffic
+    // The same paced traffic runs first on the fault-free mesh, so that the
+    // latency with the deaths can be compared with it.
     task automatic uc1_kill();
       int per_tile = count(NT >= 64 ? 40 : 30);
       int link_count = NT >= 64 ? 4 : 2;
@@ -1841,6 +1872,13 @@ package tb_top_test_pkg;
       int link_directions[$];
       int tiles[$];
       int directions[$];
+      int base;
+      real clean_mean;
+      real clean_load;
+      real faulty_mean;
+      real faulty_load;
+      longint faulty_packets;
+      longint switched;
 
       // Draw the deaths so that the rest stays connected
       repeat (200) begin
@@ -1869,9 +1907,17 @@ package tb_top_test_pkg;
         return;
       end
 
+      // Measure the same traffic on the fault-free mesh
+      base = $urandom();
       env.reset_all();
       if (NT < 64) short_route_all();
       env.randomize_ports();
+      traffic_phase("fault-free", per_tile, uc1_rate(), base, -1, 0, clean_mean, clean_load);
+
+      // Offer it again and kill the links one by one, then the router's four links
+      env.mesh_reset(20);
+      env.wait_mesh(50);
+      if (NT < 64) short_route_all();
       begin
         string links = "";
         foreach (link_tiles[i]) begin
@@ -1879,15 +1925,14 @@ package tb_top_test_pkg;
         end
         env.note($sformatf("%0d transactions per tile; links%s, then router %0d, will die", per_tile, links, router));
       end
+      head_probe::start_measure();
       link_watch::clear_counts();
       for (int t = 0; t < NT; t++) begin
         fork
           automatic int source = t;
-          env.paced_traffic(source, per_tile, uc1_rate(), $urandom(), -1, 0);
+          env.paced_traffic(source, per_tile, uc1_rate(), base + source, -1, 0);
         join_none
       end
-
-      // Kill the links one by one, then the router's four links
       env.wait_mesh(NT >= 64 ? 1200 : 800);
       foreach (link_tiles[i]) begin
         env.kill_link(link_tiles[i], link_directions[i], $sformatf("link %0d-%0d", link_tiles[i],
@@ -1901,17 +1946,30 @@ package tb_top_test_pkg;
       env.kill_links(tiles, directions, $sformatf("router %0d", router));
       env.wait_mesh(2);
       env.wait_generators();
+      faulty_load = head_probe::offered_load();
       env.wait_quiet("traffic through the deaths");
+      head_probe::measuring = 0;
+      faulty_mean = head_probe::mean_latency();
+      faulty_packets = head_probe::latency_count;
+      switched = link_watch::circuit_packets;
+      env.note($sformatf("deaths in operation: offered %0.3f flits per tile and cycle, %0d packets, mean latency %0.1f, worst %0d mesh cycles",
+                         faulty_load, faulty_packets, faulty_mean, head_probe::latency_worst));
       env.check_drain("after the deaths");
       env.print_probe_traffic("deaths in operation");
+      print_figure(clean_mean == 0.0 ? 0.0 : faulty_mean / clean_mean, clean_mean, faulty_mean, link_count + 4,
+                   switched, faulty_packets);
+      if (clean_mean == 0.0 || faulty_mean == 0.0) env.fail("a traffic phase measured no packet");
 
-      // Requests to and from the cut-off router, then traffic around the dead links
+      // Requests to and from the cut-off router, each DECERR within the bound
       for (int i = 0; i < 3; i++) begin
         int other = $urandom_range(0, NT - 1);
         if (other == router) other = (other + 1) % NT;
-        single(other, router, i % 2, "request to the cut-off router");
-        single(router, other, i % 2 == 0, "request from the cut-off router");
+        decerr_check(other, router, i % 2);
+        decerr_check(router, other, i % 2 == 0);
       end
+      report_decerr("requests to and from the cut-off router");
+
+      // Send traffic around the dead links
       for (int t = 0; t < NT; t++) begin
         fork
           automatic int source = t;

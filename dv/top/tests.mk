@@ -19,11 +19,14 @@ $(call regression_test,top_random_init,dv/top/tb_top.f,tb_top,1,+test=random_ini
 $(call regression_test,top_error_counters,dv/top/tb_top.f,tb_top,1,+test=error_counters)
 
 # Use case 1, dead links and routers, at 4 x 4 in CI and 8 x 8 in the regression
+# Seeds 1, 2 and 3 of the 8 x 8 runs are the three fault sets of the acceptance test. Each run prints a
+# FIGURE line with the latency ratio, both means and the packets that switched to a circuit, and ends every
+# request to an unreachable tile with DECERR within the DECERR bound.
 $(call ci_test,top_uc1_fuses,dv/top/tb_top.f,tb_top,1,+test=uc1_fuses,,,900)
 $(call regression_test,top_uc1_kill,dv/top/tb_top.f,tb_top,1,+test=uc1_kill)
-$(call regression_test,top_uc1_fuses_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_fuses_8x8,2,,5400)
-$(call regression_test,top_uc1_fuses_hotspot_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_fuses_hotspot_8x8,2,,5400)
-$(call regression_test,top_uc1_kill_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_kill_8x8,2,,5400)
+$(call regression_test,top_uc1_fuses_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_fuses_8x8,2 3,,5400)
+$(call regression_test,top_uc1_fuses_hotspot_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_fuses_hotspot_8x8,2 3,,5400)
+$(call regression_test,top_uc1_kill_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_kill_8x8,2 3,,7200)
 
 # top_uc1_fuses with the packet trace of every router and port, for dv/top/uc1_breakdown.py
 $(call regression_test,top_uc1_fuses_trace,dv/top/tb_top_trace.f,tb_top,1,+test=uc1_fuses_trace +trace=build/test/top_uc1_fuses_trace.trace,,,1800)
@@ -99,6 +102,18 @@ $(call regression_test,top_random_16x16,dv/top/tb_top_16x16.f,tb_top,1,+test=ran
 
 # Groups and tiles cut off by links forced dead under use case 1 load: DECERR across the cut within the DECERR bound
 $(call ci_test,top_uc1_group_cut,dv/top/tb_top.f,tb_top,1,+test=uc1_group_cut,,,900)
+# top_uc1_group_cut_8x8 cuts off tiles 21, 22, 29, 30, 37 and 38 by their ten boundary links, and the seed
+# draws six more dead links elsewhere. At 0.1 flits per tile and cycle (0.0263 transactions per tile and cycle)
+# the group's detours alone load link 36-44 most: 0.093 circuits per cycle in each class, held 30.4 cycles on
+# average by the estimates of the recovery VC hold (K = 2, 1.9 flits per packet), against
+# C_LINK = NUM_RVC / T_HOLD = 3 / 30.4 = 0.099, so 0.94 of the capacity before the six other links add their
+# circuits. The run computes the use of C_LINK for its whole fault set and prints it. Above 1, a transaction
+# between connected tiles whose path meets a fault may end with SLVERR, and only by the NI timeout, no earlier
+# than NI_TIMEOUT after its request, while every other one must end with OKAY, once and with its data.
+# top_uc1_group_cut_8x8_inside offers 0.05 flits per tile and cycle, 0.47 of C_LINK on link 36-44 from the
+# group alone, must be inside the capacity with its six other links as well, and must end every transaction
+# between connected tiles with OKAY.
 $(call regression_test,top_uc1_group_cut_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_group_cut_8x8,,,5400)
+$(call regression_test,top_uc1_group_cut_8x8_inside,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_group_cut_8x8 +load_percent=5 +inside_capacity,,,5400)
 $(call regression_test,top_stale_neighbor,dv/top/tb_top.f,tb_top,1,+test=stale_neighbor,,,3600)
 $(call regression_test,top_decerr_afar,dv/top/tb_top.f,tb_top,1,+test=decerr_afar,,,3600)
