@@ -105,11 +105,12 @@ top_regs                          reset values, unlisted and misaligned addresse
 top_fused_tile                    a fused-off tile answers DECERR itself, its target stays silent, the others run                        1
 top_error_counters                CNT_DECERR, CNT_SLVERR, CNT_TIMEOUT, CNT_CLEAR, COUNTER_LIMIT, the NI_TIMEOUT interrupt and ``irq``    1
 top_uc1_fuses                     two dead links by the fuses, 30 transactions per tile at 0.1 flits per tile and cycle, fault-free and  1
-                                  with the links dead, both latency means and their ratio printed; DECERR from a fused-off and a cut-
-                                  off tile within the DECERR bound
-top_uc1_kill                      two links, then a router's four links, cut under 0.1 load: cut transactions end with SLVERR, DECERR    1
-                                  to and from the cut-off tile, the drain bound, traffic around the dead links, CNT_LINK_DEATH,
-                                  LINK_DIED and FAULT_MAP.OWN_DEAD in every tile
+                                  with the links dead, both latency means, their ratio and the packets that switched printed; DECERR
+                                  from a fused-off and a cut-off tile within the DECERR bound, the worst printed
+top_uc1_kill                      the same traffic on the fault-free mesh, then again with two links and a router's four links cut     1
+                                  under it: both latency means, their ratio and the packets that switched printed, cut transactions
+                                  end with SLVERR, DECERR to and from the cut-off tile within the DECERR bound, the drain bound,
+                                  traffic around the dead links, CNT_LINK_DEATH, LINK_DIED and FAULT_MAP.OWN_DEAD in every tile
 top_uc3_crc                       40 transactions per tile with a corrupted link word every 50 mesh cycles: no loss, CNT_CRC_ERROR       1
                                   equals the corrupted words, CNT_REPLAY counts the replays, no link dies
 top_uc3_cut                       a 256-beat write whose XY link dies under its body, then one whose detour hop dies under it: both end  1
@@ -364,8 +365,12 @@ circuit_notice_dead_port            4 x 4            tile (2,3) fused off and th
 circuit_death_router                4 x 4            router (1,1) cut on the wire under eight 32-flit worms of both classes in X and Y; every worm arrives once, poisoned, with the link credit checker and the buffer credit assertions on, then traffic goes around
 circuit_mixed_k                     4 x 4            K = (x + 2y) mod 5 per tile; every probe carries its switch router's K and every ACK matches it (``circuit_mixed_k_full`` in the regression)
 circuit_drain_8x8 (regression)      8 x 8            seeds 1 to 3; six random dead links and one fused-off router, random traffic for 4,000 cycles, B_DRAIN
-circuit_use_case1 (regression)      8 x 8            uniform random 4-flit packets at 0.1 flits/node/cycle, fault-free and with six dead links on the same traffic; mean latency from head injected to tail ejected, their ratio (target at most 2), switched packets, probe launches and NACKs
+circuit_use_case1 (regression)      8 x 8            seeds 1 to 3; uniform random 4-flit packets at 0.1 flits/node/cycle, fault-free and with six dead links drawn from the seed on the same traffic; mean latency from head injected to tail ejected, their ratio (target at most 2), the packets that arrived on a local recovery VC, probe launches and NACKs; then one router fused off as well, and class 0 requests to it under the same load each answered within B_DECERR
+circuit_probe_timing                4 x 4            link (1,1)-(2,1) dead; one packet at a time from (0,1) to four tiles behind it, circuits of 3 and 4 hops, both classes, K = 0 to 4; the launch, every forward step of the probe and every ACK step, checked against PROBE_LAUNCH_MAX, PROBE_FORWARD_HOP_MAX and ACK_HOP_MAX
+circuit_read_on                     4 x 4            link (1,1)-(2,1) dead; from the local port of (1,1) on one class 0 VC, a switching packet, two packets that leave by live ports, a second switching packet and one more, at zero load and at 0.05 flits/node/cycle elsewhere; the wait of each behind the switching packets, checked against ``read_on_bound``
 ==================================  ===============  ===================================================================================================
+
+``circuit_probe_timing`` and ``circuit_read_on`` take every time from the link words and the local ports. The launch runs from the switching head on the link into the switch router (on ``inject`` when the switch router is the source) to the first probe of the packet on a link. A forward step runs from a probe on one hop to the same probe, by its launch tag, on the next hop, and an ACK step from ACK(d) on one hop to the ACK(d - 1) that the upstream router passes on. At K = 0 no ACK is passed on, so only the launch and the forward steps are measured there. The limits are the constants ``PROBE_LAUNCH_MAX``, ``PROBE_FORWARD_HOP_MAX`` and ``ACK_HOP_MAX`` of ``tb_circuit_pkg``, the figures of *Probe unit*, "Circuit timing". A constant of 0 is a figure that is not set yet, and its check fails. A packet's wait in ``circuit_read_on`` is the cycle its head leaves the router (its first probe for a switching packet), less the cycle it would leave if every packet ahead of it moved at one flit per cycle, less its own time alone. It must stay within the sum of ``read_on_bound(K, F)`` over the switching packets ahead of it, the launch, K forward and K ACK steps and their F flits.
 
 The model counterexamples run on 3 x 3 with one recovery VC per class, because the testbench cannot stop a router at a given step. Each test repeats the case's packets at a range of offsets, or cuts a link when the monitor sees the case's packet cross a given hop, and then sends four more packets over the same switch router so that a recovery VC or claim left behind shows as a packet that never arrives.
 
@@ -410,7 +415,9 @@ Router death  the four links of one tile die together, so the tile is cut off
 
 The reference model labels the connected parts of the mesh over live links and live routers. A transaction between two tiles of one part must complete exactly once with the slave's response and data, whatever path it takes. A transaction to a fused-off tile or to a tile in another part must complete with DECERR without reaching its target, or, under load, with SLVERR no earlier than NI_TIMEOUT - 8 mesh cycles after the request was accepted. When a test kills a link, a transaction that is outstanding, queued, or accepted within 1,000 mesh cycles after the cut, and whose XY path meets a fault, may complete as predicted, with SLVERR, or with DECERR once its target is cut off. It must still complete exactly once and in per-ID order, and an OKAY read must return the predicted data.
 
-``top_uc1_fuses`` offers the same traffic twice, to the fault-free mesh and, after a mesh reset, with the dead links fused. The latency of every packet is taken as for the NI-to-NI figure. The run prints the offered load, both means, their ratio and the busy NACKs per probe hop seen on the links. The ratio is held to its target of 2 on 8 x 8 only, where the requirement sets it.
+``top_uc1_fuses`` offers the same traffic twice, to the fault-free mesh and, after a mesh reset, with the dead links fused. The latency of every packet is taken as for the NI-to-NI figure. The run prints the offered load, both means, their ratio and the busy NACKs per probe hop seen on the links. The ratio is held to its target of 2 on 8 x 8 only, where the requirement sets it. Its ``FIGURE`` line gives the ratio, both means and the packets that switched to a circuit, counted on the link wires as the first attempts: probes out of hold mode, each launch tag once. ``top_uc1_kill`` prints the same line, with the deaths in operation in place of the fuses.
+
+``top_uc1_group_cut_8x8`` computes, from its fault set, the use of the recovery VCs of every link direction and class by the circuits of its load, with the hold estimates and C_LINK of *Architecture*, and prints the largest. Above 1, a transaction between connected tiles whose path meets a fault may end with SLVERR, and only by the NI timeout. ``top_uc1_group_cut_8x8_inside`` offers half the load and fails if its use is above 1.
 
 Buffer test acceptance
 ----------------------
