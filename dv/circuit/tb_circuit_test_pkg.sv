@@ -2001,10 +2001,13 @@ package tb_circuit_test_pkg;
     endfunction
 
     // One packet at a time across one dead link at K = 0 to 4, timed at the link ports
+    // Link (1,1)-(2,1) gives circuits of 3 and 4 hops from (1,1), and link
+    // (1,0)-(2,0) circuits of 4 and 5 hops from (1,0), so that ACKs are passed
+    // on at every K from 1 to 4. A circuit of no more hops than K has no ACK.
     task test_probe_timing();
-      int source = tile(0, 1);
-      int at = tile(1, 1);
-      int targets[4] = '{tile(2, 1), tile(3, 0), tile(3, 1), tile(3, 3)};
+      int sources[2] = '{tile(0, 1), tile(0, 0)};
+      int switches[2] = '{tile(1, 1), tile(1, 0)};
+      int targets[2][$] = '{'{tile(2, 1), tile(3, 0), tile(3, 1), tile(3, 3)}, '{tile(3, 2), tile(3, 3)}};
       longint worst_launch = 0;
       longint worst_forward = 0;
       longint worst_ack = 0;
@@ -2015,17 +2018,20 @@ package tb_circuit_test_pkg;
         longint k_launch = 0;
         longint k_forward = 0;
         longint k_ack = 0;
-        route_from_plusargs(k, 128, 6, 64);
-        cfg.route.k_distance = 3'(k);
-        faults.clear();
-        faults.fuse_link_xy(1, 1, 2, 1);
-        reset_mesh();
-        limit = cycle + 40_000;
-        monitor.log_words = 1;
+        for (int set = 0; set < 2; set++) begin
+          int at = switches[set];
+          int list[$] = targets[set];
+          route_from_plusargs(k, 128, 6, 64);
+          cfg.route.k_distance = 3'(k);
+          faults.clear();
+          if (set == 0) faults.fuse_link_xy(1, 1, 2, 1);
+          else faults.fuse_link_xy(1, 0, 2, 0);
+          reset_mesh();
+          limit = cycle + 40_000;
+          monitor.log_words = 1;
 
-        // Send each packet alone and time its circuit, the classes in turn
-        foreach (targets[d]) begin
-          begin
+          // Send each packet alone and time its circuit, the classes in turn
+          foreach (list[d]) begin
             int c = (d + k) % 2;
             tb_circuit_packet packet;
             longint launch;
@@ -2034,7 +2040,7 @@ package tb_circuit_test_pkg;
             int hops;
             string steps = "";
             monitor.words.delete();
-            packet = send(source, targets[d], 1'(c), 4);
+            packet = send(sources[set], list[d], 1'(c), 4);
             if (packet.switch_at != at) begin
               fail({"model of ", packet.describe()}, $sformatf("switch router %s", cfg.name(at)),
                    cfg.name(packet.switch_at));
@@ -2059,18 +2065,18 @@ package tb_circuit_test_pkg;
             foreach (acks[i]) if (acks[i] > k_ack) k_ack = acks[i];
             forwards += forward.size();
             ack_count += acks.size();
-            if (k != 0 && acks.size() == 0) begin
+            if (k != 0 && hops > k && acks.size() == 0) begin
               fail($sformatf("K %0d %s ACK steps", k, packet.describe()), "ACKs passed upstream", "none");
             end
           end
+          monitor.log_words = 0;
+          drain(cfg.b_drain(), $sformatf("probe timing K %0d", k));
         end
-        monitor.log_words = 0;
         $display("FIGURE probe_timing K %0d worst launch %0d forward step %0d ACK step %0d cycles", k, k_launch,
                  k_forward, k_ack);
         if (k_launch > worst_launch) worst_launch = k_launch;
         if (k_forward > worst_forward) worst_forward = k_forward;
         if (k_ack > worst_ack) worst_ack = k_ack;
-        drain(cfg.b_drain(), $sformatf("probe timing K %0d", k));
       end
 
       // Check the worst of each against the specification
