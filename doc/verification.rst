@@ -366,11 +366,11 @@ circuit_death_router                4 x 4            router (1,1) cut on the wir
 circuit_mixed_k                     4 x 4            K = (x + 2y) mod 5 per tile; every probe carries its switch router's K and every ACK matches it (``circuit_mixed_k_full`` in the regression)
 circuit_drain_8x8 (regression)      8 x 8            seeds 1 to 3; six random dead links and one fused-off router, random traffic for 4,000 cycles, B_DRAIN
 circuit_use_case1 (regression)      8 x 8            seeds 1 to 3; uniform random 4-flit packets at 0.1 flits/node/cycle, fault-free and with six dead links drawn from the seed on the same traffic; mean latency from head injected to tail ejected, their ratio (target at most 2), the packets that arrived on a local recovery VC, probe launches and NACKs; then one router fused off as well, and class 0 requests to it under the same load each answered within B_DECERR
-circuit_probe_timing                4 x 4            link (1,1)-(2,1) dead; one packet at a time from (0,1) to four tiles behind it, circuits of 3 and 4 hops, both classes, K = 0 to 4; the launch, every forward step of the probe and every ACK step, checked against PROBE_LAUNCH_MAX, PROBE_FORWARD_HOP_MAX and ACK_HOP_MAX
+circuit_probe_timing                4 x 4            one dead link, (1,1)-(2,1) with packets from (0,1) on circuits of 3 and 4 hops, then (1,0)-(2,0) with packets from (0,0) on circuits of 4 and 5 hops, one packet at a time, both classes, K = 0 to 4; the launch, every forward step of the probe and every ACK step, checked against PROBE_LAUNCH_MAX, PROBE_FORWARD_HOP_MAX and ACK_HOP_MAX
 circuit_read_on                     4 x 4            link (1,1)-(2,1) dead; from the local port of (1,1) on one class 0 VC, a switching packet, two packets that leave by live ports, a second switching packet and one more, at zero load and at 0.05 flits/node/cycle elsewhere; the wait of each behind the switching packets, checked against ``read_on_bound``
 ==================================  ===============  ===================================================================================================
 
-``circuit_probe_timing`` and ``circuit_read_on`` take every time from the link words and the local ports. The launch runs from the switching head on the link into the switch router (on ``inject`` when the switch router is the source) to the first probe of the packet on a link. A forward step runs from a probe on one hop to the same probe, by its launch tag, on the next hop, and an ACK step from ACK(d) on one hop to the ACK(d - 1) that the upstream router passes on. At K = 0 no ACK is passed on, so only the launch and the forward steps are measured there. The limits are the constants ``PROBE_LAUNCH_MAX``, ``PROBE_FORWARD_HOP_MAX`` and ``ACK_HOP_MAX`` of ``tb_circuit_pkg``, the figures of *Probe unit*, "Circuit timing". A constant of 0 is a figure that is not set yet, and its check fails. A packet's wait in ``circuit_read_on`` is the cycle its head leaves the router (its first probe for a switching packet), less the cycle it would leave if every packet ahead of it moved at one flit per cycle, less its own time alone. It must stay within the sum of ``read_on_bound(K, F)`` over the switching packets ahead of it, the launch, K forward and K ACK steps and their F flits.
+``circuit_probe_timing`` and ``circuit_read_on`` take every time from the link words and the local ports. The launch runs from the switching head on the link into the switch router (on ``inject`` when the switch router is the source) to the first probe of the packet on a link. A forward step runs from a probe on one hop to the same probe, by its launch tag, on the next hop, and an ACK step from ACK(d) on one hop to the ACK(d - 1) that the upstream router passes on. No ACK is passed on at K = 0, nor on a circuit of no more hops than K, so those circuits give only the launch and the forward steps. The limits are the constants ``PROBE_LAUNCH_MAX``, ``PROBE_FORWARD_HOP_MAX`` and ``ACK_HOP_MAX`` of ``tb_circuit_pkg``, the figures of *Probe unit*, "Circuit timing". A constant of 0 is a figure that is not set yet, and its check fails. A packet's wait in ``circuit_read_on`` is the cycle its head leaves the router (its first probe for a switching packet), less the cycle it would leave if every packet ahead of it moved at one flit per cycle, less its own time alone. It must stay within the sum of ``read_on_bound(K, F)`` over the switching packets ahead of it, the launch, K forward and K ACK steps and their F flits.
 
 The model counterexamples run on 3 x 3 with one recovery VC per class, because the testbench cannot stop a router at a given step. Each test repeats the case's packets at a range of offsets, or cuts a link when the monitor sees the case's packet cross a given hop, and then sends four more packets over the same switch router so that a recovery VC or claim left behind shows as a packet that never arrives.
 
