@@ -74,10 +74,10 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
      - Reason
    * - ``circuit_use_case1`` and ``circuit_use_case1_window`` (regression)
      - The latency ratio is above the target of 2, see above. ``circuit_use_case1`` did not complete.
-   * - ``circuit_probe_timing`` (CI)
-     - The limits PROBE_LAUNCH_MAX, PROBE_FORWARD_HOP_MAX and ACK_HOP_MAX of ``tb_circuit_pkg`` are 0 until *Probe unit* gives its circuit timing figures, so their checks fail. At seed 1 every circuit measured a launch of 13 cycles, a forward step of 7 cycles per hop and an ACK step of 6 cycles per hop, at K = 0 to 4 and on circuits of 3 to 5 hops.
-   * - ``circuit_read_on`` (CI)
-     - A packet behind a switching packet in its normal VC waits for that packet's whole circuit, because the VC carries one circuit at a time. At seed 1 and K = 2 the two packets behind a 4-flit switching packet waited 64 cycles each, the second switching packet 68 cycles and the packet behind both 120 cycles, at zero load and at 0.05 flits/node/cycle elsewhere alike, against bounds of 4 and 7 cycles with the timing figures still at 0.
+   * - ``circuit_probe_timing`` (regression)
+     - The probe's steps miss the figures of *Circuit timing* in *Probe unit* (PROBE_LAUNCH_MAX 6, PROBE_FORWARD_HOP_MAX 6 and ACK_HOP_MAX 3 in ``tb_circuit_pkg``). At seed 1 every circuit measured a launch of 13 cycles, a forward step of 7 cycles per hop and an ACK step of 6 cycles per hop, at K = 0 to 4 and on circuits of 3 to 5 hops, before the circuit tags (see *Features not yet built*).
+   * - ``circuit_read_on`` (regression)
+     - A packet behind a switching packet in its normal VC waits for that packet's whole circuit, because the VC carries one circuit at a time (see *Features not yet built*). At seed 1 and K = 2, before the circuit tags, the two packets behind a 4-flit switching packet waited 64 cycles each, the second switching packet 68 cycles and the packet behind both 120 cycles, at zero load and at 0.05 flits/node/cycle elsewhere alike, against bounds of 28 and 55 cycles.
    * - ``top_bist_local_fail`` (regression)
      - PORT_FAILED comes 525 cycles after T_DETECT, after 29 retirements. With every slot faulty each test also retires a slot and borrows an entry, so it takes about 159 cycles instead of the 64 the bound assumes. Link death, DECERR and every transaction are then correct.
    * - ``top_bist_port_fail`` (regression)

@@ -372,7 +372,7 @@ circuit_probe_timing                4 x 4            one dead link, (1,1)-(2,1) 
 circuit_read_on                     4 x 4            link (1,1)-(2,1) dead; from the local port of (1,1) on one class 0 VC, a switching packet, two packets that leave by live ports, a second switching packet and one more, at zero load and at 0.05 flits/node/cycle elsewhere; the wait of each behind the switching packets, checked against ``read_on_bound``
 ==================================  ===============  ===================================================================================================
 
-``circuit_probe_timing`` and ``circuit_read_on`` take every time from the link words and the local ports. The launch runs from the switching head on the link into the switch router (on ``inject`` when the switch router is the source) to the first probe of the packet on a link. A forward step runs from a probe on one hop to the same probe, by its launch tag, on the next hop, and an ACK step from ACK(d) on one hop to the ACK(d - 1) that the upstream router passes on. No ACK is passed on at K = 0, nor on a circuit of no more hops than K, so those circuits give only the launch and the forward steps. The limits are the constants ``PROBE_LAUNCH_MAX``, ``PROBE_FORWARD_HOP_MAX`` and ``ACK_HOP_MAX`` of ``tb_circuit_pkg``, the figures of *Probe unit*, "Circuit timing". A constant of 0 is a figure that is not set yet, and its check fails. A packet's wait in ``circuit_read_on`` is the cycle its head leaves the router (its first probe for a switching packet), less the cycle it would leave if every packet ahead of it moved at one flit per cycle, less its own time alone. It must stay within the sum of ``read_on_bound(K, F)`` over the switching packets ahead of it, the launch, K forward and K ACK steps and their F flits.
+``circuit_probe_timing`` and ``circuit_read_on`` take every time from the link words and the local ports. The launch runs from the switching head on the link into the switch router (on ``inject`` when the switch router is the source) to the first probe of the packet on a link. A forward step runs from a probe on one hop to the same probe, by its launch tag, on the next hop, and an ACK step from ACK(d) on one hop to the ACK(d - 1) that the upstream router passes on. No ACK is passed on at K = 0, nor on a circuit of no more hops than K, so those circuits give only the launch and the forward steps. The limits are the constants ``PROBE_LAUNCH_MAX``, ``PROBE_FORWARD_HOP_MAX`` and ``ACK_HOP_MAX`` of ``tb_circuit_pkg``, the figures of *Probe unit*, "Circuit timing". A packet's wait in ``circuit_read_on`` is the cycle its head leaves the router (its first probe for a switching packet), less the cycle it would leave if every packet ahead of it moved at one flit per cycle, less its own time alone. It must stay within the sum of ``read_on_bound(K, F)`` over the switching packets ahead of it, the launch, K forward and K ACK steps and their F flits.
 
 The model counterexamples run on 3 x 3 with one recovery VC per class, because the testbench cannot stop a router at a given step. Each test repeats the case's packets at a range of offsets, or cuts a link when the monitor sees the case's packet cross a given hop, and then sends four more packets over the same switch router so that a recovery VC or claim left behind shows as a packet that never arrives.
 

@@ -10,11 +10,10 @@ package tb_circuit_pkg;
   localparam int unsigned ERROR_LIMIT = 30;
 
   // Circuit timing of the probe unit, in cycles at zero load
-  // These are the figures of *Probe unit*, "Circuit timing". A value of 0
-  // means that the figure is not set yet, and every check against it fails.
-  localparam int unsigned PROBE_LAUNCH_MAX = 0;
-  localparam int unsigned PROBE_FORWARD_HOP_MAX = 0;
-  localparam int unsigned ACK_HOP_MAX = 0;
+  // These are the figures of *Probe unit*, "Circuit timing".
+  localparam int unsigned PROBE_LAUNCH_MAX = 6;
+  localparam int unsigned PROBE_FORWARD_HOP_MAX = 6;
+  localparam int unsigned ACK_HOP_MAX = 3;
 
   // Longest wait of a packet behind one switching packet of at most VC_DEPTH flits
   // The packet waits for the launch, the bind on the first hop (K forward

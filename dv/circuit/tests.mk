@@ -36,5 +36,5 @@ $(call regression_test,circuit_fused_detour_parallel,dv/circuit/tb_circuit_2x2_f
 $(call ci_test,circuit_reroute,dv/circuit/tb_circuit.f,tb_circuit,1,+test=reroute +name=circuit_reroute)
 $(call ci_test,circuit_notice_dead_port,dv/circuit/tb_circuit.f,tb_circuit,1,+test=notice_dead_port +name=circuit_notice_dead_port)
 # Circuit timing at zero load, checked against the figures of the probe unit, and packets read on behind switching packets
-$(call ci_test,circuit_probe_timing,dv/circuit/tb_circuit.f,tb_circuit,1,+test=probe_timing +name=circuit_probe_timing,,,1800)
-$(call ci_test,circuit_read_on,dv/circuit/tb_circuit.f,tb_circuit,1,+test=read_on +name=circuit_read_on,,,1800)
+$(call regression_test,circuit_probe_timing,dv/circuit/tb_circuit.f,tb_circuit,1,+test=probe_timing +name=circuit_probe_timing,,,1800)
+$(call regression_test,circuit_read_on,dv/circuit/tb_circuit.f,tb_circuit,1,+test=read_on +name=circuit_read_on,,,1800)
