@@ -20,6 +20,7 @@ module tb_lnc_regs;
   string test_name;
   regs_env env;
   logic [COUNTERS-1:0][31:0] counter_preset;
+  logic [COUNTERS-1:0] counter_full_preset;
 
   // Clocks
   initial begin
@@ -161,12 +162,15 @@ module tb_lnc_regs;
   task automatic preset_counters(bit [31:0] base, int spread);
     @(negedge vif.clk_mesh);
     for (int i = 0; i < COUNTERS; i++) begin
-      counter_preset[i]  = base - 32'($urandom_range(spread));
+      counter_preset[i] = base - 32'($urandom_range(spread));
       env.model.count[i] = counter_preset[i];
+      counter_full_preset[i] = &counter_preset[i][31:3];
     end
     force u_dut.u_file.u_counters.count_q = counter_preset;
+    force u_dut.u_file.u_counters.upper_full_q = counter_full_preset;
     @(negedge vif.clk_mesh);
     release u_dut.u_file.u_counters.count_q;
+    release u_dut.u_file.u_counters.upper_full_q;
   endtask
 
   task automatic read_counters_and_status();

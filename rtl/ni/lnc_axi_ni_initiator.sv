@@ -86,6 +86,7 @@ module lnc_axi_ni_initiator #(
   logic ar_load;
   logic aw_load;
   request_t ar;
+  logic [BEAT_COUNT_W-1:0] ar_beats;
   request_t aw;
   logic ar_valid;
   logic aw_valid;
@@ -283,6 +284,7 @@ module lnc_axi_ni_initiator #(
   always_ff @(posedge clk) begin
     if (ar_load) begin
       ar <= ar_head;
+      ar_beats <= BEAT_COUNT_W'(ar_head.attr.len) + BEAT_COUNT_W'(1);
     end
     if (aw_load) begin
       aw <= aw_head;
@@ -427,7 +429,7 @@ module lnc_axi_ni_initiator #(
   ) u_rob (
       .clk           (clk),
       .rst_n         (rst_n),
-      .reserve_beats (BEAT_COUNT_W'(ar.attr.len) + BEAT_COUNT_W'(1)),
+      .reserve_beats (ar_beats),
       .reserve_ok    (rob_reserve_ok),
       .reserve_fire  (rd_cmd_push),
       .reserve_base  (rob_reserve_base),

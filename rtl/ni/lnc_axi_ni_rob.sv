@@ -28,7 +28,7 @@ module lnc_axi_ni_rob #(
   localparam int USED_W = ADDR_W + 1;
   localparam int REGION_COUNT_W = REGION_W + 1;
 
-  logic [USED_W-1:0] used;
+  logic [USED_W-1:0] room;
   logic [ADDR_W-1:0] tail_addr;
   logic [REGION_W-1:0] head_region;
   logic [REGION_W-1:0] tail_region;
@@ -39,7 +39,9 @@ module lnc_axi_ni_rob #(
   logic [USED_W-1:0] reclaim_beats;
 
   // Check space
-  assign reserve_ok = (USED_W'(used) + USED_W'(reserve_beats) <= USED_W'(DEPTH)) &&
+  // The free beats are kept instead of the used ones, so the check is one
+  // compare of two registers with no adder in front.
+  assign reserve_ok = (USED_W'(reserve_beats) <= room) &&
                       (regions_used != REGION_COUNT_W'(REGIONS));
   assign reserve_base = tail_addr;
   assign reserve_region = tail_region;
@@ -50,14 +52,14 @@ module lnc_axi_ni_rob #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      used <= '0;
+      room <= USED_W'(DEPTH);
       tail_addr <= '0;
       head_region <= '0;
       tail_region <= '0;
       regions_used <= '0;
       freed <= '0;
     end else begin
-      used <= used + (reserve_fire ? USED_W'(reserve_beats) : '0) - reclaim_beats;
+      room <= room - (reserve_fire ? USED_W'(reserve_beats) : '0) + reclaim_beats;
       regions_used <= regions_used + REGION_COUNT_W'(reserve_fire) - REGION_COUNT_W'(reclaim);
       if (reserve_fire) begin
         tail_addr   <= tail_addr + ADDR_W'(reserve_beats);

@@ -275,7 +275,10 @@ module lnc_axis_ni_recv #(
   assign done_rel = wr_seq - head_seq[wr_ch];
   assign seg_keep = seg_done && !wr_poison && !in_poison && (int'(wr_units) < SEGMENT_FLITS) &&
       (done_rel < SEQ_W'(CHANNEL_SEGMENTS)) && !slot_valid[wr_ch][SLOT_W'(wr_seq)];
-  assign sync_rel = hdr_chunk.seq - hdr_base;
+  // Place a sync against the channel's head
+  // A sync moves the window only under a matching key, whose base is the head,
+  // so the key compare is kept off the subtraction.
+  assign sync_rel = hdr_chunk.seq - head_seq[hdr_ch];
 
   // Time missing segments
   always_comb begin

@@ -47,6 +47,10 @@ module lnc_axis_ni_recv_report #(
 
   logic [BACKLOG_W-1:0] timeout_backlog;
   logic [DROP_BACKLOG_W-1:0] drop_backlog[CHANNELS];
+  logic [CHANNELS-1:0] drop_arrival_q;
+  logic [CHANNELS-1:0] drop_delivery_q;
+  logic [CHANNELS-1:0] drop_reset_q;
+  logic [DROP_BACKLOG_W-1:0] reset_places_q[CHANNELS];
 
   // Return credits
   lnc_rr_arb #(
@@ -89,7 +93,27 @@ module lnc_axis_ni_recv_report #(
 
   // Count dropped segments
   // Drops on arrival, at delivery and by a key reset can fall in the same
-  // cycle, so each channel keeps a backlog.
+  // cycle, so each channel keeps a backlog. The drops are registered before
+  // the backlog's adder, because the arrival's header checks decide them late
+  // in the cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_arrival_q <= '0;
+      drop_delivery_q <= '0;
+      drop_reset_q <= '0;
+      for (int i = 0; i < CHANNELS; i++) begin
+        reset_places_q[i] <= '0;
+      end
+    end else begin
+      drop_arrival_q <= drop_arrival;
+      drop_delivery_q <= drop_delivery;
+      drop_reset_q <= drop_reset;
+      for (int i = 0; i < CHANNELS; i++) begin
+        reset_places_q[i] <= DROP_BACKLOG_W'($countones(slot_valid[i]));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < CHANNELS; i++) begin
@@ -98,9 +122,9 @@ module lnc_axis_ni_recv_report #(
     end else begin
       for (int i = 0; i < CHANNELS; i++) begin
         drop_backlog[i] <= drop_backlog[i] +
-            DROP_BACKLOG_W'(drop_arrival[i]) +
-            DROP_BACKLOG_W'(drop_delivery[i]) +
-            (drop_reset[i] ? DROP_BACKLOG_W'($countones(slot_valid[i])) : '0) -
+            DROP_BACKLOG_W'(drop_arrival_q[i]) +
+            DROP_BACKLOG_W'(drop_delivery_q[i]) +
+            (drop_reset_q[i] ? reset_places_q[i] : '0) -
             DROP_BACKLOG_W'(drop_backlog[i] != '0);
       end
     end

@@ -119,8 +119,8 @@ module lnc_axis_ni_send #(
   logic id_ok;
   logic [CH_W-1:0] c;
   logic msg_start;
-  logic [SEQ_W-1:0] outstanding;
   logic [LEN_W-1:0] limit;
+  logic [CHANNELS-1:0] channel_credit;
   logic has_credit;
   logic open_credit;
   logic close_ok_last;
@@ -158,6 +158,9 @@ module lnc_axis_ni_send #(
   logic [CHANNELS-1:0] mark;
   logic [CHANNELS-1:0] mark_drop;
   logic [CHANNELS-1:0] mark_count;
+  logic count_drop_q;
+  logic notice_counts_q;
+  logic [CHANNELS-1:0] mark_count_q;
   logic [DECERR_ADD_W-1:0] decerr_add;
   logic [BACKLOG_W-1:0] decerr_backlog;
 
@@ -165,11 +168,20 @@ module lnc_axis_ni_send #(
   assign id_ok = (int'(beat.id) < CHANNELS);
   assign c = CH_W'(beat.id);
   assign msg_start = !in_msg[c];
-  assign outstanding = seq[c] - acked[c];
   // Keep the credit count within the receive buffer
   assign limit = (credit_limit == '0 || int'(credit_limit) > CHANNEL_SEGMENTS) ?
       LEN_W'(CHANNEL_SEGMENTS) : credit_limit;
-  assign has_credit = (outstanding < SEQ_W'(limit));
+
+  // Judge the credit of every channel before the beat's channel is known
+  // The front beat's ID comes late from the crossing, so it only picks a
+  // result that registers alone decide.
+  always_comb begin
+    for (int i = 0; i < CHANNELS; i++) begin
+      channel_credit[i] = (SEQ_W'(seq[i] - acked[i]) < SEQ_W'(limit));
+    end
+  end
+
+  assign has_credit = channel_credit[c];
   assign would_end = beat.last || (unit_full &&
       (open ? open_units : '0) + LEN_W'(1) >= (open ? open_len : segment_len));
 
@@ -213,7 +225,7 @@ module lnc_axis_ni_send #(
       end else if (open) begin
         take_seg = (beat.last ? close_ok_last : close_ok) || !would_end;
       end else if (msg_start && (!dest_valid[c] || beat.dest != dest[c])) begin
-        act_switch = (outstanding == '0);
+        act_switch = settled[c];
       end else if (((has_credit && (beat.last || !msg_start || slot_free[c])) || !would_end) &&
                    (int'(unit_count) + int'(segment_len) <= UNIT_DEPTH) &&
                    (int'(desc_count) < DESC_DEPTH)) begin
@@ -554,9 +566,24 @@ module lnc_axis_ni_send #(
     end
   end
 
-  assign decerr_add = DECERR_ADD_W'(count_drop) + DECERR_ADD_W'(notice_counts) +
+  // Add the counted messages to the backlog a cycle later
+  // The beat decision reaches the marks late in the cycle, so the marks are
+  // registered before their count and the backlog's adder.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_drop_q <= 1'b0;
+      notice_counts_q <= 1'b0;
+      mark_count_q <= '0;
+    end else begin
+      count_drop_q <= count_drop;
+      notice_counts_q <= notice_counts;
+      mark_count_q <= mark_count;
+    end
+  end
+
+  assign decerr_add = DECERR_ADD_W'(count_drop_q) + DECERR_ADD_W'(notice_counts_q) +
       DECERR_ADD_W'($countones(
-      mark_count
+      mark_count_q
   ));
 
   always_ff @(posedge clk) begin

@@ -40,6 +40,8 @@ module lnc_regs_counters
 
   counter_t [NUM_COUNTERS-1:0] count_q;
   counter_t [NUM_COUNTERS-1:0] count_next;
+  logic [NUM_COUNTERS-1:0] upper_full_q;
+  logic [NUM_COUNTERS-1:0] upper_full_next;
   counter_t threshold_prev_q;
   logic [NUM_COUNTERS-1:0] below_q;
   logic [NUM_COUNTERS-1:0] limit_reached;
@@ -51,14 +53,14 @@ module lnc_regs_counters
   // Step the saturating counters
   always_comb begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
-      logic [COUNTER_W:0] sum;
-      sum = add_step(count_q[i], increment[i]);
+      count_state_t stepped;
+      stepped = count_step('{upper_full: upper_full_q[i], value: count_q[i]}, increment[i]);
       if (clear[i]) begin
         count_next[i] = '0;
-      end else if (sum[COUNTER_W]) begin
-        count_next[i] = '1;
+        upper_full_next[i] = 1'b0;
       end else begin
-        count_next[i] = sum[COUNTER_W-1:0];
+        count_next[i] = stepped.value;
+        upper_full_next[i] = stepped.upper_full;
       end
     end
   end
@@ -66,8 +68,10 @@ module lnc_regs_counters
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
+      upper_full_q <= '0;
     end else begin
       count_q <= count_next;
+      upper_full_q <= upper_full_next;
     end
   end
 
@@ -108,6 +112,8 @@ module lnc_regs_counters
   if (STREAM) begin : g_channel_counters
     counter_t [CHANNEL_COUNTERS-1:0][CHANNELS-1:0] channel_q;
     counter_t [CHANNEL_COUNTERS-1:0][CHANNELS-1:0] channel_next;
+    logic [CHANNEL_COUNTERS-1:0][CHANNELS-1:0] channel_full_q;
+    logic [CHANNEL_COUNTERS-1:0][CHANNELS-1:0] channel_full_next;
     logic [CHANNEL_COUNTERS-1:0][CHANNELS-1:0] reached;
     logic [CHANNEL_COUNTERS-1:0][CHANNELS-1:0] channel_below_q;
 
@@ -115,14 +121,17 @@ module lnc_regs_counters
     always_comb begin
       for (int k = 0; k < CHANNEL_COUNTERS; k++) begin
         for (int c = 0; c < CHANNELS; c++) begin
-          logic [COUNTER_W:0] sum;
-          sum = add_step(channel_q[k][c], INCREMENT_W'(1));
+          count_state_t stepped;
+          stepped = count_step(
+            '{upper_full: channel_full_q[k][c], value: channel_q[k][c]},
+            INCREMENT_W'(channel_event[k][c])
+          );
           if (channel_clear[k]) begin
             channel_next[k][c] = '0;
-          end else if (channel_event[k][c] && !sum[COUNTER_W]) begin
-            channel_next[k][c] = sum[COUNTER_W-1:0];
+            channel_full_next[k][c] = 1'b0;
           end else begin
-            channel_next[k][c] = channel_q[k][c];
+            channel_next[k][c] = stepped.value;
+            channel_full_next[k][c] = stepped.upper_full;
           end
         end
       end
@@ -131,8 +140,10 @@ module lnc_regs_counters
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         channel_q <= '0;
+        channel_full_q <= '0;
       end else begin
         channel_q <= channel_next;
+        channel_full_q <= channel_full_next;
       end
     end
 
