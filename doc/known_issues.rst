@@ -42,14 +42,14 @@ Missed and unmeasured targets
      - ``circuit_use_case1_window`` (8 x 8, six dead links, 0.1 flits/node/cycle, 4-flit packets, a 1,000-cycle window, seed 1) measured 59.7 cycles against 29.6. Every normal VC now has its own switch context, but a VC carries one circuit at a time and a probe hop costs about 12 cycles round trip, so the next switching head of a VC waits for the COMPLETE of the packet ahead of it. The 3,000-cycle ``circuit_use_case1`` did not complete. On the memory build the ratio was 2.46 on 2 x 2 with one dead link and 5.02 on 3 x 5 with two, where the target does not apply.
    * - The router misses the mesh clock of 1,876 ps
      - ``make synth TOP=lnc_router_syn`` on the tree before the circuit tags gives stage 1 -252, stage 2 -296 (an input VC's state), probe unit -192, slot pool -190 and buffer test -99 ps before placement, with stage 3, stage 4, the link and the fault manager met (*Fault manager and buffer test* in *Synthesis*), and a layout estimate 15 ps to spare. Runs of this router move by up to about 350 ps from one build to the next after small changes. The buffer test's path ends at ``access_read_q`` in ``lnc_ibuf``, which the allocator's late read grant sets, so it needs the raw read decided from a register in the input buffer. The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address needs an early read request in ``lnc_ivc_if``. The slot pool path ends in ``lnc_ibuf``'s credit compare and ``lnc_route``'s tail choice, which a registered freed flag from the pool and a prefix OR would shorten. The paths from a link's input register through the CRC check into the fault manager belong to no path group and were timed apart at -101 ps.
-   * - The memory build tile misses the mesh clock
-     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 278 ps short with clock trees (408 ps with ideal clocks). Before placement the probe unit is at -459, stage 2 at -336, the NI's delivery at -172, the buffer test at -118 and the tag table at -80 ps. The register block's path to ``irq`` now meets the clock (+291 ps), as does the read release (+414 ps). Every top is built flat (*Synthesis*). The layout figures of ``make pnr`` predate the flat build.
+   * - The memory build tile misses the mesh clock before placement
+     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 4 ps to spare with clock trees and 217 ps short with ideal clocks. Before placement stage 2 is at -227, the probe unit at -160, the NI's injection at -147, stage 1 at -142, the buffer test at -61, the slot pool at -42 and the NI's delivery at -11 ps (*NI and register block paths in the tiles* in *Synthesis*). The injection path met the clock with 142 ps to spare in the run before, with the same logic, and runs through the injection arbiter's grant into the choice of the 256-bit flit. The tag table (+400 ps), the rest of the initiator (+221 ps), the target (+252 ps) and the register block (+375 ps) meet their clocks. Every top is built flat (*Synthesis*). The layout figures of ``make pnr`` predate the flat build.
    * - The stream build tile misses the mesh clock
-     - ``make synth TOP=lnc_tile_axis_syn`` gives a layout estimate 231 ps short, with the probe unit at -373, stage 2 at -280, the register block's counter step at -199, the sender's channel state (``decerr_backlog``) at -186, the receiver's delivery at -133 and the buffer test at -53 ps before placement. The register block's ``irq`` meets the clock (+191 ps). The message slots of the DECERR count add an 8-bit compare to the sender's beat decision. Every tile-clock path meets 2,500 ps.
+     - ``make synth TOP=lnc_tile_axis_syn`` gives a layout estimate 140 ps short, on a router path from a link's dead flag to an input VC's room flag. Before placement the slot pool is at -299, stage 2 at -218, stage 1 at -208, the probe unit at -141 and the stream receiver's delivery at -172 ps (*NI and register block paths in the tiles* in *Synthesis*). The receiver's path runs from a channel's head sequence through the delivery arbiter to the start of the picked segment. Its earlier worst paths, into the drop backlog and the known count, now meet the clock. The sender's channel state (+221 ps) and the register block (+245 ps) meet the clock, and every tile-clock path meets 2,500 ps.
    * - Hold at BC misses on the link inputs after layout
      - ``make pnr`` gives -28 ps (total -125 ps) from ``link_rx_word`` into the link input register, because the minimum input delay is 0 against a receive window of 10% of the period at WC. A minimum input delay taken from the sending router's clock-to-output is needed.
-   * - The NI's target misses by 1 ps before placement
-     - ``make synth TOP=lnc_axi_ni_syn`` gives -1 ps in the target (the read buffer's used count) and +1 ps in the delivery, and the layout estimate meets the clock with 24 ps to spare. The stamp check adds compares to the NI's ejection and slot paths.
+   * - The NI alone has not been synthesized since the buffer space check changed
+     - ``make synth TOP=lnc_axi_ni_syn`` gave -1 ps in the target (the read buffer's used count) and +1 ps in the delivery before the change, and a layout estimate 24 ps to spare. The read buffer now keeps its free count, so its space check is one compare of two registers, and the target meets the clock by 252 ps inside the memory build tile. The stamp check adds compares to the NI's ejection and slot paths.
    * - The Verilator build of the 4 x 4 top has not been shown within 10 minutes
      - The tiles have plain ports and build once as hierarchical blocks. ``make test-verilator T=top_reroute_after`` built the 4 x 4 memory top in 2,409 s (1,619 s of processor time, 1.5 GB) at a machine load of 25 to 44, and a build for ``top_smoke`` took 4,400 s at a load of about 30. No build was timed on an idle machine. The cross-tile credit checker is left out of the hierarchical builds, because it compares two routers.
    * - A slot test waits on a port without traffic once the spares are in use

@@ -250,7 +250,7 @@ STREAM_SKIPPED0 to 15           0x2C0 + 4c              RO      segments skipped
 STREAM_DROPPED0 to 15           0x300 + 4c              RO      segments dropped whole by receiving channel c, see `Receiver`_
 ==============================  ======================  ======  ======================================================================
 
-A segment is counted in STREAM_SENT when its head is injected, so a segment that is later lost or ends with DECERR is counted. Syncs and credit packets are not counted. A notice is counted in STREAM_NOTICES only when the sender takes it, that is when its epoch is the current one, so notices for segments sent before a tile reset are not counted, and every notice for a probe is counted. A segment dropped on arrival just past the window is counted in STREAM_DROPPED when it arrives and in STREAM_SKIPPED when it is skipped. The counters of a channel count one event per mesh cycle each and are updated one mesh cycle after the event, and drops of one channel in the same cycle are counted in consecutive cycles.
+A segment is counted in STREAM_SENT when its head is injected, so a segment that is later lost or ends with DECERR is counted. Syncs and credit packets are not counted. A notice is counted in STREAM_NOTICES only when the sender takes it, that is when its epoch is the current one, so notices for segments sent before a tile reset are not counted, and every notice for a probe is counted. A segment dropped on arrival just past the window is counted in STREAM_DROPPED when it arrives and in STREAM_SKIPPED when it is skipped. The counters of a channel count one event per mesh cycle each and are updated one mesh cycle after the event (STREAM_DROPPED two, because the receiver registers its drops before it adds them up), and drops of one channel in the same cycle are counted in consecutive cycles.
 
 **CNT_CLEAR** bits in the stream build
 

@@ -438,6 +438,84 @@ Before the changes the fault manager's worst path ran from the registered coordi
 
 The buffer test misses in every run at the input buffer's raw read flag (``access_read_q`` in ``lnc_ibuf``), which is set when the engine requests a read and the allocator grants no read of the port (``!ivc.read_valid``). The path starts in an output unit, the allocator or an input VC's front state and reaches the flag through the allocator's read grant, so all of its gates lie in the allocator and the input buffer. The engine's request comes from its own registers, and the engine's registers met the clock with 244 ps to spare before the changes. ``lnc_bist`` therefore cannot mend this path. An engine register that took the acceptance from ``access_ready`` would end the same path one gate later. The raw read must instead be decided from registered state in the input buffer, for example in a cycle reserved for it in which the input buffer offers the allocator no read of that port.
 
+NI and register block paths in the tiles
+----------------------------------------
+
+The NIs and the register block missed the clocks in both tiles on paths of their own. Four changes were made, both tiles were synthesized on one tree before and after them, and the stream build tile again after a fifth change. The tables give every group's worst slack before placement in picoseconds. The router groups are those of the same runs, which changed no router logic, so they show only the spread between runs.
+
+#. A register block counter saturated through an all-ones test of its upper 29 bits. Synthesis built that test as a ripple behind the carry of the low three bits, and the test then chose all 32 bits of the count. Each counter now keeps a flag that its upper bits are all ones, which decides saturation, and the upper bits take the carry as a choice between their value and their increment. The counts and COUNTER_LIMIT do not change in any cycle.
+#. The reorder buffer and the target's read buffer (``lnc_axi_ni_rob``) checked for space by adding a burst's beats to the used count and comparing the sum with the depth. They now keep the free count instead, and the initiator registers the beat count of the AR stage, so the check is one compare of two registers. The read issue, and with it the loads of the tag table, no longer waits for an adder.
+#. The stream sender added the messages counted for DECERR to its backlog in the cycle of the beat decision, through the marks, a count of ones and the backlog's adder. The drop, the counted notice and the marks are now registered first, so CNT_DECERR counts one mesh cycle later than before.
+#. The stream receiver added the drops of a channel to its backlog in the cycle of the arrival's header checks. The drops are now registered first, so STREAM_DROPPED counts one mesh cycle later than before.
+#. After the first four changes the sender's worst path ran from the send crossing's read pointer through the front beat's channel and its credit subtraction to the message slots' counted flags (``slot_counted``). The receiver's ran from an ejection queue through the key compare and a sync's place to the known count (``known``). The sender now judges the credit of every channel from registers and lets the beat's channel pick the result. The receiver places a sync against the channel's head, since a sync moves the window only under a matching key, whose base is the head.
+
+Every change keeps the behavior at ``s_axi``, ``m_axi``, ``s_axis``, ``m_axis`` and the APB port. Only the two counter updates above come a mesh cycle later, as *Stream network interface* gives for STREAM_DROPPED.
+
+The memory build tile was run with ``make synth TOP=lnc_tile_axi_syn``. Before, ``tile_tags`` and ``tile_initiator`` ended on one path, from the AR stage's burst length through the space check and the read issue into the tag table's response entries and the buffer's used count. After, the worst tag path starts at the registered beat count and the initiator's runs inside the buffer's own count. The ``regs`` group's worst path is then the interrupt flop's (``regs_irq``).
+
+===============  =====================  =====================
+Group            Before                 After
+===============  =====================  =====================
+1_bw_rc          -129                   -142
+2_va_sa          -201                   -227
+3_st             +97                    +161
+4_lt             +219                   +234
+4_lt_capture     +134                   +133
+5_bist           +56                    -61
+5_fmgr           +152                   +121
+5_link           +97                    +81
+5_pool           -199                   -42
+5_probe          -92                    -160
+cross_data       +811                   +821
+cross_gray       +1,748                 +1,749
+mesh_deliver     +20                    -11
+mesh_eject       +198                   +209
+mesh_inject      +142                   -147
+regs             -53                    +375
+regs_irq         +315                   +375
+regs_read        +505                   +482
+tile_initiator   -147                   +221
+tile_release     +393                   +346
+tile_tags        -146                   +400
+tile_target      +60                    +252
+Layout estimate  -197 (+5 with clock    -217 (+4 with clock
+                 trees)                 trees)
+Cells            477,500                473,749
+===============  =====================  =====================
+
+``mesh_deliver`` and ``mesh_inject`` moved without a change to their logic. ``mesh_deliver`` now ends in the notice FIFO of the tracker, from its scan index. ``mesh_inject`` runs from the read request stage through the stamp unit's checks, the injection arbiter's grant and the choice of the 256-bit flit into the injection register, where the grant drives 165 loads. It met the clock with 142 ps to spare in the run before.
+
+The stream build tile was run with ``make synth TOP=lnc_tile_axis_syn``, after change 4 and again after change 5.
+
+===============  =======  ==============  ==============
+Group            Before   Changes 1 to 4  Change 5
+===============  =======  ==============  ==============
+1_bw_rc          -246     -212            -208
+2_va_sa          -329     -270            -218
+3_st             +129     +173            +108
+4_lt             +186     +157            +189
+4_lt_capture     +135     +135            +134
+5_bist           -86      -71             +8
+5_fmgr           +7       +78             +75
+5_link           +17      +25             +86
+5_pool           +62      -219            -299
+5_probe          -286     -211            -141
+cross_data       -9       -43             +221
+cross_gray       +1,737   +1,749          +1,749
+mesh_channels    -172     -169            -172
+mesh_deliver     -172     -41             -172
+mesh_eject       +443     +368            +363
+mesh_inject      +482     +574            +310
+regs             -201     +340            +245
+regs_irq         +122     +340            +350
+regs_read        +602     +734            +629
+tile_stream      +653     +683            +609
+Layout estimate  -133     -74             -140
+Cells            394,299  400,053         400,679
+===============  =======  ==============  ==============
+
+Before, ``mesh_channels`` and ``mesh_deliver`` ended at the receiver's drop backlog, and ``cross_data`` at the sender's DECERR backlog (``decerr_backlog``), from the send crossing's entries. After the first four changes both backlogs were off the worst paths, and ``cross_data`` and ``mesh_channels`` ended at ``slot_counted``. After change 5 ``cross_data`` meets the clock with 221 ps to spare, and the sender's own paths no longer lead ``mesh_channels``. Both receiver groups then end at the count of units read for delivery (``d_issued`` in ``lnc_axis_ni_deliver``), on a path from a channel's head sequence through the test for a ready segment, the delivery arbiter and the start of the picked segment, which neither change touched. The receiver's worst path has thus moved twice, from the drop backlog to the known count and then to the delivery start, and the group is at -172 ps again. The register block's worst path now starts at the mesh reset synchronizer, and every tile-clock path meets 2,500 ps. The layout estimate's worst path lies in the router in all three runs, from a link's or the allocator's dead flag to an input VC's room flag.
+
 Layout
 ------
 
@@ -488,4 +566,4 @@ What was not run
 * Equivalence of the netlist with the RTL.
 * The mesh top (``lnc_mesh_axi``), which holds one tile per position and adds only wires.
 * The layout (``make pnr``) since every top is built flat, so its figures above come from the earlier build. The NI's table under *Network interface* also comes from the earlier build, and its run on the flat build is in `Register block, read release and stage 1`_.
-* A ``make synth`` run with the stage groups ``regs_irq``, ``regs_read`` and ``tile_release``.
+* The NI alone (``make synth TOP=lnc_axi_ni_syn``) since its buffers keep a free count (`NI and register block paths in the tiles`_).
