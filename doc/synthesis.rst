@@ -449,7 +449,7 @@ The NIs and the register block missed the clocks in both tiles on paths of their
 #. The stream receiver added the drops of a channel to its backlog in the cycle of the arrival's header checks. The drops are now registered first, so STREAM_DROPPED counts one mesh cycle later than before.
 #. After the first four changes the sender's worst path ran from the send crossing's read pointer through the front beat's channel and its credit subtraction to the message slots' counted flags (``slot_counted``). The receiver's ran from an ejection queue through the key compare and a sync's place to the known count (``known``). The sender now judges the credit of every channel from registers and lets the beat's channel pick the result. The receiver places a sync against the channel's head, since a sync moves the window only under a matching key, whose base is the head.
 
-Every change keeps the behavior at ``s_axi``, ``m_axi``, ``s_axis``, ``m_axis`` and the APB port. Only the two counter updates above come a mesh cycle later, as *Stream network interface* gives for STREAM_DROPPED.
+Every change keeps the behavior at ``s_axi``, ``m_axi``, ``s_axis``, ``m_axis`` and the APB port. Only the two counter updates above come a mesh cycle later, as *Stream network interface* gives for STREAM_DROPPED. ``top_ni_latency`` still gives 9 mesh cycles NI to NI, and ``top_axis_perf`` 25 mesh cycles from ``s_axis`` to ``m_axis`` between neighbors and 0.999 beats per tile cycle.
 
 The memory build tile was run with ``make synth TOP=lnc_tile_axi_syn``. Before, ``tile_tags`` and ``tile_initiator`` ended on one path, from the AR stage's burst length through the space check and the read issue into the tag table's response entries and the buffer's used count. After, the worst tag path starts at the registered beat count and the initiator's runs inside the buffer's own count. The ``regs`` group's worst path is then the interrupt flop's (``regs_irq``).
 
