@@ -124,16 +124,16 @@ The payload layout of each NI packet (AXI fields, beat packing, strobes) and the
 Link word and control messages
 ------------------------------
 
-A link word is ``{link_ctl_t, payload[FLIT_W-1:0], crc[15:0]}``, so LINK_W = 45 + FLIT_W + 16 (317 at the default width). The CRC is CRC-16-CCITT (polynomial 0x1021, initial value 0xFFFF, MSB first) over the control part and the payload. The payload is zero in a word without a flit and is still covered.
+A link word is ``{link_ctl_t, payload[FLIT_W-1:0], crc[15:0]}``, so LINK_W = 46 + FLIT_W + 16 (318 at the default width). The CRC is CRC-16-CCITT (polynomial 0x1021, initial value 0xFFFF, MSB first) over the control part and the payload. The payload is zero in a word without a flit and is still covered.
 
 ======  =====================  ==================================================================
 Bits    Field                  Meaning
 ======  =====================  ==================================================================
-44      has_flit               the word carries a flit
-43:42   sb.kind                flit sideband
-41:38   sb.vc
-37      sb.poison
-36:35   credit.op              ``CREDIT_NONE``, ``CREDIT_RETURN``, ``CREDIT_SHRINK``, ``CREDIT_GROW``
+45      has_flit               the word carries a flit
+44:43   sb.kind                flit sideband
+42:39   sb.vc
+38      sb.poison
+37:35   credit.op              ``CREDIT_NONE`` 0, ``RETURN`` 1, ``SHRINK`` 2, ``GROW`` 3, ``RECALL`` 4, ``YIELD`` 5
 34:31   credit.vc
 30:28   circ.op                ``CIRC_NONE`` 0, ``ACK`` 1, ``COMPLETE`` 2, ``NACK`` 3, ``KILL`` 4, ``ABORT`` 5, ``FSTATE`` 6
 27:24   circ.vc                VC of the circuit on this hop
@@ -147,7 +147,7 @@ Bits    Field                  Meaning
 0       heartbeat              keep-alive word
 ======  =====================  ==================================================================
 
-Bit positions are those of ``link_ctl_t`` within the control part (bit 44 is link word bit LINK_W - 1). An ``FSTATE`` message takes bits 27:11 as a whole (``fstate_msg_t``), so the link word keeps its width: the router whose record it carries in bits 27:20 (y in 27:24, x in 23:20), that router's router-dead bit in bit 19, its four link-dead bits in bits 18:15 (by mesh index) and zero in bits 14:11.
+Bit positions are those of ``link_ctl_t`` within the control part (bit 45 is link word bit LINK_W - 1). An ``FSTATE`` message takes bits 27:11 as a whole (``fstate_msg_t``), so the link word keeps its width: the router whose record it carries in bits 27:20 (y in 27:24, x in 23:20), that router's router-dead bit in bit 19, its four link-dead bits in bits 18:15 (by mesh index) and zero in bits 14:11.
 
 Router pipeline
 ---------------
@@ -172,15 +172,20 @@ Credits and depth
 
 Credits are counted per output VC. The input pool sends one credit message per freed slot toward its sender, through its link or, at the local port, to the NI. The output unit keeps each downstream VC's advertised depth beside its counter.
 
-=================  ====================================================  =================================
-Message            Meaning                                               Sender's depth and counter
-=================  ====================================================  =================================
-``CREDIT_RETURN``  a slot of the VC was freed                            counter + 1
-``CREDIT_SHRINK``  a freed slot whose credit is withheld                 depth - 1, counter unchanged
-``CREDIT_GROW``    one extra slot is given to the VC                     depth + 1, counter + 1
-=================  ====================================================  =================================
+=================  ========================================================  ==========================================
+Message            Meaning                                                   Effect
+=================  ========================================================  ==========================================
+``CREDIT_RETURN``  a slot of the VC was freed                                sender: counter + 1
+``CREDIT_SHRINK``  a freed slot whose credit is withheld                     sender: depth - 1, counter unchanged
+``CREDIT_GROW``    one extra slot is given to the VC                         sender: depth + 1, counter + 1
+``CREDIT_RECALL``  the pool asks for one credit of the VC back               sender: held until its counter is nonzero
+``CREDIT_YIELD``   the sender gives a recalled credit back (opposite way)    sender: depth - 1, counter - 1 when sent,
+                                                                             pool: advertised depth - 1 when taken
+=================  ========================================================  ==========================================
 
-For every VC at all times, sender credits plus flits and credits in flight plus occupied slots equal the advertised depth. No counter goes negative or above the depth. The link transmitter must never lose a credit message, so it keeps a pending count per VC and sends one message per word.
+The first four messages travel with the pool's credits, from the receiving router to the sending one. A YIELD travels the other way, in the credit field of a word from the sending router, and the receiving link passes it to the input pool of the port instead of the output unit. A RECALL is held by the output unit until its counter holds a credit, and the allocator sees one credit fewer while it is held, so the YIELD never takes a credit that a grant of the same cycle spends.
+
+For every VC at all times, sender credits plus flits, credits and YIELDs in flight plus occupied slots equal the advertised depth. A RECALL in flight or held changes none of these terms. No counter goes negative or above the depth. The link transmitter must never lose a credit message, so it keeps a pending count per VC and sends one message per word.
 
 Links
 -----
@@ -196,7 +201,7 @@ Each input port has one slot pool holding one physical slot per logical entry of
 
 ``lnc_bist`` tests one slot per BIST_PERIOD while BIST_ENABLE is set. It sweeps the pool in ascending slot order and then in descending order, and repeats. The ascending pass catches coupling faults whose aggressor lies above its victim, and the descending pass those below. The test of the reference makes one ascending pass only. A stuck-at or transition fault is found within one pass, and a coupling fault within the two.
 
-To take slot s out of service, the engine swaps a free spare into s's logical entry, so the VC keeps its depth. The swap is made only in a cycle when the entry holds no flit, is not the VC's write entry and has no write in flight toward it. A VC with a single entry always sits on it, so its swap is made in a cycle without a write to that VC. When no spare is free, the pool withholds the first credit freed by any VC of the port that advertises at least two entries (SHRINK), makes that VC's empty entry a spare and swaps it in, and gives the entry back with GROW after the test. On the slot it runs the sequence of the reference (section 2.1):
+To take slot s out of service, the engine swaps a free spare into s's logical entry, so the VC keeps its depth. The swap is made only in a cycle when the entry holds no flit, is not the VC's write entry and has no write in flight toward it. A VC with a single entry always sits on it, so its swap is made in a cycle without a write to that VC. When no spare is free, the pool recalls one credit of its deepest VC from the sender (RECALL, answered by YIELD) and at the same time withholds the first credit freed by any other VC of the port that advertises at least two entries (SHRINK). The first VC to give up a credit makes its empty entry a spare, the pool swaps it in, and it gives the entry back with GROW after the test. A recalled credit that arrives after a SHRINK has lent is given back at once with GROW. On the slot it runs the sequence of the reference (section 2.1):
 
 #. read
 #. write the inverse, read and compare
@@ -318,7 +323,7 @@ The graph stays acyclic for the following reasons. Assertions in the bound check
 #. Class 0 may wait on class 1 (at a target NI, and when a switch router turns a request into a notice), never the reverse. Class 1 packets never become notices.
 #. The NI sinks class 1 without condition. An initiator reserves reorder-buffer space before it sends a request, and a stream sender holds a credit before it sends a segment.
 
-Credits withheld by a slot test (SHRINK) come back within one test, so they delay traffic without adding an edge.
+Credits withheld by a slot test (SHRINK) or recalled by it (RECALL and YIELD) come back within one test, so they delay traffic without adding an edge. A held RECALL waits only for a credit of the output unit's own counter and never for a buffer or a channel, and a YIELD travels as link control, which the receiver always accepts.
 
 Clocks and resets
 -----------------

@@ -3,7 +3,7 @@ Input slot pool
 
 ``lnc_ibuf`` holds the flits of one router input port. Its slots sit in one ``lnc_ram_1r1w`` with one physical slot per logical entry of the port's VCs plus two spares. Every VC is a logical FIFO whose entries are mapped onto slots by a redirection table, so a slot can be swapped for a spare, lent to another VC or retired while traffic runs. The pool writes a flit at the end of stage 1, presents the registered front state of every VC to the allocator in stage 2 and delivers the corrected flit in stage 3. ``lnc_bist``, one per input port, tests one slot of the pool in each test period without stopping traffic, as in "Design of fault-tolerant router for online FIFO fault detection on network-on-chip" (sections 1.2 and 2.1 to 2.3).
 
-The unit is split into ``lnc_ibuf`` (RAM, slot sideband, SECDED, raw access), ``lnc_ibuf_vc`` (one ring, its pointers and front state per VC) and ``lnc_ibuf_pool`` (slot table, service commands, credits and depths). ``lnc_ibuf_pkg`` holds the sizes you need to instantiate it.
+The unit is split into ``lnc_ibuf`` (RAM, slot sideband, SECDED, raw access), ``lnc_ibuf_vc`` (one ring, its pointers and front state per VC), ``lnc_ibuf_pool`` (slot table and service commands) and ``lnc_ibuf_credit`` (credit channel, recalls and advertised depths). ``lnc_ibuf_pkg`` holds the sizes you need to instantiate it.
 
 Parameters and ports
 --------------------
@@ -17,6 +17,7 @@ NUM_RVC    3               recovery VCs per class
 VC_DEPTH   8               entries of a normal VC
 RVC_DEPTH  4               entries of a recovery VC
 LOCAL      0               1 at the local port, whose recovery VCs have no entries
+RECALL     not LOCAL       1 lets a lending take recall a credit from the sender
 =========  ==============  ==================================================
 
 ====================  ==============================  =================================================
@@ -32,7 +33,8 @@ read_keep             input, one bit per VC           reads kept for their link'
 keep_settle           input, one bit per VC           pulse, kept flits are freed
 keep_recall           input, one bit per VC           pulse, the VC rewinds to its oldest kept flit
 out                   ``lnc_flit_if.tx``              stage 3 flit, ``sb.vc`` is the input VC
-credit                ``lnc_credit_if.tx``            credit and depth messages toward the sender
+credit                ``lnc_credit_if.tx``            credit, depth and RECALL messages toward the sender
+answer                ``lnc_credit_if.rx``            the sender's messages, of which the pool takes CREDIT_YIELD
 bist                  ``lnc_bist_if.pool``            test engine access
 vc_room               output, one bit per VC          registered, the VC has at least one free entry
 vc_credit             output, one bit per VC          the VC has a free entry whose credit has left the message register
@@ -157,13 +159,15 @@ Credits
 
 A slot returns its credit when it is freed, and the pool frees at most one slot per cycle, so one message leaves per cycle. The message register sends it in the cycle after the free. The credit channel is granted in this order:
 
-#. a pending GROW, which raises the advertised depth
+#. a pending GROW of a return or a cancel, which raises the advertised depth
+#. a GROW that gives a recalled credit back
+#. a pending RECALL
 #. one VC with flits waiting for their free, in round-robin order, oldest flit first
 #. the read of this cycle, whose slot is freed at once
 
-A read that does not get the channel, or that follows flits still waiting, joins the waiting flits of its VC, so no credit is lost and the free order of a VC stays the ring order. Without holds, kept reads and GROWs every read frees its slot at once, as before. A pending SHRINK turns the next freed credit of its VC into ``CREDIT_SHRINK`` and lowers the advertised depth. The advertised depth (``depths``, ``check_advertised``) takes up a SHRINK or GROW in the cycle after the message leaves, to keep the late read grant away from the depth counters. The advertised depth never exceeds the ring size, so the sender cannot overrun the VC, and a SHRINK always carries a freed credit, so the sender's counter never goes negative.
+A read that does not get the channel, or that follows flits still waiting, joins the waiting flits of its VC, so no credit is lost and the free order of a VC stays the ring order. Without holds, kept reads and GROWs every read frees its slot at once, as before. A pending SHRINK turns the next freed credit of its VC into ``CREDIT_SHRINK`` and lowers the advertised depth. The advertised depth (``depths``, ``check_advertised``) takes up a SHRINK or GROW in the cycle after the message leaves, to keep the late read grant away from the depth counters. A YIELD on ``answer`` is registered first and lowers the advertised depth of its VC one cycle later, two cycles after it arrives. The advertised depth never exceeds the ring size, so the sender cannot overrun the VC, and a SHRINK always carries a freed credit, so the sender's counter never goes negative.
 
-The pool issues at most one SHRINK or GROW per service command and one more when a take is cancelled after its SHRINK (see `Service commands`_). Two commands on one VC can follow each other within a few cycles, so the link's credit queue must hold the depth changes of a VC in order, see the link's own document.
+The pool issues at most one SHRINK or GROW per service command, one more when a take is cancelled after its SHRINK, and one RECALL with its GROW when the recalled credit is not needed (see `Service commands`_). Two commands on one VC can follow each other within a few cycles, so the link's credit queue must hold the depth changes and the RECALL of a VC in order, see the link's own document.
 
 Service commands
 ----------------
@@ -173,12 +177,16 @@ The test engine holds ``take_valid``, ``return_valid`` or ``retire_valid`` with 
 Take
   A spare or a slot already out completes at once. For a slot in service, the pool swaps the lowest-numbered free spare into its entry. The swap is made in the first cycle in which the entry holds no flit. When the entry is the VC's write entry, as for an empty VC parked on it or a VC with one entry, a write in that cycle goes to the new slot, so no write lands on the old slot and the swap never waits for the late write valid.
 
-  With no spare free, the pool borrows a slot. It arms a SHRINK on every VC of the port whose advertised depth is at least 2, and the first of them to free a credit lends. Once that SHRINK has been sent, the lending VC removes its lowest entry that holds no flit and is not its write entry, and the slot of that entry becomes a spare. The take then goes on as with a spare, so the tested entry is swapped as above, and an idle VC is served as fast as a busy one. The lent slot comes back to the lending VC when the test returns a slot, because a return fills the shallowest VC below its nominal depth. If no VC has two credits, the take completes at once with ``take_skipped`` and changes nothing.
+  With no spare free, the pool borrows a slot in two ways at once. It sends a RECALL for its deepest VC whose advertised depth is at least 2 (lowest number on a tie), and it arms a SHRINK on every other VC of the port with an advertised depth of at least 2. The sender answers the RECALL with a YIELD as soon as its counter holds a credit, and a VC frees a credit whenever a flit is read. The first to come lends. For a YIELD the recalled VC lends, and for a SHRINK the VC that sent it. The lending VC then removes its lowest entry that holds no flit and is not its write entry, and the slot of that entry becomes a spare. The take then goes on as with a spare, so the tested entry is swapped as above. The lent slot comes back to the lending VC when the test returns a slot, because a return fills the shallowest VC below its nominal depth. If no VC has two credits, the take completes at once with ``take_skipped`` and changes nothing.
 
-  A lending take still waits in two cases. A port with no traffic frees no credit, so the SHRINK never comes and the engine cancels the take after 1,023 cycles. A lending VC whose only free entry is its write entry waits for its next read, which frees one more entry.
+  On an idle port, or an idle VC whose sender holds its credits, the YIELD comes back one link round trip after the RECALL leaves, and the take completes about 14 cycles after its request. A recall that finds the sender's counter empty waits there until a read of that VC returns a credit, and a busy VC of the port lends by SHRINK meanwhile. A YIELD that arrives after a SHRINK has lent, or after the take has ended, is given back at once with a GROW, so the recalled VC gets its depth back within a few cycles.
+
+  One recall is open per port, from the RECALL until its YIELD is taken and, if not needed, given back. While it is open the pool sends no other RECALL and arms no SHRINK on the recalled VC, so one take never removes two entries of one VC. A take that starts while a recall is still open arms the other VCs and can also be served by that recall's YIELD.
+
+  A lending VC whose only free entry is its write entry waits for its next read, which frees one more entry. After the loan its occupied entries plus its flits in flight are at most its new depth, so this happens only when the VC holds exactly that many flits and none is in flight.
 
 Cancel
-  While a take waits for its swap, its SHRINK or its removal, ``take_cancel`` ends it with ``take_done`` and ``take_skipped``. A SHRINK that has already gone out is given back with a GROW before the done pulse. A take that already turned the lent slot into a spare leaves it there, and the next return gives the lending VC its depth back. Hold ``take_cancel`` with ``take_valid`` until the done pulse.
+  While a take waits for its swap, its lender or its removal, ``take_cancel`` ends it with ``take_done`` and ``take_skipped``. A SHRINK that has already gone out is given back with a GROW before the done pulse. A RECALL that has not yet left is dropped, and one that has left stays open until its YIELD, which is then given back with a GROW. A take that already turned the lent slot into a spare leaves it there, and the next return gives the lending VC its depth back. Hold ``take_cancel`` with ``take_valid`` until the done pulse.
 
 Return
   The slot fills the lowest missing entry of the VC with the fewest entries among those below their nominal depth (lowest number on a tie), and a GROW is sent. If no VC is short, it becomes a spare. The new entry is linked in just before the write entry. A write to the VC in the same cycle goes to the new entry's slot and the write entry stays, and otherwise the new entry becomes the write entry. The links are therefore the same with or without the write, and the late write valid only chooses the write pointer.
@@ -233,7 +241,7 @@ The slot tested before s stays out of service until this sequence ends and is th
 
 Slots are taken in sweep order, which runs up from slot 0 to the last slot and then down to slot 0, and repeats. The ascending pass catches coupling faults whose aggressor lies above its victim, and the descending pass those below. A slot that reports a corrected error is tested next, ahead of the sweep. Retired slots and the slot still out from the last test are stepped over.
 
-A take that has waited 1,023 cycles is cancelled, and the slot is skipped until the sweep comes back to it. This happens when no spare is free and no VC of the port frees a credit, or when the tested entry stays occupied. A take that finds no slot to put in its place is retried in the next test, after the previous slot is back. When such a take was for a slot with a corrected error and no slot of the engine is out, the engine fails the port, because the pool can no longer give every VC a healthy slot. The same holds when the take of such a slot is cancelled after 1,023 cycles with no spare free, because then no VC of the port could lend a slot. This is how a mesh port fails when every slot is faulty, since its recovery VCs carry no traffic and never lend.
+A take that has waited 1,023 cycles is cancelled, and the slot is skipped until the sweep comes back to it. At a mesh port this happens only when the tested entry stays occupied that long, or when the sender holds no credit of the recalled VC and no VC of the port frees one, which takes a VC that is full and not read for 1,023 cycles. The local port does not recall, because the NIs do not answer a RECALL, so there a take also waits while no VC frees a credit. A take that finds no slot to put in its place is retried in the next test, after the previous slot is back. When such a take was for a slot with a corrected error and no slot of the engine is out, the engine fails the port, because the pool can no longer give every VC a healthy slot. The same holds when the take of such a slot is cancelled after 1,023 cycles with no spare free, because then no VC of the port could lend a slot. This is how the local port fails when every slot is faulty and its VCs carry no traffic. A mesh port recalls credits from idle VCs too, recovery VCs included, so a fully faulty mesh pool retires slots until every VC is down to one and then fails as given in `Port failure`_.
 
 Sweep time
 ~~~~~~~~~~
@@ -247,7 +255,7 @@ mesh port, defaults   58     114 x BIST_PERIOD = 116,736      219 us
 local port, defaults  34     66 x BIST_PERIOD = 67,584        127 us
 ====================  =====  ===============================  ==========
 
-Cancelled or retried takes add a period each. With a period shorter than the test time, the sweep takes 2 (S - 1) test times instead. A raw access waits for a cycle that the datapath leaves idle, so a port written or read in every cycle stalls the test.
+Cancelled or retried takes add a period each. A take that lends by recall adds about 14 cycles to the test, well inside the default period. With a period shorter than the test time, the sweep takes 2 (S - 1) test times instead. A raw access waits for a cycle that the datapath leaves idle, so a port written or read in every cycle stalls the test.
 
 Retirement
 ~~~~~~~~~~
@@ -262,7 +270,7 @@ The stored poison bit and data are corrected on read. A single-bit error pulses 
 Assertions
 ----------
 
-``lnc_ibuf_chk`` is bound to every ``lnc_ibuf`` by ``lnc_ibuf_bind.sv``. It models the sender's credit counter from the writes and messages and checks, per VC, that sender credits plus occupied entries plus a freed credit in the message register equal the advertised depth, that no write arrives without a credit, and that the ring size covers the advertised depth. It also checks that the redirection table is a one-to-one map of in-service entries onto slots in use, that the datapath writes and reads only slots in use, that no write lands on an entry being swapped or removed, that route state changes only when a head is at the front, that only written slots reach the front and the read port and every control output stays known, that the flags agree, that at most one slot is freed per cycle and only one holding a read flit, that ``vc_room`` matches the count, and that requests are held until done. The pool updates its slot table one cycle after a swap or a removal in the ring, so that the late write valid reaches one sequencer flop instead of the table, and the checker applies that pending update before it compares the table with the rings.
+``lnc_ibuf_chk`` is bound to every ``lnc_ibuf`` by ``lnc_ibuf_bind.sv``. It models the sender's credit counter from the writes and messages and checks, per VC, that sender credits plus occupied entries plus a freed credit in the message register equal the advertised depth, that no write arrives without a credit, and that the ring size covers the advertised depth. The modeled sender credits include a YIELD on its way, which leaves them when the pool takes it. The checker also checks that one RECALL is open at a time and only on a VC that advertises at least two entries, that a YIELD is taken only for the open RECALL, that no SHRINK is sent on the recalled VC while its RECALL is open, and that the pool never sends a YIELD. It also checks that the redirection table is a one-to-one map of in-service entries onto slots in use, that the datapath writes and reads only slots in use, that no write lands on an entry being swapped or removed, that route state changes only when a head is at the front, that only written slots reach the front and the read port and every control output stays known, that the flags agree, that at most one slot is freed per cycle and only one holding a read flit, that ``vc_room`` matches the count, and that requests are held until done. The pool updates its slot table one cycle after a swap or a removal in the ring, so that the late write valid reaches one sequencer flop instead of the table, and the checker applies that pending update before it compares the table with the rings.
 
 ``lnc_bist_chk`` is bound to every ``lnc_bist`` by ``lnc_bist_bind.sv``. It checks that one request is raised at a time and known, that the engine takes no slot it retired and not the slot still out, that it reads and writes only its own two slots, and that every ``event_retired`` follows a retirement.
 
@@ -271,7 +279,7 @@ The mesh testbench checks the credit invariant of every link with ``lnc_mesh_cre
 Tests
 -----
 
-``dv/ibuf/tb_lnc_ibuf.sv`` runs each test with a class-based reference model of the logical FIFOs, the held flits, the front state, the sender's credits and the slot table. ``dv/bist/tb_lnc_bist.sv`` runs ``lnc_bist`` on ``lnc_ibuf`` with the same traffic model, lets the engine drive the test port and injects faults by forcing slot words and sideband words. Every test starts from a random register state and is registered in ``dv/ibuf/tests.mk`` or ``dv/bist/tests.mk``.
+``dv/ibuf/tb_lnc_ibuf.sv`` runs each test with a class-based reference model of the logical FIFOs, the held flits, the front state, the sender's credits and the slot table. The model's sender answers every RECALL with a YIELD on ``answer`` once it holds a credit of the VC, after a random delay, and checks the credit invariant every cycle with the YIELDs on their way. ``dv/bist/tb_lnc_bist.sv`` runs ``lnc_bist`` on ``lnc_ibuf`` with the same traffic model, lets the engine drive the test port and injects faults by forcing slot words and sideband words. Every test starts from a random register state and is registered in ``dv/ibuf/tests.mk`` or ``dv/bist/tests.mk``.
 
 =====================  ==============================================================================
 Test                   What it covers
@@ -281,7 +289,7 @@ routes                 back-to-back one- and two-flit packets with changing rout
 swap_race              swaps lined up with writes, including a write moving onto the swapped entry
 parked                 takes of the entry an idle VC is parked on, with and without a spare
 alone                  swaps of the last slot of a VC while writes to it arrive at random
-shrink                 SHRINK and GROW at every occupancy of a normal and a recovery VC
+shrink                 SHRINK and GROW at every occupancy of a normal and a recovery VC, with the sender holding its answer to the RECALL
 retire                 retirements under traffic until takes are skipped, then a port failure
 retire_spare           retirement of a spare, then takes past the last spare
 reset                  resets in mid-traffic and mid-command, with traffic from the first cycle after
@@ -289,13 +297,14 @@ flag_fault             a forced count mismatch fails the port
 ecc_double             two stuck data bits and a stuck kind bit in one slot, flits come out poisoned and framed
 ecc_single             one stuck data bit and a stuck kind bit, flits come out corrected and the slot is reported
 circuit                holds, releases, rewinds and peeks under traffic, with takes and returns
-cancel                 cancelled takes on a port without traffic, after a slot was lent, and while waiting for a swap
+cancel                 cancelled takes on a port without traffic, after a slot was lent, and while waiting for a swap, with the sender holding its answer, which is given back with a GROW afterwards
+recall                 takes on a port without traffic completed by recall within 16 cycles, a recall that finds every credit of its VC in use and completes after reads resume, and takes, returns and cancels under traffic with answers delayed by up to 12 cycles, so recalls race returns and SHRINK and GROW
 bist_faults            stuck-at and transition faults in random bits of random slots, each retired within one sweep
 bist_exhaust           retirements past the spares until every VC has one slot, then a port failure
 bist_coupling          a coupling fault excited in the ascending pass and found in the descending pass
 bist_tail              a fault in the slot holding the only flit of a VC, a tail
 bist_circuit           holds, releases and rewinds with the engine running
-bist_idle              with the spares in use, a sweep with traffic on one VC only lends to the idle VCs without a cancel, and a take waiting on a port without traffic is given back as soon as the test is disabled
+bist_idle              with the spares in use, a sweep with traffic on one VC only and a sweep without traffic complete without a cancel, each take within 20 cycles at a mesh port, and a take whose RECALL the sender does not answer is given back as soon as the test is disabled
 bist_mesh_2x2          the mesh smoke test with the slot test on in every router and the credit checker
 bist_mesh_2x2_retire   the same with six broken slots at one port, retired past the spares with SHRINK
 =====================  ==============================================================================

@@ -142,7 +142,7 @@ link_tx_valid            out  [3:0]                 mesh    a link word leaves t
 link_tx_word             out  [3:0][LINK_W-1:0]     mesh    link word toward the neighbor
 =======================  ===  ====================  ======  ==========================================================================
 
-LINK_W is ``lnc_pkg::link_word_w(FLIT_W)`` (317 at the default width). The top joins ``link_tx_*`` of one tile to ``link_rx_*`` of its neighbor at the opposite mesh index. It drives ``fuse_link_dead`` high for a link whose fuse is set, for a link to a fused-off tile and for a port at the mesh edge, and ties the edge ports' ``link_rx_valid`` low. A missing or fused-off neighbor is given with all four of its links dead in ``fuse_neighbor_link_dead``, and a live one with its own ``fuse_link_dead``. ``link_tx_*`` is driven from the sending tile's registers through the CRC logic and captured by the neighbor's input register at the next edge, so a link is a one-cycle path between tiles.
+LINK_W is ``lnc_pkg::link_word_w(FLIT_W)`` (318 at the default width). The top joins ``link_tx_*`` of one tile to ``link_rx_*`` of its neighbor at the opposite mesh index. It drives ``fuse_link_dead`` high for a link whose fuse is set, for a link to a fused-off tile and for a port at the mesh edge, and ties the edge ports' ``link_rx_valid`` low. A missing or fused-off neighbor is given with all four of its links dead in ``fuse_neighbor_link_dead``, and a live one with its own ``fuse_link_dead``. ``link_tx_*`` is driven from the sending tile's registers through the CRC logic and captured by the neighbor's input register at the next edge, so a link is a one-cycle path between tiles.
 
 Inside the tile, the router's fault manager (``lnc_fmgr``) holds the fault map. The router takes the fuses and the FAULT_SET bits, and it gives the fault map, its router-dead state and the status of its slot pools to the registers. The router-dead state also tells the NI to complete new requests with DECERR, both for a fused-off tile and for a tile whose local slot pool has failed.
 

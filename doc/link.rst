@@ -17,10 +17,11 @@ tx_word        out, LINK_W               the word, combinational from this route
 rx_valid       in, 1                     a word arrives from the neighbor
 rx_word        in, LINK_W                the word, captured in the input register
 tx_flit        ``lnc_flit_if.rx``        flits from the crossbar output register (cycle 4)
-tx_credit      ``lnc_credit_if.rx``      credit and depth messages of this port's input pool
+tx_credit      ``lnc_credit_if.rx``      credit, depth and RECALL messages of this port's input pool
+tx_answer      ``lnc_credit_if.rx``      YIELD messages of this port's output unit
 tx_circ        ``lnc_circ_if.rx``        circuit and fault-state messages, with ready
 rx_flit        ``lnc_flit_if.tx``        flits toward route and input buffer (cycle 1)
-rx_credit      ``lnc_credit_if.tx``      the neighbor's credit and depth messages, to the output unit
+rx_credit      ``lnc_credit_if.tx``      the neighbor's messages, to the output unit and, for a YIELD, the input pool
 rx_circ        ``lnc_circ_if.tx``        the neighbor's circuit messages; the consumer must hold ready high
 ctl            ``lnc_link_ctl_if.link``  dead, tx_ready, crc_error and replay pulses, force_dead
 =============  ========================  ===================================================================
@@ -30,7 +31,7 @@ The parameter NVC (default 16) is the number of VCs whose credits are queued. Th
 Link word
 ---------
 
-A word is ``{link_ctl_t, payload, crc}`` with a CRC-16-CCITT (initial value 0xFFFF, polynomial 0x1021, MSB first) over the control fields and the payload. LINK_W is 317 bits at 256-bit flits.
+A word is ``{link_ctl_t, payload, crc}`` with a CRC-16-CCITT (initial value 0xFFFF, polynomial 0x1021, MSB first) over the control fields and the payload. LINK_W is 318 bits at 256-bit flits.
 
 ============  ===================================================================================
 Field         Meaning
@@ -58,9 +59,9 @@ In every cycle the transmitter sends at most one word, chosen in this order:
 
 A new word takes its flit from the head of the skid queue, or straight from ``tx_flit`` when the queue is empty, so a flit leaves in the cycle it arrives and a hop takes four cycles. Flits that arrive during a replay or while the buffer holds eight unacknowledged words wait in the four-entry skid queue. ``ctl.tx_ready`` is registered and is high only while the queue has three free entries, because a flit granted in cycle t reaches ``tx_flit`` in cycle t + 2 behind at most two earlier grants. Without errors the queue stays empty and ``tx_ready`` stays high.
 
-Circuit messages enter a two-entry queue, and ``tx_circ.ready`` is high while it has room. Credit messages are never refused. Each VC keeps a count of pending returns and a signed net depth change. A round-robin arbiter over the VCs loads one message into a staging register, taking a RETURN of the chosen VC before its SHRINK or GROW. A message that finds nothing pending goes straight to the staging register and leaves one cycle after it arrives.
+Circuit messages enter a two-entry queue, and ``tx_circ.ready`` is high while it has room. Credit messages are never refused. Each VC keeps a count of pending returns, a signed net depth change, a RECALL flag, a second net depth change for the changes that arrive behind the RECALL, and a YIELD flag. A round-robin arbiter over the VCs loads one message into a staging register. Within the chosen VC it takes a YIELD first, then a RETURN, then the net depth change, and the RECALL only once that change is zero. When the RECALL leaves, the second net change becomes the first. A message that finds nothing pending goes straight to the staging register and leaves one cycle after it arrives. When the pool's message and a YIELD arrive in the same cycle with nothing pending, the YIELD goes straight through and the other message queues.
 
-Because the output unit applies RETURN as counter + 1, SHRINK as depth - 1 and GROW as depth + 1 and counter + 1, a SHRINK and a GROW of one VC have together the effect of one RETURN, in either order. A SHRINK that arrives while the net change of its VC is positive, or a GROW while it is negative, therefore moves the net change one step toward zero and adds a return. The sender ends with the counter and depth it would have reached with every message sent alone, and its counter stays between 0 and its depth after every message it applies. Messages can leave in another order than they arrived, within a VC as well as across VCs.
+Because the output unit applies RETURN as counter + 1, SHRINK as depth - 1 and GROW as depth + 1 and counter + 1, a SHRINK and a GROW of one VC have together the effect of one RETURN, in either order. A SHRINK that arrives while the net change of its VC is positive, or a GROW while it is negative, therefore moves the net change one step toward zero and adds a return. The sender ends with the counter and depth it would have reached with every message sent alone, and its counter stays between 0 and its depth after every message it applies. Returns can leave in another order than they arrived, within a VC as well as across VCs. A RECALL finds the sender at the depth that the pool advertised when it sent the RECALL, because the depth changes sent before it leave first and those sent after it wait behind it. The pool has at most one RECALL open per port, and the neighbor's output unit sends at most one YIELD per RECALL, so one flag of each kind is enough per VC.
 
 Sequence and acknowledgment rules
 ---------------------------------
@@ -102,12 +103,12 @@ Settings
 
 REPLAY_TIMEOUT must be at least 8 to avoid replays on a healthy link, because an acknowledgment takes four cycles. HEARTBEAT_TIMEOUT must be at least 8 and larger than REPLAY_TIMEOUT, as :doc:`interface` states. Replays count toward ERROR_THRESHOLD, so a line that loses acknowledgments often will die at the default threshold even though no word was corrupted.
 
-Pending returns of one VC are counted up to 63 and the net depth change ranges from -32 to +31. Under the credit rules of :doc:`architecture` neither limit can be reached, because both stay below the largest depth (31). A message beyond them, or for a VC at or above NVC, is lost and flagged by the checker.
+Pending returns of one VC are counted up to 63 and each net depth change ranges from -32 to +31. Under the credit rules of :doc:`architecture` neither limit can be reached, because both stay below the largest depth (31). A message beyond them, a second RECALL or YIELD of a VC while one waits, or a message for a VC at or above NVC is lost and flagged by the checker.
 
 Timing
 ------
 
-Two paths carry the CRC. In cycle 4 the word is selected from the crossbar output register, the skid queue or the replay buffer and passes through a CRC tree over 301 bits to the wire. In cycle 1 the input register feeds the CRC check and the sequence compare, which gate the valid bits of ``rx_flit``, ``rx_credit`` and ``rx_circ``. Acknowledgments and replay requests from the receiver reach the transmitter through a register, so no path runs from the input register to the output word.
+Two paths carry the CRC. In cycle 4 the word is selected from the crossbar output register, the skid queue or the replay buffer and passes through a CRC tree over 302 bits to the wire. In cycle 1 the input register feeds the CRC check and the sequence compare, which gate the valid bits of ``rx_flit``, ``rx_credit`` and ``rx_circ``. Acknowledgments and replay requests from the receiver reach the transmitter through a register, so no path runs from the input register to the output word.
 
 Checker
 -------
@@ -119,13 +120,13 @@ Checker
 * every sequenced word on the wire carries the send pointer's number, and the heartbeat mark matches the word's contents
 * the receiver accepts words in consecutive order and delivers only accepted words
 * a dead link neither transmits nor delivers, and stays dead
-* the skid queue never overflows, no credit message is lost, and the circuit consumer is ready
+* the skid queue never overflows, no credit message is lost (RECALL and YIELD included), and the circuit consumer is ready
 * the error count equals the current sub-window's count plus the eight in the ring
 
 Tests
 -----
 
-The testbench (``dv/link``) joins two links back to back through a channel model that can flip one to three bits of a word, drop words, drop only heartbeat words, or cut the wire, independently in each direction. Both sides send random flits, credits (with SHRINK and GROW) and circuit messages, and a flit is granted only while ``tx_ready`` is high and is offered two cycles later. A scoreboard per direction checks that flits and circuit messages arrive intact, in order and exactly once, and that every credit message has its effect. The credit model follows the rules of the input pool (a RETURN or SHRINK only for an occupied slot, depth between 1 and 16) and spends credits at the far side. Each delivered message must match one that was sent, with a RETURN standing for either a RETURN or a SHRINK and GROW pair of its VC. After every message the sender's counter must lie between 0 and its depth, and counter plus occupied slots plus pending credits must equal the advertised depth. After a drain the sender's depth and counter must agree with the input pool. Every test starts from random flop values.
+The testbench (``dv/link``) joins two links back to back through a channel model that can flip one to three bits of a word, drop words, drop only heartbeat words, or cut the wire, independently in each direction. Both sides send random flits, credits (with SHRINK and GROW) and circuit messages, and a flit is granted only while ``tx_ready`` is high and is offered two cycles later. A scoreboard per direction checks that flits and circuit messages arrive intact, in order and exactly once, and that every credit message has its effect. The credit model follows the rules of the input pool (a RETURN or SHRINK only for an occupied slot, depth between 1 and 16, one RECALL open per VC) and spends credits at the far side, which answers a RECALL with a YIELD through its own link once its counter holds a credit. Each delivered message must match one that was sent, with a RETURN standing for either a RETURN or a SHRINK and GROW pair of its VC. After every message the sender's counter must lie between 0 and its depth, and counter plus occupied slots plus pending credits and YIELDs must equal the advertised depth. After a drain the sender's depth and counter must agree with the input pool. Every test starts from random flop values.
 
 ================  =====================================================================================================
 Test              What it shows
@@ -154,6 +155,10 @@ error_window      ERROR_THRESHOLD (12) corrupted words leave the link alive; aft
 credit_changes    patterns of three and more SHRINK and GROW of one VC with returns between, at one message per cycle, on
                   a clean line and then with 2% of words flipped and 2% dropped, followed by 4,000 cycles of random
                   messages on that VC; at least three depth changes must be pending at once and every effect must arrive
+credit_recall     RECALLs between SHRINK, GROW and RETURN of their own VC on a clean and a faulty line, then 6,000 cycles
+                  of random recalls and changes on every VC; the far side answers each RECALL with a YIELD from its
+                  counter, every RECALL must find the depth the pool advertised when it sent it, and some RECALLs must
+                  queue behind a pending depth change
 ================  =====================================================================================================
 
 In the crc_replay test the link keeps about 94% of the flit rate with one word in a hundred corrupted.
