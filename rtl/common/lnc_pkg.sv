@@ -178,11 +178,13 @@ package lnc_pkg;
   localparam int unsigned CRC_W = 16;
   localparam int unsigned CIRC_INFO_W = 8;
 
-  typedef enum logic [1:0] {
-    CREDIT_NONE   = 2'd0,
-    CREDIT_RETURN = 2'd1,
-    CREDIT_SHRINK = 2'd2,
-    CREDIT_GROW   = 2'd3
+  typedef enum logic [2:0] {
+    CREDIT_NONE   = 3'd0,
+    CREDIT_RETURN = 3'd1,
+    CREDIT_SHRINK = 3'd2,
+    CREDIT_GROW   = 3'd3,
+    CREDIT_RECALL = 3'd4,
+    CREDIT_YIELD  = 3'd5
   } credit_op_e;
 
   typedef struct packed {

@@ -9,7 +9,8 @@ module lnc_ibuf
     parameter int unsigned NUM_RVC = NUM_RVC_DEFAULT,
     parameter int unsigned VC_DEPTH = VC_DEPTH_DEFAULT,
     parameter int unsigned RVC_DEPTH = RVC_DEPTH_DEFAULT,
-    parameter bit LOCAL = 1'b0
+    parameter bit LOCAL = 1'b0,
+    parameter bit RECALL = !LOCAL
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +29,7 @@ module lnc_ibuf
 
     lnc_flit_if.tx             out,
     lnc_credit_if.tx           credit,
+    lnc_credit_if.rx           answer,
     lnc_bist_if.pool           bist,
 
     output logic [NUM_CLASSES*(NUM_VC+NUM_RVC)-1:0] vc_room,
@@ -113,6 +115,11 @@ module lnc_ibuf
   logic [SLOT_AW-1:0] table_old_slot;
   logic slots_exhausted;
   credit_msg_t credit_msg;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic yield_valid;
+  logic [VC_W-1:0] yield_vc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot sideband
   // The sideband is written one cycle after its flit, from registers, and a
@@ -303,7 +310,8 @@ module lnc_ibuf
       .NUM_RVC  (NUM_RVC),
       .VC_DEPTH (VC_DEPTH),
       .RVC_DEPTH(RVC_DEPTH),
-      .LOCAL    (LOCAL)
+      .LOCAL    (LOCAL),
+      .RECALL   (RECALL)
   ) u_pool (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -320,6 +328,9 @@ module lnc_ibuf
       .free_grant       (free_grant),
       .credit_msg       (credit_msg),
       .depth            (depth),
+      .answer_msg       (answer.msg),
+      .yield_valid      (yield_valid),
+      .yield_vc         (yield_vc),
       .take_valid       (bist.take_valid),
       .take_slot        (bist.take_slot),
       .take_done        (bist.take_done),

@@ -9,6 +9,7 @@ module lnc_ibuf_pool
     parameter int unsigned VC_DEPTH = VC_DEPTH_DEFAULT,
     parameter int unsigned RVC_DEPTH = RVC_DEPTH_DEFAULT,
     parameter bit LOCAL = 1'b0,
+    parameter bit RECALL = 1'b1,
     localparam int unsigned NVC = NUM_CLASSES * (NUM_VC + NUM_RVC),
     localparam int unsigned SLOTS = pool_slot_count(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL),
     localparam int unsigned SLOT_AW = slot_addr_w(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL)
@@ -26,11 +27,14 @@ module lnc_ibuf_pool
     input  logic     [SLOT_AW-1:0] ring_op_slot,
     input  logic                   ring_applied,
 
-    input  logic        [NVC-1:0]              read_free_request,
-    input  logic        [NVC-1:0]              free_pending,
-    output logic        [NVC-1:0]              free_grant,
-    output credit_msg_t                        credit_msg,
-    output logic        [NVC-1:0][DEPTH_W-1:0] depth,
+    input  logic        [ NVC-1:0]              read_free_request,
+    input  logic        [ NVC-1:0]              free_pending,
+    output logic        [ NVC-1:0]              free_grant,
+    output credit_msg_t                         credit_msg,
+    output logic        [ NVC-1:0][DEPTH_W-1:0] depth,
+    input  credit_msg_t                         answer_msg,
+    output logic                                yield_valid,
+    output logic        [VC_W-1:0]              yield_vc,
 
     input  logic               take_valid,
     input  logic [SLOT_AW-1:0] take_slot,
@@ -149,13 +153,20 @@ module lnc_ibuf_pool
     return (high.depth < low.depth) ? high : low;
   endfunction
 
+  function automatic candidate_t pick_deeper(candidate_t low, candidate_t high);
+    if (!high.valid) return low;
+    if (!low.valid) return high;
+    return (high.depth > low.depth) ? high : low;
+  endfunction
+
   // Reduce candidates as a tree
-  function automatic candidate_t shallowest_tree(candidate_t [TREE_LEAVES-1:0] leaves);
+  function automatic candidate_t reduce_tree(candidate_t [TREE_LEAVES-1:0] leaves, bit deeper);
     candidate_t [TREE_LEAVES-1:0] level;
     level = leaves;
     for (int unsigned width = TREE_LEAVES / 2; width >= 1; width /= 2) begin
       for (int unsigned k = 0; k < width; k++) begin
-        level[k] = pick_shallower(level[2*k], level[2*k+1]);
+        level[k] = deeper ? pick_deeper(level[2*k], level[2*k+1]) :
+            pick_shallower(level[2*k], level[2*k+1]);
       end
     end
     return level[0];
@@ -192,12 +203,23 @@ module lnc_ibuf_pool
   logic grow_pending_q;
   logic [VC_W-1:0] grow_vc_q;
   credit_msg_t credit_q;
-  credit_msg_t credit_d;
-  logic [NVC-1:0] release_grant;
-  logic release_any;
-  logic grow_go;
   logic shrink_sent;
-  logic [NVC-1:0] shrink_armed;
+
+  // Recall
+  logic recall_start;
+  logic recall_withdraw;
+  logic recall_wanted;
+  logic recall_busy;
+  logic [NVC-1:0] recall_hot;
+  logic recall_lent;
+  logic [VC_W-1:0] recall_vc;
+  candidate_t [TREE_LEAVES-1:0] recall_leaves;
+  // The depth of the pick only ranks it
+  /* verilator lint_off UNUSEDSIGNAL */
+  candidate_t recall_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic recall_found_q;
+  logic [VC_W-1:0] recall_pick_q;
 
   // Decision inputs
   slot_state_e command_state;
@@ -253,10 +275,23 @@ module lnc_ibuf_pool
         grow_leaves[v].depth = ring_size[v];
       end
     end
-    grow = shallowest_tree(grow_leaves);
+    grow = reduce_tree(grow_leaves, 1'b0);
     for (int unsigned v = 0; v < NVC; v++) begin
       lender[v] = depth_q[v] >= DEPTH_W'(2);
     end
+  end
+
+  // Find the deepest VC that can lend, to recall a credit from it
+  always_comb begin
+    for (int unsigned v = 0; v < TREE_LEAVES; v++) begin
+      recall_leaves[v] = '0;
+      if (v < NVC) begin
+        recall_leaves[v].valid = lender[v];
+        recall_leaves[v].vc = VC_W'(v);
+        recall_leaves[v].depth = depth_q[v];
+      end
+    end
+    recall_pick = reduce_tree(recall_leaves, 1'b1);
   end
 
   // Mark the missing entries of every VC
@@ -287,9 +322,13 @@ module lnc_ibuf_pool
     if (!rst_n) begin
       grow_q <= '0;
       grow_index_q <= '0;
+      recall_found_q <= 1'b0;
+      recall_pick_q <= '0;
     end else begin
       grow_q <= grow;
       grow_index_q <= grow_index;
+      recall_found_q <= recall_pick.valid;
+      recall_pick_q <= recall_pick.vc;
     end
   end
 
@@ -370,7 +409,11 @@ module lnc_ibuf_pool
                   target_slot_q <= spare_lowest;
                   seq_q <= SEQ_SWAP;
                 end else if (|lender) begin
-                  shrink_pending_q <= lender;
+                  if (recall_start) begin
+                    shrink_pending_q <= lender & ~(NVC'(1) << recall_pick_q);
+                  end else begin
+                    shrink_pending_q <= lender & ~recall_hot;
+                  end
                   seq_q <= SEQ_SHRINK;
                 end else begin
                   skipped_q <= 1'b1;
@@ -419,6 +462,10 @@ module lnc_ibuf_pool
         SEQ_SHRINK: begin
           if (shrink_sent) begin
             target_vc_q <= credit_q.vc;
+            seq_q <= SEQ_REMOVE;
+          end else if (recall_lent) begin
+            target_vc_q <= recall_vc;
+            shrink_pending_q <= '0;
             seq_q <= SEQ_REMOVE;
           end else if (take_cancel) begin
             skipped_q <= 1'b1;
@@ -511,7 +558,7 @@ module lnc_ibuf_pool
       if (shrink_sent) begin
         shrink_pending_q <= '0;
       end
-      if (grow_go) begin
+      if (grow_pending_q) begin
         grow_pending_q <= 1'b0;
       end
       if (fail_port) begin
@@ -520,106 +567,43 @@ module lnc_ibuf_pool
     end
   end
 
-  // Share the credit channel
-  // A GROW goes first, then the oldest waiting free of the VCs in turn, then the
-  // free of this cycle's read. A read that finds the channel taken frees its
-  // slot later, so no credit is lost and one message leaves per cycle.
-  assign grow_go = grow_pending_q;
-  assign release_any = free_pending != '0;
+  // Start a recall with a lending take
+  // One recall is open at a time. Its VC lends no SHRINK while it is open, so
+  // the two never take a slot from the same VC for one take.
+  assign recall_start = RECALL && ((seq_q & SEQ_DECIDE) != '0) && (command_q == COMMAND_TAKE)
+      && (command_state == SLOT_USED) && !spare_any && (|lender) && recall_found_q && !recall_busy;
+  assign recall_wanted = (seq_q & SEQ_SHRINK) != '0;
+  assign recall_withdraw = recall_wanted && take_cancel && !shrink_sent && !recall_lent;
 
-  lnc_rr_arb #(
-      .N(NVC)
-  ) u_release_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (free_pending),
-      .advance(release_any && !grow_go),
-      .grant  (release_grant)
+  lnc_ibuf_credit #(
+      .NVC    (NVC),
+      .NOMINAL(NOMINAL),
+      .RECALL (RECALL)
+  ) u_credit (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .read_free_request(read_free_request),
+      .free_pending     (free_pending),
+      .free_grant       (free_grant),
+      .grow_request     (grow_pending_q),
+      .grow_vc          (grow_vc_q),
+      .shrink_request   (shrink_pending_q),
+      .shrink_sent      (shrink_sent),
+      .recall_start     (recall_start),
+      .recall_start_vc  (recall_pick_q),
+      .recall_withdraw  (recall_withdraw),
+      .recall_wanted    (recall_wanted),
+      .answer_msg       (answer_msg),
+      .recall_busy      (recall_busy),
+      .recall_hot       (recall_hot),
+      .recall_lent      (recall_lent),
+      .recall_vc        (recall_vc),
+      .yield_valid      (yield_valid),
+      .credit_msg       (credit_q),
+      .depth            (depth_q)
   );
 
-  always_comb begin
-    if (grow_go) begin
-      free_grant = '0;
-    end else if (release_any) begin
-      free_grant = release_grant;
-    end else begin
-      free_grant = read_free_request;
-    end
-  end
-
-  // Withhold one credit per take
-  // Every VC that can lend is armed, and the first freed credit among them
-  // becomes the SHRINK. The flags clear from the message register, off the
-  // grant path, so a SHRINK in the register masks them for the cycle until then.
-  assign shrink_sent = credit_q.op == CREDIT_SHRINK;
-
-  always_comb begin
-    for (int unsigned v = 0; v < NVC; v++) begin
-      shrink_armed[v] = shrink_pending_q[v] && !shrink_sent;
-    end
-  end
-
-  // Encode the waiting free and the read's free apart, and choose at the end
-  // Both are one-hot, so each bit of the VC number is an OR of the grants that
-  // have it set. The read's free follows the allocator's late grant and passes
-  // only its own OR and the last choice.
-  logic [VC_W-1:0] release_vc;
-  logic [VC_W-1:0] read_vc;
-  logic release_shrink;
-  logic read_shrink;
-  logic read_any;
-
-  always_comb begin
-    release_vc = '0;
-    read_vc = '0;
-    for (int unsigned b = 0; b < VC_W; b++) begin
-      for (int unsigned v = 0; v < NVC; v++) begin
-        if (((v >> b) & 1) != 0) begin
-          release_vc[b] = release_vc[b] | release_grant[v];
-          read_vc[b] = read_vc[b] | read_free_request[v];
-        end
-      end
-    end
-    release_shrink = (release_grant & shrink_armed) != '0;
-    read_shrink = (read_free_request & shrink_armed) != '0;
-    read_any = read_free_request != '0;
-  end
-
-  always_comb begin
-    credit_d.op = CREDIT_NONE;
-    credit_d.vc = '0;
-    if (grow_go) begin
-      credit_d.op = CREDIT_GROW;
-      credit_d.vc = grow_vc_q;
-    end else if (release_any) begin
-      credit_d.op = release_shrink ? CREDIT_SHRINK : CREDIT_RETURN;
-      credit_d.vc = release_vc;
-    end else if (read_any) begin
-      credit_d.op = read_shrink ? CREDIT_SHRINK : CREDIT_RETURN;
-      credit_d.vc = read_vc;
-    end
-  end
-
-  // Apply a depth change from the message register
-  // The message leaves late in the cycle of the read grant, so the advertised
-  // depth follows one cycle later, together with the sender's view of it.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credit_q <= '{op: CREDIT_NONE, vc: '0};
-      depth_q  <= NOMINAL;
-    end else begin
-      credit_q <= credit_d;
-      for (int unsigned v = 0; v < NVC; v++) begin
-        if (credit_q.vc == VC_W'(v)) begin
-          if (credit_q.op == CREDIT_SHRINK) begin
-            depth_q[v] <= depth_q[v] - 1'b1;
-          end else if (credit_q.op == CREDIT_GROW) begin
-            depth_q[v] <= depth_q[v] + 1'b1;
-          end
-        end
-      end
-    end
-  end
+  assign yield_vc = recall_vc;
 
   // Drive outputs
   assign credit_msg = credit_q;

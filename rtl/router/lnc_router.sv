@@ -52,6 +52,7 @@ module lnc_router #(
   // Credits toward the upstream sender and from the downstream receiver
   lnc_credit_if upstream_credit[NUM_PORTS] ();
   lnc_credit_if downstream_credit[NUM_PORTS] ();
+  lnc_credit_if recall_answer[NUM_PORTS] ();
 
   // Allocation state and circuit control
   lnc_ivc_if #(.NVC(NVC)) ivc[NUM_PORTS] ();
@@ -208,6 +209,7 @@ module lnc_router #(
         .rx_word  (link_rx_word[m]),
         .tx_flit  (departure[P]),
         .tx_credit(upstream_credit[P]),
+        .tx_answer(recall_answer[P]),
         .tx_circ  (tx_circ[m]),
         .rx_flit  (arrival[P]),
         .rx_credit(downstream_credit[P]),
@@ -272,6 +274,7 @@ module lnc_router #(
         .keep_recall    (ivc[p].keep_recall),
         .out            (read_out[p]),
         .credit         (upstream_credit[p]),
+        .answer         (downstream_credit[p]),
         .bist           (bist),
         .circuit        (pin[p]),
         .vc_room        (vc_room[p]),
@@ -421,6 +424,7 @@ module lnc_router #(
       .va_vc_hot (va_vc_hot),
       .st_vc_hot (st_vc_hot),
       .credit    (downstream_credit),
+      .answer    (recall_answer),
       .link_ready(link_ready),
       .out       (departure),
       .circuit   (pout)

@@ -14,6 +14,7 @@ module lnc_xbar #(
     input logic [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES*(NUM_VC+NUM_RVC)-1:0] va_vc_hot,
     input logic [lnc_pkg::NUM_PORTS-1:0][lnc_pkg::NUM_CLASSES*(NUM_VC+NUM_RVC)-1:0] st_vc_hot,
     lnc_credit_if.rx credit[lnc_pkg::NUM_PORTS],
+    lnc_credit_if.tx answer[lnc_pkg::NUM_PORTS],
     input logic [lnc_pkg::NUM_MESH_PORTS-1:0] link_ready,
     lnc_flit_if.tx out[lnc_pkg::NUM_PORTS],
     lnc_probe_out_if.datapath circuit[lnc_pkg::NUM_PORTS]
@@ -52,6 +53,7 @@ module lnc_xbar #(
         .va_vc_hot(va_vc_hot[o]),
         .st_vc_hot(st_vc_hot[o]),
         .credit   (credit[o]),
+        .answer   (answer[o]),
         .ready    (ready[o]),
         .out      (out[o]),
         .circuit  (circuit[o])

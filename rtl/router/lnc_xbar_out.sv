@@ -21,6 +21,7 @@ module lnc_xbar_out #(
     input logic [NVC-1:0] va_vc_hot,
     input logic [NVC-1:0] st_vc_hot,
     lnc_credit_if.rx credit,
+    lnc_credit_if.tx answer,
     input logic ready,
 
     // Output register and probe flits
@@ -46,6 +47,9 @@ module lnc_xbar_out #(
   logic [NVC-1:0][DEPTH_W-1:0] depth;
   logic [NVC-1:0] vc_free;
   logic [NVC-1:0] credit_ok_q;
+  logic [NVC-1:0] recall_q;
+  logic [NVC-1:0] yield_q;
+  logic [NVC-1:0] yield_taken;
 
   // Probe flit for stage 3
   logic probe_take;
@@ -86,11 +90,18 @@ module lnc_xbar_out #(
     logic returned;
     logic shrink;
     logic grow;
+    logic recall;
     logic gained;
     logic lost;
+    logic give;
+    logic recall_next;
     logic [DEPTH_W-1:0] headroom;
+    logic [DEPTH_W-1:0] counter_kept;
+    logic [DEPTH_W-1:0] counter_spent;
     logic [DEPTH_W-1:0] counter_next;
     logic [DEPTH_W-1:0] depth_next;
+    logic credit_ok_kept;
+    logic credit_ok_spent;
     logic credit_ok_next;
     logic full_next;
     logic allocated_next;
@@ -100,22 +111,26 @@ module lnc_xbar_out #(
     assign returned = credit.msg.op == CREDIT_RETURN && credit.msg.vc == VC;
     assign shrink = credit.msg.op == CREDIT_SHRINK && credit.msg.vc == VC;
     assign grow = credit.msg.op == CREDIT_GROW && credit.msg.vc == VC;
+    assign recall = credit.msg.op == CREDIT_RECALL && credit.msg.vc == VC;
     assign gained = returned || grow;
     assign lost = returned || shrink;
 
-    // Count credits and the advertised depth
-    always_comb begin
-      case ({
-        granted, gained
-      })
-        2'b10:   counter_next = counter[w] - 1'b1;
-        2'b01:   counter_next = counter[w] + 1'b1;
-        default: counter_next = counter[w];
-      endcase
-    end
+    // Give a recalled credit back
+    // A pending recall holds one credit back from the allocator, so the
+    // credit it takes here is never granted in the same cycle.
+    assign give = recall_q[w] && counter[w] != '0;
+    assign recall_next = (recall_q[w] && !give) || recall;
 
-    assign depth_next = depth[w] - DEPTH_W'(shrink) + DEPTH_W'(grow);
-    assign credit_ok_next = gained || (granted ? counter[w] > DEPTH_W'(1) : counter[w] != '0);
+    // Count credits and the advertised depth
+    // Both outcomes of the late grant are prepared and the grant selects one.
+    assign counter_kept = counter[w] + DEPTH_W'(gained) - DEPTH_W'(give);
+    assign counter_spent = counter_kept - 1'b1;
+    assign counter_next = granted ? counter_spent : counter_kept;
+
+    assign depth_next = depth[w] - DEPTH_W'(shrink) + DEPTH_W'(grow) - DEPTH_W'(give);
+    assign credit_ok_kept = counter_kept > DEPTH_W'(recall_next);
+    assign credit_ok_spent = counter_spent > DEPTH_W'(recall_next) && counter_kept != '0;
+    assign credit_ok_next = granted ? credit_ok_spent : credit_ok_kept;
 
     // A recovery VC is free again only with every credit back
     assign headroom = depth[w] - counter[w];
@@ -138,12 +153,29 @@ module lnc_xbar_out #(
         depth[w] <= RESET_DEPTH;
         credit_ok_q[w] <= 1'b1;
         credit_full_q[w] <= 1'b1;
+        recall_q[w] <= 1'b0;
+        yield_q[w] <= 1'b0;
       end else begin
         allocated[w] <= allocated_next;
         counter[w] <= counter_next;
         depth[w] <= depth_next;
         credit_ok_q[w] <= credit_ok_next;
         credit_full_q[w] <= full_next;
+        recall_q[w] <= recall_next;
+        yield_q[w] <= (yield_q[w] && !yield_taken[w]) || give;
+      end
+    end
+  end
+
+  // Send one YIELD per cycle, lowest VC first
+  always_comb begin
+    yield_taken = '0;
+    answer.msg  = '{op: CREDIT_NONE, vc: '0};
+    for (int v = NVC - 1; v >= 0; v--) begin
+      if (yield_q[v]) begin
+        yield_taken = '0;
+        yield_taken[v] = 1'b1;
+        answer.msg = '{op: CREDIT_YIELD, vc: VC_W'(v)};
       end
     end
   end
