@@ -12,13 +12,16 @@ module lnc_credit_link_chk #(
     input logic [NVC-1:0]                       granted,
     input logic [NVC-1:0]                       returned,
     input logic [NVC-1:0]                       grown,
+    input logic [NVC-1:0]                       given,
     input logic [NVC-1:0][lnc_pkg::DEPTH_W-1:0] counter,
 
     // Receiver input pool
-    input logic                 [NVC-1:0]                       written,
-    input logic                 [NVC-1:0][lnc_pkg::DEPTH_W-1:0] occupied,
-    input logic                 [NVC-1:0][lnc_pkg::DEPTH_W-1:0] depth,
-    input lnc_pkg::credit_msg_t                                 message
+    input logic                 [          NVC-1:0]                       written,
+    input logic                 [          NVC-1:0][lnc_pkg::DEPTH_W-1:0] occupied,
+    input logic                 [          NVC-1:0][lnc_pkg::DEPTH_W-1:0] depth,
+    input lnc_pkg::credit_msg_t                                           message,
+    input logic                                                           yield_valid,
+    input logic                 [lnc_pkg::VC_W-1:0]                       yield_vc
 );
   import lnc_pkg::*;
 
@@ -32,6 +35,8 @@ module lnc_credit_link_chk #(
   int arrived[NVC];
   int issued[NVC];
   int applied[NVC];
+  int yielded[NVC];
+  int taken[NVC];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -40,6 +45,8 @@ module lnc_credit_link_chk #(
         arrived[v] <= 0;
         issued[v] <= 0;
         applied[v] <= 0;
+        yielded[v] <= 0;
+        taken[v] <= 0;
       end
     end else begin
       for (int v = 0; v < NVC; v++) begin
@@ -47,6 +54,8 @@ module lnc_credit_link_chk #(
         arrived[v] <= arrived[v] + int'(written[v]);
         issued[v] <= issued[v] + int'(credit_back(v));
         applied[v] <= applied[v] + int'(returned[v] || grown[v]);
+        yielded[v] <= yielded[v] + int'(given[v]);
+        taken[v] <= taken[v] + int'(yield_valid && (yield_vc == VC_W'(v)));
       end
     end
   end
@@ -67,28 +76,34 @@ module lnc_credit_link_chk #(
   // The message of this cycle left with the free that lowered the occupancy,
   // while the pool's depth takes up a SHRINK or GROW only at the next edge.
   // A freed slot's message therefore counts as one credit in flight in its
-  // own cycle, and a GROW counts once the depth has risen.
+  // own cycle, and a GROW counts once the depth has risen. A recalled credit
+  // that the sender gave back counts as one credit in flight until the pool
+  // has taken its YIELD, which lowers the depth at the same edge.
   for (genvar v = 0; v < NVC; v++) begin : g_vc
     int in_flight_flits;
     int in_flight_credits;
+    int in_flight_yields;
 
     assign in_flight_flits   = sent[v] - arrived[v];
     assign in_flight_credits = issued[v] + int'(slot_freed(v)) - applied[v];
+    assign in_flight_yields  = yielded[v] - taken[v];
 
     a_credit_invariant :
     assert property (@(posedge clk) disable iff (!rst_n || !enable)
-        int'(counter[v]) + in_flight_flits + in_flight_credits + int'(occupied[v])
-          == int'(depth[v]))
+        int'(counter[v]) + in_flight_flits + in_flight_credits + in_flight_yields
+          + int'(occupied[v]) == int'(depth[v]))
     else begin
       failures++;
       $error(
-          "%s VC %0d: credits %0d + flits in flight %0d + credits in flight %0d + occupied %0d != depth %0d",
-          LINK, v, counter[v], in_flight_flits, in_flight_credits, occupied[v], depth[v]);
+          "%s VC %0d: credits %0d + flits in flight %0d + credits in flight %0d + YIELDs in flight %0d + occupied %0d != depth %0d",
+          LINK, v, counter[v], in_flight_flits, in_flight_credits, in_flight_yields, occupied[v],
+          depth[v]);
     end
 
     a_counter_in_range :
     assert property (@(posedge clk) disable iff (!rst_n || !enable)
-        in_flight_flits >= 0 && in_flight_credits >= 0)
+        in_flight_flits >= 0 && in_flight_credits >= 0 && in_flight_yields >= 0
+          && in_flight_yields <= 1)
     else begin
       failures++;
       $error("%s VC %0d: counts out of range", LINK, v);

@@ -18,6 +18,7 @@
           logic [`LNC_CREDIT_NVC-1:0] granted;
           logic [`LNC_CREDIT_NVC-1:0] returned;
           logic [`LNC_CREDIT_NVC-1:0] grown;
+          logic [`LNC_CREDIT_NVC-1:0] given;
           logic enable;
 
           // Reach into the two routers
@@ -25,6 +26,7 @@
             assign granted[v] = `LNC_CREDIT_ROUTER(y, x).u_xbar.g_out[OUT_PORT].u_out.g_vc[v].granted;
             assign returned[v] = `LNC_CREDIT_ROUTER(y, x).u_xbar.g_out[OUT_PORT].u_out.g_vc[v].returned;
             assign grown[v] = `LNC_CREDIT_ROUTER(y, x).u_xbar.g_out[OUT_PORT].u_out.g_vc[v].grow;
+            assign given[v] = `LNC_CREDIT_ROUTER(y, x).u_xbar.g_out[OUT_PORT].u_out.g_vc[v].give;
           end
 
           // Stop checking a link once either end declares it dead
@@ -41,11 +43,14 @@
               .granted (granted),
               .returned(returned),
               .grown   (grown),
+              .given   (given),
               .counter (`LNC_CREDIT_ROUTER(y, x).u_xbar.g_out[OUT_PORT].u_out.counter),
               .written (`LNC_CREDIT_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.write_valid),
               .occupied(`LNC_CREDIT_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.count),
               .depth   (`LNC_CREDIT_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.depth),
-              .message (`LNC_CREDIT_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.credit_msg)
+              .message (`LNC_CREDIT_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.credit_msg),
+              .yield_valid(`LNC_CREDIT_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.yield_valid),
+              .yield_vc(`LNC_CREDIT_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.yield_vc)
           );
         end
       end

@@ -124,11 +124,14 @@ module lnc_mesh_credit_chk #(
           logic [NVC-1:0] granted;
           logic [NVC-1:0] returned;
           logic [NVC-1:0] grown;
+          logic [NVC-1:0] given;
           logic [NVC-1:0][DEPTH_W-1:0] counter;
           logic [NVC-1:0] written;
           logic [NVC-1:0][DEPTH_W-1:0] occupied;
           logic [NVC-1:0][DEPTH_W-1:0] depth;
           credit_msg_t message;
+          logic yield_valid;
+          logic [VC_W-1:0] yield_vc;
           logic enable;
 
           // Reach into the two routers
@@ -136,6 +139,7 @@ module lnc_mesh_credit_chk #(
             assign granted[v] = tb_mesh.g_row[y].g_col[x].u_router.u_xbar.g_out[OUT_PORT].u_out.g_vc[v].granted;
             assign returned[v] = tb_mesh.g_row[y].g_col[x].u_router.u_xbar.g_out[OUT_PORT].u_out.g_vc[v].returned;
             assign grown[v] = tb_mesh.g_row[y].g_col[x].u_router.u_xbar.g_out[OUT_PORT].u_out.g_vc[v].grow;
+            assign given[v] = tb_mesh.g_row[y].g_col[x].u_router.u_xbar.g_out[OUT_PORT].u_out.g_vc[v].give;
           end
 
           assign counter = tb_mesh.g_row[y].g_col[x].u_router.u_xbar.g_out[OUT_PORT].u_out.counter;
@@ -143,6 +147,8 @@ module lnc_mesh_credit_chk #(
           assign occupied = tb_mesh.g_row[NEIGHBOR_Y].g_col[NEIGHBOR_X].u_router.g_input[IN_PORT].u_ibuf.count;
           assign depth = tb_mesh.g_row[NEIGHBOR_Y].g_col[NEIGHBOR_X].u_router.g_input[IN_PORT].u_ibuf.depth;
           assign message = tb_mesh.g_row[NEIGHBOR_Y].g_col[NEIGHBOR_X].u_router.g_input[IN_PORT].u_ibuf.credit_msg;
+          assign yield_valid = tb_mesh.g_row[NEIGHBOR_Y].g_col[NEIGHBOR_X].u_router.g_input[IN_PORT].u_ibuf.yield_valid;
+          assign yield_vc = tb_mesh.g_row[NEIGHBOR_Y].g_col[NEIGHBOR_X].u_router.g_input[IN_PORT].u_ibuf.yield_vc;
 
           // Stop checking a link once either end declares it dead
           assign enable = !tb_mesh.link_dead[y*MESH_X+x][m]
@@ -152,17 +158,20 @@ module lnc_mesh_credit_chk #(
               .NVC (NVC),
               .LINK($sformatf("link (%0d,%0d) port %0d", x, y, OUT_PORT))
           ) u_chk (
-              .clk     (clk),
-              .rst_n   (rst_n),
-              .enable  (enable),
-              .granted (granted),
-              .returned(returned),
-              .grown   (grown),
-              .counter (counter),
-              .written (written),
-              .occupied(occupied),
-              .depth   (depth),
-              .message (message)
+              .clk        (clk),
+              .rst_n      (rst_n),
+              .enable     (enable),
+              .granted    (granted),
+              .returned   (returned),
+              .grown      (grown),
+              .given      (given),
+              .counter    (counter),
+              .written    (written),
+              .occupied   (occupied),
+              .depth      (depth),
+              .message    (message),
+              .yield_valid(yield_valid),
+              .yield_vc   (yield_vc)
           );
 
           assign link_failures[y][x][m] = u_chk.failures;

@@ -195,11 +195,13 @@ module tb_bist_cost #(
           logic [NVC-1:0] granted;
           logic [NVC-1:0] returned;
           logic [NVC-1:0] grown;
+          logic [NVC-1:0] given;
 
           for (genvar v = 0; v < NVC; v++) begin : g_vc
             assign granted[v] = `TB_BIST_COST_ROUTER(y, x).u_xbar.g_out[OUT_PORT].u_out.g_vc[v].granted;
             assign returned[v] = `TB_BIST_COST_ROUTER(y, x).u_xbar.g_out[OUT_PORT].u_out.g_vc[v].returned;
             assign grown[v] = `TB_BIST_COST_ROUTER(y, x).u_xbar.g_out[OUT_PORT].u_out.g_vc[v].grow;
+            assign given[v] = `TB_BIST_COST_ROUTER(y, x).u_xbar.g_out[OUT_PORT].u_out.g_vc[v].give;
           end
 
           lnc_credit_link_chk #(
@@ -212,11 +214,14 @@ module tb_bist_cost #(
               .granted (granted),
               .returned(returned),
               .grown   (grown),
+              .given   (given),
               .counter (`TB_BIST_COST_ROUTER(y, x).u_xbar.g_out[OUT_PORT].u_out.counter),
               .written (`TB_BIST_COST_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.write_valid),
               .occupied(`TB_BIST_COST_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.count),
               .depth   (`TB_BIST_COST_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.depth),
-              .message (`TB_BIST_COST_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.credit_msg)
+              .message (`TB_BIST_COST_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.credit_msg),
+              .yield_valid(`TB_BIST_COST_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.yield_valid),
+              .yield_vc(`TB_BIST_COST_ROUTER(NEIGHBOR_Y, NEIGHBOR_X).g_input[IN_PORT].u_ibuf.yield_vc)
           );
         end
       end

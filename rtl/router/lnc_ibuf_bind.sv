@@ -58,6 +58,8 @@ bind lnc_ibuf lnc_ibuf_chk #(
     .table_slot       (table_slot),
     .table_old_slot   (table_old_slot),
     .credit_msg       (credit_msg),
+    .yield_valid      (yield_valid),
+    .yield_vc         (yield_vc),
     .written          (written_q),
     .port_failed      (port_failed),
     .ram_write_en     (ram_write_en),

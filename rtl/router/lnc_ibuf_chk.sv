@@ -69,6 +69,8 @@ module lnc_ibuf_chk
     input logic        [SLOT_AW-1:0]              table_old_slot,
 
     input credit_msg_t               credit_msg,
+    input logic                      yield_valid,
+    input logic        [   VC_W-1:0] yield_vc,
     input logic        [  SLOTS-1:0] written,
     input logic                      port_failed,
     input logic                      ram_write_en,
@@ -129,8 +131,20 @@ module lnc_ibuf_chk
   initial failures = 0;
 
   // Model the upstream credit counter and advertised depth
+  // The sender's credits include a recalled credit on its way back, which
+  // leaves the count together with the advertised depth when the pool takes
+  // its YIELD.
   logic [NVC-1:0][DEPTH_W:0] sender_q;
   logic [NVC-1:0][DEPTH_W:0] advertised_q;
+  logic [NVC-1:0] yield_here;
+  logic recall_open_q;
+  logic [VC_W-1:0] recall_vc_q;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NVC; v++) begin
+      yield_here[v] = yield_valid && (yield_vc == VC_W'(v));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,24 +154,59 @@ module lnc_ibuf_chk
       end
     end else begin
       for (int unsigned v = 0; v < NVC; v++) begin
-        if (credit_msg.vc == VC_W'(v)) begin
-          case (credit_msg.op)
-            CREDIT_RETURN: sender_q[v] <= sender_q[v] + 1'b1 - (DEPTH_W + 1)'(write_valid[v]);
-            CREDIT_GROW: begin
-              sender_q[v] <= sender_q[v] + 1'b1 - (DEPTH_W + 1)'(write_valid[v]);
-              advertised_q[v] <= advertised_q[v] + 1'b1;
-            end
-            CREDIT_SHRINK: begin
-              sender_q[v] <= sender_q[v] - (DEPTH_W + 1)'(write_valid[v]);
-              advertised_q[v] <= advertised_q[v] - 1'b1;
-            end
-            default: sender_q[v] <= sender_q[v] - (DEPTH_W + 1)'(write_valid[v]);
-          endcase
-        end else begin
-          sender_q[v] <= sender_q[v] - (DEPTH_W + 1)'(write_valid[v]);
-        end
+        logic here;
+        here = credit_msg.vc == VC_W'(v);
+        sender_q[v] <= sender_q[v] - (DEPTH_W + 1)'(write_valid[v]) - (DEPTH_W + 1)'(yield_here[v])
+            + (DEPTH_W + 1)'(here && (credit_msg.op inside {CREDIT_RETURN, CREDIT_GROW}));
+        advertised_q[v] <= advertised_q[v] - (DEPTH_W + 1)'(yield_here[v])
+            + (DEPTH_W + 1)'(here && (credit_msg.op == CREDIT_GROW))
+            - (DEPTH_W + 1)'(here && (credit_msg.op == CREDIT_SHRINK));
       end
     end
+  end
+
+  // Track the open recall
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recall_open_q <= 1'b0;
+      recall_vc_q   <= '0;
+    end else if (credit_msg.op == CREDIT_RECALL) begin
+      recall_open_q <= 1'b1;
+      recall_vc_q   <= credit_msg.vc;
+    end else if (yield_valid) begin
+      recall_open_q <= 1'b0;
+    end
+  end
+
+  a_recall_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_msg.op == CREDIT_RECALL |-> !recall_open_q && advertised_q[credit_msg.vc] >= 2)
+  else begin
+    failures++;
+    $error("RECALL on VC %0d with a recall open or fewer than two entries", credit_msg.vc);
+  end
+
+  a_yield_recalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      yield_valid |-> recall_open_q && yield_vc == recall_vc_q)
+  else begin
+    failures++;
+    $error("YIELD of VC %0d taken without its recall", yield_vc);
+  end
+
+  a_no_shrink_while_recalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_msg.op == CREDIT_SHRINK && recall_open_q |-> credit_msg.vc != recall_vc_q)
+  else begin
+    failures++;
+    $error("SHRINK on VC %0d while its recall is open", credit_msg.vc);
+  end
+
+  a_pool_sends_no_yield :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_msg.op != CREDIT_YIELD)
+  else begin
+    failures++;
+    $error("the pool sent a YIELD");
   end
 
   // Check every VC
