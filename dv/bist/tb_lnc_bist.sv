@@ -29,6 +29,7 @@ module tb_lnc_bist;
   lnc_flit_if #(.FLIT_W(TB_FLIT_W)) out_if ();
   lnc_ivc_if #(.NVC(TB_NVC)) ivc_if ();
   lnc_credit_if credit_if ();
+  lnc_credit_if answer_if ();
   lnc_probe_in_if #(.NVC(TB_NVC)) circuit_if ();
   lnc_bist_if #(
       .SLOT_AW(TB_SLOT_AW),
@@ -53,6 +54,7 @@ module tb_lnc_bist;
       .circuit        (circuit_if),
       .out            (out_if),
       .credit         (credit_if),
+      .answer         (answer_if),
       .bist           (bist_if),
       .vc_room        (tb_if.vc_room[TB_NVC-1:0]),
       .event_corrected(tb_if.event_corrected),
@@ -74,6 +76,11 @@ module tb_lnc_bist;
       .bist         (bist_if),
       .event_retired(event_retired)
   );
+
+  // Show the recalled credits the pool takes
+  assign tb_if.yield_valid = dut.yield_valid;
+  assign tb_if.yield_vc = dut.yield_vc;
+  assign tb_if.recall_lent = dut.u_pool.recall_lent;
 
   tb_ibuf_env env;
   string test_name;
@@ -363,7 +370,7 @@ module tb_lnc_bist;
       if (env.errors != 0) break;
       env.report($sformatf("%0d retired, spares free %0d", bist_if.retired, bist_if.spares_free));
     end
-    shrinks = env.count_shrinks - env.count_grows;
+    shrinks = env.count_shrinks + env.count_yields_taken - env.count_grows;
     if (shrinks <= 0) env.fail("no VC shrank for good");
     for (int v = 0; v < TB_NVC; v++) begin
       if (nominal_entries(v) > 0 && (bist_if.depths[v] == '0 || dut.ring_size[v] == '0)) begin
@@ -465,6 +472,8 @@ module tb_lnc_bist;
 
   // Lend slots to idle VCs once the spares are in use, then disable the test
   // while a take waits on a port without traffic
+  localparam int IDLE_TAKE_BOUND = 20;
+
   task automatic test_idle();
     int slot;
     int busy_vc;
@@ -496,10 +505,28 @@ module tb_lnc_bist;
     if (takes_cancelled != 0)
       env.fail($sformatf("%0d takes cancelled with one busy VC", takes_cancelled));
 
-    // Stop the traffic and wait for a take that cannot find a lender
+    // Sweep again with no traffic at all, lending by recall
     env.close_packets(400);
     env.write_percent = 0;
     env.drain(4000);
+    take_longest = 0;
+    takes_cancelled = 0;
+    started = tests_started;
+    while (tests_started - started < 2 * (TB_SLOTS - 1)) env.step();
+    env.report($sformatf(
+               "sweep without traffic, longest take %0d cycles, %0d cancelled",
+               take_longest,
+               takes_cancelled
+               ));
+    if (!TB_LOCAL && (takes_cancelled != 0 || take_longest > IDLE_TAKE_BOUND)) begin
+      env.fail(
+          $sformatf(
+          "takes without traffic: longest %0d cycles, %0d cancelled", take_longest, takes_cancelled
+          ));
+    end
+
+    // Hold the sender's answers and wait for a take that cannot find a lender
+    env.answer_enable = 1'b0;
     while (!(bist_if.take_valid && cycle - take_started > 100 && bist_if.spares_free == '0))
       env.step();
     $display("[%0d] take of slot %0d waits with no traffic", cycle, bist_if.take_slot);
@@ -520,7 +547,8 @@ module tb_lnc_bist;
     end
     $display("[%0d] spares free %0d, %0d cycles after the test was disabled", cycle,
              bist_if.spares_free, cycle - started);
-    cfg.bist_enable = 1'b1;
+    env.answer_enable = 1'b1;
+    cfg.bist_enable   = 1'b1;
     for (int v = 0; v < TB_NVC; v++) env.write_enable[v] = (nominal_entries(v) > 0);
     env.write_percent = 50;
     env.run(500);
@@ -576,7 +604,7 @@ module tb_lnc_bist;
     cfg.bist_enable = 1'b1;
     cfg.bist_period = 16'(period);
     cfg.bist_retention = 8'(retention);
-    env = new(in_if, out_if, ivc_if, credit_if, bist_if, tb_if, circuit_if);
+    env = new(in_if, out_if, ivc_if, credit_if, answer_if, bist_if, tb_if, circuit_if);
     env.engine = 1'b1;
     $display("test %s: %0d VCs, %0d slots, word %0d bits, period %0d, retention %0d", test_name,
              TB_NVC, TB_SLOTS, TB_WORD_W, period, retention);

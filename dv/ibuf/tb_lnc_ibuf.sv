@@ -20,6 +20,7 @@ module tb_lnc_ibuf;
   lnc_flit_if #(.FLIT_W(TB_FLIT_W)) out_if ();
   lnc_ivc_if #(.NVC(TB_NVC)) ivc_if ();
   lnc_credit_if credit_if ();
+  lnc_credit_if answer_if ();
   lnc_probe_in_if #(.NVC(TB_NVC)) circuit_if ();
   lnc_bist_if #(
       .SLOT_AW(TB_SLOT_AW),
@@ -44,6 +45,7 @@ module tb_lnc_ibuf;
       .circuit        (circuit_if),
       .out            (out_if),
       .credit         (credit_if),
+      .answer         (answer_if),
       .bist           (bist_if),
       .vc_room        (tb_if.vc_room[TB_NVC-1:0]),
       .event_corrected(tb_if.event_corrected),
@@ -62,6 +64,11 @@ module tb_lnc_ibuf;
       end
     end
   end
+
+  // Show the recalled credits the pool takes
+  assign tb_if.yield_valid = dut.yield_valid;
+  assign tb_if.yield_vc = dut.yield_vc;
+  assign tb_if.recall_lent = dut.u_pool.recall_lent;
 
   tb_ibuf_env env;
   string test_name;
@@ -312,10 +319,12 @@ module tb_lnc_ibuf;
   endtask
 
   // Withhold a credit at every occupancy, then grow again
+  // The sender holds its answers, so the VC lends by SHRINK. Its first
+  // normal VC of class 1 is never the one recalled, which is VC 0.
   task automatic test_shrink();
     int slot;
     int vcs  [2];
-    vcs[0] = 0;
+    vcs[0] = TB_LOCAL ? 0 : TB_NUM_VC + TB_NUM_RVC;
     vcs[1] = TB_LOCAL ? 1 : TB_NUM_VC;
     for (int pass = 0; pass < 2; pass++) begin
       env.reset_dut(3);
@@ -333,12 +342,14 @@ module tb_lnc_ibuf;
         while (env.fifo[vcs[pass]].size() < occupancy) env.step();
         env.write_percent = 0;
         slot = env.random_used_slot(vcs[pass]);
+        env.answer_enable = 1'b0;
         env.queue_command(COMMAND_TAKE, slot);
         env.run(6);
         env.read_enable[vcs[pass]] = 1'b1;
         env.read_percent = 30;
         env.write_percent = 30;
         settle(2000);
+        env.answer_enable = 1'b1;
         env.queue_command(COMMAND_RETURN, slot);
         settle(2000);
         env.close_packets(200);
@@ -576,14 +587,21 @@ module tb_lnc_ibuf;
 
   // Cancel takes that wait for an idle or blocked VC
   // Pass 0 waits on an empty VC for a credit to withhold, pass 1 has sent its
-  // SHRINK and waits for an occupied entry, and pass 2 waits for a swap.
+  // SHRINK and waits for an occupied entry, and pass 2 waits for a swap. The
+  // sender holds its answer to the recall until the pass ends, and the pool
+  // then gives the recalled credit back.
   task automatic test_cancel();
     int vc;
     int slot;
     int depth_before;
     for (int pass = 0; pass < 3; pass++) begin
       env.reset_dut(3);
-      do vc = $urandom_range(TB_NVC - 1, 0); while (nominal_entries(vc) < 2);
+      env.answer_enable = 1'b0;
+      do
+      vc = $urandom_range(TB_NVC - 1, 0);
+      while (nominal_entries(
+          vc
+      ) < 2 || (!TB_LOCAL && vc == env.recall_pick()));
       for (int v = 0; v < TB_NVC; v++) begin
         env.write_enable[v] = (v == vc);
         env.read_enable[v]  = 1'b0;
@@ -608,7 +626,7 @@ module tb_lnc_ibuf;
       env.queue_command(COMMAND_TAKE, slot);
       env.commands[0].cancel_after = 60;
       if (pass == 1) begin
-        env.step();
+        env.run(TB_LOCAL ? 1 : 4);
         env.read_enable[vc] = 1'b1;
         env.read_percent = 100;
         while (env.count_shrinks == 0) env.step();
@@ -628,10 +646,126 @@ module tb_lnc_ibuf;
                  depth_before
                  ));
       end
+      env.answer_enable   = 1'b1;
       env.read_enable[vc] = 1'b1;
       env.drain(400);
+      env.run(20);
       env.report($sformatf("pass %0d: cancelled take of slot %0d on VC %0d", pass, slot, vc));
     end
+    if (!TB_LOCAL && env.count_givebacks == 0) env.fail("no recalled credit was given back");
+  endtask
+
+  // Take slots by recall
+  // Phase 1 takes slots on a port without traffic, each within RECALL_BOUND
+  // cycles. Phase 2 recalls from a VC whose credits are all used, and the take
+  // completes once a read returns one. Phase 3 runs traffic with random
+  // answer delays, takes, returns and cancels, so recalls race returns,
+  // SHRINKs and GROWs of their own VC.
+  localparam int RECALL_BOUND = 16;
+
+  task automatic wait_take(output int cycles);
+    cycles = 0;
+    while (env.busy() && cycles < 2000) begin
+      env.step();
+      cycles++;
+    end
+    if (env.busy()) env.fail("take did not finish");
+  endtask
+
+  task automatic test_recall(int rounds);
+    int slot;
+    int cycles;
+    int worst;
+    int vc;
+    int other;
+    int lends_before;
+
+    // Phase 1: idle port
+    env.write_percent = 0;
+    env.read_percent  = 100;
+    env.queue_command(COMMAND_TAKE, TB_SLOTS - 2);
+    env.queue_command(COMMAND_TAKE, TB_SLOTS - 1);
+    settle(100);
+    worst = 0;
+    for (int round = 0; round < rounds; round++) begin
+      do vc = $urandom_range(TB_NVC - 1, 0); while (nominal_entries(vc) == 0);
+      slot = env.random_used_slot(vc);
+      env.answer_delay_max = round % 5;
+      env.queue_command(COMMAND_TAKE, slot);
+      wait_take(cycles);
+      if (cycles > worst) worst = cycles;
+      if (cycles > RECALL_BOUND) begin
+        env.fail($sformatf("take of slot %0d on an idle port took %0d cycles", slot, cycles));
+      end
+      env.queue_command(COMMAND_RETURN, slot);
+      settle(100);
+      env.run(4);
+    end
+    if (env.count_cancelled != 0 || env.count_recall_lends != rounds) begin
+      env.fail($sformatf(
+               "%0d of %0d idle takes lent by recall, %0d cancelled",
+               env.count_recall_lends,
+               rounds,
+               env.count_cancelled
+               ));
+    end
+    env.report($sformatf("idle takes: worst %0d cycles", worst));
+
+    // Phase 2: every credit of the recalled VC used
+    vc = env.recall_pick();
+    for (int v = 0; v < TB_NVC; v++) begin
+      env.write_enable[v] = (v == vc);
+      env.read_enable[v]  = 1'b0;
+    end
+    env.write_percent = 100;
+    while (env.credits[vc] != 0) env.step();
+    env.write_percent = 0;
+    env.run(4);
+    do other = $urandom_range(TB_NVC - 1, 0); while (other == vc || nominal_entries(other) == 0);
+    slot = env.random_used_slot(other);
+    lends_before = env.count_recall_lends;
+    env.queue_command(COMMAND_TAKE, slot);
+    env.run(200);
+    if (!env.busy() || !env.recall_held[vc]) begin
+      env.fail($sformatf("recall of VC %0d without a credit did not wait", vc));
+    end
+    env.read_enable[vc] = 1'b1;
+    env.read_percent = 30;
+    wait_take(cycles);
+    if (env.count_recall_lends != lends_before + 1 || env.count_cancelled != 0) begin
+      env.fail("take waiting for a used credit did not complete by recall");
+    end
+    env.report($sformatf(
+               "recall of full VC %0d completed %0d cycles after reads resumed", vc, cycles));
+    env.drain(400);
+    env.queue_command(COMMAND_RETURN, slot);
+    settle(100);
+
+    // Phase 3: races under traffic
+    for (int v = 0; v < TB_NVC; v++) begin
+      env.write_enable[v] = (nominal_entries(v) > 0);
+      env.read_enable[v]  = 1'b1;
+    end
+    env.write_percent = 40;
+    env.read_percent = 50;
+    env.answer_delay_max = 12;
+    for (int round = 0; round < 4 * rounds; round++) begin
+      slot = env.random_slot_in(SLOT_OUT);
+      if (slot >= 0 && $urandom_range(2, 0) == 0) begin
+        env.queue_command(COMMAND_RETURN, slot);
+      end else begin
+        do vc = $urandom_range(TB_NVC - 1, 0); while (nominal_entries(vc) == 0);
+        env.queue_command(COMMAND_TAKE, env.random_used_slot(vc));
+        if ($urandom_range(3, 0) == 0) env.commands[0].cancel_after = $urandom_range(12, 0);
+      end
+      settle(3000);
+      env.run($urandom_range(10, 0));
+      if (round % 40 == 39) env.report($sformatf("race round %0d", round + 1));
+    end
+    env.answer_enable = 1'b1;
+    env.drain(2000);
+    env.run(40);
+    if (env.count_givebacks == 0) env.fail("no recalled credit was given back");
   endtask
 
   // Hold, release and rewind circuits under traffic, with peeks
@@ -685,7 +819,7 @@ module tb_lnc_ibuf;
     swap_with_write = 0;
     swap_onto_write = 0;
     insert_with_write = 0;
-    env = new(in_if, out_if, ivc_if, credit_if, bist_if, tb_if, circuit_if);
+    env = new(in_if, out_if, ivc_if, credit_if, answer_if, bist_if, tb_if, circuit_if);
     $display("test %s: %0d VCs, %0d slots, word %0d bits", test_name, TB_NVC, TB_SLOTS, TB_WORD_W);
     env.reset_dut(4);
     unique case (test_name)
@@ -703,6 +837,7 @@ module tb_lnc_ibuf;
       "ecc_single": test_ecc(1);
       "circuit": test_circuit(200);
       "cancel": test_cancel();
+      "recall": test_recall(40);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     env.report("end");

@@ -98,6 +98,7 @@ package tb_lnc_ibuf_pkg;
     virtual lnc_flit_if #(TB_FLIT_W) out_vif;
     virtual lnc_ivc_if #(TB_NVC) ivc_vif;
     virtual lnc_credit_if credit_vif;
+    virtual lnc_credit_if answer_vif;
     virtual lnc_bist_if #(TB_SLOT_AW, TB_WORD_W, TB_NVC) bist_vif;
     virtual tb_lnc_ibuf_if tb_vif;
     virtual lnc_probe_in_if #(TB_NVC) circuit_vif;
@@ -147,6 +148,23 @@ package tb_lnc_ibuf_pkg;
     int packet_left[TB_NVC];
     int writes_per_vc[TB_NVC];
     int credit_arriving;
+    // Recalls held by the sender and credits on their way back
+    bit answer_enable;
+    int answer_delay_max;
+    bit recall_held[TB_NVC];
+    int recall_wait[TB_NVC];
+    int recall_delay[TB_NVC];
+    int yield_flight[TB_NVC];
+    int giveback_expected[TB_NVC];
+    int recall_open_vc;
+    int recall_settle;
+    int recall_sent_cycle;
+    int recall_lend_cycles_max;
+    int count_recalls;
+    int count_yields;
+    int count_recall_lends;
+    int count_yields_taken;
+    int count_givebacks;
 
     // Pool model
     int map_slot[TB_NVC][DEPTH_MAX];
@@ -205,12 +223,14 @@ package tb_lnc_ibuf_pkg;
 
     function new(virtual lnc_flit_if #(TB_FLIT_W) in_vif, virtual lnc_flit_if #(TB_FLIT_W) out_vif,
                  virtual lnc_ivc_if #(TB_NVC) ivc_vif, virtual lnc_credit_if credit_vif,
+                 virtual lnc_credit_if answer_vif,
                  virtual lnc_bist_if #(TB_SLOT_AW, TB_WORD_W, TB_NVC) bist_vif,
                  virtual tb_lnc_ibuf_if tb_vif, virtual lnc_probe_in_if #(TB_NVC) circuit_vif);
       this.in_vif = in_vif;
       this.out_vif = out_vif;
       this.ivc_vif = ivc_vif;
       this.credit_vif = credit_vif;
+      this.answer_vif = answer_vif;
       this.bist_vif = bist_vif;
       this.tb_vif = tb_vif;
       this.circuit_vif = circuit_vif;
@@ -226,6 +246,14 @@ package tb_lnc_ibuf_pkg;
       favored_vc = 0;
       favored_percent = 0;
       forced_slot = -1;
+      answer_enable = 1'b1;
+      answer_delay_max = 4;
+      count_recalls = 0;
+      count_yields = 0;
+      count_recall_lends = 0;
+      count_yields_taken = 0;
+      count_givebacks = 0;
+      recall_lend_cycles_max = 0;
       for (int v = 0; v < TB_NVC; v++) begin
         write_enable[v] = (nominal_entries(v) > 0);
         read_enable[v]  = 1'b1;
@@ -260,6 +288,11 @@ package tb_lnc_ibuf_pkg;
         held_flits[v].delete();
         tail_held[v] = 1'b0;
         hold[v] = 1'b0;
+        recall_held[v] = 1'b0;
+        recall_wait[v] = 0;
+        recall_delay[v] = 0;
+        yield_flight[v] = 0;
+        giveback_expected[v] = 0;
         for (int i = 0; i < DEPTH_MAX; i++) begin
           map_slot[v][i] = -1;
         end
@@ -280,8 +313,11 @@ package tb_lnc_ibuf_pkg;
         raw_known[s] = 1'b0;
       end
       credit_arriving = -1;
+      recall_open_vc = -1;
+      recall_settle = 0;
+      recall_sent_cycle = 0;
       release_request = -1;
-      rewind_request  = -1;
+      rewind_request = -1;
       pending_out.delete();
       commands.delete();
       active = null;
@@ -306,6 +342,7 @@ package tb_lnc_ibuf_pkg;
       tb_vif.route_switch = 1'b0;
       ivc_vif.read_valid = 1'b0;
       ivc_vif.read_vc = '0;
+      answer_vif.msg = '{op: CREDIT_NONE, vc: '0};
       if (!engine) begin
         bist_vif.access_valid = 1'b0;
         bist_vif.access_write = 1'b0;
@@ -395,6 +432,26 @@ package tb_lnc_ibuf_pkg;
       end
       if (choices.size() == 0) return -1;
       return choices[$urandom_range(choices.size()-1, 0)];
+    endfunction
+
+    // Tell whether a recall is open or its depth changes are still settling
+    function bit recall_quiet();
+      bit quiet;
+      quiet = (recall_open_vc < 0) && (recall_settle == 0);
+      for (int v = 0; v < TB_NVC; v++) begin
+        if (recall_held[v] || yield_flight[v] != 0 || giveback_expected[v] != 0) quiet = 1'b0;
+      end
+      return quiet;
+    endfunction
+
+    // Name the VC a lending take recalls from, the deepest that can lend
+    function int recall_pick();
+      int pick;
+      pick = -1;
+      for (int v = 0; v < TB_NVC; v++) begin
+        if (advertised[v] >= 2 && (pick < 0 || advertised[v] > advertised[pick])) pick = v;
+      end
+      return pick;
     endfunction
 
     // Predict a take by the specification's rules
@@ -676,11 +733,13 @@ package tb_lnc_ibuf_pkg;
       for (int v = 0; v < TB_NVC; v++) begin
         freed = (message.vc == VC_W'(v)) &&
             (message.op == CREDIT_RETURN || message.op == CREDIT_SHRINK);
-        if (credits[v] + fifo[v].size() + held_flits[v].size() + unfreed[v] != advertised[v]) begin
+        if (credits[v] + yield_flight[v] + fifo[v].size() + held_flits[v].size() + unfreed[v] !=
+            advertised[v]) begin
           fail($sformatf(
-               "VC %0d credits %0d + unread %0d + held %0d + unfreed %0d != depth %0d",
+               "VC %0d credits %0d + yields %0d + unread %0d + held %0d + unfreed %0d != depth %0d",
                v,
                credits[v],
+               yield_flight[v],
                fifo[v].size(),
                held_flits[v].size(),
                unfreed[v],
@@ -692,9 +751,70 @@ package tb_lnc_ibuf_pkg;
           else unfreed[v]--;
         end
       end
+
+      // Take up a YIELD in the pool, which lends it or gives it back
+      if (recall_settle > 0) recall_settle--;
+      if (tb_vif.yield_valid === 1'b1) begin
+        recall_settle = 3;
+        count_yields_taken++;
+        int yield_vc;
+        yield_vc = int'(tb_vif.yield_vc);
+        if (yield_flight[yield_vc] == 0) begin
+          fail($sformatf("pool took a YIELD of VC %0d that was not sent", yield_vc));
+        end else begin
+          yield_flight[yield_vc]--;
+          advertised[yield_vc]--;
+        end
+        recall_open_vc = -1;
+        if (tb_vif.recall_lent === 1'b1) begin
+          count_recall_lends++;
+          if (cycle - recall_sent_cycle > recall_lend_cycles_max) begin
+            recall_lend_cycles_max = cycle - recall_sent_cycle;
+          end
+          if (active != null && active.lend && !active.shrink_seen) begin
+            active.shrink_seen = 1'b1;
+            active.donor = yield_vc;
+            active.message_expected = 1'b0;
+          end else if (!engine) begin
+            fail($sformatf("recalled credit of VC %0d lent outside a waiting take", yield_vc));
+          end
+        end else begin
+          giveback_expected[yield_vc]++;
+        end
+      end
+
       if (message.op != CREDIT_NONE && int'(message.vc) >= TB_NVC) begin
         fail($sformatf("credit message for VC %0d out of range", message.vc));
+      end else if (message.op == CREDIT_RECALL) begin
+        if (!engine && (active == null || !active.lend)) begin
+          fail($sformatf("RECALL on VC %0d outside a lending take", message.vc));
+        end
+        if (recall_open_vc >= 0) begin
+          fail($sformatf("second RECALL while VC %0d is open", recall_open_vc));
+        end
+        if (advertised[message.vc] < 2) begin
+          fail($sformatf(
+               "RECALL on VC %0d, which advertises %0d", message.vc, advertised[message.vc]));
+        end
+        recall_open_vc = int'(message.vc);
+        recall_sent_cycle = cycle;
+        recall_held[message.vc] = 1'b1;
+        recall_wait[message.vc] = 0;
+        recall_delay[message.vc] = $urandom_range(answer_delay_max, 0);
+        count_recalls++;
+      end else if (message.op == CREDIT_YIELD) begin
+        fail($sformatf("YIELD on VC %0d from the pool", message.vc));
+      end else if (message.op == CREDIT_GROW && giveback_expected[message.vc] > 0) begin
+        giveback_expected[message.vc]--;
+        recall_settle = 3;
+        advertised[message.vc]++;
+        credit_arriving = int'(message.vc);
+        count_givebacks++;
+        count_grows++;
       end else begin
+        if (message.op == CREDIT_SHRINK && int'(message.vc) == recall_open_vc) begin
+          fail($sformatf("SHRINK on VC %0d while its RECALL is open", message.vc));
+        end
         unique case (message.op)
           CREDIT_RETURN: credit_arriving = int'(message.vc);
           CREDIT_SHRINK, CREDIT_GROW: begin
@@ -752,7 +872,7 @@ package tb_lnc_ibuf_pkg;
                unfreed[v]
                ));
         end
-        if (active == null && idle_cycles > 1 && nominal_entries(
+        if (active == null && idle_cycles > 1 && recall_quiet() && nominal_entries(
                 v
             ) > 0 && tb_vif.vc_room[v] !==
                 (fifo[v].size() + held_flits[v].size() + unfreed[v] < ring_size(
@@ -860,7 +980,7 @@ package tb_lnc_ibuf_pkg;
         if (active == null) begin
           idle_cycles++;
         end
-        if (active == null && idle_cycles > 1) begin
+        if (active == null && idle_cycles > 1 && recall_quiet()) begin
           if (int'(bist_vif.spares_free) != spare_count()) begin
             fail($sformatf("spares_free %0d, expected %0d", bist_vif.spares_free, spare_count()));
           end
@@ -1114,6 +1234,22 @@ package tb_lnc_ibuf_pkg;
         tb_vif.route_switch = $urandom_range(1, 0);
       end
 
+      // Answer a recall from a credit left after this cycle's write
+      answer_vif.msg = '{op: CREDIT_NONE, vc: '0};
+      for (int v = 0; v < TB_NVC; v++) begin
+        if (recall_held[v]) recall_wait[v]++;
+      end
+      for (int v = 0; v < TB_NVC; v++) begin
+        if (answer_vif.msg.op == CREDIT_NONE && recall_held[v] && answer_enable &&
+            recall_wait[v] > recall_delay[v] && credits[v] > 0) begin
+          credits[v]--;
+          yield_flight[v]++;
+          recall_held[v] = 1'b0;
+          answer_vif.msg = '{op: CREDIT_YIELD, vc: VC_W'(v)};
+          count_yields++;
+        end
+      end
+
       for (int v = 0; v < TB_NVC; v++) begin
         advance_front(v, front_before[v], head_before[v]);
       end
@@ -1291,9 +1427,10 @@ package tb_lnc_ibuf_pkg;
 
     function void report(string label);
       $display(
-          "[%0d] %s: writes %0d reads %0d commands %0d dropped %0d shrinks %0d grows %0d corrected %0d poisoned %0d raw %0d spares %0d errors %0d",
+          "[%0d] %s: writes %0d reads %0d commands %0d dropped %0d shrinks %0d grows %0d recalls %0d lent %0d given back %0d corrected %0d poisoned %0d raw %0d spares %0d errors %0d",
           cycle, label, count_writes, count_reads, count_commands, count_dropped, count_shrinks,
-          count_grows, count_corrected, count_poisoned, count_raw, spare_count(), errors);
+          count_grows, count_recalls, count_recall_lends, count_givebacks, count_corrected,
+          count_poisoned, count_raw, spare_count(), errors);
     endfunction
 
   endclass

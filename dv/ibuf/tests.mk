@@ -45,3 +45,6 @@ $(call ci_test,ibuf_min_circuit,dv/ibuf/tb_lnc_ibuf_min.f,tb_lnc_ibuf,1,+test=ci
 $(call ci_test,ibuf_max_circuit,dv/ibuf/tb_lnc_ibuf_max.f,tb_lnc_ibuf,1,+test=circuit,2 3,lnc_ibuf)
 $(call ci_test,ibuf_cancel,dv/ibuf/tb_lnc_ibuf.f,tb_lnc_ibuf,1,+test=cancel,2 3,lnc_ibuf)
 $(call ci_test,ibuf_min_cancel,dv/ibuf/tb_lnc_ibuf_min.f,tb_lnc_ibuf,1,+test=cancel,2 3,lnc_ibuf)
+$(call ci_test,ibuf_recall,dv/ibuf/tb_lnc_ibuf.f,tb_lnc_ibuf,1,+test=recall,2 3,lnc_ibuf)
+$(call ci_test,ibuf_min_recall,dv/ibuf/tb_lnc_ibuf_min.f,tb_lnc_ibuf,1,+test=recall,2 3,lnc_ibuf)
+$(call ci_test,ibuf_max_recall,dv/ibuf/tb_lnc_ibuf_max.f,tb_lnc_ibuf,1,+test=recall,2 3,lnc_ibuf)

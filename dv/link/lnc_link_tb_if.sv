@@ -16,6 +16,7 @@ interface lnc_link_tb_if #(
   flit_sb_t                 tx_flit_sb;
   logic        [FLIT_W-1:0] tx_flit_data;
   credit_msg_t              tx_credit_msg;
+  credit_msg_t              tx_answer_msg;
   circ_msg_t                tx_circ_msg;
   logic                     tx_circ_ready;
 

@@ -41,6 +41,14 @@ package lnc_link_tb_pkg;
     int occupied[TB_VCS];
     int counter[TB_VCS];
     int depth[TB_VCS];
+    bit recall_open[TB_VCS];
+    bit recall_transit[TB_VCS];
+    bit recall_held[TB_VCS];
+    int recall_depth[TB_VCS];
+    int yields_flight[TB_VCS];
+    longint recalls_sent = 0;
+    longint yields_taken = 0;
+    longint recalls_behind_changes = 0;
     longint changes_sent = 0;
     int changes_pending_max = 0;
     circ_msg_t circs[$];
@@ -63,7 +71,8 @@ package lnc_link_tb_pkg;
     endfunction
 
     function int pending(int vc);
-      return returns_pending[vc] + shrinks_pending[vc] + grows_pending[vc];
+      return returns_pending[vc] + shrinks_pending[vc] + grows_pending[vc] + recall_transit[vc]
+          + yields_flight[vc];
     endfunction
 
     function bit empty();
@@ -86,6 +95,11 @@ package lnc_link_tb_pkg;
         occupied[v] = 0;
         counter[v] = CREDITS_PER_VC;
         depth[v] = CREDITS_PER_VC;
+        recall_open[v] = 0;
+        recall_transit[v] = 0;
+        recall_held[v] = 0;
+        recall_depth[v] = 0;
+        yields_flight[v] = 0;
       end
     endfunction
 
@@ -99,8 +113,10 @@ package lnc_link_tb_pkg;
     function bit credit_allowed(credit_msg_t msg);
       case (msg.op)
         CREDIT_RETURN: return occupied[msg.vc] > 0;
-        CREDIT_SHRINK: return occupied[msg.vc] > 0 && advertised[msg.vc] > 1;
+        CREDIT_SHRINK:
+        return occupied[msg.vc] > 0 && advertised[msg.vc] > (recall_open[msg.vc] ? 2 : 1);
         CREDIT_GROW: return advertised[msg.vc] < DEPTH_MAX;
+        CREDIT_RECALL: return !recall_open[msg.vc] && advertised[msg.vc] >= 2;
         default: return 0;
       endcase
     endfunction
@@ -123,6 +139,13 @@ package lnc_link_tb_pkg;
           grows_pending[msg.vc]++;
           changes_sent++;
         end
+        CREDIT_RECALL: begin
+          recall_open[msg.vc] = 1;
+          recall_transit[msg.vc] = 1;
+          recall_depth[msg.vc] = advertised[msg.vc];
+          if (shrinks_pending[msg.vc] + grows_pending[msg.vc] != 0) recalls_behind_changes++;
+          recalls_sent++;
+        end
         default: ;
       endcase
       if (shrinks_pending[msg.vc] + grows_pending[msg.vc] > changes_pending_max) begin
@@ -136,6 +159,33 @@ package lnc_link_tb_pkg;
         counter[vc]--;
         occupied[vc]++;
       end
+    endfunction
+
+    // Give a recalled credit back from the sender's counter
+    function bit answer_recall(output int vc);
+      for (int v = 0; v < TB_VCS; v++) begin
+        if (recall_held[v] && counter[v] > 0) begin
+          counter[v]--;
+          depth[v]--;
+          recall_held[v] = 0;
+          yields_flight[v]++;
+          vc = v;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Take a YIELD at the input pool
+    function void got_yield(int vc);
+      if (yields_flight[vc] == 0 || !recall_open[vc]) begin
+        fail($sformatf("YIELD for vc %0d without its recall", vc));
+        return;
+      end
+      yields_flight[vc]--;
+      advertised[vc]--;
+      recall_open[vc] = 0;
+      yields_taken++;
     endfunction
 
     // Check every VC after the link has drained
@@ -192,6 +242,19 @@ package lnc_link_tb_pkg;
     function void got_credit(credit_msg_t msg);
       int v = int'(msg.vc);
       bit known = 1;
+      // A RECALL must find every depth change sent before it applied, and none after it
+      if (msg.op == CREDIT_RECALL) begin
+        if (!recall_transit[v]) fail($sformatf("RECALL for vc %0d was never sent", v));
+        if (depth[v] != recall_depth[v]) begin
+          fail($sformatf(
+               "RECALL for vc %0d found depth %0d, sent at depth %0d", v, depth[v], recall_depth[v]
+               ));
+        end
+        recall_transit[v] = 0;
+        recall_held[v] = 1;
+        credits_received++;
+        return;
+      end
       case (msg.op)
         CREDIT_RETURN: begin
           if (returns_pending[v] > 0) begin
@@ -223,8 +286,9 @@ package lnc_link_tb_pkg;
         fail($sformatf(
              "vc %0d counter %0d outside 0..%0d after %s", v, counter[v], depth[v], msg.op.name()));
       end
-      if (counter[v] + occupied[v] + returns_pending[v] + grows_pending[v] != advertised[v]
-          || depth[v] + grows_pending[v] - shrinks_pending[v] != advertised[v]) begin
+      if (counter[v] + occupied[v] + returns_pending[v] + grows_pending[v] + yields_flight[v]
+          != advertised[v]
+          || depth[v] + grows_pending[v] - shrinks_pending[v] + yields_flight[v] != advertised[v]) begin
         fail($sformatf(
              "vc %0d after %s: counter %0d depth %0d occupied %0d, %0d/%0d/%0d pending, advertised %0d",
              v,
@@ -261,7 +325,10 @@ package lnc_link_tb_pkg;
   class link_source;
     side_vif_t vif;
     link_scoreboard scoreboard;
+    link_scoreboard far;
     bit enabled = 0;
+    int recall_percent = 0;
+    bit return_while_blocked = 0;
     int flit_percent = 0;
     int credit_percent = 0;
     int change_percent = 10;
@@ -308,6 +375,7 @@ package lnc_link_tb_pkg;
       vif.tx_flit_sb = '0;
       vif.tx_flit_data = '0;
       vif.tx_credit_msg = '0;
+      vif.tx_answer_msg = '0;
       vif.tx_circ_msg = '0;
       vif.force_dead = 1'b0;
     endfunction
@@ -350,11 +418,19 @@ package lnc_link_tb_pkg;
       if (enabled && credit_script.size() != 0) begin
         credit.vc = VC_W'(credit_vc);
         credit.op = credit_script[0];
-        if (scoreboard.credit_allowed(credit)) void'(credit_script.pop_front());
-        else credit.op = CREDIT_NONE;
+        if (scoreboard.credit_allowed(credit)) begin
+          void'(credit_script.pop_front());
+        end else begin
+          // A waiting RECALL, or any waiting message in the recall test, lets returns go on
+          credit.op = (credit.op == CREDIT_RECALL || return_while_blocked) ? CREDIT_RETURN
+              : CREDIT_NONE;
+          if (!scoreboard.credit_allowed(credit)) credit.op = CREDIT_NONE;
+        end
       end else if (enabled && ($urandom_range(99) < credit_percent)) begin
         credit.vc = VC_W'((credit_vc < 0) ? $urandom_range(TB_VCS - 1) : credit_vc);
-        if ($urandom_range(99) < change_percent) begin
+        if ($urandom_range(99) < recall_percent) begin
+          credit.op = CREDIT_RECALL;
+        end else if ($urandom_range(99) < change_percent) begin
           credit.op = coin() ? CREDIT_SHRINK : CREDIT_GROW;
         end else begin
           credit.op = CREDIT_RETURN;
@@ -363,6 +439,15 @@ package lnc_link_tb_pkg;
       end
       scoreboard.sent_credit(credit);
       vif.tx_credit_msg = (credit.op == CREDIT_NONE) ? '0 : credit;
+
+      // Answer a recall of the far pool from a credit left after this cycle's spending
+      begin
+        int answer_vc;
+        vif.tx_answer_msg = '0;
+        if (far != null && far.answer_recall(answer_vc)) begin
+          vif.tx_answer_msg = '{op: CREDIT_YIELD, vc: VC_W'(answer_vc)};
+        end
+      end
 
       // Circuit message held until taken
       if (!circ_holding && enabled && ($urandom_range(99) < circ_percent)) begin
@@ -385,6 +470,7 @@ package lnc_link_tb_pkg;
   class link_monitor;
     side_vif_t vif;
     link_scoreboard scoreboard;
+    link_scoreboard own;
     string name;
     longint dead_cycle = -1;
     longint crc_errors = 0;
@@ -400,7 +486,8 @@ package lnc_link_tb_pkg;
     // Sample one cycle, called at the falling edge
     function void step();
       if (vif.rx_flit_valid) scoreboard.got_flit(vif.rx_flit_sb, vif.rx_flit_data);
-      if (vif.rx_credit_msg.op != CREDIT_NONE) scoreboard.got_credit(vif.rx_credit_msg);
+      if (vif.rx_credit_msg.op == CREDIT_YIELD) own.got_yield(int'(vif.rx_credit_msg.vc));
+      else if (vif.rx_credit_msg.op != CREDIT_NONE) scoreboard.got_credit(vif.rx_credit_msg);
       if (vif.rx_circ_msg.op != CIRC_NONE) scoreboard.got_circ(vif.rx_circ_msg);
       if (vif.crc_error) crc_errors++;
       if (vif.replay) begin
@@ -493,6 +580,10 @@ package lnc_link_tb_pkg;
       source_b = new(side_b, to_a);
       monitor_a = new("a", side_a, to_a);
       monitor_b = new("b", side_b, to_b);
+      source_a.far = to_a;
+      source_b.far = to_b;
+      monitor_a.own = to_b;
+      monitor_b.own = to_a;
       wire_ab = new("a->b", side_a);
       wire_ba = new("b->a", side_b);
       cfg = MESH_CFG_RESET;
@@ -1035,6 +1126,90 @@ package lnc_link_tb_pkg;
       expect_alive();
     endtask
 
+    // Recalls between depth changes and returns of their own VC
+    task automatic test_credit_recall();
+      localparam int REPEATS = 20;
+      localparam int RANDOM_CYCLES = 6000;
+      // Each pattern leaves the depth where it was, a RECALL counting as a SHRINK
+      string patterns[8] = '{
+          "SCGG",
+          "GGCS",
+          "CRRGSG",
+          "SSCGGG",
+          "GGGCSS",
+          "CSGSGG",
+          "RCRGCRG",
+          "SGCGSG"
+      };
+      int vc_a = $urandom_range(TB_VCS - 1);
+      int vc_b = $urandom_range(TB_VCS - 1);
+      cfg.error_threshold = 8'd255;
+      cfg.error_window = 16'd1024;
+      reset();
+      set_traffic(source_a, 100, 100, 20);
+      set_traffic(source_b, 100, 100, 20);
+      source_a.spend_percent = 50;
+      source_b.spend_percent = 50;
+      source_a.return_while_blocked = 1;
+      source_b.return_while_blocked = 1;
+      for (int pass = 0; pass < 2; pass++) begin
+        $display("[%0d] recall patterns on vc %0d (a->b) and vc %0d (b->a), %s line",
+                 link_clock::cycle, vc_a, vc_b, pass == 0 ? "clean" : "faulty");
+        if (pass == 1) begin
+          wire_ab.flip_permille = 20;
+          wire_ab.drop_permille = 20;
+          wire_ba.flip_permille = 20;
+          wire_ba.drop_permille = 20;
+        end
+        source_a.credit_vc = vc_a;
+        source_b.credit_vc = vc_b;
+        for (int r = 0; r < REPEATS; r++) begin
+          foreach (patterns[p]) begin
+            for (int i = 0; i < patterns[p].len(); i++) begin
+              case (patterns[p][i])
+                "S": begin
+                  source_a.credit_script.push_back(CREDIT_SHRINK);
+                  source_b.credit_script.push_back(CREDIT_SHRINK);
+                end
+                "G": begin
+                  source_a.credit_script.push_back(CREDIT_GROW);
+                  source_b.credit_script.push_back(CREDIT_GROW);
+                end
+                "C": begin
+                  source_a.credit_script.push_back(CREDIT_RECALL);
+                  source_b.credit_script.push_back(CREDIT_RECALL);
+                end
+                default: begin
+                  source_a.credit_script.push_back(CREDIT_RETURN);
+                  source_b.credit_script.push_back(CREDIT_RETURN);
+                end
+              endcase
+            end
+          end
+        end
+        finish_scripts(40000);
+        report(pass == 0 ? "clean recall patterns" : "faulty recall patterns");
+      end
+
+      $display("[%0d] random recalls and changes for %0d cycles", link_clock::cycle, RANDOM_CYCLES);
+      source_a.credit_vc = -1;
+      source_b.credit_vc = -1;
+      source_a.recall_percent = 10;
+      source_b.recall_percent = 10;
+      source_a.change_percent = 40;
+      source_b.change_percent = 40;
+      wait_cycles(RANDOM_CYCLES);
+      drain(4000);
+      $display("[%0d] recalls %0d/%0d sent, %0d/%0d answered, %0d/%0d behind a pending change",
+               link_clock::cycle, to_b.recalls_sent, to_a.recalls_sent, to_b.yields_taken,
+               to_a.yields_taken, to_b.recalls_behind_changes, to_a.recalls_behind_changes);
+      expect_true(to_b.yields_taken > 0 && to_a.yields_taken > 0, "no recall was answered");
+      expect_true(to_b.recalls_behind_changes > 0 && to_a.recalls_behind_changes > 0,
+                  "no recall queued behind a depth change");
+      expect_true(monitor_a.replays > 0 && monitor_b.replays > 0, "faults caused no replay");
+      expect_alive();
+    endtask
+
     // Death on request
     task automatic test_force_dead();
       longint start;
@@ -1072,6 +1247,7 @@ package lnc_link_tb_pkg;
         "force_dead": test_force_dead();
         "error_window": test_error_window();
         "credit_changes": test_credit_changes();
+        "credit_recall": test_credit_recall();
         default: $fatal(1, "unknown test '%s'", name);
       endcase
       report("end");

@@ -39,6 +39,7 @@ module tb_lnc_link;
   lnc_flit_if #(.FLIT_W(FLIT_W)) a_tx_flit ();
   lnc_flit_if #(.FLIT_W(FLIT_W)) a_rx_flit ();
   lnc_credit_if a_tx_credit ();
+  lnc_credit_if a_tx_answer ();
   lnc_credit_if a_rx_credit ();
   lnc_circ_if a_tx_circ ();
   lnc_circ_if a_rx_circ ();
@@ -48,6 +49,7 @@ module tb_lnc_link;
   assign a_tx_flit.sb = side_a.tx_flit_sb;
   assign a_tx_flit.data = side_a.tx_flit_data;
   assign a_tx_credit.msg = side_a.tx_credit_msg;
+  assign a_tx_answer.msg = side_a.tx_answer_msg;
   assign a_tx_circ.msg = side_a.tx_circ_msg;
   assign side_a.tx_circ_ready = a_tx_circ.ready;
   assign side_a.rx_flit_valid = a_rx_flit.valid;
@@ -74,6 +76,7 @@ module tb_lnc_link;
       .rx_word  (wire_ba_word),
       .tx_flit  (a_tx_flit),
       .tx_credit(a_tx_credit),
+      .tx_answer(a_tx_answer),
       .tx_circ  (a_tx_circ),
       .rx_flit  (a_rx_flit),
       .rx_credit(a_rx_credit),
@@ -85,6 +88,7 @@ module tb_lnc_link;
   lnc_flit_if #(.FLIT_W(FLIT_W)) b_tx_flit ();
   lnc_flit_if #(.FLIT_W(FLIT_W)) b_rx_flit ();
   lnc_credit_if b_tx_credit ();
+  lnc_credit_if b_tx_answer ();
   lnc_credit_if b_rx_credit ();
   lnc_circ_if b_tx_circ ();
   lnc_circ_if b_rx_circ ();
@@ -94,6 +98,7 @@ module tb_lnc_link;
   assign b_tx_flit.sb = side_b.tx_flit_sb;
   assign b_tx_flit.data = side_b.tx_flit_data;
   assign b_tx_credit.msg = side_b.tx_credit_msg;
+  assign b_tx_answer.msg = side_b.tx_answer_msg;
   assign b_tx_circ.msg = side_b.tx_circ_msg;
   assign side_b.tx_circ_ready = b_tx_circ.ready;
   assign side_b.rx_flit_valid = b_rx_flit.valid;
@@ -120,6 +125,7 @@ module tb_lnc_link;
       .rx_word  (wire_ab_word),
       .tx_flit  (b_tx_flit),
       .tx_credit(b_tx_credit),
+      .tx_answer(b_tx_answer),
       .tx_circ  (b_tx_circ),
       .rx_flit  (b_rx_flit),
       .rx_credit(b_rx_credit),

@@ -12,3 +12,4 @@ $(call ci_test,link_random_w64,dv/link/tb_lnc_link_w64.f,tb_lnc_link,1 2,+test=r
 $(call ci_test,link_random_w512,dv/link/tb_lnc_link_w512.f,tb_lnc_link,1 2,+test=random_w512,,lnc_link)
 $(call ci_test,link_error_window,dv/link/tb_lnc_link.f,tb_lnc_link,1 2 3,+test=error_window,,lnc_link)
 $(call ci_test,link_credit_changes,dv/link/tb_lnc_link.f,tb_lnc_link,1 2 3,+test=credit_changes,,lnc_link)
+$(call ci_test,link_credit_recall,dv/link/tb_lnc_link.f,tb_lnc_link,1 2 3,+test=credit_recall,,lnc_link)
