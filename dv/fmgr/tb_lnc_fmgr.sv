@@ -103,6 +103,7 @@ module tb_lnc_fmgr;
         lnc_flit_if #(.FLIT_W(FLIT_W)) tx_flit ();
         lnc_flit_if #(.FLIT_W(FLIT_W)) rx_flit ();
         lnc_credit_if tx_credit ();
+        lnc_credit_if tx_answer ();
         lnc_credit_if rx_credit ();
         lnc_link_ctl_if ctl ();
         logic rx_valid;
@@ -112,6 +113,7 @@ module tb_lnc_fmgr;
         assign tx_flit.sb = '0;
         assign tx_flit.data = '0;
         assign tx_credit.msg = '0;
+        assign tx_answer.msg = '0;
         assign ctl.force_dead = force_dead[r][m];
         assign link_dead[r][m] = ctl.dead;
 
@@ -139,6 +141,7 @@ module tb_lnc_fmgr;
             .rx_word  (rx_word),
             .tx_flit  (tx_flit),
             .tx_credit(tx_credit),
+            .tx_answer(tx_answer),
             .tx_circ  (tx_if[m]),
             .rx_flit  (rx_flit),
             .rx_credit(rx_credit),

@@ -10,6 +10,7 @@ module tb_lnc_router;
   localparam int RUN_CYCLES = 20000;
   localparam int DRAIN_CYCLES = 4000;
   localparam int WATCHDOG_CYCLES = 80000;
+  localparam int SWEEP_WATCHDOG_CYCLES = 400000;
   localparam int REPORT_CYCLES = 5000;
   localparam int HOP_CYCLES = 4;
   localparam int ROUTER_CYCLES = 3;
@@ -22,6 +23,8 @@ module tb_lnc_router;
   logic rst_n = 1'b0;
   int cycle = 0;
   int failures = 0;
+  int watchdog_cycles = WATCHDOG_CYCLES;
+  mesh_cfg_t router_cfg = MESH_CFG_RESET;
 
   // Router ports
   router_events_t events;
@@ -49,6 +52,7 @@ module tb_lnc_router;
   // Neighbor link ends
   lnc_flit_if #(.FLIT_W(FLIT_W)) neighbor_tx_flit[NUM_MESH_PORTS] ();
   lnc_credit_if neighbor_tx_credit[NUM_MESH_PORTS] ();
+  lnc_credit_if neighbor_tx_answer[NUM_MESH_PORTS] ();
   lnc_circ_if neighbor_tx_circ[NUM_MESH_PORTS] ();
   lnc_flit_if #(.FLIT_W(FLIT_W)) neighbor_rx_flit[NUM_MESH_PORTS] ();
   lnc_credit_if neighbor_rx_credit[NUM_MESH_PORTS] ();
@@ -58,6 +62,7 @@ module tb_lnc_router;
   // Flat testbench view
   flits_t drive_flits;
   credits_t drive_credits;
+  credits_t drive_answers;
   flits_t out_flits;
   credits_t in_credits;
   bit [NUM_PORTS-1:0] link_ready;
@@ -67,7 +72,7 @@ module tb_lnc_router;
   // Count cycles and stop a hung run
   always @(posedge clk) begin
     cycle++;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > watchdog_cycles) begin
       $fatal(1, "watchdog expired after %0d cycles", cycle);
     end
   end
@@ -82,7 +87,7 @@ module tb_lnc_router;
       .clk                    (clk),
       .rst_n                  (rst_n),
       .tile                   (TILE),
-      .cfg                    (MESH_CFG_RESET),
+      .cfg                    (router_cfg),
       .fuse_tile_dead         (1'b0),
       .fuse_link_dead         (4'b0),
       .fuse_neighbor_dead     (4'b0),
@@ -125,6 +130,7 @@ module tb_lnc_router;
     assign neighbor_tx_flit[m].sb = drive_flits.sb[P];
     assign neighbor_tx_flit[m].data = drive_flits.data[P];
     assign neighbor_tx_credit[m].msg = drive_credits[P];
+    assign neighbor_tx_answer[m].msg = drive_answers[P];
     assign neighbor_tx_circ[m].msg = '{op: CIRC_NONE, default: '0};
     assign neighbor_rx_circ[m].ready = 1'b1;
     assign neighbor_ctl[m].force_dead = 1'b0;
@@ -147,6 +153,7 @@ module tb_lnc_router;
         .rx_word  (link_tx_word[m]),
         .tx_flit  (neighbor_tx_flit[m]),
         .tx_credit(neighbor_tx_credit[m]),
+        .tx_answer(neighbor_tx_answer[m]),
         .tx_circ  (neighbor_tx_circ[m]),
         .rx_flit  (neighbor_rx_flit[m]),
         .rx_credit(neighbor_rx_credit[m]),
@@ -176,12 +183,14 @@ module tb_lnc_router;
     @(posedge clk);
     drive_flits   <= env.drive_flits;
     drive_credits <= env.drive_credits;
+    drive_answers <= env.drive_answers;
   endtask
 
   task automatic reset_dut();
     rst_n <= 1'b0;
     drive_flits <= '0;
     drive_credits <= '0;
+    drive_answers <= '0;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     repeat (SETTLE_CYCLES) @(posedge clk);
@@ -1024,12 +1033,122 @@ module tb_lnc_router;
     stop_env();
   endtask
 
+  // Slot faults of the sweep test in the east input pool
+  // Slot A holds a sideband bit stuck at 1. Slot B holds a word bit that is
+  // slow to rise, so a write of 1 leaves it at 0. Both slots start in VCs
+  // that carry no traffic.
+  localparam int EAST_SLOTS = lnc_ibuf_pkg::pool_slot_count(NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, 1'b0);
+  localparam int SLOT_A = lnc_ibuf_pkg::vc_first_slot(normal_vc(1'b0, NUM_VC - 1, NUM_VC, NUM_RVC), NUM_VC,
+                                        NUM_RVC, VC_DEPTH, RVC_DEPTH, 1'b0) + 2;
+  localparam int SLOT_B = lnc_ibuf_pkg::vc_first_slot(normal_vc(1'b1, 0, NUM_VC, NUM_RVC), NUM_VC, NUM_RVC,
+                                        VC_DEPTH, RVC_DEPTH, 1'b0) + 5;
+  localparam int SIDE_BIT_A = 2;
+  localparam int WORD_BIT_B = 3;
+  localparam int MACRO_WORDS = 64;
+
+  bit slot_faults_on = 1'b0;
+  logic [63:0] shadow_b;
+  logic stored_b;
+  int retired_at_a = -1;
+  int retired_at_b = -1;
+  int retired_other = 0;
+  int takes_cancelled = 0;
+  int takes_done = 0;
+
+  // Follow the writes into slot B and keep its slow bit
+  always @(posedge clk) begin
+    if (slot_faults_on && dut.g_input[PORT_EAST].u_ibuf.ram_write_en &&
+        int'(dut.g_input[PORT_EAST].u_ibuf.ram_write_slot) == SLOT_B) begin
+      shadow_b <= dut.g_input[PORT_EAST].u_ibuf.ram_write_data[63:0];
+      stored_b <= stored_b & dut.g_input[PORT_EAST].u_ibuf.ram_write_data[WORD_BIT_B];
+    end
+  end
+
+  // Record the retirements and takes of the east pool
+  always @(posedge clk) begin
+    if (rst_n && dut.g_input[PORT_EAST].bist.retire_valid &&
+        dut.g_input[PORT_EAST].bist.retire_done) begin
+      if (int'(dut.g_input[PORT_EAST].bist.retire_slot) == SLOT_A) retired_at_a = cycle;
+      else if (int'(dut.g_input[PORT_EAST].bist.retire_slot) == SLOT_B) retired_at_b = cycle;
+      else retired_other++;
+      $display("[%0d] east pool retired slot %0d", cycle, dut.g_input[PORT_EAST].bist.retire_slot);
+    end
+    if (rst_n && dut.g_input[PORT_EAST].bist.take_done) begin
+      takes_done++;
+      if (dut.g_input[PORT_EAST].bist.take_cancel) takes_cancelled++;
+    end
+  end
+
+  task automatic place_slot_faults();
+    stored_b = 1'b0;
+    shadow_b = '0;
+    slot_faults_on = 1'b1;
+    force dut.g_input[PORT_EAST].u_ibuf.side_q[SLOT_A][SIDE_BIT_A] = 1'b1;
+    force dut.g_input[PORT_EAST].u_ibuf.u_ram.g_macros.g_bank[SLOT_B/MACRO_WORDS].g_slice[0].u_macro.memory[SLOT_B%MACRO_WORDS] =
+        (shadow_b & ~(64'(1) << WORD_BIT_B)) | (64'(stored_b) << WORD_BIT_B);
+  endtask
+
+  // Find two slot faults in VCs without traffic within one sweep
+  // The east input carries no traffic while the other four inputs are
+  // loaded, so every take at the east pool after the first retirement lends
+  // by recall.
+  task automatic run_bist_sweep(router_knobs knobs);
+    router_env env;
+    int injected;
+    int sweep;
+    int bound;
+    int c;
+    sweep = 2 * (EAST_SLOTS - 1) * int'(router_cfg.bist_period);
+    bound = sweep + int'(router_cfg.bist_period);
+    knobs.quiet = '0;
+    knobs.quiet[PORT_EAST] = 1'b1;
+    knobs.inject_percent = 20;
+    allowed_events.slot_retired = '1;
+    env = new(knobs);
+    $display("bist_sweep: BIST_PERIOD %0d, BIST_RETENTION %0d, east pool %0d slots, sweep %0d cycles",
+             router_cfg.bist_period, router_cfg.bist_retention, EAST_SLOTS, sweep);
+    $display("bist_sweep: stuck-at-1 in sideband bit %0d of slot %0d, slow-to-rise word bit %0d of slot %0d",
+             SIDE_BIT_A, SLOT_A, WORD_BIT_B, SLOT_B);
+    repeat (2000) run_cycle(env);
+    place_slot_faults();
+    injected = cycle;
+    c = 0;
+    while ((retired_at_a < 0 || retired_at_b < 0) && cycle - injected <= bound) begin
+      run_cycle(env);
+      c++;
+      if (c % 10000 == 0) begin
+        $display("bist_sweep: %0d cycles after the faults, %0d packets received, %0d takes, %0d recalls",
+                 c, env.packets_received, takes_done, env.recalls);
+      end
+    end
+    if (retired_at_a < 0) env.fail($sformatf("slot %0d not retired within %0d cycles", SLOT_A, bound));
+    else $display("bist_sweep: stuck-at fault in slot %0d retired %0d cycles after it appeared",
+                  SLOT_A, retired_at_a - injected);
+    if (retired_at_b < 0) env.fail($sformatf("slot %0d not retired within %0d cycles", SLOT_B, bound));
+    else $display("bist_sweep: transition fault in slot %0d retired %0d cycles after it appeared",
+                  SLOT_B, retired_at_b - injected);
+    if (retired_other != 0) env.fail($sformatf("%0d healthy slots retired", retired_other));
+    if (takes_cancelled != 0) env.fail($sformatf("%0d takes cancelled at the east pool", takes_cancelled));
+    if (slot_port_failed != '0) env.fail($sformatf("port failed: %b", slot_port_failed));
+    if (env.recalls == 0 || env.yields != env.recalls) begin
+      env.fail($sformatf("%0d recalls, %0d answered", env.recalls, env.yields));
+    end
+    drain(env);
+    $display("bist_sweep: %0d takes at the east pool, none cancelled, %0d recalls answered, east depths %p",
+             takes_done, env.yields, vc_depths[PORT_EAST]);
+    report(env, "bist_sweep");
+  endtask
+
   initial begin
     router_knobs knobs;
     string test;
     knobs = new();
     if (!$value$plusargs("test=%s", test)) test = "random";
     $display("tb_lnc_router: test %s", test);
+    if (test == "bist_sweep") begin
+      router_cfg.bist_enable = 1'b1;
+      watchdog_cycles = SWEEP_WATCHDOG_CYCLES;
+    end
     if (test == "fault") begin
       // Fuse no neighbor's link back to this router, which would fuse this
       // router's own link as well
@@ -1071,6 +1190,7 @@ module tb_lnc_router;
       "circuit_close": run_circuit_close();
       "circuit_reroute": run_circuit_reroute();
       "circuit_late": run_circuit_late();
+      "bist_sweep": run_bist_sweep(knobs);
       default: $fatal(1, "unknown test %s", test);
     endcase
     failures += circuit_errors;

@@ -58,6 +58,7 @@ package tb_lnc_router_pkg;
     int free_delay_min = 1;
     int free_delay_max = 6;
     bit one_vc = 1'b0;
+    bit [NUM_PORTS-1:0] quiet = '0;
     bit inject = 1'b1;
     bit capture = 1'b0;
     bit [NUM_PORTS-1:0] stall = '0;
@@ -103,9 +104,15 @@ package tb_lnc_router_pkg;
     // Flits recorded in capture mode, where the scoreboard is off
     captured_t captured[$];
 
+    // Recalls of the router's input pools, answered from the source's credits
+    bit recall_held[NUM_PORTS][NVC];
+    int recalls;
+    int yields;
+
     // Outputs toward the router for the next cycle
     flits_t drive_flits;
     credits_t drive_credits;
+    credits_t drive_answers;
 
     function new(router_knobs knobs);
       this.knobs = knobs;
@@ -119,6 +126,10 @@ package tb_lnc_router_pkg;
       end
       drive_flits = '0;
       drive_credits = '0;
+      drive_answers = '0;
+      recall_held = '{default: 1'b0};
+      recalls = 0;
+      yields = 0;
       faults = '0;
     endfunction
 
@@ -376,7 +387,12 @@ package tb_lnc_router_pkg;
           depth[in_port][vc]++;
           credits[in_port][vc]++;
         end
-        default: ;
+        CREDIT_RECALL: begin
+          if (recall_held[in_port][vc]) fail($sformatf("port %0d vc %0d recalled twice", in_port, vc));
+          recall_held[in_port][vc] = 1'b1;
+          recalls++;
+        end
+        default: fail($sformatf("port %0d sent %s", in_port, msg.op.name()));
       endcase
       if (credits[in_port][vc] > depth[in_port][vc]) begin
         fail($sformatf(
@@ -423,6 +439,22 @@ package tb_lnc_router_pkg;
       end
     endfunction
 
+    // Give a recalled credit back with a YIELD, one per port and cycle
+    function void answer_recalls();
+      drive_answers = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NVC; v++) begin
+          if (drive_answers[p].op == CREDIT_NONE && recall_held[p][v] && credits[p][v] > 0) begin
+            credits[p][v]--;
+            depth[p][v]--;
+            recall_held[p][v] = 1'b0;
+            drive_answers[p] = '{op: CREDIT_YIELD, vc: VC_W'(v)};
+            yields++;
+          end
+        end
+      end
+    endfunction
+
     // Free downstream slots and queue their credits
     function void free_slots();
       drive_credits = '0;
@@ -453,7 +485,7 @@ package tb_lnc_router_pkg;
       if (knobs.inject) begin
         for (int p = 0; p < NUM_PORTS; p++) begin
           int vc;
-          if ($urandom_range(99) >= knobs.inject_percent) continue;
+          if (knobs.quiet[p] || $urandom_range(99) >= knobs.inject_percent) continue;
           vc = pick_vc(p);
           if (lane[p][vc].size() < QUEUE_LIMIT) add_random_packet(p, vc);
         end
@@ -466,6 +498,7 @@ package tb_lnc_router_pkg;
         ready_history[p][0] = link_ready[p];
       end
       pick_flits(ready);
+      answer_recalls();
       free_slots();
     endfunction
 

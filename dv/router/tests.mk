@@ -15,3 +15,4 @@ $(call ci_test,router_age,dv/router/tb_lnc_router.f,tb_lnc_router,1,+test=age,,l
 $(call ci_test,router_circuit_reroute,dv/router/tb_lnc_router_circuit.f,tb_lnc_router,1,+test=circuit_reroute,,lnc_router)
 $(call ci_test,router_circuit_late,dv/router/tb_lnc_router_circuit.f,tb_lnc_router,1,+test=circuit_late,2 3,lnc_router)
 $(call ci_test,route_cache,dv/router/tb_lnc_route_cache.f,tb_lnc_route_cache,1 2 3,)
+$(call regression_test,router_bist_sweep,dv/router/tb_lnc_router.f,tb_lnc_router,1,+test=bist_sweep,,lnc_router,7200)
