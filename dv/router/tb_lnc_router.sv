@@ -1134,8 +1134,8 @@ module tb_lnc_router;
       env.fail($sformatf("%0d recalls, %0d answered", env.recalls, env.yields));
     end
     drain(env);
-    $display("bist_sweep: %0d takes at the east pool, none cancelled, %0d recalls answered, east depths %p",
-             takes_done, env.yields, vc_depths[PORT_EAST]);
+    $display("bist_sweep: %0d takes at the east pool, %0d cancelled, %0d recalls answered",
+             takes_done, takes_cancelled, env.yields);
     report(env, "bist_sweep");
   endtask
 
