@@ -116,8 +116,12 @@ switch grant    minus one           unchanged
 CREDIT_RETURN   plus one            unchanged
 CREDIT_SHRINK   unchanged           minus one
 CREDIT_GROW     plus one            plus one
+CREDIT_RECALL   held, see below     held, see below
+YIELD sent      minus one           minus one
 release_hot     unchanged           unchanged
 ==============  ==================  ===================
+
+A RECALL from the downstream pool is held per VC until the counter holds a credit. In that cycle the output unit takes the credit, lowers the advertised depth and sends a YIELD for the VC on ``answer``, which the link carries back to the pool (one YIELD per cycle, lowest VC first). While a RECALL is held, ``credit_ok`` asks for two credits, so the grant and the YIELD never spend the same one.
 
 ``credit_ok``, ``vc_free`` and ``credit_full`` are registered and updated at the grant edge, so back-to-back grants of one VC never exceed its credits. A normal VC is free again once its tail is granted, or once the head that won it gives it back on ``release_hot``, while the downstream buffer may still hold the end of an earlier packet. ``credit_full`` of a VC is set while its counter equals its advertised depth, and ``lnc_probe`` reads it on ``lnc_probe_out_if`` to release a circuit's output VC. The local output unit serves all VCs of both classes, and its ``port_ready`` is always high. A mesh output unit passes the link's ``tx_ready`` as ``port_ready``.
 
