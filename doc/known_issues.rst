@@ -15,7 +15,7 @@ Features not yet built
    * - Coverage in CI measures 21 design files only
      - ``make coverage``, which CI runs, builds 11 unit testbench models in Verilator and gives 98.9% of line and 95.2% of branch points over the 21 design files they measure, ``lnc_fmgr`` and ``lnc_reach`` at 100% of both (*Coverage results* in *Verification*). The router, probe unit, allocator, crossbar, AXI NI, stream NI and tile files are reached only by the models that ``make coverage COVERAGE_FULL=1`` adds, and none of those builds finished on the loaded machine, so those 49 files have no figure and stand in ``dv/coverage_shortfalls.txt``. ``lnc_ibuf_pool`` reaches 87.8% and ``lnc_bist`` 85.7% of their branches, for the reasons given in that list. Six of the test plan's cover points have no cover statement (fault kind per port, NACK cause, K 0 to 4, circuit messages, retirement, stream TUSER marks), and the AXI response and mid-traffic reset points exist only in the top-level cover group, which CI does not build. ``tb_lnc_route_cache`` does not run in Verilator, because ``randomize()`` fails on its ``dist`` constraints there.
    * - Formal proofs run at small sizes, with models at their edges
-     - ``make formal`` proves the redirection table, the credit invariant, link replay, one-hot grants and the crossing FIFO's order (*Formal proofs* in *Verification*). The credit proof takes a model of the input VC and a lossless link, and the pool proof issues one test command at a time. ``link_progress`` (``make formal-full``) bounds replay progress at 19 cycles, to depth 22, only for a word after which no fault comes. With one fault the bound is above 32 cycles and was not found. The crossing FIFO proof starts after the reset handshake and takes each synchronizer word whole, so it does not show why the pointers cross in Gray code. Larger sizes rely on the simulation assertions.
+     - ``make formal`` proves the redirection table, the credit invariant, link replay, one-hot grants and the crossing FIFO's order (*Formal proofs* in *Verification*). The credit proof takes a model of the input VC and a lossless link, with RECALLs from that model answered over a second lossless wire, and the pool proof issues one test command at a time. With the recall the credit proof takes 274.8 s of processor time, close to the 300 s limit of ``make formal``. ``link_progress`` (``make formal-full``) bounds replay progress at 19 cycles, to depth 22, only for a word after which no fault comes. With one fault the bound is above 32 cycles and was not found. The crossing FIFO proof starts after the reset handshake and takes each synchronizer word whole, so it does not show why the pointers cross in Gray code. Larger sizes rely on the simulation assertions.
    * - Layout runs on the memory build tile at 64-bit flits only
      - ``make pnr`` lays out ``lnc_tile_axi_syn`` with FLIT_W 64. The 2 x 2 mesh and the tile at 256-bit flits were not laid out, because the tile's detailed route alone peaked at 7 GB. The routed netlist is not checked for equivalence with the RTL, not simulated, and not checked for DRC and LVS in KLayout.
    * - The mesh tops are not synthesized
@@ -52,12 +52,14 @@ Missed and unmeasured targets
      - ``make synth TOP=lnc_axi_ni_syn`` gives -1 ps in the target (the read buffer's used count) and +1 ps in the delivery, and the layout estimate meets the clock with 24 ps to spare. The stamp check adds compares to the NI's ejection and slot paths.
    * - The Verilator build of the 4 x 4 top has not been shown within 10 minutes
      - The tiles have plain ports and build once as hierarchical blocks. ``make test-verilator T=top_reroute_after`` built the 4 x 4 memory top in 2,409 s (1,619 s of processor time, 1.5 GB) at a machine load of 25 to 44, and a build for ``top_smoke`` took 4,400 s at a load of about 30. No build was timed on an idle machine. The cross-tile credit checker is left out of the hierarchical builds, because it compares two routers.
-   * - A slot test waits on a port without traffic once the spares are in use
-     - No VC frees a credit to lend, so the take is cancelled after 1,023 cycles and the slot is tested in a later pass. A lending VC whose only empty entry is its write entry waits for its next read.
+   * - The local port does not recall credits
+     - The NIs do not answer a RECALL, so ``lnc_ibuf`` keeps RECALL at 0 at the local port and lends there only by SHRINK. With the spares in use, a take at a local port without traffic waits for a freed credit and is cancelled after 1,023 cycles, and the slot is tested in a later pass. A mesh port lends by recall within about 14 cycles.
+   * - A lending VC whose only empty entry is its write entry waits for its next read
+     - After a loan by SHRINK or by recall the VC holds at most its new depth of flits, counting those in flight, so this happens only when it holds exactly that many and none is in flight. The write entry is not removed, so the take waits for a read of that VC.
    * - Use case 1 on the 8 x 8 memory build misses its latency target
      - ``top_uc1_fuses_8x8`` measured a ratio of 6.91 against at most 2 (see *Failing tests*) at about 0.119 flits/node/cycle, because the testbench counted 3.2 flits per transaction where its traffic takes 3.8. The load is now computed from the flits of each transaction, and the 8 x 8 run at 0.1 was not repeated. The traced 4 x 4 run (``top_uc1_fuses_trace``) gives 4.29 at 0.1 and 2.01 at 0.05, and shows the cause (*Use case 1 latency* in *Performance*): a normal VC carries one circuit at a time, its switch context is busy for about 18 cycles plus 13 a circuit hop, and packets queued behind a switching head wait for it. The memory build's packets average 1.9 flits, so each class carries about twice the circuits of 4-flit traffic. ``dv/top/uc1_capacity.py`` estimates a use of 1.96 at the worst switch port of the 8 x 8 fault set, so the circuit throughput must rise about fourfold, which needs circuits that carry more than one packet or hops held for less than a round trip. The hotspot variant gives 6.38, and the kill variant has no verdict.
-   * - The slot test's detection bound is computed, not simulated at the defaults
-     - One sweep is 2 (S - 1) test periods, 116,736 cycles for a mesh port at the defaults. The unit tests run at BIST_RETENTION 4 and a 48-cycle period.
+   * - The slot test's worst-case detection time is not simulated at the defaults
+     - One sweep is 2 (S - 1) test periods, 116,736 cycles for a mesh port at the defaults. ``router_bist_sweep`` runs one router at BIST_PERIOD 1,024 with a stuck-at and a transition fault in VCs without traffic, and both were retired within the bound (9,296 and 32,882 cycles against 117,760), but both slots come early in the ascending pass. A fault placed just behind the test, which waits almost a whole sweep, was not simulated at the defaults. The unit tests run at BIST_RETENTION 4 and a 48-cycle period.
 
 Failing tests
 -------------
@@ -73,9 +75,9 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
    * - ``circuit_use_case1`` and ``circuit_use_case1_window`` (regression)
      - The latency ratio is above the target of 2, see above. ``circuit_use_case1`` did not complete.
    * - ``top_bist_local_fail`` (regression)
-     - PORT_FAILED comes 525 cycles after T_DETECT, after 29 retirements. With every slot faulty each test also retires a slot and borrows an entry, so it takes about 159 cycles instead of the 64 the bound assumes. Link death, DECERR and every transaction are then correct.
+     - Before credit recall, PORT_FAILED came 525 cycles after T_DETECT, after 29 retirements, because with every slot faulty each test also retires a slot and borrows an entry and takes about 159 cycles instead of the 64 the bound assumes. The local port does not recall, and the test has not been run since the recall was added.
    * - ``top_bist_port_fail`` (regression)
-     - PORT_FAILED came within the bound (5,777 of 7,688 cycles) and the link died, but the run did not complete.
+     - Before credit recall, PORT_FAILED came within the bound (5,777 of 7,688 cycles) and the link died, but the run did not complete. With recall the recovery VCs of the faulty pool lend as well, so it retires more slots before it fails. A run after the change reached mesh cycle 1,017 in its 600 s time-out, about 100 mesh cycles a minute on the loaded machine, so neither its verdict nor its PORT_FAILED time is known.
    * - ``top_tag_losses`` (regression)
      - Losing more than 16 answers on one tag takes at least nine 65,536-cycle slices, about 720,000 mesh cycles and 17 hours in the simulator here. Its first stage passed, and the run was not completed. ``top_tag_losses_short`` (regression) runs the same test with 4,096-cycle slices (``LNC_SLICE_W``). A run at 8,192-cycle slices reached its pass line at cycle 84,191 (17 answers lost on tag 0, 64 reads open at once), and the registered run at 4,096 cycles was not run. ``ni_lost_answers`` loses 17 answers on one tag at the NI alone and passes.
    * - ``top_uc1_fuses_8x8`` (regression)
@@ -173,7 +175,7 @@ Design limitations and open points
    * - A line that loses many acknowledgments dies at the default ERROR_THRESHOLD of 16
      - Replays count toward the threshold as the specification asks, though no word was corrupted. The link tests raise the threshold to 255.
    * - A slot whose take is cancelled is skipped for that pass
-     - With no spare free, a take waits for the VC to free a credit. It is cancelled after 1,023 cycles, and an idle VC or an entry occupied that long leaves its slot untested until the next pass, so the one-sweep bound does not hold for it.
+     - A take is cancelled after 1,023 cycles. At a mesh port this happens when the tested entry stays occupied that long, or when the recalled VC is full, unread and its sender holds no credit while no other VC frees one. At the local port it also happens on a port without traffic. The one-sweep bound does not hold for such a slot.
    * - Slot tests stop when every VC is down to one slot
      - No slot can then be taken without emptying a VC. Only a corrected error can still fail the port.
    * - Raw test accesses wait for idle RAM cycles
@@ -202,8 +204,8 @@ Design limitations and open points
      - This assumes that a high mask bit means write, which the PDK does not state.
    * - ``lnc_probe.sv`` and ``lnc_probe_decide.sv`` are longer than about 600 lines of logic
      - ``lnc_probe.sv`` has 623 lines of logic, mostly the declarations and wiring of the switch contexts, and ``lnc_probe_decide.sv`` 667, most of them one decision block. The search and backtrack tail is the next part to split from it. The AXI NI's mesh side, the register file and the stream sender and receiver are below 600 lines.
-   * - A mesh port with every slot faulty fails only through a corrected error whose take runs out of time
-     - Its idle recovery VCs can never lend, so retirement stops at 30 of 58 slots, and a take of a slot with a corrected error that times out with no spare left fails the port.
+   * - A local port with every slot faulty fails only through a corrected error whose take runs out of time
+     - Its VCs lend only when they carry traffic, and a take of a slot with a corrected error that times out with no spare left fails the port. A mesh port recalls from its idle VCs, recovery VCs included, and retires slots until every VC has one (``bist_min_exhaust``).
    * - The slot test's read right after its write checks the sideband write register
      - The sideband is written one cycle after its flit, from a register. The re-read after BIST_RETENTION checks the sideband flops.
    * - A waiting switch context gets a freed recovery VC ahead of younger packets only through its claim
@@ -254,8 +256,10 @@ Verification gaps
      - They make the run several times slower. The other checkers stay in.
    * - The circuit tests reach the model cases' step order only by timing
      - The testbench cannot stop a router at a given step, so each case is repeated at a range of offsets on 3 x 3.
-   * - The credit queue's merging of depth changes is checked only by the link testbench's model
-     - ``lnc_link_chk`` does not see the queue's state.
+   * - The credit queue's merging of depth changes is checked only by the link testbench's model and the credit proof
+     - ``lnc_link_chk`` does not see the queue's state. The credit proof follows the pool's rule and sends no SHRINK on a VC whose RECALL is open, so a SHRINK queued behind a RECALL of its own VC is checked only by ``link_credit_recall``.
+   * - Synthesis, layout, coverage and mutant figures predate credit recall
+     - The recall adds a RECALL and YIELD path to every output unit, link credit queue and mesh pool and widens the link word to 318 bits. ``make synth``, ``make pnr``, ``make coverage`` and ``make mutants`` were not rerun, ``lnc_ibuf_credit`` has no coverage figure, and ``bist_cost`` was not rerun on 8 x 8, so the 0.00% cost figure is from before the change.
    * - Propagation bounds of fault state are checked on modelled links only
      - The three-router fault manager testbench checks them on idle links, and the ``reach_*`` tests check the flood and the reach sets on 4 x 4 and 5 x 3 with random readiness and lost messages on modelled links. No test has probe messages competing for the link's circuit queue, or replays.
    * - The probe unit tests give a full reach set, and the probe model has no reach verdict

@@ -250,18 +250,21 @@ Tests                         What they check
 ``router_circuit_*``          the circuit datapath of ``lnc_router`` with a scripted probe model (``dv/router/tb_lnc_router_circuit.f``): binds of a normal and a recovery VC with a peek, hold and release with credits returned, rewind, sink and discard, a notice replacing a three-flit class 0 packet, a probe flit sent under full load without a credit, an upstream worm cut by a dead port, and a poisoned tail synthesized downstream
 ``bist_*``                    ``lnc_bist`` with ``lnc_ibuf`` under traffic (``dv/bist``): stuck-at-0, stuck-at-1 and transition faults in random RAM and sideband bits, each found within one sweep and retired with no flit lost or changed; spares exhausted, then VC depth shrinking, then port failure; a coupling fault that only the descending pass finds; a slot failing while it holds the only flit of a tail; held copies under test; a 2 x 2 mesh with the credit-invariant checker of ``dv/checkers`` across every link
 ``ibuf_circuit``              held reads, release and rewind under traffic, in every pool configuration
-``ibuf_cancel``               a take cancelled after 1,023 cycles with no spare, its SHRINK given back with a GROW
+``ibuf_cancel``               a take cancelled after 1,023 cycles with no spare, its SHRINK given back with a GROW, and a RECALL that the sender answers only after the cancel given back with a GROW
+``ibuf_recall``               takes on a port without traffic lent by recall within 16 cycles (14 at most at seed 1), a recall that meets a sender with every credit of its VC in use and completes once reads resume, and takes, returns and cancels under traffic with answers delayed by up to 12 cycles, so recalls race returns, SHRINKs and GROWs; the reference model checks the credit invariant, with YIELDs in flight, every cycle (``ibuf_min_recall``, ``ibuf_max_recall`` at the other sizes)
 ``fmgr_*``                    ``lnc_fmgr`` (``dv/fmgr``): fuses at boot, every in-field cause, fault-state messages between two routers over real links, router death seen by the neighbors, the propagation bounds of *Interface*, and the flood of fault records (``fmgr_flood``)
 ``reach_*``                   ``lnc_reach`` with modelled links on 4 x 4 and 5 x 3 (``dv/fmgr/tb_lnc_reach.f``): fuses, a group of live tiles cut off together, a neighbor whose own link died first, deaths that cross in flight, a reset, random deaths with lost messages; every cycle the published set holds every reachable tile, and it is exact within the stated time
 ``link_error_window``         exactly ERROR_THRESHOLD errors keep a link alive, and a burst split across a window edge kills it
 ``link_credit_changes``       runs of three and more SHRINK and GROW messages of one VC at one message per cycle, on a clean and a faulty line; a reference model checks every delivery, keeps the sender's counter within its depth after every message and checks the final depth and counter
+``link_credit_recall``        RECALLs between SHRINK, GROW and RETURN of their own VC on a clean and a faulty line, then random recalls and changes on every VC; the far side answers with a YIELD from its counter, every RECALL finds the depth that the pool advertised when it sent it, and some RECALLs queue behind a pending depth change
 ``regs_fault``                FAULT_STATUS, FAULT_ENABLE, ``irq`` and FAULT_MAP through a mesh reset
 ``ni_recovery_eject``         packets ejected on recovery VCs of both classes while the normal VCs are full, with every credit back at the end
 ``ni_exclusive``              an exclusive read and write paired on one ID at the target, a pair failed by another master's write, and an exclusive write with no read
 ``probe_parallel``            two VCs of one port and class launch, bind and complete at once
 ``probe_handover``            a switch context takes its VC's next head while another VC's circuit is open
 ``probe_wait``                a launch refused only by the router's own circuits waits, then takes the freed recovery VC
-``bist_idle``                 with a spare retired and traffic on one VC only, a full sweep lends to the idle VCs without a cancel, and a waiting take is given back within 20 cycles of clearing BIST_ENABLE (``bist_local_idle`` at the local port)
+``bist_idle``                 with a spare retired, a full sweep with traffic on one VC only and a full sweep without traffic complete without a cancel, every take within 20 cycles at a mesh port (15 and 14 cycles at seed 1), and a take whose RECALL the sender does not answer is given back within 20 cycles of clearing BIST_ENABLE (``bist_local_idle`` at the local port, which does not recall)
+``router_bist_sweep``         one router at BIST_PERIOD 1,024 and BIST_RETENTION 16 with the four other inputs loaded and no traffic into the east input: a sideband bit stuck at 1 in slot 10 and a slow-to-rise word bit in slot 33, both in VCs without traffic, are retired within one sweep plus one period (117,760 cycles), with no take cancelled and every packet delivered (regression)
 ``circuit_fused_detour``      2 x 2 with router (1,1) fused off: packets from (0,1) to (1,0) detour through (0,0) one at a time, with one identity repeated after the previous packet arrived, beside DECERR traffic to the dead tile and under load, every one delivered with no DECERR, and the mesh drains. ``circuit_fused_detour_parallel`` (regression) adds packets of equal identity on separate VCs at once
 ``router_age``                a head that waited 200 cycles behind an output without credits leaves with its age raised, and overtakes a fresh head of equal hop age downstream
 ``ni_write_tag_reuse``        128 OKAY writes with up to 32 outstanding finish within 2,000 cycles at a drain bound of 1,311, which fails if tags are held after a good response
@@ -442,7 +445,7 @@ top_bist_coupling_1024     the coupling test at BIST_PERIOD 1,024               
 bist_cost                  throughput cost on 8 x 8 at 0.3 flits/node/cycle, 4-flit packets, at most 3%                         1 2      regression
 =========================  ===================================================================================================  =======  ==========
 
-``top_bist_off``, ``top_bist_coupling``, ``bist_cost_4x4``, ``top_bist_detect``, ``top_bist_detect_side``, ``top_bist_spares`` and ``top_bist_tail`` pass with seed 1, and ``bist_cost`` seed 1 gave 0.3007 flits/node/cycle with and without the test, a loss of 0.00%. ``top_bist_local_fail`` fails: PORT_FAILED comes 29 retirements and 5,141 cycles after the faults, 525 cycles after T_DETECT, because each test of a fully faulty pool also retires a slot and borrows an entry and takes about 159 cycles instead of the 64 the bound assumes. Link death, DECERR and every one of its 1,238 transactions are then correct. ``top_bist_port_fail`` reached PORT_FAILED 5,777 cycles after the faults (bound 7,688) with 30 retirements and the link died, but the run did not complete. Regression seed 2 of ``top_bist_detect`` and ``top_bist_coupling``, ``top_bist_acceptance``, ``top_bist_coupling_1024`` and ``bist_cost`` seed 2 were not run. While a test runs, a pool may show up to min(2, retired) entries less than its settled depth, because after the second retirement two slots are out and each borrows an entry.
+``top_bist_off``, ``top_bist_coupling``, ``bist_cost_4x4``, ``top_bist_detect``, ``top_bist_detect_side``, ``top_bist_spares`` and ``top_bist_tail`` pass with seed 1, and ``bist_cost`` seed 1 gave 0.3007 flits/node/cycle with and without the test, a loss of 0.00%. The runs in this paragraph predate credit recall. ``top_bist_local_fail`` fails: PORT_FAILED comes 29 retirements and 5,141 cycles after the faults, 525 cycles after T_DETECT, because each test of a fully faulty pool also retires a slot and borrows an entry and takes about 159 cycles instead of the 64 the bound assumes. Link death, DECERR and every one of its 1,238 transactions are then correct. ``top_bist_port_fail`` reached PORT_FAILED 5,777 cycles after the faults (bound 7,688) with 30 retirements and the link died, but the run did not complete. Regression seed 2 of ``top_bist_detect`` and ``top_bist_coupling``, ``top_bist_acceptance``, ``top_bist_coupling_1024`` and ``bist_cost`` seed 2 were not run. While a test runs, a pool may show up to min(2, retired) entries less than its settled depth, because after the second retirement two slots are out and each borrows an entry.
 
 Sizes and parameters
 --------------------
@@ -576,16 +579,19 @@ Proof             Property                                             Units    
 pool              Every entry in service maps to a used slot that      ``lnc_ibuf_pool``,            mesh port, one normal and one recovery VC  k-induction, depth 3  10.2
                   names it, and every used slot is mapped by that      ``lnc_ibuf_vc``               per class, four rings of 4 entries, 18
                   entry, through take, cancel, return, retirement and                                slots
-                  lending with SHRINK and GROW
+                  lending with SHRINK, GROW and recall
 pool_local        The same at a local port, whose recovery VCs have    ``lnc_ibuf_pool``,            two rings of 4 entries, 10 slots           k-induction, depth 3  11.9
                   no entries, and a returned slot never finds both     ``lnc_ibuf_vc``
                   spare list entries taken
-credit            Per VC, sender credits plus owed credits plus flits  ``lnc_xbar_out``,             4 VCs of depth 4, depths from 1 to 16      k-induction, depth 3  23.7
-                  in flight plus occupied slots equal the advertised   ``lnc_link_credit``
-                  depth, the sender's depth plus owed depth changes
-                  equals it, the counter stays within the depth, the
-                  receiver is never overrun, and the credit queue
-                  never overflows
+credit            Per VC, sender credits plus owed credits plus flits  ``lnc_xbar_out``,             4 VCs of depth 4, depths from 1 to 16      k-induction, depth 3  274.8
+                  and YIELDs in flight plus occupied slots equal the   ``lnc_link_credit``
+                  advertised depth, the sender's depth plus owed
+                  depth changes and YIELDs equals it, the counter
+                  stays within the depth, the receiver is never
+                  overrun, every RECALL finds the sender at the depth
+                  advertised when it was sent, a YIELD comes only for
+                  an open RECALL, and the credit queue never
+                  overflows
 link_replay       Every flit, credit message and circuit message is    ``lnc_link_tx``,              5-bit flits, 8-entry replay buffer, 4-bit  k-induction, depth 2  121.3
                   delivered exactly once and in order over a channel   ``lnc_link_rx``               sequence numbers
                   that drops and corrupts words, the replay buffer
