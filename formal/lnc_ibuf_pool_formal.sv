@@ -26,6 +26,7 @@ module lnc_ibuf_pool_formal
     input logic                     take_valid,
     input logic       [SLOT_AW-1:0] take_slot,
     input logic                     take_cancel,
+    input logic                     yield_now,
     input logic                     return_valid,
     input logic       [SLOT_AW-1:0] return_slot,
     input logic                     retire_valid,
@@ -61,6 +62,8 @@ module lnc_ibuf_pool_formal
   logic [SLOT_AW-1:0] ring_op_slot;
   logic ring_applied;
   credit_msg_t credit_msg;
+  credit_msg_t answer_msg;
+  logic yield_sent;
   logic take_done;
   logic return_done;
   logic retire_done;
@@ -92,6 +95,12 @@ module lnc_ibuf_pool_formal
     return DEPTH_W'(vc_entries(VC_W'(v), NUM_VC, NUM_RVC, VC_DEPTH, RVC_DEPTH, LOCAL));
   endfunction
 
+  // Answer an open recall from a credit the sender still holds after its write
+  assign yield_sent = yield_now && u_pool.u_credit.recall_open_q && !u_pool.u_credit.recall_unsent_q
+      && !u_pool.u_credit.yield_q
+      && (sender_q[u_pool.u_credit.recall_vc_q] > (DEPTH_W + 1)'(write_valid[u_pool.u_credit.recall_vc_q]));
+  assign answer_msg = yield_sent ? '{op: CREDIT_YIELD, vc: u_pool.u_credit.recall_vc_q} : '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned v = 0; v < NVC; v++) begin
@@ -101,7 +110,8 @@ module lnc_ibuf_pool_formal
       for (int unsigned v = 0; v < NVC; v++) begin
         sender_q[v] <= sender_q[v] - (DEPTH_W + 1)'(write_valid[v]) + (DEPTH_W + 1)'(
             (credit_msg.vc == VC_W'(v))
-            && ((credit_msg.op == CREDIT_RETURN) || (credit_msg.op == CREDIT_GROW)));
+            && ((credit_msg.op == CREDIT_RETURN) || (credit_msg.op == CREDIT_GROW)))
+            - (DEPTH_W + 1)'(yield_sent && (answer_msg.vc == VC_W'(v)));
       end
     end
   end
@@ -242,7 +252,8 @@ module lnc_ibuf_pool_formal
       .NUM_RVC  (NUM_RVC),
       .VC_DEPTH (VC_DEPTH),
       .RVC_DEPTH(RVC_DEPTH),
-      .LOCAL    (LOCAL)
+      .LOCAL    (LOCAL),
+      .RECALL   (!LOCAL)
   ) u_pool (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -259,6 +270,9 @@ module lnc_ibuf_pool_formal
       .free_grant       (free_grant),
       .credit_msg       (credit_msg),
       .depth            (depth),
+      .answer_msg       (answer_msg),
+      .yield_valid      (),
+      .yield_vc         (),
       .take_valid       (take_valid),
       .take_slot        (take_slot),
       .take_done        (take_done),
@@ -391,6 +405,8 @@ module lnc_ibuf_pool_formal
     if (started && rst_n) begin
       c_swapped : cover (seq == SEQ_SWAPPED);
       c_lent : cover (seq == SEQ_LENT);
+      c_recall_lent : cover (u_pool.recall_lent);
+      c_recall_given_back : cover (u_pool.u_credit.yield_q && !u_pool.recall_lent);
     end
   end
 
@@ -449,6 +465,15 @@ module lnc_ibuf_pool_formal
       if (seq == SEQ_REMOVE) begin
         h_remove : assert ((target_vc < VC_W'(NVC)) && (nominal(target_vc) != '0));
       end
+      h_recall_vc :
+      assert (!u_pool.u_credit.recall_busy || ((u_pool.u_credit.recall_vc_q < VC_W'(NVC))
+          && (nominal(
+          u_pool.u_credit.recall_vc_q
+      ) != '0)));
+      h_recall_pick :
+      assert (LOCAL || !u_pool.recall_found_q || ((u_pool.recall_pick_q < VC_W'(NVC)) && (nominal(
+          u_pool.recall_pick_q
+      ) != '0)));
       if (seq == SEQ_LENT) begin
         h_lent :
         assert ((target_slot < SLOT_AW'(SLOTS))

@@ -12,7 +12,7 @@ vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang --top lnc_ibuf_pool_formal -G LOCAL=0 -G CHECK_SPARES=0 lnc_pkg.sv lnc_secded_pkg.sv lnc_ibuf_pkg.sv lnc_rr_arb.sv lnc_ibuf_vc.sv lnc_ibuf_pool.sv lnc_ibuf_pool_formal.sv
+read_slang --top lnc_ibuf_pool_formal -G LOCAL=0 -G CHECK_SPARES=0 lnc_pkg.sv lnc_secded_pkg.sv lnc_ibuf_pkg.sv lnc_rr_arb.sv lnc_ibuf_vc.sv lnc_ibuf_credit.sv lnc_ibuf_pool.sv lnc_ibuf_pool_formal.sv
 prep -top lnc_ibuf_pool_formal
 
 [files]
@@ -21,5 +21,6 @@ prep -top lnc_ibuf_pool_formal
 ../rtl/router/lnc_ibuf_pkg.sv
 ../rtl/common/lnc_rr_arb.sv
 ../rtl/router/lnc_ibuf_vc.sv
+../rtl/router/lnc_ibuf_credit.sv
 ../rtl/router/lnc_ibuf_pool.sv
 lnc_ibuf_pool_formal.sv
