@@ -576,11 +576,11 @@ Every proof except link_progress is unbounded. k-induction needs the properties 
 ================  ===================================================  ============================  =========================================  ====================  =======
 Proof             Property                                             Units                         Size                                       Method                CPU (s)
 ================  ===================================================  ============================  =========================================  ====================  =======
-pool              Every entry in service maps to a used slot that      ``lnc_ibuf_pool``,            mesh port, one normal and one recovery VC  k-induction, depth 3  10.2
+pool              Every entry in service maps to a used slot that      ``lnc_ibuf_pool``,            mesh port, one normal and one recovery VC  k-induction, depth 3  28.8
                   names it, and every used slot is mapped by that      ``lnc_ibuf_vc``               per class, four rings of 4 entries, 18
                   entry, through take, cancel, return, retirement and                                slots
                   lending with SHRINK, GROW and recall
-pool_local        The same at a local port, whose recovery VCs have    ``lnc_ibuf_pool``,            two rings of 4 entries, 10 slots           k-induction, depth 3  11.9
+pool_local        The same at a local port, whose recovery VCs have    ``lnc_ibuf_pool``,            two rings of 4 entries, 10 slots           k-induction, depth 3  37.1
                   no entries, and a returned slot never finds both     ``lnc_ibuf_vc``
                   spare list entries taken
 credit            Per VC, sender credits plus owed credits plus flits  ``lnc_xbar_out``,             4 VCs of depth 4, depths from 1 to 16      k-induction, depth 3  274.8
@@ -592,7 +592,7 @@ credit            Per VC, sender credits plus owed credits plus flits  ``lnc_xba
                   advertised when it was sent, a YIELD comes only for
                   an open RECALL, and the credit queue never
                   overflows
-link_replay       Every flit, credit message and circuit message is    ``lnc_link_tx``,              5-bit flits, 8-entry replay buffer, 4-bit  k-induction, depth 2  121.3
+link_replay       Every flit, credit message and circuit message is    ``lnc_link_tx``,              5-bit flits, 8-entry replay buffer, 4-bit  k-induction, depth 2  261.0
                   delivered exactly once and in order over a channel   ``lnc_link_rx``               sequence numbers
                   that drops and corrupts words, the replay buffer
                   never holds more than 8 words and is never
@@ -614,7 +614,7 @@ link_progress     A word is accepted within 19 cycles of entering the  ``lnc_lin
                   the replay buffer never holds more than 8 words
 ================  ===================================================  ============================  =========================================  ====================  =======
 
-``make formal`` runs every proof in the table except link_progress, together with pool_cover, credit_cover and link_replay_cover. ``make formal-full`` runs link_progress and cdc_fifo_cover. The CI run before cdc_fifo was added, with its cover runs, took 211.9 s of processor time and 228 s on the clock. The basecase and the induction step of a proof run as two processes at once.
+``make formal`` runs every proof in the table except link_progress, together with pool_cover, credit_cover and link_replay_cover. The processor times of pool, pool_local, credit and link_replay are those of the runs after credit recall, on the loaded machine, and the other proofs were not rerun. pool_cover reaches a take lent by recall and a YIELD given back, and credit_cover a RECALL held at an empty counter and a YIELD. ``make formal-full`` runs link_progress and cdc_fifo_cover. The CI run before cdc_fifo was added, with its cover runs, took 211.9 s of processor time and 228 s on the clock. The basecase and the induction step of a proof run as two processes at once.
 
 A proof under assumptions that rule out the interesting cases would pass without showing anything, so four cover runs check that the harnesses reach them. Each must reach every cover statement of its harness within its depth, or the target fails.
 
