@@ -75,7 +75,7 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
    * - ``circuit_use_case1`` and ``circuit_use_case1_window`` (regression)
      - The latency ratio is above the target of 2, see above. ``circuit_use_case1`` did not complete.
    * - ``top_bist_local_fail`` (regression)
-     - Before credit recall, PORT_FAILED came 525 cycles after T_DETECT, after 29 retirements, because with every slot faulty each test also retires a slot and borrows an entry and takes about 159 cycles instead of the 64 the bound assumes. The local port does not recall, and the test has not been run since the recall was added.
+     - At seed 1 after credit recall, which the local port does not use, tile 3's local port had not failed at T_DETECT, 4,616 cycles after every slot went bad, with 30 of 34 slots retired (SLOT_STATUS 0x00001E00), so every VC was down to its last slot. Before the recall PORT_FAILED came 525 cycles after T_DETECT, after 29 retirements. With every slot faulty each test also retires a slot and borrows an entry, so it takes about 159 cycles instead of the 64 the bound assumes. All 1,249 transactions completed with OKAY.
    * - ``top_bist_port_fail`` (regression)
      - Before credit recall, PORT_FAILED came within the bound (5,777 of 7,688 cycles) and the link died, but the run did not complete. With recall the recovery VCs of the faulty pool lend as well, so it retires more slots before it fails. A run after the change reached mesh cycle 1,017 in its 600 s time-out, about 100 mesh cycles a minute on the loaded machine, so neither its verdict nor its PORT_FAILED time is known.
    * - ``top_tag_losses`` (regression)
