@@ -77,7 +77,7 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
    * - ``top_bist_local_fail`` (regression)
      - At seed 1 after credit recall, which the local port does not use, tile 3's local port had not failed at T_DETECT, 4,616 cycles after every slot went bad, with 30 of 34 slots retired (SLOT_STATUS 0x00001E00), so every VC was down to its last slot. Before the recall PORT_FAILED came 525 cycles after T_DETECT, after 29 retirements. With every slot faulty each test also retires a slot and borrows an entry, so it takes about 159 cycles instead of the 64 the bound assumes. All 1,249 transactions completed with OKAY.
    * - ``top_bist_port_fail`` (regression)
-     - Before credit recall, PORT_FAILED came within the bound (5,777 of 7,688 cycles) and the link died, but the run did not complete. With recall the recovery VCs of the faulty pool lend as well, so it retires more slots before it fails. A run after the change reached mesh cycle 1,017 in its 600 s time-out, about 100 mesh cycles a minute on the loaded machine, so neither its verdict nor its PORT_FAILED time is known.
+     - At seed 1 after credit recall the run completed in 304 s with a time-out of 1,200 s (``TEST_TIMEOUT``), and fails with 23 errors and no assertion failure. Tile 14's north pool failed 3,221 cycles after every slot went bad, within the bound of 7,688, after 48 retirements, because its recovery VCs now lend as well, and the link died. Three reads (src 14 to dst 1, src 6 to dst 12 and one more) were answered SLVERR in the cycles around the failure, 22 beats in all, before the test's poll, which runs every 64 cycles, had seen the failure and allowed SLVERR on that link. The same poll found no PORT_FAILED interrupt 43 cycles after the failure, and the interrupt status showed it 128 cycles after. Whether both are only the order of the test's checks was not settled. Every one of the 2,220 transactions completed, 2,217 with OKAY. Before the recall PORT_FAILED came at 5,777 cycles and the run did not complete.
    * - ``top_tag_losses`` (regression)
      - Losing more than 16 answers on one tag takes at least nine 65,536-cycle slices, about 720,000 mesh cycles and 17 hours in the simulator here. Its first stage passed, and the run was not completed. ``top_tag_losses_short`` (regression) runs the same test with 4,096-cycle slices (``LNC_SLICE_W``). A run at 8,192-cycle slices reached its pass line at cycle 84,191 (17 answers lost on tag 0, 64 reads open at once), and the registered run at 4,096 cycles was not run. ``ni_lost_answers`` loses 17 answers on one tag at the NI alone and passes.
    * - ``top_uc1_fuses_8x8`` (regression)
