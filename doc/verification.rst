@@ -445,7 +445,7 @@ top_bist_coupling_1024     the coupling test at BIST_PERIOD 1,024               
 bist_cost                  throughput cost on 8 x 8 at 0.3 flits/node/cycle, 4-flit packets, at most 3%                         1 2      regression
 =========================  ===================================================================================================  =======  ==========
 
-``top_bist_off``, ``top_bist_coupling``, ``bist_cost_4x4``, ``top_bist_detect``, ``top_bist_detect_side``, ``top_bist_spares`` and ``top_bist_tail`` pass with seed 1, and ``bist_cost`` seed 1 gave 0.3007 flits/node/cycle with and without the test, a loss of 0.00%. After credit recall, ``top_bist_local_fail`` ran to its verdict at seed 1 in 213 s and fails: tile 3's local port had not failed 4,616 cycles after every slot went bad, at T_DETECT, with 30 of 34 slots retired, and all 1,249 transactions completed with OKAY. The rest of this paragraph predates credit recall. ``top_bist_local_fail`` failed then too: PORT_FAILED comes 29 retirements and 5,141 cycles after the faults, 525 cycles after T_DETECT, because each test of a fully faulty pool also retires a slot and borrows an entry and takes about 159 cycles instead of the 64 the bound assumes. Link death, DECERR and every one of its 1,238 transactions are then correct. ``top_bist_port_fail`` reached PORT_FAILED 5,777 cycles after the faults (bound 7,688) with 30 retirements and the link died, but the run did not complete. Regression seed 2 of ``top_bist_detect`` and ``top_bist_coupling``, ``top_bist_acceptance``, ``top_bist_coupling_1024`` and ``bist_cost`` seed 2 were not run. While a test runs, a pool may show up to min(2, retired) entries less than its settled depth, because after the second retirement two slots are out and each borrows an entry.
+``top_bist_off``, ``top_bist_coupling``, ``bist_cost_4x4``, ``top_bist_detect``, ``top_bist_detect_side``, ``top_bist_spares`` and ``top_bist_tail`` pass with seed 1, and ``bist_cost`` seed 1 gave 0.3007 flits/node/cycle with and without the test, a loss of 0.00%. After credit recall, ``top_bist_local_fail`` ran to its verdict at seed 1 in 213 s and fails: tile 3's local port had not failed 4,616 cycles after every slot went bad, at T_DETECT, with 30 of 34 slots retired, and all 1,249 transactions completed with OKAY. ``top_bist_port_fail`` ran to its verdict at seed 1 in 304 s and fails: tile 14's north pool failed 3,221 cycles after the faults (bound 7,688) after 48 retirements and the link died, but three reads on that link were answered SLVERR before the test's poll saw the failure, and the poll found no PORT_FAILED interrupt 43 cycles after it (*Known issues*). The rest of this paragraph predates credit recall. ``top_bist_local_fail`` failed then too: PORT_FAILED comes 29 retirements and 5,141 cycles after the faults, 525 cycles after T_DETECT, because each test of a fully faulty pool also retires a slot and borrows an entry and takes about 159 cycles instead of the 64 the bound assumes. Link death, DECERR and every one of its 1,238 transactions are then correct. ``top_bist_port_fail`` reached PORT_FAILED 5,777 cycles after the faults (bound 7,688) with 30 retirements and the link died, but the run did not complete. Regression seed 2 of ``top_bist_detect`` and ``top_bist_coupling``, ``top_bist_acceptance``, ``top_bist_coupling_1024`` and ``bist_cost`` seed 2 were not run. While a test runs, a pool may show up to min(2, retired) entries less than its settled depth, because after the second retirement two slots are out and each borrows an entry.
 
 Sizes and parameters
 --------------------
