@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, rows 36 to 43 faults that later tests, synthesis runs and reasoning found, rows 44 and 45 faults of the circuit protocol under load, rows 46 to 55 the review of the changed circuit protocol, rows 56 to 69 faults that later tests, synthesis runs, a model and reading the RTL found, rows 70 to 75 the mesh-wide fault records and reach sets, rows 76 to 79 the probe unit's and slot pool's timing, rows 80 to 82 the heads kept until their link takes them, row 83 a count that a mesh reset repeated, and rows 84 to 95 the review of the circuits that carry use case 1 load (circuit tags, recovery VCs freed behind the tail, held runs and two switch contexts per normal VC), listed with their fixes in the same way.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, rows 36 to 43 faults that later tests, synthesis runs and reasoning found, rows 44 and 45 faults of the circuit protocol under load, rows 46 to 55 the review of the changed circuit protocol, rows 56 to 69 faults that later tests, synthesis runs, a model and reading the RTL found, rows 70 to 75 the mesh-wide fault records and reach sets, rows 76 to 79 the probe unit's and slot pool's timing, rows 80 to 82 the heads kept until their link takes them, row 83 a count that a mesh reset repeated, rows 84 to 95 the review of the circuits that carry use case 1 load (circuit tags, recovery VCs freed behind the tail, held runs and two switch contexts per normal VC), and rows 96 and 97 faults that the probe model and the build of the circuit tags found, listed with their fixes in the same way.
 
 Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<name>``. Most ``lnc_ibuf`` tests are also registered for the local, minimum and maximum configurations (for example ``ibuf_local_retire``, ``ibuf_min_retire`` and ``ibuf_max_retire`` beside ``ibuf_retire``). Model runs are named as ``make model`` prints them, where ``probe_s<n>_k*`` stands for scenario n of the probe model at K = 0 to 4. The counterexample cases of ``dv/tests/cases`` run as the ``circuit_case_*`` tests. A test marked pending is not written yet. This table does not record results, and a failing test is listed in *Known issues*.
 
@@ -433,59 +433,69 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - A switching packet set aside into a held run is bound, but its run is read only at a packet boundary of its VC's front. The front is in the middle of a long normal packet whose head has switched at the next router and waits for the hop that the bound run's circuit holds. Neither moves, so a recovery VC waits on a normal VC, against rule 2 of *Deadlock freedom*.
      - high
      - A held run is a read source of its own, with its own front flit, active state and route, and takes part in switch allocation beside the VCs, so it waits only on its own circuit's credits (*Switch contexts* in *Probe unit*, rule 5 of *Deadlock freedom*).
-     - PENDING
+     - not built (*Known issues*); ``circuit_read_on`` (regression, failing)
    * - 85
      - ``release_held`` at COMPLETE freed the run's unread flits too, losing the packet, and flits read after hold dropped were never freed.
      - high
      - ``release_held`` frees only read flits and drops hold, and every later read of the run frees its flit.
-     - PENDING
+     - not built (*Known issues*); ``router_circuit_hold``, ``router_circuit_rewind`` for the present single-packet hold
    * - 86
      - A context whose packet is longer than its VC frees its run on COMPLETE and ends before its tail has been set aside, so the rest of the packet reaches the front with no context. ``sink_packet`` likewise left the flits that arrive later.
      - high
      - A context ends only once its tail has been set aside or sunk and its run is empty, and ``sink_packet`` drops the packet's flits up to its tail as they reach the front.
-     - PENDING
+     - not built (*Known issues*)
    * - 87
      - Held runs kept inside the VC's ring either block the frees of the packets read behind them, or, relinked out, make the ring's pointers show empty while the count does not, which the flag cross-check takes for a fault.
      - high
      - Runs are lists of their own with their own counts, and the VC's flags and their cross-check count the queue and both runs.
-     - PENDING
+     - not built (*Known issues*); ``ibuf_*`` tests and the ``lnc_ibuf_chk`` flag cross-check for the present VCs
    * - 88
      - The bound on a packet behind a switching packet fails when the runs fill the VC: the packet behind cannot enter until a COMPLETE, or moves at the rate that the few free slots allow.
      - medium
      - A packet is set aside only while the VC keeps ``SET_ASIDE_ROOM`` (4) slots free, and otherwise stays at the front as before. The bound is the peek and the switching packet's arrival at the front.
-     - PENDING
+     - not built (*Known issues*); ``circuit_read_on`` (regression, failing)
    * - 89
      - A probe arrival on one tag waits behind the ABORT step or drain of the other tag's record, which the other arbiter served at up to S_O, and the pipeline figures still gave the old entry counts.
      - medium
      - The record of the other tag is served by the arrival arbiter while its sibling holds an arrival. B_ARRIVAL counts three steps and the table gives the new counts.
-     - PENDING
+     - ``probe_tag_reuse``, ``probe_tag_kill_behind_tail`` and ``model_pipe_arrival_first`` with ``a_probe_taken``; ``probe_s1_k1`` of ``make model``
    * - 90
      - With the larger tables S_O exceeds the slack of the claim timeout over the port interval I, so a claim can lapse between two steps of its claimant.
      - medium
      - C includes S_O, and ``a_claim_outlasts`` checks it.
-     - PENDING
+     - ``probe_claim_kept``, ``probe_backoff_cap`` and ``a_claim_outlasts`` of ``lnc_probe_claim_chk``
    * - 91
      - C_LINK took 25 cycles of hold where the data of a circuit holds a hop's VC for about 29 with the credit return.
      - medium
      - C_LINK = NUM_RVC min(1 / T_VC, 2 / T_TAG), about 0.10 circuits per cycle at the defaults.
-     - PENDING
+     - ``dv/top/uc1_capacity.py`` and ``top_uc1_group_cut`` (prints the use of C_LINK)
    * - 92
      - The link word table had no bit for the circuit tag.
      - low
      - ``circ.tag`` is bit 24 and LINK_W is 46 + FLIT_W + 16.
-     - PENDING
+     - ``link_*`` tests, ``probe_tag_reuse``
    * - 93
      - Text from before the change (table sizes, the context index, the freeing of an output entry, one context per VC, a rewind that clears the VC's active state) contradicted the new rules.
      - low
      - Rewritten in *Probe unit* and *Architecture*.
-     - PENDING
+     - reading of *Probe unit* and *Architecture*
    * - 94
      - A context waiting for its router's own circuits woke on the free of an output entry, which now comes only with COMPLETE, although the VC is free behind the tail.
      - low
      - It wakes when a recovery output VC becomes free for a new circuit.
-     - PENDING
+     - ``probe_wait``, ``probe_wait_limit``
    * - 95
      - The specification had no figures for the probe's forward step, the ACK's step and the launch.
      - low
-     - PENDING
-     - PENDING
+     - *Circuit timing* in *Probe unit* gives them (launch 11 cycles at the ports, probe forward 6 and ACK back 3 cycles a hop), from the capacity estimate. The pass-through of ACK and COMPLETE and the shorter launch are not built (*Known issues*).
+     - ``circuit_probe_timing`` (regression, failing)
+   * - 96
+     - A probe arrives on one tag while the record of the other tag still discards after a KILL that is not cut, and the ABORT that ends the discard comes behind the probe on the same link (probe model, scenario 8 at K = 1).
+     - medium
+     - The arrival waits beside the VC, which the discard never empties of it because probes are not written to the slot pool, and the link goes on delivering messages. B_ARRIVAL does not count the wait for that ABORT.
+     - ``dv/tests/cases/model_probe_waits_for_discard.txt``, not yet run as a circuit test (*Known issues*)
+   * - 97
+     - The drain of the other tag's record ends only with its own step, which can come after the next circuit's first flits have entered the VC, so the drain would discard them.
+     - high
+     - The step that takes a probe ends the drain of the other tag of its VC, because the upstream router sent the probe only once every credit of the VC was back.
+     - ``probe_tag_reuse``, ``probe_tag_kill_behind_tail`` and the discard assertions of ``lnc_probe_chk``

@@ -12,6 +12,14 @@ Features not yet built
 
    * - Issue
      - Reason
+   * - Switching packets still keep their normal VC, and a normal VC has one switch context
+     - *Switch contexts* in *Probe unit* specifies two contexts per normal VC and held runs that are read sources of their own, so that packets behind a switching packet read on and at least two circuits of one VC are in flight. The router still has one context per normal VC, and a switching packet stays at the front of its VC until its COMPLETE, so the next switching head and every packet behind it wait for the round trip of its probe and COMPLETE. A first build of held runs that are read only at a packet boundary of their VC's front was dropped, because a bound run can then wait for a normal packet whose head waits for the run's own circuit (row 84 of *Design review*).
+   * - The probe's steps miss the figures of *Circuit timing*
+     - At the link ports the launch takes 13 cycles against 11, a probe hop 7 against 6 and an ACK hop 6 against 3 (``circuit_probe_timing``, listed as failing). The pass-through of ACK and COMPLETE from the message flags is not built.
+   * - The defaults are NUM_VC 2 and K 2, where the redesign needs NUM_VC 3 and K 1
+     - The capacity estimate of *Performance* needs NUM_VC 3 and K 1 with the steps of *Circuit timing* to stay within a use of 0.7 on every 8 x 8 fault set. The defaults change with the two items above, because without them the estimate misses at any default.
+   * - ``make model`` does not pass, and the new counterexample cases have no circuit test
+     - The probe model has circuit tags, freeing behind the tail, discard per circuit and two contexts with held runs (*Protocol models*). At K = 1, scenarios 1 to 6 pass and the three replaced-rule runs (``probe_tail_frees_hop``, ``probe_match_vc_only``, ``probe_discard_after_tail``) find their counterexamples, but scenario 7 and the new scenario 8 (a link death at any step) run past the five-minute limit, so no passing run shows the link-death cases. K = 0 and 2 to 4, the mixed-K runs, the older replaced-rule runs, the link model and the pipeline model were not rerun. The cases ``model_probe_waits_for_discard``, ``model_ack_by_tag`` and ``model_no_drain_after_tail`` of ``dv/tests/cases`` have no ``circuit_case_*`` test. The probe unit tests ``probe_tag_reuse`` and ``probe_tag_kill_behind_tail`` reach the hazards of the last two. The model has no mesh reset, so a reset in mid-setup is left to the testbenches. From earlier runs, ``link_window_too_deep`` runs with one fault because two took 459 s, and the pipeline order runs use 3 records, 2 other entries and a 1-cycle drain, so they show that no wait exceeds its bound, not that the bound is reached at 4 stages.
    * - Coverage in CI measures 21 design files only
      - ``make coverage``, which CI runs, builds 11 unit testbench models in Verilator and gives 98.9% of line and 95.2% of branch points over the 21 design files they measure, ``lnc_fmgr`` and ``lnc_reach`` at 100% of both (*Coverage results* in *Verification*). The router, probe unit, allocator, crossbar, AXI NI, stream NI and tile files are reached only by the models that ``make coverage COVERAGE_FULL=1`` adds, and none of those builds finished on the loaded machine, so those 49 files have no figure and stand in ``dv/coverage_shortfalls.txt``. ``lnc_ibuf_pool`` reaches 87.8% and ``lnc_bist`` 85.7% of their branches, for the reasons given in that list. Six of the test plan's cover points have no cover statement (fault kind per port, NACK cause, K 0 to 4, circuit messages, retirement, stream TUSER marks), and the AXI response and mid-traffic reset points exist only in the top-level cover group, which CI does not build. ``tb_lnc_route_cache`` does not run in Verilator, because ``randomize()`` fails on its ``dist`` constraints there.
    * - Formal proofs run at small sizes, with models at their edges
@@ -77,9 +85,9 @@ These tests stay in the suite and are listed in ``dv/known_failures.txt``, so th
    * - ``circuit_use_case1`` and ``circuit_use_case1_window`` (regression)
      - The latency ratio is above the target of 2, see above. ``circuit_use_case1`` did not complete.
    * - ``circuit_probe_timing`` (regression)
-     - The probe's steps miss the figures of *Circuit timing* in *Probe unit* (PROBE_LAUNCH_MAX 6, PROBE_FORWARD_HOP_MAX 6 and ACK_HOP_MAX 3 in ``tb_circuit_pkg``). At seed 1 every circuit measured a launch of 13 cycles, a forward step of 7 cycles per hop and an ACK step of 6 cycles per hop, at K = 0 to 4 and on circuits of 3 to 5 hops, before the circuit tags (see *Features not yet built*).
+     - The probe's steps miss the figures of *Circuit timing* in *Probe unit* (PROBE_LAUNCH_MAX 11, PROBE_FORWARD_HOP_MAX 6 and ACK_HOP_MAX 3 in ``tb_circuit_pkg``). At seed 1 every circuit measured a launch of 13 cycles, a forward step of 7 cycles per hop and an ACK step of 6 cycles per hop, at K = 0 to 4 and on circuits of 3 to 5 hops, before the circuit tags (see *Features not yet built*).
    * - ``circuit_read_on`` (regression)
-     - A packet behind a switching packet in its normal VC waits for that packet's whole circuit, because the VC carries one circuit at a time (see *Features not yet built*). At seed 1 and K = 2, before the circuit tags, the two packets behind a 4-flit switching packet waited 64 cycles each, the second switching packet 68 cycles and the packet behind both 120 cycles, at zero load and at 0.05 flits/node/cycle elsewhere alike, against bounds of 28 and 55 cycles.
+     - A packet behind a switching packet in its normal VC waits for that packet's whole circuit, because the VC carries one circuit at a time (see *Features not yet built*). At seed 1 and K = 2, before the circuit tags, the two packets behind a 4-flit switching packet waited 64 cycles each, the second switching packet 68 cycles and the packet behind both 120 cycles, at zero load and at 0.05 flits/node/cycle elsewhere alike, against bounds of 33 and 65 cycles.
    * - ``top_bist_local_fail`` (regression)
      - At seed 1 after credit recall, which the local port does not use, tile 3's local port had not failed at T_DETECT, 4,616 cycles after every slot went bad, with 30 of 34 slots retired (SLOT_STATUS 0x00001E00), so every VC was down to its last slot. Before the recall PORT_FAILED came 525 cycles after T_DETECT, after 29 retirements. With every slot faulty each test also retires a slot and borrows an entry, so it takes about 159 cycles instead of the 64 the bound assumes. All 1,249 transactions completed with OKAY.
    * - ``top_bist_port_fail`` (regression)
@@ -276,8 +284,6 @@ Verification gaps
      - The load is divided by the span until the last generator finishes.
    * - The probe model leaves out a link death together with a competing packet
      - The combined run took more than five minutes. The model also leaves out credits in flight, more than one recovery VC per port, the second message class, the reroute cache order, NACK causes other than busy, the link's error window and early replay timeouts.
-   * - ``make model`` has not been run as one command since the claim and verdict rules changed
-     - Every configuration was run on its own: scenarios 1 to 5 at K = 1 to 4 and their mixed-K pairs, the link model and the four replaced-rule runs on one thread, the eight pipeline model runs after the stage 1 change, and scenarios 1 to 5 at K = 0 and scenarios 6 and 7 earlier on every core with the same rules. Every run passed or found its intended counterexample. ``link_window_too_deep`` now runs with one fault, because with two it took 459 s, over the 300 s limit. Scenario 7 is cut down to a TTL of 8 and two early retries of the younger packet. The pipeline order runs use 3 records, 2 other entries and a 1-cycle drain, so they show that no wait exceeds its bound, not that the bound is reached at 4 stages.
    * - The crossing FIFO's order check runs only between resets
      - ``a_rd_order`` turns off at a reset of either side and on again when both sides are up with equal pointers, because words written around a reset may be read or dropped.
    * - A flit's wait in the link's skid queue is not bounded by a proof

@@ -225,13 +225,14 @@ Each other record with an arrival is picked at most once before a waiting one, b
 
 Step                                        Cycles      From and to
 ==========================================  ==========  ==================================================================
-launch (PROBE_LAUNCH_MAX)                   6           switching head at the front of its VC to the first probe on a link
+launch (PROBE_LAUNCH_MAX)                   11          switching head entering the switch router (on a link, or on
+                                                        ``inject`` at the source) to the first probe on a link
 probe forward, per hop (PROBE_FORWARD_HOP)  6           probe on one link to the same probe on the next link
 ACK back, per hop (ACK_HOP)                 3           ACK or COMPLETE on one link to the one it causes on the next link
                                                         upstream
 ==========================================  ==========  ==================================================================
 
-A probe takes the four pipeline stages of its arrival step, the output register and the link, so its forward step cannot be shortened further without a bypass of the pipeline. ACK(d) with d above zero and COMPLETE change nothing at a hop but its u, commit and cache fill, so they are passed upstream from the message flags without waiting for their step, and the step that updates the record follows. The capacity estimate of *Performance* chose these figures.
+A probe takes the four pipeline stages of its arrival step, the output register and the link, so its forward step cannot be shortened further without a bypass of the pipeline. ACK(d) with d above zero and COMPLETE change nothing at a hop but its u, commit and cache fill, so they are passed upstream from the message flags without waiting for their step, and the step that updates the record follows. The capacity estimate of *Performance* chose these figures. Its launch of 6 cycles runs from the front of the VC, and the head takes 5 cycles from the link to the front.
 =======
 A probe arrives only after the upstream router has freed the hop's entry of its tag, so the record's previous circuit on that tag has by then passed its tail and COMPLETE, sent NACK, or been killed. The record of the other tag may still discard or drain. The arrival therefore needs the step that frees its own record (release, ABORT or input link dead), when it is still held, the step that frees the other record, when it still discards, and the probe step. The two freeing steps are requests of the arrival arbiter from the same cycle, so both are picked within S_A. Between them and the probe step lie the P - 1 cycles from pick to decision, the drain of ``DRAIN_CYCLES`` cycles and one cycle for the drain timer to show zero. The probe step then takes P - 1 cycles more, which gives B_ARRIVAL. B_ARRIVAL does not count the cycles in which a record of the VC waits for the ABORT of its killed circuit, the VC still shows flits after a drain, or the input link is dead, because none of these depends on the pipeline. The checker asserts the three bounds (``a_arrival_step``, ``a_other_step`` and ``a_probe_taken``), and the pipeline model checks them at small sizes (*Protocol models*).
 

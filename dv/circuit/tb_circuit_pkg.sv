@@ -11,7 +11,7 @@ package tb_circuit_pkg;
 
   // Circuit timing of the probe unit, in cycles at zero load
   // These are the figures of *Probe unit*, "Circuit timing".
-  localparam int unsigned PROBE_LAUNCH_MAX = 6;
+  localparam int unsigned PROBE_LAUNCH_MAX = 11;
   localparam int unsigned PROBE_FORWARD_HOP_MAX = 6;
   localparam int unsigned ACK_HOP_MAX = 3;
 
