@@ -752,7 +752,7 @@ Testbench                  C++ files   Build
 Continuous integration
 ----------------------
 
-``.ci/run`` installs what is missing, checks the tools and runs ``make ci``. That runs lint, test, coverage, elab, formal and mutants in this order and ends with the time of each step and the test count. The job count is the number of cores that ``nproc`` reports, which ``taskset`` limits, and at most one job per 4 GiB of memory, and each simulation gets the cores divided by the jobs as threads. On two cores that is two jobs of one thread. CI must end within 45 minutes on two cores, so the longer runs are kept for ``make regression``.
+``.ci/run`` installs what is missing, checks the tools and runs ``make ci``. That runs lint, test, coverage, elab, formal and mutants in this order and ends with the time of each step and the test count. The job count is the number of cores that ``nproc`` reports, which ``taskset`` limits, and at most one job per 4 GiB of memory, and each simulation gets the cores divided by the jobs as threads. On two cores that is two jobs of one thread. CI must end within 60 minutes on two cores, so the longer runs are kept for ``make regression``.
 
 Note that a simulation started with one thread keeps a second thread busy. Pinned to two cores, ``top_smoke_2x2`` took 10.2 s of processor time, and pinned to one core it took 6.1 s in about the same wall time (26 s against 29 s on the loaded machine), so two jobs on two cores run up to four busy threads, and the second thread of each takes processor time from the other job.
 
@@ -774,19 +774,19 @@ top_axis_quiet_loss             63 s          ``axis_lost_final``
 top_axis_decerr_end             72 s          ``axis_cut_open``
 ==============================  ============  ==============================================================
 
-``.ci/run`` on a clean clone with an empty HOME, pinned to two cores with ``taskset``, took these times while up to three other simulations or builds ran on the other six cores:
+``.ci/run`` on a clean clone with an empty HOME, pinned to two cores with ``taskset``, took these times while the other six cores ran other simulations and builds at a load of 15 to 45:
 
 ========  ==========  ====================================================================
 Step      Time        Note
 ========  ==========  ====================================================================
-lint      512 s       21 tops, four of them at the parameter extremes
-test      1,859 s     289 runs passed
-coverage  319 s       failed on seven split files missing from the shortfall list and on the
-                      fault manager testbench in Verilator, both corrected after the run
-elab      10 s
-formal    301 s
-mutants   168 s
-total     3,169 s     53 minutes, against 45
+lint      560 s       21 tops, four of them at the parameter extremes
+test      4,004 s     288 of 289 runs passed, ``top_axis_uncredited_drop`` reached its
+                      600 s limit after the simulator restarted it in its slower mode
+coverage  476 s       passed
+elab      19 s
+formal    568 s       ``link_replay`` reached its time limit
+mutants   458 s
+total     6,085 s     101 minutes, against 60
 ========  ==========  ====================================================================
 
-The corrected coverage step, with the fault manager testbench back in its lists, passed with ``make coverage JOBS=2`` in 1,175 s on the shared machine (*Coverage results*), which is no time for two cores of an idle machine.
+The simulator restarted eight 4 x 4 runs in its slower mode in that run, as it did on the loaded machine with and without a cap on its build threads, and not once when the load had fallen. Since then the build threads are capped, a run with one thread keeps to one CPU, compiled work is cached per build folder, and four long 4 x 4 runs left CI (*Known issues*). The present CI was not timed on two cores.
