@@ -620,6 +620,15 @@ module tb_lnc_axis_ni;
     for (int c = 0; c < 16; c++) begin
       apb_read(t, ADDR_STREAM_SENT + 12'(4 * c), sent);
       apb_read(t, ADDR_STREAM_NOTICES + 12'(4 * c), notices);
+
+      // Read the notice count again while a notice is still on its way to it
+      // An unreachable channel keeps probing its route with syncs, so a notice
+      // can be ejected while the counters are read, and the register sees it
+      // only after the tile crossing.
+      for (int retry = 0; retry < 8 && notices != 32'(notices_ejected[t][c]); retry++) begin
+        repeat (64) @(posedge clk_mesh);
+        apb_read(t, ADDR_STREAM_NOTICES + 12'(4 * c), notices);
+      end
       apb_read(t, ADDR_STREAM_SKIPPED + 12'(4 * c), skips);
       if (sent != 0 || notices != 0 || skips != 0) begin
         $display("%s: tile %0d channel %0d: %0d sent, %0d notices, %0d skipped", name, t, c, sent,
