@@ -755,9 +755,9 @@ package tb_lnc_ibuf_pkg;
       // Take up a YIELD in the pool, which lends it or gives it back
       if (recall_settle > 0) recall_settle--;
       if (tb_vif.yield_valid === 1'b1) begin
+        int yield_vc;
         recall_settle = 3;
         count_yields_taken++;
-        int yield_vc;
         yield_vc = int'(tb_vif.yield_vc);
         if (yield_flight[yield_vc] == 0) begin
           fail($sformatf("pool took a YIELD of VC %0d that was not sent", yield_vc));
