@@ -33,7 +33,7 @@ Features not yet built
    * - The hierarchical Verilator build compiles each block library twice
      - The top's verilation keeps ``--binary``, so its own make builds the block library beside the hierarchical make, under the same job slots. ``make regression`` runs the 8 x 8 and 16 x 16 acceptance tests in the simulator, where the 16 x 16 ones need more memory than the machine has; they have been run only from ``make test-verilator``.
    * - The mutant table has no rows for ``lnc_probe``
-     - Its lines were being rewritten when the rows were drawn. The table holds 55 rows, 28 of them from ``lnc_bist``, ``lnc_link``, ``lnc_route``, ``lnc_xbar`` and ``lnc_axis_ni``. Three rows left it because their lines are gone (m011, m034, m049). The proof of m051 covers FLIT_W 64 with one VC and one recovery VC of depth 4 only, and that of m078 covers FLIT_W 64 only.
+     - Its lines were being rewritten when the rows were drawn. The table holds 53 rows, 26 of them from ``lnc_bist``, ``lnc_link``, ``lnc_route``, ``lnc_xbar`` and ``lnc_axis_ni``. Five rows left it because their lines are gone (m011, m034, m049, and m065 and m075 after the timing changes of the stream receiver and the credit recall in the output unit). The proof of m051 covers FLIT_W 64 with one VC and one recovery VC of depth 4 only, and that of m078 covers FLIT_W 64 only.
    * - Mutant m063 is waived on reasoning alone
      - The mutant makes the stream NI take a class 1 flit as a credit packet when its message is a credit, whatever its kind and type, or when it is a single data flit of any message. The mesh sends neither, because credit packets are the only class 1 data and a class 1 packet that fails is dropped without a notice, so no test of the stream build can kill it. A proof needs ``lnc_axis_ni_mesh`` with its ejected class 1 flits limited to credits and notices, and that harness has not been written, so the row is waived (``dv/mutants/waivers.tsv``), the only waiver of the table.
    * - ``lnc_axis_ni`` has no lint top of its own

@@ -573,7 +573,7 @@ m078   ``lnc_xbar``                match   The added top element of the sideband
 
 The proofs of m051 and m078 read the engine and the crossbar through ``dv/mutants/lnc_bist_flat.sv`` and ``dv/mutants/lnc_xbar_flat.sv``, which give them flat ports. The proof of m078 at the defaults did not end within 1,500 s, so it runs at FLIT_W 64, which leaves the sideband array as it is.
 
-Rows m063 to m078 were drawn with ``MUTANT_SPREAD=1`` from ``lnc_link``, ``lnc_xbar``, ``lnc_route`` and ``lnc_axis_ni``, four from each unit and half of them from control lines. The tests mapped to their units killed nine of them, in a run of 866 s at two jobs. Four of the seven that survived are killed by tests that were already in the suite and now come first in their rows: ``axis_registers`` reads the gap bit that m066 sets, ``router_circuit_close`` finds the missing poisoned tail of m071 and m073, and ``router_circuit_probe`` the probe that m072 never hands to the probe unit. m065 stops the receive timer of channel 0 alone, and no test lost a segment there, so ``axis_lost_segment_ch0`` loses one on channel 0 and kills it. m064 stops every credit packet, so a test fails only once it gives up waiting, and its row also starts with ``axis_lost_segment_ch0``, which gives up after 9,000 mesh cycles where ``axis_smoke`` waits for its watchdog at 200,000. m078 is proved, and m063 survives and is waived with its reason (*Known issues*). A second run of m063 to m066 and m071 to m073 at one job took 780 s, with every row killed except m063, and the proof of m078 took 224 s.
+Rows m063 to m078 were drawn with ``MUTANT_SPREAD=1`` from ``lnc_link``, ``lnc_xbar``, ``lnc_route`` and ``lnc_axis_ni``, four from each unit and half of them from control lines. The tests mapped to their units killed nine of them, in a run of 866 s at two jobs. Four of the seven that survived are killed by tests that were already in the suite and now come first in their rows: ``axis_registers`` reads the gap bit that m066 sets, ``router_circuit_close`` finds the missing poisoned tail of m071 and m073, and ``router_circuit_probe`` the probe that m072 never hands to the probe unit. m065 stops the receive timer of channel 0 alone, and no test lost a segment there, so ``axis_lost_segment_ch0`` loses one on channel 0 and kills it. m064 stops every credit packet, so a test fails only once it gives up waiting, and its row also starts with ``axis_lost_segment_ch0``, which gives up after 9,000 mesh cycles where ``axis_smoke`` waits for its watchdog at 200,000. m078 is proved, and m063 survives and is waived with its reason (*Known issues*). A second run of m063 to m066 and m071 to m073 at one job took 780 s, with every row killed except m063, and the proof of m078 took 224 s. Rows m065 and m075 later left the table, because the timing change of the stream receiver and the credit recall in the output unit rewrote their lines.
 
 CI runs every row of an enabled unit that ``dv/mutants/regression_rows.txt`` does not list, and ``make regression`` runs the listed rows (``MUTANT_SET=regression``, or ``MUTANT_SET=all`` for every row). The listed rows are the proofs of m007, m051 and m078, which take several minutes each, m059, m061, m074, m076 and m077, which need ``router_random``, m035, which only the cycle watchdog of ``ni_loopback_w64`` kills after about 445 s, and m064 and m066, which take 80 to 140 s each. Rows m011, m034 and m049 left the table because their lines are gone. One run of the 42 rows of that time at one job (``make mutants MUTANT_SET=all JOBS=1``) took 2,854 s on a shared machine, with every row killed or proved. In that run the rows that CI now runs added up to 1,538 s, against 1,576 s for the 30 rows that CI ran before, counting m007 and m042 with the tests they ran then. The CI step itself has not been timed since, and it took 179 s before.
 
