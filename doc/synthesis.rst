@@ -101,7 +101,7 @@ Stage 1 missed by 261 ps, where the late flit valid reached the VC ring pointers
 Network interface
 -----------------
 
-The NI is synthesized on its own through ``lnc_axi_ni_syn`` (``syn/lnc_axi_ni_syn.sv``) with ``make synth TOP=lnc_axi_ni_syn``, which takes ``syn/lnc_axi_ni_syn.f`` and ``syn/lnc_ni.sdc``. ``lnc_axi_ni`` takes its AXI ports as ``lnc_axi_if`` interfaces, so the wrapper binds its flat ports to two interface instances through ``lnc_axi_flat_to_if`` and ``lnc_axi_if_to_flat``, the adapters the tile uses, and adds no logic. The mesh clock is 1,876 ps and the tile clock 2,500 ps, asynchronous. ``syn/lnc_ni.sdc`` does not cut the two clocks as asynchronous groups. Every path between the domains gets the capturing clock's period as a maximum delay instead, so the Gray pointers and the FIFO entries are timed, and the file gives the reason.
+The NI is synthesized on its own through ``lnc_axi_ni_syn`` (``syn/lnc_axi_ni_syn.sv``) with ``make synth TOP=lnc_axi_ni_syn``, which takes ``syn/lnc_axi_ni_syn.f`` and ``syn/lnc_ni.sdc``. ``lnc_axi_ni`` takes its AXI ports as ``lnc_axi_if`` interfaces, so the wrapper binds its flat ports to two interface instances through ``lnc_axi_flat_to_if`` and ``lnc_axi_if_to_flat``, the adapters the tile uses, and adds no logic. The mesh clock is 1,876 ps and the tile clock 2,500 ps, asynchronous. ``syn/lnc_ni.sdc`` does not cut the two clocks as asynchronous groups. Every path between the domains, in both directions, gets the shorter period (1,876 ps) as a maximum delay instead, so the Gray pointers and the FIFO entries are timed. A Gray pointer is read one bit change at a time only while the skew between its bits stays below a period of the clock that launches it, and the mesh clock launches pointers toward the tile side too. The same bound is in every SDC of the project, the default ``syn/lnc.sdc`` included.
 
 ==============  ==========================================================  ============  ======  ==========
 Stage           Worst path                                                  Arrival (ps)  Levels  Slack (ps)
@@ -527,9 +527,9 @@ The target synthesizes ``lnc_tile_axi_syn`` into ``build/pnr/tile/synth``, runs 
 
 The tile is laid out with 64-bit flits (``pnr_tile_PARAMS`` in the Makefile) and the other parameters at their defaults, to keep a run within about a quarter of an hour on four cores. The netlist of the run below has 417,725 cells, against 468,264 in the 256-bit tile synthesis above.
 
-Setup is checked at the WC corner (SS libraries) and hold at the BC corner (FF libraries), and the summary gives both at each corner. The constraints are those of synthesis with two changes. Every port has a minimum and a maximum delay, the resets included, because the flow buffers the reset nets. The coordinate and fuse ports keep their delays but stay false paths, because they are fixed while the tile runs.
+Setup and hold are both checked at the WC corner (SS libraries) and at the BC corner (FF libraries). The constraints are those of synthesis with two changes. Every port has a minimum and a maximum delay, the resets included, because the flow buffers the reset nets. The coordinate and fuse ports keep their delays but stay false paths, because they are fixed while the tile runs.
 
-The check fails when a report, a section of the final report or a corner is missing, when a line of the corner summary (``6_corners.rpt``) is not understood, when a net is left unrouted, when the router reports a violation, when setup slack at WC is negative, or when hold slack at BC is negative. The figures below are those of ``make pnr``. Slacks are in picoseconds.
+The check fails when a report, a section of the final report or a corner is missing, when a line of the corner summary (``6_corners.rpt``) is not understood, when a net is left unrouted, when the router reports a violation, or when setup or hold slack is negative at either corner. The figures below are those of ``make pnr``. Slacks are in picoseconds.
 
 =================================  ==========================
 Result                             Tile, 64-bit flits

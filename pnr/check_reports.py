@@ -16,8 +16,7 @@ FINISH_SECTIONS = {
     "report_wns": re.compile(rf"wns max {NUMBER}$"),
     "report_worst_slack": re.compile(rf"worst slack max {NUMBER}$"),
 }
-SETUP_CORNER = "WC"
-HOLD_CORNER = "BC"
+SIGNOFF_CORNERS = ("WC", "BC")
 DRC_KEY = "detailedroute__route__drc_errors"
 
 
@@ -49,7 +48,7 @@ def read_summary(path):
             area = (float(match.group(1)), float(match.group(2)), int(match.group(3)))
         else:
             raise ReportError(f"{path}:{number}: line not understood: {line}")
-    for corner in (SETUP_CORNER, HOLD_CORNER):
+    for corner in SIGNOFF_CORNERS:
         if corner not in corners:
             raise ReportError(f"{path}: no line for corner {corner}")
     if nets is None:
@@ -132,10 +131,12 @@ def main():
         failures.append(f"{needed - routed} nets are not routed")
     if violations != 0:
         failures.append(f"{violations} router violations")
-    if corners[SETUP_CORNER][0] < 0:
-        failures.append(f"setup slack at {SETUP_CORNER} is {corners[SETUP_CORNER][0]:.1f} ps")
-    if corners[HOLD_CORNER][2] < 0:
-        failures.append(f"hold slack at {HOLD_CORNER} is {corners[HOLD_CORNER][2]:.1f} ps")
+    for corner in SIGNOFF_CORNERS:
+        setup_ws, _, hold_ws, _ = corners[corner]
+        if setup_ws < 0:
+            failures.append(f"setup slack at {corner} is {setup_ws:.1f} ps")
+        if hold_ws < 0:
+            failures.append(f"hold slack at {corner} is {hold_ws:.1f} ps")
     for failure in failures:
         print(f"ERROR: pnr check: {failure}", file=sys.stderr)
     if not failures:

@@ -9,7 +9,7 @@ export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SDC)
 
 # Time at both corners
-# Setup is judged at WC and hold at BC, and both corners are reported.
+# Setup and hold are judged at both corners.
 export CORNER = WC
 export CORNERS = WC BC
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef

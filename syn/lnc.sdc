@@ -16,8 +16,16 @@ if {[llength $mesh_clock_ports] > 0} {
 if {[llength $tile_clock_ports] > 0} {
   create_clock -name clk_tile -period $tile_period $tile_clock_ports
 }
+
+# Bound the crossings by the shorter period
+# The clocks are not cut as asynchronous groups. A Gray pointer is seen one
+# bit change at a time only if the skew between its bits stays below one
+# period of the clock that launches it, so the shorter of the two periods
+# bounds every path between the domains in both directions.
 if {[llength $mesh_clock_ports] > 0 && [llength $tile_clock_ports] > 0} {
-  set_clock_groups -asynchronous -group [get_clocks clk_mesh] -group [get_clocks clk_tile]
+  set crossing_bound [expr {min($mesh_period, $tile_period)}]
+  set_max_delay $crossing_bound -from [get_clocks clk_tile] -to [get_clocks clk_mesh]
+  set_max_delay $crossing_bound -from [get_clocks clk_mesh] -to [get_clocks clk_tile]
 }
 
 # Split ports by domain

@@ -60,11 +60,13 @@ set_output_delay -min 0 -clock clk_mesh $link_tx_ports
 set_false_path -from $reset_ports
 set_false_path -from $static_ports
 
-# Bound the crossings by the capturing clock
-# The clocks are not cut as asynchronous groups, because a Gray pointer must
-# settle within one capture period and a crossing FIFO entry is read only
-# after its write pointer has passed the synchronizer. Every path between the
-# domains, those of the registers among them, gets the period of the clock
-# that captures it.
-set_max_delay $mesh_period -from [get_clocks clk_tile] -to [get_clocks clk_mesh]
-set_max_delay $tile_period -from [get_clocks clk_mesh] -to [get_clocks clk_tile]
+# Bound the crossings by the shorter period
+# The clocks are not cut as asynchronous groups. A Gray pointer is seen one
+# bit change at a time only if the skew between its bits stays below one
+# period of the clock that launches it, and a crossing FIFO entry is read only
+# after its write pointer has passed the synchronizer. The shorter of the two
+# periods bounds every path between the domains in both directions, because
+# the mesh clock launches pointers toward the tile side too.
+set crossing_bound [expr {min($mesh_period, $tile_period)}]
+set_max_delay $crossing_bound -from [get_clocks clk_tile] -to [get_clocks clk_mesh]
+set_max_delay $crossing_bound -from [get_clocks clk_mesh] -to [get_clocks clk_tile]
