@@ -160,9 +160,9 @@ Initiator port
 Each NI maps the 8-bit AXI IDs onto 64 transaction tags, shared by reads and writes, so at most 64 transactions are outstanding at one ``s_axi`` port. A transaction is outstanding from its AW or AR handshake until its B handshake or the handshake of its last R beat, and the NI holds AWREADY and ARREADY low while 64 are outstanding. The following rules apply.
 
 * Responses are returned in per-ID order. Responses with different IDs can be returned in any order.
-* A read burst is returned contiguously, with no beat of another burst between its first beat and RLAST. The NI sends a read into the network only when its reorder buffer can hold the whole response, and it releases a burst on R only once the whole response is in the buffer.
-* A write is held while an earlier write with the same AWID is outstanding. Because W data follows AW order, a held write also holds the writes behind it, whatever their IDs. A master that streams writes on one AWID therefore gets one burst per network round trip (the measured figure is given in the README). Pipelining of same-ID writes is later work.
-* A read is held while an earlier read with the same ARID to the same tile is outstanding, so reads with one ID reach one target in order. Reads with one ID to different tiles can be outstanding together. Reads enter the network in AR order, so a held read also holds the reads behind it.
+* A read burst is returned contiguously, with no beat of another burst between its first beat and RLAST. The NI sends a read into the network only when its reorder buffer can hold the whole response, and it releases a burst on R only once the whole response is in the buffer. The buffer holds 512 beats for at most 64 reads, and it frees space in the order in which the reads were sent, so a read whose response comes late keeps the space of every later read. ARREADY can therefore stay low while fewer than 64 transactions are outstanding.
+* A write is held while an earlier write with the same AWID is open. A write stays open until its B enters the NI's two-entry response queue toward ``s_axi``, which can be before the B handshake. Because W data follows AW order, a held write also holds the writes behind it, whatever their IDs. A master that streams writes on one AWID therefore gets one burst per network round trip (the measured figure is given in the README). Pipelining of same-ID writes is later work.
+* A read is held while an earlier read with the same ARID to the same tile is open. A read stays open until its whole response is in the reorder buffer, which can be before the handshake of its last R beat. Reads with one ID therefore reach one target in order. Reads with one ID to different tiles can be outstanding together. Reads enter the network in AR order, so a held read also holds the reads behind it.
 * A request is also held while no tag is free, while the destination is in a hold after a tile reset or a timed-out write (see `Timeouts and tag reuse`_), and during a reset (see `Resets`_).
 * Apart from these holds, every channel accepts or delivers one beat per tile clock cycle. The exception is R between two read bursts with the same ARID, where it stays idle for two tile clock cycles, because the second burst can be chosen for release only once the last beat of the first has been released.
 * AxQOS[3] is the packet's QoS bit (1 is high priority). The other AxQOS bits are only passed to the target.
@@ -237,7 +237,7 @@ Case                                                           Outcome
 =============================================================  ==========================================================================================================================
 two initiators write one address                               order free, both complete with OKAY
 one initiator, two writes with different AWIDs to one address  order free (AXI4)
-one initiator, two writes with one AWID to one address         performed in issue order, the second waits for the first B
+one initiator, two writes with one AWID to one address         performed in issue order, the second is sent once the first B has reached the NI
 one initiator, write then read with one ID to one address      order free, the read is not ordered after the write unless the master waits for B
 one initiator, two reads with one ARID to one tile             reach the target in issue order, responses in issue order
 one initiator, two reads with one ARID to different tiles      overlap in the network, responses in issue order
@@ -255,7 +255,7 @@ FAULT_SET and in-field death of one link in the same cycle     the link dies onc
 Stream build operation
 ----------------------
 
-A channel is the pair of a sending tile and a TID. A message is the beats up to and including TLAST, and every beat of a message must carry the TDEST and TID of its first beat. A channel's TDEST can change only between messages and only once every credit of the channel has returned. At any time, at most one sending channel may use a given TID toward a given receiving tile.
+A channel is the pair of a sending tile and a TID. A message is the beats up to and including TLAST, and every beat of a message must carry the TDEST and TID of its first beat. A channel's TDEST can change only between messages and only once every credit of the channel has returned. A channel uses its TID toward its TDEST from its first message to that TDEST until it sends a message to another TDEST. At any time, at most one sending channel may use a given TID toward a given receiving tile, so another tile can take that TID toward that receiver only after the channel has moved to another TDEST.
 
 The sending NI cuts each message into segments of at most SEGMENT_FLITS flits, numbers them per channel, and sends a segment only while it holds an end-to-end credit for that channel. A channel has the number of credits set in STREAM_CREDITS, CHANNEL_SEGMENTS at reset. A beat of a channel without credit holds ``s_axis`` for every channel, except in a channel whose destination is marked unreachable (below). The receiving NI places segments by sequence number, so the network's reordering is undone, and delivers each message on ``m_axis`` in order within its channel, with TDATA, TKEEP and TLAST as sent, TID as sent and TDEST set to the sending tile. Beats of different channels interleave only at segment boundaries. TDATA bytes whose TKEEP bit is low are undefined at the receiver.
 
@@ -464,14 +464,14 @@ Bits   Field       Access  Reset  Description
 15:0   NI_TIMEOUT  RW      4096   cycles a transaction tag may stay outstanding (0 acts as 1)
 =====  ==========  ======  =====  ===========================================================
 
-In the stream build, NI_TIMEOUT is the number of cycles without a segment after which a channel with credits outstanding or a message in progress sends a sync, and it is part of the time after which a receiver ends a message whose channel has gone quiet (*Stream network interface*), so it should be alike on every tile. Values below the round-trip time of the network are accepted and make transactions time out. A HEARTBEAT_TIMEOUT below the replay timeout, or an ERROR_THRESHOLD of 0, will kill links that are healthy. A REPLAY_TIMEOUT below 8 causes replays on a healthy link, and an ERROR_WINDOW of 0 turns the error count off.
+In the stream build, NI_TIMEOUT is the number of cycles without a segment after which a channel with credits outstanding or a message in progress sends a sync, and it is part of the time after which a receiver ends a message whose channel has gone quiet (*Stream network interface*), so it should be alike on every tile. Values below the round-trip time of the network are accepted and make transactions time out. HEARTBEAT_TIMEOUT must be at least 8 and larger than REPLAY_TIMEOUT. An idle side of a link sends a heartbeat every quarter of its own HEARTBEAT_TIMEOUT, and the other side kills the link after its own HEARTBEAT_TIMEOUT without a good word, so each tile's HEARTBEAT_TIMEOUT must also be larger than a quarter of every neighbor's. Keep it alike on every tile. A HEARTBEAT_TIMEOUT that breaks these rules, or an ERROR_THRESHOLD of 0, will kill links that are healthy. A REPLAY_TIMEOUT below 8 can cause replays on a healthy link, and an ERROR_WINDOW of 0 turns the error count off.
 
 Fault state
 ~~~~~~~~~~~
 
 The fault map of a tile is kept by the router's fault manager. It starts from the fuses, sampled during the mesh reset, and only adds deaths until the next mesh reset. A link dies in operation when its link layer declares it dead (heartbeat or error threshold), when the input pool of its port fails, when FAULT_SET marks it, when the neighbor reports it dead, or when the router dies. The router dies when its local input pool fails. It then reports its death and four dead links to its neighbors and kills its four links 32 cycles later, so the tile becomes unreachable and its NI completes new requests with DECERR.
 
-Every router keeps a record of every router of the mesh (its router-dead bit and its four link-dead bits) and floods the deaths it learns. Every change of a router's own record is sent to each neighbor whose link is live, in an ``FSTATE`` message on the link's control channel, and a router that learns a new death of another router's record from such a message sends the merged record on in the same way (*Probe unit*, "Reach set"). A router enters the records of its neighbors in its NEIGHBOR_DEAD and NEIGHBOR_ROUTER_DEAD fields. A neighbor's record that names the shared link dead, or the neighbor dead, kills the shared link at this side too.
+Every router keeps a record of every router of the mesh (its router-dead bit and its four link-dead bits) and floods the deaths it learns. Every change of a router's own record is sent to each neighbor whose link is live, in an ``FSTATE`` message on the link's control channel, and a router that learns a new death of another router's record from such a message sends the merged record on in the same way (*Probe unit*, "Reach set"). A router enters the records of its neighbors, as last received, in its NEIGHBOR_DEAD and NEIGHBOR_ROUTER_DEAD fields. A death at a neighbor that no live path joins to the router therefore does not appear there, and the router does not fill in the shared link from its own side. A neighbor's record that names the shared link dead, or the neighbor dead, kills the shared link at this side too.
 
 From the records every router computes the set of tiles that live links join to it. A request whose destination is outside the set of its switch router ends with DECERR at that router, without a probe.
 
@@ -512,7 +512,7 @@ CHANGED is never set by the fuses at the mesh reset. When FAULT_MAP changes in t
 Propagation bound
 ~~~~~~~~~~~~~~~~~
 
-The table gives the longest time, in mesh cycles, from a cause to the fault map of each router that routes by it, and to the records and reach sets of every router, when no word of the messages involved is corrupted. The cause is the cycle in which the fault manager sees it: the link layer's dead status, the FAULT_SET bit in the mesh domain, the pool's failed status or an arriving ``FSTATE``. A router routes by a link when the link is its own or belongs to a neighbor.
+The table gives the longest time, in mesh cycles, from a cause to the fault map of each router that routes by it, and to the records and reach sets of every router, when no word of the messages involved is corrupted and a live path joins the router to the cause. The cause is the cycle in which the fault manager sees it: the link layer's dead status, the FAULT_SET bit in the mesh domain, the pool's failed status or an arriving ``FSTATE``. A router routes by a link when the link is its own or belongs to a neighbor.
 
 =============================================  ================================  ==============================
 Cause                                          Routers                           Bound

@@ -101,7 +101,7 @@ During reset ``tx_ready`` and ``tx_circ.ready`` are low and no word is sent, eve
 Settings
 --------
 
-REPLAY_TIMEOUT must be at least 8 to avoid replays on a healthy link, because an acknowledgment takes four cycles. HEARTBEAT_TIMEOUT must be at least 8 and larger than REPLAY_TIMEOUT, as :doc:`interface` states. Replays count toward ERROR_THRESHOLD, so a line that loses acknowledgments often will die at the default threshold even though no word was corrupted.
+REPLAY_TIMEOUT of at least 8 avoids replays on a healthy link, because an acknowledgment takes four cycles. The rules for HEARTBEAT_TIMEOUT, between the fields of one tile and between neighbors, are stated with LINK_CFG in :doc:`interface`. Replays count toward ERROR_THRESHOLD, so a line that loses acknowledgments often will die at the default threshold even though no word was corrupted.
 
 Pending returns of one VC are counted up to 63 and each net depth change ranges from -32 to +31. Under the credit rules of :doc:`architecture` neither limit can be reached, because both stay below the largest depth (31). A message beyond them, a second RECALL or YIELD of a VC while one waits, or a message for a VC at or above NVC is lost and flagged by the checker.
 
