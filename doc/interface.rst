@@ -164,7 +164,7 @@ Each NI maps the 8-bit AXI IDs onto 64 transaction tags, shared by reads and wri
 * A write is held while an earlier write with the same AWID is open. A write stays open until its B enters the NI's two-entry response queue toward ``s_axi``, which can be before the B handshake. Because W data follows AW order, a held write also holds the writes behind it, whatever their IDs. A master that streams writes on one AWID therefore gets one burst per network round trip (the measured figure is given in the README). Pipelining of same-ID writes is later work.
 * A read is held while an earlier read with the same ARID to the same tile is open. A read stays open until its whole response is in the reorder buffer, which can be before the handshake of its last R beat. Reads with one ID therefore reach one target in order. Reads with one ID to different tiles can be outstanding together. Reads enter the network in AR order, so a held read also holds the reads behind it.
 * A request is also held while no tag is free, while the destination is in a hold after a tile reset or a timed-out write (see `Timeouts and tag reuse`_), and during a reset (see `Resets`_).
-* Apart from these holds, every channel accepts or delivers one beat per tile clock cycle. The exception is R between two read bursts with the same ARID, where it stays idle for two tile clock cycles, because the second burst can be chosen for release only once the last beat of the first has been released.
+* Apart from these holds, every channel accepts or delivers one beat per tile clock cycle, within the packet rates of *NI packet formats* (Limits): W at 64-bit flits, AR at 64-bit flits, and single-beat writes at 256-bit flits. The exception is R between two read bursts with the same ARID, where it stays idle for two tile clock cycles, because the second burst can be chosen for release only once the last beat of the first has been released.
 * AxQOS[3] is the packet's QoS bit (1 is high priority). The other AxQOS bits are only passed to the target.
 * Every transaction gets exactly one response (one B, or one R burst with RLAST).
 

@@ -114,8 +114,8 @@ The specification keeps its rule for each of these, because the built behavior i
      - Reason
    * - The error window can span up to 9 ceil(ERROR_WINDOW / 8) cycles
      - The window slides in steps of one eighth of ERROR_WINDOW, so errors up to one eighth further apart can add up.
-   * - At 64-bit flits, W and R run at about half a beat per tile cycle
-     - Every beat takes a strobe or response flit and a data flit.
+   * - At 64-bit flits, W runs at one beat every 4 mesh cycles with VC_DEPTH 4 and at half a beat per tile cycle with more slots
+     - Every W beat takes a strobe flit and a data flit, and four slots do not cover the local port's credit loop (*NI packet formats*, Limits).
    * - At 256-bit flits, single-beat writes enter the network at one every two cycles
      - Every write carries a header flit before its data.
    * - A notice circuit whose first hop dies after COMPLETE, before the notice leaves, is dropped

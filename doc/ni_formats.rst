@@ -168,9 +168,12 @@ Limits
 ------
 
 * A write costs its header flits on top of its data, so single-beat writes enter the network at one every two cycles at 256 bits.
-* At 64 bits every beat takes two flits, so W and R sustain about half a beat per tile cycle.
+* At 64 bits a read request takes three flits. Once the queues are full, AR takes one single-beat read every 6 mesh cycles with VC_DEPTH 4, and every 4 mesh cycles with VC_DEPTH 8 or 16.
+* At 64 bits every W beat takes a strobe flit and a data flit. With VC_DEPTH 4 the local port's credit loop needs more than the four slots, so W runs at one flit every two mesh cycles, one beat every 4 mesh cycles. With VC_DEPTH 8 or 16, W runs at half a beat per tile cycle. R is released from the reorder buffer at one beat per tile cycle.
 * A tag whose window holds 8 abandoned epochs is out of use until the next slice boundary, at most 65,536 mesh cycles.
 * A packet that stays 2^32 mesh cycles or more in one router input VC or in the injection stage carries a stamp that looks fresh again. A later use of its tag can then take its answer.
 * A source whose fence count has moved on by 32,768 or more since the target last delivered one of its requests is taken as stale there, until its count moves on again.
 * A request that carries a new count waits at its target until nothing is outstanding on ``m_axi``, and the requests behind it wait too.
 * The target pairs exclusive accesses of four initiator threads at a time. More threads that interleave exclusive sequences at one target take each other's entries, so their exclusive writes fail and must be retried.
+
+The rates at 64 bits were measured between neighbors with one normal VC, a tile clock of 2,500 ps and a mesh clock of 1,876 ps, by ``make test T=top_channel_rates_2x2`` (VC_DEPTH 4: W 0.339 beats per tile cycle, R 1.000, AR 0.224) and its twins ``top_channel_rates_depth8_2x2`` and ``top_channel_rates_depth16_2x2`` (W 0.501, R 1.000, AR 0.333).

@@ -92,6 +92,9 @@ top_random_init                   30 transactions per tile from a random initial
 top_same_id_reads                 eight reads with one ARID alternating between a slow far tile and fast tiles, six rounds               1
 top_fifo_order                    two to eight reads with one ARID to one FIFO register return 1, 2, 3 in issue order, eight rounds      1
 top_same_awid_writes              16 writes of 16 beats on one AWID, measured, then random same-AWID writes to several tiles             1
+top_channel_rates_2x2             a 256-beat write, its read-back and 32 single-beat reads between neighbors at 64 bits, rates measured  1
+top_channel_rates_depth8_2x2      top_channel_rates_2x2 with VC_DEPTH 8                                                                  1
+top_channel_rates_depth16_2x2     top_channel_rates_2x2 with VC_DEPTH 16                                                                 1
 top_decerr                        out-of-mesh reads and writes interleaved with normal reads on the same IDs                             1
 top_slave_errors                  SLVERR and DECERR from the slave, per beat for reads, bursts that straddle the error boundary          1
 top_timeout                       a silent slave with NI_TIMEOUT at 600, late responses released and discarded, traffic afterwards       1
@@ -107,7 +110,7 @@ top_error_counters                CNT_DECERR, CNT_SLVERR, CNT_TIMEOUT, CNT_CLEAR
 top_uc1_fuses                     two dead links by the fuses, 30 transactions per tile at 0.1 flits per tile and cycle, fault-free and  1
                                   with the links dead, both latency means, their ratio and the packets that switched printed; DECERR
                                   from a fused-off and a cut-off tile within the DECERR bound, the worst printed
-top_uc1_kill                      the same traffic on the fault-free mesh, then again with two links and a router's four links cut     1
+top_uc1_kill                      the same traffic on the fault-free mesh, then again with two links and a router's four links cut      1
                                   under it: both latency means, their ratio and the packets that switched printed, cut transactions
                                   end with SLVERR, DECERR to and from the cut-off tile within the DECERR bound, the drain bound,
                                   traffic around the dead links, CNT_LINK_DEATH, LINK_DIED and FAULT_MAP.OWN_DEAD in every tile

@@ -790,6 +790,7 @@ package tb_top_test_pkg;
         "same_id_reads": same_id_reads();
         "fifo_order": fifo_order();
         "same_awid_writes": same_awid_writes();
+        "channel_rates", "channel_rates_depth8", "channel_rates_depth16": channel_rates();
         "decerr": decerr();
         "slave_errors": slave_errors();
         "timeout": timeout();
@@ -980,6 +981,90 @@ package tb_top_test_pkg;
       if (same_id) what = {what, ", one AWID"};
       env.note($sformatf("write throughput, %s: %0.3f beats per tile cycle (%0d bursts of %0d beats in %0d tile cycles)",
                          what, rate, bursts, beats, tile_cycles));
+    endtask
+
+    // W, R and AR rates between neighbors with every port at full speed
+    task automatic channel_rates();
+      axi_txn write;
+      axi_txn reads[$];
+      env.reset_all();
+      env.full_speed_ports();
+      env.wait_mesh(100);
+
+      // Measure one long write, then read it back
+      write = env.make(0, 1, AREA_DATA, 1);
+      void'(env.fixed_shape(write, 8'd255, 3, BURST_INCR));
+      write.addr[11:0] = '0;
+      write.fill_data();
+      foreach (write.wstrb[k]) write.wstrb[k] = 8'hFF;
+      reads.push_back(write);
+      measure_channel(0, "W", reads, "one 256-beat write");
+      reads.delete();
+      reads.push_back(env.make(0, 1, AREA_DATA, 0));
+      void'(env.fixed_shape(reads[0], 8'd255, 3, BURST_INCR));
+      reads[0].addr = write.addr;
+      measure_channel(0, "R", reads, "one 256-beat read");
+
+      // Measure single-beat reads back to back
+      reads.delete();
+      for (int i = 0; i < 32; i++) begin
+        axi_txn read = env.make(0, 1, AREA_DATA, 0);
+        void'(env.fixed_shape(read, 8'd0, 3, BURST_INCR));
+        read.id = 8'(i);
+        reads.push_back(read);
+      end
+      measure_channel(0, "AR", reads, "32 single-beat reads");
+    endtask
+
+    // Count the handshakes of one s_axi channel while the transactions run
+    // The steady figure is taken over the second half of the handshakes, after the queues have filled.
+    task automatic measure_channel(int source, string channel, axi_txn txns[$], string what);
+      longint tile_at[$];
+      longint mesh_at[$];
+      longint tile_count = 0;
+      int expected = 0;
+      int half;
+      real overall;
+      real steady_tile;
+      real steady_mesh;
+      process monitor;
+      tile_vif_t vif = env.vifs[source];
+      foreach (txns[i]) expected += channel == "AR" ? 1 : txns[i].beats();
+      fork
+        begin
+          monitor = process::self();
+          forever begin
+            bit taken;
+            @(posedge vif.clk);
+            tile_count++;
+            case (channel)
+              "W": taken = vif.s_wvalid && vif.s_wready;
+              "R": taken = vif.s_rvalid && vif.s_rready;
+              default: taken = vif.s_arvalid && vif.s_arready;
+            endcase
+            if (taken) begin
+              tile_at.push_back(tile_count);
+              mesh_at.push_back(tb_clock::mesh_cycle);
+            end
+          end
+        end
+      join_none
+      wait (monitor != null);
+      foreach (txns[i]) env.send(txns[i]);
+      env.wait_quiet(what);
+      monitor.kill();
+
+      // Report the rates
+      if (tile_at.size() != expected) begin
+        env.fail($sformatf("%s: %0d %s handshakes counted, expected %0d", what, tile_at.size(), channel, expected));
+        return;
+      end
+      half = expected / 2;
+      overall = real'(expected) / real'(tile_at[expected-1] - tile_at[0] + 1);
+      steady_tile = real'(expected - 1 - half) / real'(tile_at[expected-1] - tile_at[half]);
+      steady_mesh = real'(mesh_at[expected-1] - mesh_at[half]) / real'(expected - 1 - half);
+      env.note($sformatf("%s rate, %s: %0.3f per tile cycle over all %0d handshakes, %0.3f per tile cycle and %0.2f mesh cycles apart over the second half",
+                         channel, what, overall, expected, steady_tile, steady_mesh));
     endtask
 
     // Out-of-mesh addresses complete with DECERR at the source, in ID order

@@ -117,3 +117,8 @@ $(call regression_test,top_uc1_group_cut_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=
 $(call regression_test,top_uc1_group_cut_8x8_inside,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_group_cut_8x8 +load_percent=5 +inside_capacity,,,5400)
 $(call regression_test,top_stale_neighbor,dv/top/tb_top.f,tb_top,1,+test=stale_neighbor,,,3600)
 $(call regression_test,top_decerr_afar,dv/top/tb_top.f,tb_top,1,+test=decerr_afar,,,3600)
+
+# W, R and AR rates at s_axi between neighbors at 64-bit flits, one normal VC of 4, 8 and 16 slots
+$(call regression_test,top_channel_rates_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=channel_rates_2x2)
+$(call regression_test,top_channel_rates_depth8_2x2,dv/top/tb_top_2x2_depth8.f,tb_top,1,+test=channel_rates_depth8_2x2)
+$(call regression_test,top_channel_rates_depth16_2x2,dv/top/tb_top_2x2_depth16.f,tb_top,1,+test=channel_rates_depth16_2x2)
