@@ -110,7 +110,7 @@ top_error_counters                CNT_DECERR, CNT_SLVERR, CNT_TIMEOUT, CNT_CLEAR
 top_uc1_fuses                     two dead links by the fuses, 30 transactions per tile at 0.1 flits per tile and cycle, fault-free and  1
                                   with the links dead, both latency means, their ratio and the packets that switched printed; DECERR
                                   from a fused-off and a cut-off tile within the DECERR bound, the worst printed
-top_uc1_kill                      the same traffic on the fault-free mesh, then again with two links and a router's four links cut      1
+top_uc1_kill                      the same traffic on the fault-free mesh, then again with two links and a router's four links cut       1
                                   under it: both latency means, their ratio and the packets that switched printed, cut transactions
                                   end with SLVERR, DECERR to and from the cut-off tile within the DECERR bound, the drain bound,
                                   traffic around the dead links, CNT_LINK_DEATH, LINK_DIED and FAULT_MAP.OWN_DEAD in every tile
