@@ -444,6 +444,8 @@ Bits   Field              Access  Reset  Description
 7:0    HEARTBEAT_TIMEOUT  RW      64     cycles without a good word before a link dies
 =====  =================  ======  =====  ======================================================================
 
+A write that lowers HEARTBEAT_TIMEOUT restarts the count of silent cycles on every link of the tile, so the new value is counted from the write and not from the last good word. A write that raises it applies to the silence already counted. An idle link sends a heartbeat every HEARTBEAT_TIMEOUT / 4 cycles of its own value, so an idle link whose two ends take the same lowered value in the same cycle stays alive.
+
 **ERROR_WINDOW** (0x01C, reset 0x0000_1000)
 
 =====  ============  ======  =====  ========================================

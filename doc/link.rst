@@ -92,6 +92,8 @@ A link is declared dead when any of the following holds:
 * the CRC errors of the receiver plus the replays of the transmitter within the error window exceed ERROR_THRESHOLD
 * ``ctl.force_dead`` is high in a cycle (the fault manager raises it for FAULT_SET, a fuse, a failed input pool, a death reported by the neighbor and a dead router)
 
+The silence count restarts at every CRC-good word. A write that lowers HEARTBEAT_TIMEOUT restarts it as well, so the lowered value is counted from the cycle after the write reaches the link, and the silence counted under the old value is not held against it. This matters because an idle neighbor spaces its heartbeats by a quarter of its own value, which was the old one until its write. A write that raises HEARTBEAT_TIMEOUT keeps the count. When both sides of a link are given the same value in the same cycle, an idle link therefore stays alive across the write.
+
 The error window slides in steps of one sub-window of S = ceil(ERROR_WINDOW / 8) cycles, as *Interface* specifies under ERROR_WINDOW. The link keeps the error count of each of the last eight sub-windows in a ring, the count of the current one and their running sum. At the end of a sub-window it stores the current count in the ring in place of the oldest and subtracts the oldest from the sum. The count takes the registered ``crc_error`` and ``replay`` pulses, so an error enters it one cycle after the event, in the sub-window of that cycle. Every error moves by the same cycle, so the window keeps its length, and the replay decision of the transmitter stays off the adders. The link dies in the cycle after the sum exceeds ERROR_THRESHOLD, two cycles after the last error. The counts are nine bits wide, which is enough because the link dies one cycle after the sum passes the threshold (at most 255) and then counts at most one more registered pulse of each kind. An ERROR_WINDOW of 0 disables the error count and clears it.
 
 A dead side sends nothing, so the neighbor's heartbeat timer expires within HEARTBEAT_TIMEOUT cycles and both sides report the death. A dead side delivers nothing more on ``rx_flit``, ``rx_credit`` and ``rx_circ``, and it accepts and drops everything offered to it, so ``tx_ready`` and ``tx_circ.ready`` are high. ``ctl.dead`` stays high until reset. The words in the replay buffer and the skid queue are lost.
@@ -122,6 +124,7 @@ Checker
 * a dead link neither transmits nor delivers, and stays dead
 * the skid queue never overflows, no credit message is lost (RECALL and YIELD included), and the circuit consumer is ready
 * the error count equals the current sub-window's count plus the eight in the ring
+* the link dies of silence only after HEARTBEAT_TIMEOUT cycles without a CRC-good word, counted from the last such word or the last write that lowered the timeout
 
 Tests
 -----
@@ -144,6 +147,10 @@ crc_replay        1% of words corrupted in one direction; every error is reporte
                   80% of the flit rate is kept
 mid_reset         both sides reset five times under traffic with errors; nothing is accepted or sent during reset, and
                   traffic offered from the first cycle after it arrives exactly once
+heartbeat_lower   on an idle link, HEARTBEAT_TIMEOUT lowered on both sides in one cycle, 64 to 15 at each point of the
+                  heartbeat spacing and then random pairs from 32 to 255 down to 8 or more; the link must stay alive.
+                  Then one direction is cut and the timeout is lowered from 64 to 16 after 20 silent cycles; the far
+                  side dies 14 to 20 cycles after the write and the other side within HEARTBEAT_TIMEOUT + 4 after it
 heartbeat_death   one direction cut; the far side dies within HEARTBEAT_TIMEOUT + 4 cycles and the other side within
                   HEARTBEAT_TIMEOUT + 4 cycles after it
 error_death       10% of words corrupted in one direction; the first side dies within two error windows and the other

@@ -955,6 +955,72 @@ package lnc_link_tb_pkg;
       wait_cycles(200);
     endtask
 
+    // Write one HEARTBEAT_TIMEOUT to both sides in the same cycle
+    task automatic set_heartbeat_timeout(logic [7:0] timeout);
+      cfg.heartbeat_timeout = timeout;
+      side_a.cfg = cfg;
+      side_b.cfg = cfg;
+    endtask
+
+    // Lower HEARTBEAT_TIMEOUT on both sides of an idle link
+    task automatic test_heartbeat_lower();
+      localparam int SWEEP = 16;
+      localparam int ROUNDS = SWEEP + 40;
+      logic [7:0] high;
+      logic [7:0] low;
+      int wait_before;
+      longint written;
+      cfg.replay_timeout = 8'd15;
+      cfg.heartbeat_timeout = 8'd64;
+      reset();
+
+      for (int round = 0; round < ROUNDS && errors() == 0; round++) begin
+        // Sweep 64 to 15 over one heartbeat spacing, then take random pairs
+        if (round < SWEEP) begin
+          high = 8'd64;
+          low = 8'd15;
+          wait_before = 64 + round;
+          cfg.replay_timeout = 8'd15;
+        end else begin
+          high = 8'($urandom_range(255, 32));
+          low = 8'($urandom_range(int'(high) - 1, 8));
+          wait_before = $urandom_range(2 * int'(high), int'(high));
+          cfg.replay_timeout = 8'd8;
+        end
+        set_heartbeat_timeout(high);
+
+        // Lower the timeout on both sides at once
+        wait_cycles(wait_before);
+        expect_alive();
+        set_heartbeat_timeout(low);
+        written = link_clock::cycle;
+        wait_cycles(4 * int'(low) + 40);
+        $display("[%0d] round %0d: HEARTBEAT_TIMEOUT %0d to %0d at cycle %0d, %s", link_clock::cycle,
+                 round, high, low, written, side_a.dead || side_b.dead ? "link dead" : "link alive");
+        expect_alive();
+      end
+
+      // Check that a silent line still dies on the lowered count
+      if (errors() == 0) begin
+        set_heartbeat_timeout(8'd64);
+        wait_cycles($urandom_range(128, 64));
+        wire_ab.cut = 1;
+        $display("[%0d] wire a->b cut", link_clock::cycle);
+        wait_cycles(20);
+        set_heartbeat_timeout(8'd16);
+        written = link_clock::cycle;
+        $display("[%0d] HEARTBEAT_TIMEOUT 64 to 16 after 20 silent cycles", link_clock::cycle);
+        wait_cycles(4 * int'(cfg.heartbeat_timeout));
+        check_symmetric_death(written, longint'(cfg.heartbeat_timeout) + 4);
+        expect_true(monitor_b.dead_cycle < 0 || monitor_b.dead_cycle - written
+                    >= longint'(cfg.heartbeat_timeout) - 2, $sformatf(
+                    "side b died %0d cycles after the timeout was lowered to %0d",
+                    monitor_b.dead_cycle - written,
+                    cfg.heartbeat_timeout
+                    ));
+      end
+    endtask
+
     // CRC errors above the threshold
     task automatic test_error_death();
       longint start;
@@ -1243,6 +1309,7 @@ package lnc_link_tb_pkg;
         "crc_replay": test_crc_replay();
         "mid_reset": test_mid_reset();
         "heartbeat_death": test_heartbeat_death();
+        "heartbeat_lower": test_heartbeat_lower();
         "error_death": test_error_death();
         "force_dead": test_force_dead();
         "error_window": test_error_window();

@@ -6,6 +6,7 @@ $(call ci_test,link_replay_timeout,dv/link/tb_lnc_link.f,tb_lnc_link,1 2 3,+test
 $(call ci_test,link_crc_replay,dv/link/tb_lnc_link.f,tb_lnc_link,1 2 3,+test=crc_replay,,lnc_link)
 $(call ci_test,link_mid_reset,dv/link/tb_lnc_link.f,tb_lnc_link,1 2 3,+test=mid_reset,,lnc_link)
 $(call ci_test,link_heartbeat_death,dv/link/tb_lnc_link.f,tb_lnc_link,1 2 3,+test=heartbeat_death,,lnc_link)
+$(call ci_test,link_heartbeat_lower,dv/link/tb_lnc_link.f,tb_lnc_link,1 2 3,+test=heartbeat_lower,,lnc_link)
 $(call ci_test,link_error_death,dv/link/tb_lnc_link.f,tb_lnc_link,1 2 3,+test=error_death,,lnc_link)
 $(call ci_test,link_force_dead,dv/link/tb_lnc_link.f,tb_lnc_link,1 2 3,+test=force_dead,,lnc_link)
 $(call ci_test,link_random_w64,dv/link/tb_lnc_link_w64.f,tb_lnc_link,1 2,+test=random_w64,,lnc_link)

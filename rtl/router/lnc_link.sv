@@ -66,6 +66,8 @@ module lnc_link #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [TIMER_W-1:0] silence_timer;
+  logic [7:0] silence_limit;
+  logic timeout_lowered;
   logic silence_expired;
   logic [BUCKET_W-1:0] bucket_length;
   logic [BUCKET_W-1:0] bucket_timer;
@@ -153,11 +155,18 @@ module lnc_link #(
   );
 
   // Detect silence
-  assign silence_expired = !good_word
-      && (({1'b0, silence_timer} + 1'b1) >= {1'b0, cfg.heartbeat_timeout});
+  // A lowered timeout restarts the count. The neighbor's last heartbeat was
+  // spaced for the old value, and the silence counted so far could already
+  // exceed the new one.
+  always_ff @(posedge clk) begin
+    silence_limit <= cfg.heartbeat_timeout;
+  end
+
+  assign timeout_lowered = cfg.heartbeat_timeout < silence_limit;
+  assign silence_expired = !good_word && (({1'b0, silence_timer} + 1'b1) >= {1'b0, silence_limit});
 
   always_ff @(posedge clk) begin
-    if (!rst_n || good_word) begin
+    if (!rst_n || good_word || timeout_lowered) begin
       silence_timer <= '0;
     end else if (silence_timer != '1) begin
       silence_timer <= silence_timer + 1'b1;

@@ -22,9 +22,12 @@ module lnc_link_chk #(
     input logic                                      rx_circ_ready,
     input logic                                      skid_overflow,
     input logic                                      credit_overflow,
+    input logic                                      good_word,
+    input logic                 [               7:0] heartbeat_timeout,
+    input logic                                      silence_expired,
     input logic                 [               8:0] error_count,
     input logic                 [               8:0] current_count,
-    input logic                 [               8:0] bucket_count   [8]
+    input logic                 [               8:0] bucket_count     [8]
 );
   import lnc_pkg::*;
 
@@ -174,6 +177,25 @@ module lnc_link_chk #(
   a_oldest_progress :
   assert property (@(posedge clk) disable iff (!rst_n) base_wait <= 10'(BASE_WAIT))
   else $error("word %0d unacknowledged and not replayed for %0d cycles", base_seq, base_wait);
+
+  // Count silence from the last good word or the last lowered timeout
+  logic [7:0] timeout_last;
+  logic [8:0] silent_cycles;
+
+  always_ff @(posedge clk) begin
+    timeout_last <= heartbeat_timeout;
+    if (!rst_n || good_word || (heartbeat_timeout < timeout_last)) begin
+      silent_cycles <= '0;
+    end else if (silent_cycles != '1) begin
+      silent_cycles <= silent_cycles + 1'b1;
+    end
+  end
+
+  a_silence_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      silence_expired |-> !good_word && (10'(silent_cycles) + 10'd1 >= 10'(timeout_last)))
+  else
+    $error("link declared dead after %0d silent cycles, timeout %0d", silent_cycles, timeout_last);
 
   a_credit_room :
   assert property (@(posedge clk) disable iff (!rst_n) !credit_overflow)
