@@ -403,7 +403,7 @@ Bits   Field      Access  Reset      Description
 Configuration
 ~~~~~~~~~~~~~
 
-The reset values are those of ``lnc_pkg::MESH_CFG_RESET``. All times are in mesh clock cycles. The probe TTL, detour limit, backoff limit and K are applied by the router where a packet switches to circuit mode. The probe carries that router's K, and every hop of the circuit uses it, so the tiles may hold different values of K. A write of K takes effect at the next probe launch of the tile, including the next retry of a packet already in circuit mode, and circuits already being set up keep the K they were launched with. You can change K at any time. Keep PROBE_TTL and BACKOFF_LIMIT alike on every tile, because each router times the claims it holds from its own values, and a claim can lapse between the retries of a packet whose switch router has larger ones. While you write the tiles one by one, such lapses cost only the priority of the claimants. PROBE_TTL must be at least 8. A BACKOFF_LIMIT of 0 gives a backoff of one cycle.
+The reset values are those of ``lnc_pkg::MESH_CFG_RESET``. All times are in mesh clock cycles. The probe TTL, detour limit, backoff limit and K are applied by the router where a packet switches to circuit mode. The probe carries that router's K, and every hop of the circuit uses it, so the tiles may hold different values of K. A write of K takes effect at the next probe launch of the tile, including the next retry of a packet already in circuit mode, and circuits already being set up keep the K they were launched with. You can change K at any time. Keep PROBE_TTL and BACKOFF_LIMIT alike on every tile, because each router times the claims it holds from its own values, and a claim can lapse between the retries of a packet whose switch router has larger ones. A claim is timed from the values in force when it is set or renewed, so a write reaches the claims held at that moment only at their next renewal. While you write the tiles one by one, such lapses cost only the priority of the claimants. PROBE_TTL must be at least 8. A BACKOFF_LIMIT of 0 gives a backoff of one cycle.
 
 **ROUTE_CFG** (0x010, reset 0x0040_2680)
 

@@ -404,6 +404,8 @@ hold bound H                        8 PROBE_TTL + 512
 
 I is the longest time between two steps of one packet at one port: the rest of the attempt after its step there (at most 6 PROBE_TTL), one backoff, the waits in ``CTX_WAIT`` before the next launch, and the next attempt up to its step there (at most 4 PROBE_TTL of forward hops). A launch that would wait a fifth time in a row counts as a failure with a busy refusal instead, so W bounds the waits. C exceeds I by 2 PROBE_TTL + 4 BACKOFF_LIMIT + 224 + S_O cycles. S_O (see `Order of steps`_) covers the wait of the claimant's launch step in the switch router's pipeline, and the rest covers the queueing of probes and messages and the arrival steps at the hops, so a claim does not lapse between two steps of its claimant at the port (rule 14). The backoff only spreads the retries of packets that met each other. It does not have to outlast the competitor's circuits, because the order of claims keeps every packet of lower rank off the VC that a claimant of higher rank needs (rule 13). With the defaults the backoff is at most 256 cycles, I at most 1,824 and C is 3,891 (S_O of 1,331). At the largest register values and VC counts C is 7,123, which the 16-bit claim timer holds.
 
+A claim's timer is loaded with C of the PROBE_TTL and BACKOFF_LIMIT in force in the cycle of the step that sets or renews the claim. It then counts down to its lapse whatever is written to ROUTE_CFG, so C of the current values bounds only the claims set or renewed since the last write. A write that lowers C leaves a held claim the time it was given, which also covers an attempt and a backoff that its claimant started under the old values. A write that raises C reaches a held claim at its next renewal, and until then the claim can lapse between two steps of its claimant. Such a lapse costs the claimant only its priority.
+
 H bounds the time a hop is held by one circuit: 6 n + F cycles in hold mode for n up to PROBE_TTL and packets up to 512 flits, when the destination NI accepts what is ejected to it and every hop passes one flit of the circuit per cycle. Under switch contention a hop is held longer, in proportion to the circuit's share of each output. PROBE_TTL must be at least 8, or H is shorter than the first-attempt hold of the longest packet.
 
 Progress of the oldest packet
@@ -436,7 +438,7 @@ The unit keeps the edges of *Architecture*, "Deadlock freedom", and its checkers
 
 * A probe never waits. A search either takes a VC or refuses, and a waiting probe arrival is taken within B_ARRIVAL cycles (``a_probe_taken``, see `Order of steps`_).
 * DECERR is given only on a verdict. A KILL(unreachable) is sent only for a destination that the fault map, the reach set or a cut-off entry shows cut off, and every DECERR outcome of a switch record comes from such a destination, from KILL(unreachable), or from a search step that met no busy refusal in its attempt (``a_verdict``).
-* A claim is replaced only by a packet of higher rank, and a packet of lower rank never takes the last free VC of a claimed port and class while the claimant holds none there (``a_claim_order``, ``a_claim_hold``). The claim timeout exceeds the longest interval between two steps of one packet at one port as given in `Backoff and claim timeout`_, and no backoff exceeds 4 BACKOFF_LIMIT (``a_claim_outlasts``, ``a_backoff_cap``). The first is checked on the register values, not on the packets, because a claimant's steps happen at other routers.
+* A claim is replaced only by a packet of higher rank, and a packet of lower rank never takes the last free VC of a claimed port and class while the claimant holds none there (``a_claim_order``, ``a_claim_hold``). The claim timeout exceeds the longest interval between two steps of one packet at one port as given in `Backoff and claim timeout`_, and no backoff exceeds 4 BACKOFF_LIMIT (``a_claim_outlasts``, ``a_backoff_cap``). The first is checked on the register values, not on the packets, because a claimant's steps happen at other routers. Every claim timer is loaded with C of the register values at its step and stays at or below that value until the next load (``a_claim_load``, ``a_claim_timeout``).
 * Only normal VCs are bound to recovery VCs at a switch router, and only of their own class (``a_bind_target``). Recovery VCs are bound only to recovery VCs of their class, and hold, rewind, sink and release touch normal VCs only (``a_bind_recovery``, ``a_normal_only``).
 * Every recovery output VC has at most one owner (``a_one_owner``, ``a_owner_holds``, ``a_taken_once``).
 * A class 1 head never waits for a class 0 switch context, and each normal VC has two contexts of its own, so a switching head waits only for the circuits of the two switching packets ahead of it in its own VC.
@@ -520,6 +522,9 @@ probe_dead_end              a busy port to a dead-end neighbor is refused as dea
 probe_claim_kept            a claim survives the claimant's grant and NACK, holds back the last VC
                             from a younger packet only while the claimant holds none, is replaced
                             by an older one, cleared by COMPLETE
+probe_claim_cfg             a claim set at PROBE_TTL and BACKOFF_LIMIT 255 keeps its timer when
+                            ROUTE_CFG lowers both and lapses C of the old values after its set, the
+                            next claim takes C of the new values, and a raise leaves it alone
 probe_backoff_cap           busy failures in a row: backoffs within 4 BACKOFF_LIMIT, claims renewed
                             by every retry with a growing rank age, none lapses
 probe_wait_limit            the fifth wait in a row for the router's own circuits backs off

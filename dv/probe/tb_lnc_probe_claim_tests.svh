@@ -328,3 +328,98 @@ task automatic test_probe_wait_limit();
   if (count_launched != 3) fail($sformatf("%0d launches", count_launched));
   switch_front[PORT_WEST][N1] = 1'b0;
 endtask
+
+// Wait for the claim of E, class 0, to be set or to lapse
+task automatic wait_claim_east(bit valid, int limit, output int waited);
+  waited = 0;
+  while (dut.claim[PORT_EAST][0].valid != valid && waited < limit) begin
+    tick();
+    waited++;
+  end
+endtask
+
+// A claim keeps the timeout it was loaded with when ROUTE_CFG changes
+task automatic test_probe_claim_cfg();
+  localparam int SLACK = 4;
+  circ_msg_t msg;
+  head_t h;
+  int step_wait;
+  int high_timeout;
+  int low_timeout;
+  int timer;
+  int timer_at_set;
+  int set_cycle;
+  int waited;
+  reset_dut(2);
+  step_wait = int'(dut.u_claim.STEP_WAIT);
+  high_timeout = int'(lnc_probe_pkg::claim_timeout_of(8'd255, 8'd255,
+                                                      lnc_probe_pkg::BACKOFF_W'(step_wait)));
+  low_timeout = int'(lnc_probe_pkg::claim_timeout_of(8'd8, 8'd0,
+                                                     lnc_probe_pkg::BACKOFF_W'(step_wait)));
+  $display("  claim timeout %0d at PROBE_TTL 255 and BACKOFF_LIMIT 255, %0d at 8 and 0",
+           high_timeout, low_timeout);
+
+  $display("step: the largest budgets, and three young circuits hold every class 0 recovery VC of E");
+  cfg.probe_ttl = 8'd255;
+  cfg.backoff_limit = 8'd255;
+  tick(2);
+  send_probe(MN, R0, probe_head(at(1, 0), at(3, 1), 8'd20, 4'd0, 3'd0, 1'b0, 6'd11, 4'd1));
+  expect_probe(ME, R0, h);
+  send_probe(MN, R1, probe_head(at(1, 0), at(3, 1), 8'd20, 4'd0, 3'd0, 1'b0, 6'd12, 4'd1));
+  expect_probe(ME, R1, h);
+  send_probe(MN, R2, probe_head(at(1, 0), at(3, 1), 8'd20, 4'd0, 3'd0, 1'b0, 6'd13, 4'd1));
+  expect_probe(ME, R2, h);
+
+  $display("step: an older probe is refused busy and claims E with the large timeout");
+  send_probe(MW, R0, probe_head(at(0, 1), at(3, 1), 8'd20, 4'd0, 3'd1, 1'b0, 6'd14, 4'd9));
+  wait_claim_east(1'b1, WAIT_CYCLES, waited);
+  set_cycle = cycle;
+  timer_at_set = int'(dut.u_claim.claim_timer[PORT_EAST][0]);
+  $display("  cycle %0d: claim set, timer %0d", cycle, timer_at_set);
+  if (!dut.claim[PORT_EAST][0].valid) fail("no claim");
+  if (timer_at_set != high_timeout) begin
+    fail($sformatf("timer %0d at the claim, timeout %0d", timer_at_set, high_timeout));
+  end
+  expect_msg(MW, CIRC_NACK, R0, 19, msg);
+
+  $display("step: ROUTE_CFG lowers PROBE_TTL to 8 and BACKOFF_LIMIT to 0 while the claim is held");
+  cfg.probe_ttl = 8'd8;
+  cfg.backoff_limit = 8'd0;
+  tick(SLACK);
+  timer = int'(dut.u_claim.claim_timer[PORT_EAST][0]);
+  $display("  cycle %0d: timer %0d, timeout of the new budgets %0d", cycle, timer, low_timeout);
+  if (timer != timer_at_set - (cycle - set_cycle)) begin
+    fail($sformatf("timer %0d changed by the write", timer));
+  end
+
+  $display("step: the claim lapses when the timer loaded at the claim runs out");
+  wait_claim_east(1'b0, high_timeout + WAIT_CYCLES, waited);
+  $display("  cycle %0d: claim lapsed %0d cycles after it was set", cycle, cycle - set_cycle);
+  if (dut.claim[PORT_EAST][0].valid) fail("claim never lapsed");
+  if (cycle - set_cycle < high_timeout || cycle - set_cycle > high_timeout + SLACK) begin
+    fail($sformatf("claim lapsed after %0d cycles, loaded with %0d", cycle - set_cycle,
+                   high_timeout));
+  end
+
+  $display("step: the next busy refusal claims E with the timeout of the new budgets");
+  send_probe(MW, R0, probe_head(at(0, 1), at(3, 1), 8'd20, 4'd0, 3'd1, 1'b0, 6'd14, 4'd9));
+  wait_claim_east(1'b1, WAIT_CYCLES, waited);
+  set_cycle = cycle;
+  timer = int'(dut.u_claim.claim_timer[PORT_EAST][0]);
+  $display("  cycle %0d: claim set, timer %0d", cycle, timer);
+  if (timer != low_timeout) begin
+    fail($sformatf("timer %0d at the claim, timeout %0d", timer, low_timeout));
+  end
+  expect_msg(MW, CIRC_NACK, R0, 19, msg);
+
+  $display("step: raising the budgets leaves the running timer alone");
+  cfg.probe_ttl = 8'd255;
+  cfg.backoff_limit = 8'd255;
+  wait_claim_east(1'b0, high_timeout + WAIT_CYCLES, waited);
+  $display("  cycle %0d: claim lapsed %0d cycles after it was set", cycle, cycle - set_cycle);
+  if (cycle - set_cycle < low_timeout || cycle - set_cycle > low_timeout + SLACK) begin
+    fail($sformatf("claim lapsed after %0d cycles, loaded with %0d", cycle - set_cycle,
+                   low_timeout));
+  end
+  expect_quiet(10);
+endtask

@@ -982,6 +982,7 @@ task automatic run_test(string name);
     "probe_verdict_bound": test_probe_verdict_bound();
     "probe_dead_end": test_probe_dead_end();
     "probe_claim_kept": test_probe_claim_kept();
+    "probe_claim_cfg": test_probe_claim_cfg();
     "probe_backoff_cap": test_probe_backoff_cap();
     "probe_wait_limit": test_probe_wait_limit();
     "probe_tag_reuse": test_probe_tag_reuse();

@@ -29,12 +29,37 @@ module lnc_probe_claim_chk #(
 
   for (genvar p = 0; p < lnc_pkg::NUM_PORTS; p++) begin : g_port
     for (genvar c = 0; c < lnc_pkg::NUM_CLASSES; c++) begin : g_class
+      logic load;
+      logic [BACKOFF_W-1:0] loaded_timeout;
+
+      // Keep the timeout of the budgets at the last load
+      // ROUTE_CFG can be written while a claim is held, and the running timer
+      // keeps the value it was loaded with.
+      assign load = fire && claim_class == 1'(c) && claim_set[p] && !claim_clear[p];
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          loaded_timeout <= '0;
+        end else if (load) begin
+          loaded_timeout <= claim_timeout_of(probe_ttl, backoff_limit, BACKOFF_W'(STEP_WAIT));
+        end
+      end
+
+      a_claim_load :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          load |=> claim_timer[p][c] == loaded_timeout)
+      else $error("claim of port %0d class %0d not loaded with the timeout", p, c);
+
       a_claim_timeout :
       assert property (@(posedge clk) disable iff (!rst_n)
-          claim[p][c].valid |-> claim_timer[p][c] <= claim_timeout_of(
-          probe_ttl, backoff_limit, lnc_probe_pkg::BACKOFF_W'(STEP_WAIT)
-      ))
-      else $error("claim timer of port %0d class %0d past the timeout", p, c);
+          claim[p][c].valid |-> claim_timer[p][c] <= loaded_timeout)
+      else
+        $error(
+            "claim timer of port %0d class %0d past the timeout %0d of its load",
+            p,
+            c,
+            loaded_timeout
+        );
 
       // Only a packet of higher rank replaces a claim
       a_claim_order :
