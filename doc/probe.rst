@@ -402,7 +402,7 @@ claim timeout C                     12 PROBE_TTL + 8 BACKOFF_LIMIT + 512 + S_O
 hold bound H                        8 PROBE_TTL + 512
 ==================================  =================================================================
 
-I is the longest time between two steps of one packet at one port: the rest of the attempt after its step there (at most 6 PROBE_TTL), one backoff, the waits in ``CTX_WAIT`` before the next launch, and the next attempt up to its step there (at most 4 PROBE_TTL of forward hops). A launch that would wait a fifth time in a row counts as a failure with a busy refusal instead, so W bounds the waits. C exceeds I by 2 PROBE_TTL + 4 BACKOFF_LIMIT + 224 + S_O cycles. S_O (see `Order of steps`_) covers the wait of the claimant's launch step in the switch router's pipeline, and the rest covers the queueing of probes and messages and the arrival steps at the hops, so a claim does not lapse between two steps of its claimant at the port (rule 14). The backoff only spreads the retries of packets that met each other. It does not have to outlast the competitor's circuits, because the order of claims keeps every packet of lower rank off the VC that a claimant of higher rank needs (rule 13). With the defaults the backoff is at most 256 cycles, I at most 1,824 and C is 3,891 (S_O of 1,331). At the largest register values and VC counts C is 7,123, which the 16-bit claim timer holds.
+I is the longest time between two steps of one packet at one port: the rest of the attempt after its step there (at most 6 PROBE_TTL), one backoff, the waits in ``CTX_WAIT`` before the next launch, and the next attempt up to its step there (at most 4 PROBE_TTL of forward hops). A launch that would wait a fifth time in a row counts as a failure with a busy refusal instead, so W bounds the waits. C exceeds I by 2 PROBE_TTL + 4 BACKOFF_LIMIT + 224 + S_O cycles. S_O (see `Order of steps`_) covers the wait of the claimant's launch step in the switch router's pipeline, and the rest covers the queueing of probes and messages and the arrival steps at the hops, so a claim does not lapse between two steps of its claimant at the port (rule 14). The backoff only spreads the retries of packets that met each other. It does not have to outlast the competitor's circuits, because the order of claims keeps every packet of lower rank off the VC that a claimant of higher rank needs (rule 13). With the defaults the backoff is at most 256 cycles, I at most 1,824 and C is 3,711 (S_O of 1,151). At the largest register values and VC counts C is 6,853, which the 16-bit claim timer holds.
 
 A claim's timer is loaded with C of the PROBE_TTL and BACKOFF_LIMIT in force in the cycle of the step that sets or renews the claim. It then counts down to its lapse whatever is written to ROUTE_CFG, so C of the current values bounds only the claims set or renewed since the last write. A write that lowers C leaves a held claim the time it was given, which also covers an attempt and a backoff that its claimant started under the old values. A write that raises C reaches a held claim at its next renewal, and until then the claim can lapse between two steps of its claimant. Such a lapse costs the claimant only its priority.
 
