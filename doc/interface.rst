@@ -403,7 +403,7 @@ Bits   Field      Access  Reset      Description
 Configuration
 ~~~~~~~~~~~~~
 
-The reset values are those of ``lnc_pkg::MESH_CFG_RESET``. All times are in mesh clock cycles. The probe TTL, detour limit, backoff limit and K are applied by the router where a packet switches to circuit mode. The probe carries that router's K, and every hop of the circuit uses it, so the tiles may hold different values of K. A write of K takes effect at the next probe launch of the tile, including the next retry of a packet already in circuit mode, and circuits already being set up keep the K they were launched with. You can change K at any time. Keep PROBE_TTL and BACKOFF_LIMIT alike on every tile, because each router times the claims it holds from its own values, and a claim can lapse between the retries of a packet whose switch router has larger ones. While you write the tiles one by one, such lapses cost only the priority of the claimants. PROBE_TTL must be at least 8. A BACKOFF_LIMIT of 0 gives a backoff of one cycle.
+The reset values are those of ``lnc_pkg::MESH_CFG_RESET``. All times are in mesh clock cycles. The probe TTL, detour limit, backoff limit and K are applied by the router where a packet switches to circuit mode. The probe carries that router's K, and every hop of the circuit uses it, so the tiles may hold different values of K. A write of K takes effect at the next probe launch of the tile, including the next retry of a packet already in circuit mode, and circuits already being set up keep the K they were launched with. You can change K at any time. Keep PROBE_TTL and BACKOFF_LIMIT alike on every tile, because each router times the claims it holds from its own values, and a claim can lapse between the retries of a packet whose switch router has larger ones. A claim is timed from the values in force when it is set or renewed, so a write reaches the claims held at that moment only at their next renewal. While you write the tiles one by one, such lapses cost only the priority of the claimants. PROBE_TTL must be at least 8. A BACKOFF_LIMIT of 0 gives a backoff of one cycle.
 
 **ROUTE_CFG** (0x010, reset 0x0040_2680)
 
@@ -443,6 +443,8 @@ Bits   Field              Access  Reset  Description
 15:8   REPLAY_TIMEOUT     RW      24     cycles the oldest unacknowledged word waits before a replay
 7:0    HEARTBEAT_TIMEOUT  RW      64     cycles without a good word before a link dies
 =====  =================  ======  =====  ======================================================================
+
+A write that lowers HEARTBEAT_TIMEOUT restarts the count of silent cycles on every link of the tile, so the new value is counted from the write and not from the last good word. A write that raises it applies to the silence already counted. An idle link sends a heartbeat every HEARTBEAT_TIMEOUT / 4 cycles of its own value, so an idle link whose two ends take the same lowered value in the same cycle stays alive.
 
 **ERROR_WINDOW** (0x01C, reset 0x0000_1000)
 
