@@ -444,7 +444,7 @@ Bits   Field              Access  Reset  Description
 7:0    HEARTBEAT_TIMEOUT  RW      64     cycles without a good word before a link dies
 =====  =================  ======  =====  ======================================================================
 
-A write that lowers HEARTBEAT_TIMEOUT restarts the count of silent cycles on every link of the tile, so the new value is counted from the write and not from the last good word. A write that raises it applies to the silence already counted. An idle link sends a heartbeat every HEARTBEAT_TIMEOUT / 4 cycles of its own value, so an idle link whose two ends take the same lowered value in the same cycle stays alive.
+HEARTBEAT_TIMEOUT must be at least 8 and larger than REPLAY_TIMEOUT. An idle side of a link sends a heartbeat every quarter of its own HEARTBEAT_TIMEOUT, and the other side kills the link after its own HEARTBEAT_TIMEOUT without a good word, so each tile's HEARTBEAT_TIMEOUT must also be larger than a quarter of every neighbor's, after every write. Keep it alike on every tile. A write that lowers HEARTBEAT_TIMEOUT restarts the count of silent cycles on every link of the tile, so the new value is counted from the write and not from the last good word. A write that raises it applies to the silence already counted. An idle link whose two ends take the same lowered value in the same cycle therefore stays alive. When you write the tiles one by one, lower the value in steps that keep the rule between neighbors (64, then 32, then 15, for example).
 
 **ERROR_WINDOW** (0x01C, reset 0x0000_1000)
 
@@ -466,7 +466,7 @@ Bits   Field       Access  Reset  Description
 15:0   NI_TIMEOUT  RW      4096   cycles a transaction tag may stay outstanding (0 acts as 1)
 =====  ==========  ======  =====  ===========================================================
 
-In the stream build, NI_TIMEOUT is the number of cycles without a segment after which a channel with credits outstanding or a message in progress sends a sync, and it is part of the time after which a receiver ends a message whose channel has gone quiet (*Stream network interface*), so it should be alike on every tile. Values below the round-trip time of the network are accepted and make transactions time out. HEARTBEAT_TIMEOUT must be at least 8 and larger than REPLAY_TIMEOUT. An idle side of a link sends a heartbeat every quarter of its own HEARTBEAT_TIMEOUT, and the other side kills the link after its own HEARTBEAT_TIMEOUT without a good word, so each tile's HEARTBEAT_TIMEOUT must also be larger than a quarter of every neighbor's. Keep it alike on every tile. A HEARTBEAT_TIMEOUT that breaks these rules, or an ERROR_THRESHOLD of 0, will kill links that are healthy. A REPLAY_TIMEOUT below 8 can cause replays on a healthy link, and an ERROR_WINDOW of 0 turns the error count off.
+In the stream build, NI_TIMEOUT is the number of cycles without a segment after which a channel with credits outstanding or a message in progress sends a sync, and it is part of the time after which a receiver ends a message whose channel has gone quiet (*Stream network interface*), so it should be alike on every tile. Values below the round-trip time of the network are accepted and make transactions time out. A HEARTBEAT_TIMEOUT that breaks the rules given with LINK_CFG, or an ERROR_THRESHOLD of 0, will kill links that are healthy. A REPLAY_TIMEOUT below 8 can cause replays on a healthy link, and an ERROR_WINDOW of 0 turns the error count off.
 
 Fault state
 ~~~~~~~~~~~

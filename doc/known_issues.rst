@@ -225,7 +225,7 @@ Design limitations and open points
    * - A waiting switch context gets a freed recovery VC ahead of younger packets only through its claim
      - A launch refused only by the router's own circuits waits and relaunches when an output VC is freed or after 64 cycles, and its claim lapses after C cycles. There is no other bound on the wait.
    * - A probe arrival's bound B_ARRIVAL excludes three waits
-     - B_ARRIVAL (62 cycles at the defaults, *Order of steps* in *Probe unit*) does not count cycles spent waiting for the ABORT of a killed circuit, cycles in which the VC still holds flits after the drain, or cycles on a dead input link. Any other request of the probe unit now waits up to S_O = 665 cycles (73 with one round robin), because probe arrivals go first, and the per-hop times behind the claim timeout assume far less, as they did before.
+     - B_ARRIVAL (62 cycles at the defaults, *Order of steps* in *Probe unit*) does not count cycles spent waiting for the ABORT of a killed circuit, cycles in which the VC still holds flits after the drain, or cycles on a dead input link. Any other request of the probe unit now waits up to S_O cycles (1,151 at the defaults, *Order of steps* in *Probe unit*), because probe arrivals go first, and the per-hop times behind the claim timeout assume far less, as they did before.
    * - A read that finds the release idle gives its first R beat one tile cycle later
      - The next tag is chosen a cycle ahead. Bursts with different IDs still follow each other with no idle cycle, and two bursts with the same ARID have two idle tile cycles between them (one before), because the tag table makes the next read of an ID ready only after the previous one is released. NI to NI stays at 9 mesh cycles (``top_ni_latency``).
    * - The narrow tiles are not linted in CI
