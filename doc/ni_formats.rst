@@ -164,6 +164,8 @@ Resets between the domains
 
 Each side treats the other domain as down once all five crossings report it down, and as up again once any crossing is up. No producer therefore drops a valid that a crossing could still take. On a mesh reset, the initiator drops queued request commands, and every open transaction completes with SLVERR when the mesh side is back. While the mesh side is down, the initiator raises no new B and starts no new read burst. A response that is already raised stays up, and a read burst that has started runs to its last beat. The target drops requests not yet issued, finishes write bursts already started and discards the responses of transactions issued before the reset.
 
+A tile reset cuts the packets that the mesh side is injecting from the tile's crossings. The mesh side ends each of them with a poisoned tail on its VC as soon as that VC has a credit, which can be after the tile side is up again, and it takes no flit from the same crossing before that tail.
+
 Limits
 ------
 

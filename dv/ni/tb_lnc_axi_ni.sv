@@ -901,6 +901,8 @@ module tb_lnc_axi_ni;
     report("requests above the tag count");
   endtask
 
+`include "tb_ni_reset_cases.svh"
+
   // Reset both domains and start the models
   task automatic start();
     rst_mesh_request_n = 1'b0;
@@ -1490,6 +1492,8 @@ module tb_lnc_axi_ni;
         set_quick_config();
         open_limit();
       end
+      "cut_write": cut_injection(1'b0);
+      "cut_response": cut_injection(1'b1);
       default: begin
         $fatal(1, "unknown test %s", test_name);
       end

@@ -975,6 +975,7 @@ package tb_ni_pkg;
     tb_flit_t assembly[NT][NVC][$];
     int inject_used[NT][NVC];
     credit_due_t credit_queue[NT][$];
+    bit credit_hold[NT];
     net_packet waiting[NT][$];
     net_packet on_vc[NT][NVC];
     int eject_credits[NT][NVC];
@@ -1116,6 +1117,11 @@ package tb_ni_pkg;
     function void return_inject_credit(int n);
       int pick;
       pick = -1;
+      // Withhold every credit of a stalled tile
+      if (credit_hold[n]) begin
+        inject_credit[n].msg <= '{op: CREDIT_NONE, vc: '0};
+        return;
+      end
       foreach (credit_queue[n][i]) begin
         if (credit_queue[n][i].due <= cycle) begin
           pick = i;

@@ -159,6 +159,8 @@ bind lnc_axi_ni_mesh lnc_axi_ni_mesh_chk #(
     .sent_vc       (u_inject.sent_vc),
     .credit        (u_inject.credit),
     .src_active    (src_active),
+    .src_take      (src_take),
+    .abort_held    (u_inject.abort_held),
     .eject_valid   (eject.valid),
     .eject_vc      (eject.sb.vc),
     .count         (u_eject.count),

@@ -44,6 +44,7 @@ module lnc_axi_ni_inject #(
   logic [SOURCES-1:0] bound_ready;
   logic [VC_INDEX_W-1:0] send_vc_index[SOURCES];
   logic [SOURCES-1:0] poison_tail;
+  logic [SOURCES-1:0] abort_held;
   logic send;
   logic win_class;
   logic [VC_INDEX_W-1:0] win_vc_index;
@@ -96,10 +97,10 @@ module lnc_axi_ni_inject #(
           head_vc_ok[s] = 1'b1;
         end
       end
-      poison_tail[s]   = src_active[s] && src_abort[s];
+      poison_tail[s]   = src_active[s] && (src_abort[s] || abort_held[s]);
       send_vc_index[s] = src_active[s] ? bound_vc[s] : head_vc[s];
       if (src_active[s]) begin
-        eligible[s] = (src_abort[s] || src_valid[s]) && bound_ready[s];
+        eligible[s] = (poison_tail[s] || src_valid[s]) && bound_ready[s];
       end else begin
         eligible[s] = src_valid[s] && !src_abort[s] && is_head(src_kind[s]) && head_vc_ok[s];
       end
@@ -153,6 +154,17 @@ module lnc_axi_ni_inject #(
         inject.sb.kind <= win_poison ? FLIT_TAIL : win_kind;
         inject.data <= win_poison ? '0 : win_data;
       end
+    end
+  end
+
+  // Keep an abort until its poisoned tail is sent
+  // The abort level can fall again before the bound VC has a credit, and the
+  // source's next flit, a new head, would then continue the cut packet.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_held <= '0;
+    end else begin
+      abort_held <= poison_tail & ~grant;
     end
   end
 

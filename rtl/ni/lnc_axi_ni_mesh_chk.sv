@@ -23,6 +23,8 @@ module lnc_axi_ni_mesh_chk #(
     input logic [     VCS-1:0] sent_vc,
     input logic [CREDIT_W-1:0] credit    [VCS],
     input logic [ SOURCES-1:0] src_active,
+    input logic [ SOURCES-1:0] src_take,
+    input logic [ SOURCES-1:0] abort_held,
 
     // Ejection buffers
     input logic                     eject_valid,
@@ -60,6 +62,17 @@ module lnc_axi_ni_mesh_chk #(
     a_credit_range :
     assert property (@(posedge clk) disable iff (!rst_n) credit[v] <= CREDIT_W'(VC_DEPTH))
     else $error("VC %0d holds %0d credits, more than its depth", v, credit[v]);
+  end
+
+  // End a cut packet with its poisoned tail before the source goes on
+  for (genvar s = 0; s < SOURCES; s++) begin : g_abort
+    a_abort_open :
+    assert property (@(posedge clk) disable iff (!rst_n) abort_held[s] |-> src_active[s])
+    else $error("abort held for source %0d with no packet open", s);
+
+    a_abort_first :
+    assert property (@(posedge clk) disable iff (!rst_n) abort_held[s] |-> !src_take[s])
+    else $error("flit of source %0d taken ahead of its poisoned tail", s);
   end
 
   // Never take a flit into a full ejection buffer
