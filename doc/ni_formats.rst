@@ -166,6 +166,8 @@ Each side treats the other domain as down once all five crossings report it down
 
 A tile reset cuts the packets that the mesh side is injecting from the tile's crossings. The mesh side ends each of them with a poisoned tail on its VC as soon as that VC has a credit, which can be after the tile side is up again, and it takes no flit from the same crossing before that tail.
 
+A mesh reset drops the flit that waits at the tile side of a crossing toward the network, in the write packetizer or the response packetizer, together with the rest of its packet. The first flit to cross after the reset is therefore always a head.
+
 Limits
 ------
 

@@ -1494,6 +1494,8 @@ module tb_lnc_axi_ni;
       end
       "cut_write": cut_injection(1'b0);
       "cut_response": cut_injection(1'b1);
+      "stale_write_flit": stale_write_flit(1'b0);
+      "stale_write_discard": stale_write_flit(1'b1);
       default: begin
         $fatal(1, "unknown test %s", test_name);
       end

@@ -34,3 +34,5 @@ $(call ci_test,ni_slave_past_lifetime,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+tes
 $(call ci_test,ni_open_limit,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=open_limit,2 3)
 $(call ci_test,ni_cut_write,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=cut_write,2 3)
 $(call ci_test,ni_cut_response,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=cut_response,2 3)
+$(call ci_test,ni_stale_write_flit,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=stale_write_flit,2 3)
+$(call ci_test,ni_stale_write_discard,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=stale_write_discard,2 3)

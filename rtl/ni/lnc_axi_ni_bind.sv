@@ -55,6 +55,8 @@ bind lnc_axi_ni lnc_axi_ni_chk #(
     .m_axi_arready(m_axi.arready),
     .m_axi_rvalid (m_axi.rvalid),
     .m_axi_rready (m_axi.rready),
+    .wrq_valid    (tile_wrq_valid),
+    .rsp_valid    (tile_rsp_valid),
     .inject_valid (inject.valid),
     .inject_sb    (inject.sb),
     .eject_valid  (eject.valid),

@@ -63,6 +63,8 @@ module lnc_axi_ni_chk #(
     input logic              m_axi_rready,
 
     // Router local port
+    input logic                 wrq_valid,
+    input logic                 rsp_valid,
     input logic                 inject_valid,
     input lnc_pkg::flit_sb_t    inject_sb,
     input logic                 eject_valid,
@@ -228,6 +230,15 @@ module lnc_axi_ni_chk #(
   assert property (@(posedge clk_tile) disable iff (!rst_tile_n)
                    !mesh_up && !m_axi_awvalid |=> !m_axi_awvalid)
   else $error("write address raised while the mesh side is down");
+
+  // Keep no flit toward the mesh side across a mesh reset
+  a_wrq_mesh_down :
+  assert property (@(posedge clk_tile) disable iff (!rst_tile_n) !mesh_up |=> !wrq_valid)
+  else $error("write request flit kept while the mesh side is down");
+
+  a_rsp_mesh_down :
+  assert property (@(posedge clk_tile) disable iff (!rst_tile_n) !mesh_up |=> !rsp_valid)
+  else $error("target response flit kept while the mesh side is down");
 
   a_m_wlast_known :
   assert property (@(posedge clk_tile) disable iff (!rst_tile_n) m_axi_wvalid |-> !$isunknown(

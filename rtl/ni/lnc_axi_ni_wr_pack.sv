@@ -244,6 +244,14 @@ module lnc_axi_ni_wr_pack #(
           state <= PACK_IDLE;
         end
       endcase
+
+      // Drop the waiting flit while the mesh side is down
+      // Its packet is lost with the mesh reset, in every state. A flit kept
+      // into the next mesh session would reach an idle source that takes only
+      // heads, and it would block the crossing for good.
+      if (!mesh_up) begin
+        out_valid <= 1'b0;
+      end
     end
   end
 
