@@ -36,3 +36,5 @@ $(call ci_test,ni_cut_write,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=cut_writ
 $(call ci_test,ni_cut_response,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=cut_response,2 3)
 $(call ci_test,ni_stale_write_flit,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=stale_write_flit,2 3)
 $(call ci_test,ni_stale_write_discard,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=stale_write_discard,2 3)
+$(call ci_test,ni_cut_response_w64,dv/ni/tb_lnc_axi_ni_w64.f,tb_lnc_axi_ni,1,+test=cut_response +name=ni_cut_response_w64)
+$(call ci_test,ni_stale_write_flit_w64,dv/ni/tb_lnc_axi_ni_w64.f,tb_lnc_axi_ni,1,+test=stale_write_flit +name=ni_stale_write_flit_w64)
