@@ -83,6 +83,8 @@ package tb_top_test_pkg;
     endcase
   endfunction
 
+  typedef class top_cfg_tests;
+
   // Shared test settings
   class top_config;
     static int unsigned transactions = 0;
@@ -760,6 +762,7 @@ package tb_top_test_pkg;
 
     task automatic run();
       string test = name;
+      top_cfg_tests cfg = new(env);
 
       // Every transaction ends by NI_TIMEOUT, so a long silence in the fault tests is a hang
       // After a timeout the NI holds new requests to that tile for up to two drain bounds and the
@@ -823,6 +826,9 @@ package tb_top_test_pkg;
         "k_change_detours_short": k_change(0, 1, 1);
         "uc1_unreachable": uc1_unreachable();
         "tag_losses", "tag_losses_short": tag_losses();
+        "link_cfg_lower": cfg.link_cfg_lower();
+        "link_cfg_random": cfg.link_cfg_random();
+        "route_cfg_churn": cfg.route_cfg_churn();
         default: other_test(test);
       endcase
       env.finish();
@@ -3381,5 +3387,6 @@ package tb_top_test_pkg;
   endclass
 
 `include "tb_top_cut_tests.svh"
+`include "tb_top_cfg_tests.svh"
 
 endpackage
