@@ -290,14 +290,15 @@
         bit busy = chance(60);
         bit drain = chance(50);
         longint written_at = tb_clock::mesh_cycle;
+        bit [31:0] replaced = previous;
         env.note($sformatf("round %0d of %0d: LINK_CFG %s on every tile, held %0d mesh cycles%s", i + 1,
                            values.size(), link_cfg_text(values[i]), hold, busy ? " with traffic" : " idle"));
         write_together(REG_LINK_CFG, values[i]);
+        previous = values[i];
         if (busy) burst_traffic($urandom_range(2, 10), sent);
         env.wait_mesh(hold);
         if (drain) env.wait_quiet($sformatf("round %0d traffic", i + 1));
-        if (report_deaths($sformatf("LINK_CFG %h then %h on every tile", previous, values[i]), written_at) != 0) break;
-        previous = values[i];
+        if (report_deaths($sformatf("LINK_CFG %h then %h on every tile", replaced, values[i]), written_at) != 0) break;
       end
 
       // Check the last value, the answers and the registers
@@ -321,9 +322,10 @@
 
     // ROUTE_CFG changed on every tile together while circuits run around a fused link
     task automatic route_cfg_churn();
-      int per_tile = count(NT > 4 ? 150 : 400);
+      int per_tile = count(NT > 4 ? 120 : 300);
       real rate = 0.1 * 1876.0 / 2500.0;
       int changes = 0;
+      int hot = -1;
       bit done = 0;
       bit writing = 0;
       real mean;
@@ -331,10 +333,20 @@
       bit [31:0] counts[NT][8];
       axi_txn sent[$];
 
-      // Fuse links that leave the mesh connected, one on 2 x 2
-      if (!env.draw_dead_links(NT > 4 ? 2 : 1, 2)) return;
+      // Fuse links that leave the mesh connected
+      // On 2 x 2 the fused link is vertical, because XY routing then sends the
+      // packets of two input ports around it from one switch router, and only
+      // circuits that meet each other set claims.
+      if (NT == 4) begin
+        env.model.clear_faults();
+        hot = $urandom_range(0, 1);
+        env.model.set_link(hot, 2, 1, 0);
+        hot += 2;
+      end else if (!env.draw_dead_links(2, 2)) begin
+        return;
+      end
       env.apply_fuses();
-      env.full_speed_ports();
+      env.randomize_ports();
       env.reset_all();
 
       // Bound the watchdog by the largest budgets that may be drawn
@@ -364,7 +376,7 @@
           end
         end
       join_none
-      traffic_phase("traffic through the ROUTE_CFG changes", per_tile, rate, $urandom(), -1, 0, mean, load);
+      traffic_phase("traffic through the ROUTE_CFG changes", per_tile, rate, $urandom(), hot, 40, mean, load);
       done = 1;
       while (writing) env.wait_mesh(1);
       env.print_probe_traffic("ROUTE_CFG changes");
