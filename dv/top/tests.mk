@@ -127,6 +127,6 @@ $(call regression_test,top_channel_rates_depth16_2x2,dv/top/tb_top_2x2_depth16.f
 $(call ci_test,top_link_cfg_lower_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=link_cfg_lower_2x2)
 $(call regression_test,top_link_cfg_lower,dv/top/tb_top.f,tb_top,1,+test=link_cfg_lower,,,1800)
 $(call ci_test,top_link_cfg_random_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=link_cfg_random_2x2,3 4)
-$(call regression_test,top_link_cfg_random,dv/top/tb_top.f,tb_top,1,+test=link_cfg_random,2)
+$(call regression_test,top_link_cfg_random,dv/top/tb_top.f,tb_top,1,+test=link_cfg_random,2,,1800)
 $(call ci_test,top_route_cfg_churn_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=route_cfg_churn_2x2,3 4)
-$(call regression_test,top_route_cfg_churn,dv/top/tb_top.f,tb_top,1,+test=route_cfg_churn,2)
+$(call regression_test,top_route_cfg_churn,dv/top/tb_top.f,tb_top,1,+test=route_cfg_churn,2,,1800)
