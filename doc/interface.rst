@@ -444,7 +444,7 @@ Bits   Field              Access  Reset  Description
 7:0    HEARTBEAT_TIMEOUT  RW      64     cycles without a good word before a link dies
 =====  =================  ======  =====  ======================================================================
 
-HEARTBEAT_TIMEOUT must be at least 8 and larger than REPLAY_TIMEOUT. An idle side of a link sends a heartbeat every quarter of its own HEARTBEAT_TIMEOUT, and the other side kills the link after its own HEARTBEAT_TIMEOUT without a good word, so each tile's HEARTBEAT_TIMEOUT must also be larger than a quarter of every neighbor's, after every write. Keep it alike on every tile. A write that lowers HEARTBEAT_TIMEOUT restarts the count of silent cycles on every link of the tile, so the new value is counted from the write and not from the last good word. A write that raises it applies to the silence already counted. An idle link whose two ends take the same lowered value in the same cycle therefore stays alive. When you write the tiles one by one, lower the value in steps that keep the rule between neighbors (64, then 32, then 15, for example).
+HEARTBEAT_TIMEOUT must be at least 8 and larger than REPLAY_TIMEOUT. An idle side of a link sends a heartbeat every quarter of its own HEARTBEAT_TIMEOUT, and the other side kills the link after its own HEARTBEAT_TIMEOUT without a good word, so each tile's HEARTBEAT_TIMEOUT must also be larger than a quarter of every neighbor's. Keep it alike on every tile. A write that lowers HEARTBEAT_TIMEOUT restarts the count of silent cycles on every link of the tile, so the new value is counted from the write and not from the last good word. A write that raises it applies to the silence already counted. A healthy link therefore stays alive when its two ends take the same new value less than three quarters of the smaller of the old and new values apart, in mesh cycles. When the writes are further apart, for example tile by tile, every step must keep the rule between neighbors, so change the value by less than a factor of four at a time (64, then 32, then 15, for example).
 
 **ERROR_WINDOW** (0x01C, reset 0x0000_1000)
 

@@ -203,7 +203,7 @@
     // (HEARTBEAT_TIMEOUT / 4 of the first value), so the trials cover the period.
     task automatic link_cfg_lower();
       bit [31:0] first[2] = '{32'h0010_0F40, 32'h0010_0840};
-      bit [31:0] lower[2] = '{32'h0010_0F0F, 32'h0010_0808};
+      bit [31:0] lower[2] = '{32'h0010_0F0F, 32'h0010_0809};
       int trials = count(4);
       env.full_speed_ports();
       env.reset_all();
