@@ -278,7 +278,7 @@ Mesh reset alone
 * APB accesses complete with PSLVERR.
 * In the stream build, a message left open on ``m_axis`` by the reset is ended with an added beat (TKEEP zero, TLAST and TUSER set) before any later beat, and the rest of a message left open on ``s_axis`` is taken and dropped up to its TLAST.
 * Transactions outstanding at ``s_axi`` complete with SLVERR once the mesh side is back. A read burst of which some beats were already delivered is not cut, because the NI releases a burst only when the whole response is in its buffer.
-* After the reset, the target side accepts the responses of transactions it issued before the reset and discards them.
+* After the reset, the target side accepts the responses of transactions it issued before the reset and discards them. It issues no new request on ``m_axi`` until every request issued there before the reset has finished, so a write issued before the reset is performed before every later one.
 
 Tile reset alone
 ~~~~~~~~~~~~~~~~

@@ -162,7 +162,7 @@ Neither stage lies between ``inject`` and ``eject``, so the NI-to-NI figure of *
 Resets between the domains
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each side treats the other domain as down once all five crossings report it down, and as up again once any crossing is up. No producer therefore drops a valid that a crossing could still take. On a mesh reset, the initiator drops queued request commands, and every open transaction completes with SLVERR when the mesh side is back. While the mesh side is down, the initiator raises no new B and starts no new read burst. A response that is already raised stays up, and a read burst that has started runs to its last beat. The target drops requests not yet issued, finishes write bursts already started and discards the responses of transactions issued before the reset.
+Each side treats the other domain as down once all five crossings report it down, and as up again once any crossing is up. No producer therefore drops a valid that a crossing could still take. On a mesh reset, the initiator drops queued request commands, and every open transaction completes with SLVERR when the mesh side is back. While the mesh side is down, the initiator raises no new B and starts no new read burst. A response that is already raised stays up, and a read burst that has started runs to its last beat. The target drops requests not yet issued, finishes write bursts already started and discards the responses of transactions issued before the reset. It issues no request until every request issued before the reset has finished on ``m_axi``, because the timeout counts that order requests after a timeout restart with the mesh side.
 
 Limits
 ------
@@ -173,4 +173,5 @@ Limits
 * A packet that stays 2^32 mesh cycles or more in one router input VC or in the injection stage carries a stamp that looks fresh again. A later use of its tag can then take its answer.
 * A source whose fence count has moved on by 32,768 or more since the target last delivered one of its requests is taken as stale there, until its count moves on again.
 * A request that carries a new count waits at its target until nothing is outstanding on ``m_axi``, and the requests behind it wait too.
+* After a mesh reset, a target issues nothing until its slave has answered every request issued before the reset.
 * The target pairs exclusive accesses of four initiator threads at a time. More threads that interleave exclusive sequences at one target take each other's entries, so their exclusive writes fail and must be retried.

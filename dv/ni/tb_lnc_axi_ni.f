@@ -1,3 +1,4 @@
++incdir+dv/ni
 -f rtl/macros/macros_sim.f
 -f rtl/common/defs.f
 -f rtl/common/common.f

@@ -901,6 +901,8 @@ module tb_lnc_axi_ni;
     report("requests above the tag count");
   endtask
 
+`include "tb_ni_reset_order_tests.svh"
+
   // Reset both domains and start the models
   task automatic start();
     rst_mesh_request_n = 1'b0;
@@ -1489,6 +1491,9 @@ module tb_lnc_axi_ni;
       "open_limit": begin
         set_quick_config();
         open_limit();
+      end
+      "mesh_reset_order": begin
+        mesh_reset_order(count);
       end
       default: begin
         $fatal(1, "unknown test %s", test_name);

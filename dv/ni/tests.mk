@@ -32,3 +32,4 @@ $(call ci_test,ni_late_window,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=late_w
 $(call ci_test,ni_expired_answer,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=expired_answer +watchdog=1300000)
 $(call ci_test,ni_slave_past_lifetime,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=slave_past_lifetime +watchdog=900000)
 $(call ci_test,ni_open_limit,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=open_limit,2 3)
+$(call ci_test,ni_mesh_reset_order,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=mesh_reset_order +count=6,2 3)

@@ -129,6 +129,7 @@ module lnc_axi_ni_target #(
   logic [DATA_W+1:0] r_write_data;
 
   logic [NUM_SLOTS-1:0] orphan;
+  logic orphan_open;
   logic [RBUF_AW-1:0] slot_base[NUM_SLOTS];
   logic [REGION_W-1:0] slot_region[NUM_SLOTS];
   logic [BEATS_W-1:0] slot_beats[NUM_SLOTS];
@@ -268,11 +269,13 @@ module lnc_axi_ni_target #(
 
   // Issue the oldest request
   // A request with a higher timeout count than its source's last waits until
-  // every earlier request has finished on m_axi.
+  // every earlier request has finished on m_axi. Every request waits while a
+  // request issued before a mesh reset is still open on m_axi, because the
+  // count table restarts with the mesh side and no longer orders the two.
   assign cmd_beats = BEATS_W'(cmd.attr.len) + BEATS_W'(1);
   assign aw_free   = !m_axi.awvalid || m_axi.awready;
   assign ar_free   = !m_axi.arvalid || m_axi.arready;
-  assign cmd_clear = !cmd.attr.advance || (slot_busy == '0);
+  assign cmd_clear = !orphan_open && (!cmd.attr.advance || (slot_busy == '0));
   assign aw_load   = mesh_up && cmd_valid && cmd_clear && cmd.write && aw_free && w_job_ready;
   assign ar_load   = mesh_up && cmd_valid && cmd_clear && !cmd.write && ar_free && rbuf_reserve_ok;
   assign cmd_pop   = aw_load || ar_load;
@@ -465,6 +468,7 @@ module lnc_axi_ni_target #(
 
   // Track slots
   assign busy = slot_busy | held;
+  assign orphan_open = ((slot_busy & orphan) != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
