@@ -277,7 +277,7 @@ Mesh reset alone
 * Every tile port is not ready: AWREADY, WREADY and ARREADY (``s_axi``), TREADY (``s_axis``), BREADY and RREADY (``m_axi``) are low. No new AW or AR is raised on ``m_axi``, and no B or R on ``s_axi``. A VALID that was already asserted stays asserted with its payload until it is accepted, as AXI requires. A write burst already started on ``m_axi`` is finished with its real data, and requests not yet issued on ``m_axi`` are dropped. In the stream build this holds for TVALID on ``m_axis`` too.
 * APB accesses complete with PSLVERR.
 * In the stream build, a message left open on ``m_axis`` by the reset is ended with an added beat (TKEEP zero, TLAST and TUSER set) before any later beat, and the rest of a message left open on ``s_axis`` is taken and dropped up to its TLAST.
-* Transactions outstanding at ``s_axi`` complete with SLVERR once the mesh side is back. A read burst of which some beats were already delivered is not cut, because the NI releases a burst only when the whole response is in its buffer.
+* Transactions outstanding at ``s_axi`` complete with SLVERR once the mesh side is back. These include the transactions whose AW or AR handshake came before the NI's tile side saw the reset and that still wait in its address queues. None of them is issued at a target after the reset, and the NI still takes every W beat of such a write. A read burst of which some beats were already delivered is not cut, because the NI releases a burst only when the whole response is in its buffer.
 * After the reset, the target side accepts the responses of transactions it issued before the reset and discards them. It issues no new request on ``m_axi`` until every request issued there before the reset has finished, so a write issued before the reset is performed before every later one.
 
 Tile reset alone

@@ -1495,6 +1495,9 @@ module tb_lnc_axi_ni;
       "mesh_reset_order": begin
         mesh_reset_order(count);
       end
+      "mesh_reset_queue": begin
+        mesh_reset_queue(count);
+      end
       default: begin
         $fatal(1, "unknown test %s", test_name);
       end

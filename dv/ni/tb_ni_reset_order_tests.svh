@@ -77,6 +77,21 @@
     endcase
   endfunction
 
+  // Tell whether a master still offers a request's address
+  function automatic bit queued(int master, ni_txn txn);
+    foreach (masters[master].aw_queue[i]) begin
+      if (masters[master].aw_queue[i] == txn) begin
+        return 1'b1;
+      end
+    end
+    foreach (masters[master].ar_queue[i]) begin
+      if (masters[master].ar_queue[i] == txn) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // A write held at its slave over a mesh reset, then a write with its AWID
   task automatic mesh_reset_order(int rounds);
     ni_txn first;
@@ -124,4 +139,110 @@
     end
     stop = 1'b1;
     report("writes held over a mesh reset");
+  endtask
+
+  // Requests queued at the initiator over a mesh reset
+  // Same-ID requests queue behind a request that the slave holds, so the
+  // address FIFOs and stages hold requests when the reset comes. Two more
+  // requests are offered close to the reset.
+  task automatic mesh_reset_queue(int rounds);
+    ni_txn round_txns[$];
+    ni_txn txn;
+    ni_txn taken[$];
+    int ar_mark;
+    int aw_mark;
+    int lead;
+    bit stop;
+    stop = 1'b0;
+    set_quick_config();
+    fork
+      watch_target_order(1, stop);
+    join_none
+    for (int round = 0; round < rounds; round++) begin
+      lead = $urandom_range(20) - 8;
+      $display("[%0d] round %0d: requests queued behind held ones, two more %0d cycles ahead of the reset",
+               mesh_cycle, round, lead);
+      round_txns.delete();
+      slaves[1].hold_line[1] = 600;
+      slaves[1].hold_line[5] = 600;
+      for (int i = 0; i < 3; i++) begin
+        round_txns.push_back(fixed_txn(0, 1'b0, 1, 1 + i, 8'h09, 8'd1));
+      end
+      for (int i = 0; i < 4; i++) begin
+        round_txns.push_back(fixed_txn(0, 1'b1, 1, 5 + i, 8'h07, 8'($urandom_range(7))));
+      end
+      foreach (round_txns[i]) begin
+        masters[0].issue(round_txns[i]);
+      end
+      while (slaves[1].ar_log.size() == 0 || slaves[1].aw_log.size() == 0 ||
+             int'(slaves[1].ar_log[$][LINE_LSB+:8]) != 1 ||
+             int'(slaves[1].aw_log[$][LINE_LSB+:8]) != 5) begin
+        @(posedge clk_mesh);
+      end
+      repeat ($urandom_range(40, 10)) @(posedge clk_mesh);
+
+      // Offer two more close to the reset, before or after its assertion
+      round_txns.push_back(fixed_txn(0, 1'b1, 1, 10, 8'h0A, 8'd0));
+      round_txns.push_back(fixed_txn(0, 1'b0, 1, 11, 8'h0B, 8'd0));
+      if (lead < 0) begin
+        fork
+          mesh_reset($urandom_range(10, 1));
+        join_none
+        repeat (-lead) @(posedge clk_mesh);
+      end
+      masters[0].issue(round_txns[$-1]);
+      masters[0].issue(round_txns[$]);
+      if (lead >= 0) begin
+        repeat (lead) @(posedge clk_mesh);
+        fork
+          mesh_reset($urandom_range(10, 1));
+        join_none
+      end
+
+      // Note the requests the initiator took before its mesh side went down
+      while (ni_mesh_up(0)) begin
+        @(posedge clk_tile[0]);
+      end
+      ar_mark = slaves[1].ar_log.size();
+      aw_mark = slaves[1].aw_log.size();
+      taken.delete();
+      foreach (round_txns[i]) begin
+        if (!round_txns[i].done && !queued(0, round_txns[i])) begin
+          taken.push_back(round_txns[i]);
+        end
+      end
+      $display("[%0d] round %0d: %0d requests open at the mesh reset", mesh_cycle, round,
+               taken.size());
+      wait_idle(10000);
+
+      // Issue none of them after the reset, and end each with SLVERR
+      for (int i = ar_mark; i < slaves[1].ar_log.size(); i++) begin
+        foreach (taken[j]) begin
+          if (!taken[j].write && taken[j].addr == slaves[1].ar_log[i]) begin
+            board.fail($sformatf("round %0d: read of line %0d taken before the mesh reset reached the slave after it",
+                                 round, taken[j].line));
+          end
+        end
+      end
+      for (int i = aw_mark; i < slaves[1].aw_log.size(); i++) begin
+        foreach (taken[j]) begin
+          if (taken[j].write && taken[j].addr == slaves[1].aw_log[i]) begin
+            board.fail($sformatf("round %0d: write of line %0d taken before the mesh reset reached the slave after it",
+                                 round, taken[j].line));
+          end
+        end
+      end
+      foreach (taken[j]) begin
+        if (taken[j].resp_seen != RESP_SLVERR) begin
+          board.fail($sformatf("round %0d: %s of line %0d open at the mesh reset ended with response %0d",
+                               round, taken[j].write ? "write" : "read", taken[j].line,
+                               taken[j].resp_seen));
+        end
+      end
+
+      // Let the held requests finish at the slave
+      repeat (1000) @(posedge clk_mesh);
+    end
+    stop = 1'b1;
+    report("requests queued over a mesh reset");
   endtask

@@ -51,6 +51,9 @@ module lnc_axi_ni_initiator #(
   localparam int GEN_W = 2;
   localparam int OPEN_W = $clog2(NUM_TAGS + 1);
   localparam int ROB_W = DATA_W + 2;
+  localparam int QUEUE_DEPTH = 2;
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int OLD_W = $clog2(QUEUE_DEPTH + 2);
   localparam int TILE_FIELD_END = TILE_LSB + 8;
 
   typedef struct packed {
@@ -96,8 +99,18 @@ module lnc_axi_ni_initiator #(
   logic aw_fifo_ready;
   coord_t ar_dst;
   coord_t aw_dst;
+  logic ar_no_tile;
+  logic aw_no_tile;
   logic ar_local;
   logic aw_local;
+  logic [QUEUE_COUNT_W-1:0] ar_queued;
+  logic [QUEUE_COUNT_W-1:0] aw_queued;
+  logic [OLD_W-1:0] ar_old;
+  logic [OLD_W-1:0] aw_old;
+  logic ar_stale;
+  logic aw_stale;
+  resp_e ar_local_resp;
+  resp_e aw_local_resp;
 
   command_t rd_cmd_in;
   command_t wr_cmd_in;
@@ -231,7 +244,7 @@ module lnc_axi_ni_initiator #(
 
   lnc_axi_ni_fifo #(
       .WIDTH($bits(request_t)),
-      .DEPTH(2)
+      .DEPTH(QUEUE_DEPTH)
   ) u_ar_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -242,12 +255,12 @@ module lnc_axi_ni_initiator #(
       .out_valid(ar_head_valid),
       .out_ready(ar_load),
       .out_data (ar_head),
-      .count    ()
+      .count    (ar_queued)
   );
 
   lnc_axi_ni_fifo #(
       .WIDTH($bits(request_t)),
-      .DEPTH(2)
+      .DEPTH(QUEUE_DEPTH)
   ) u_aw_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -258,7 +271,7 @@ module lnc_axi_ni_initiator #(
       .out_valid(aw_head_valid),
       .out_ready(aw_load),
       .out_data (aw_head),
-      .count    ()
+      .count    (aw_queued)
   );
 
   // Stage the oldest address of each channel
@@ -291,6 +304,32 @@ module lnc_axi_ni_initiator #(
     end
   end
 
+  // Count the queued requests taken before the mesh side went down
+  // Requests in the address FIFOs and stages hold no tag and carry no
+  // generation, so the number of old ones ahead is kept instead. Each leaves
+  // in order as a local request that completes with SLVERR, or with DECERR
+  // when its address reaches no tile, and the write packetizer takes and
+  // drops its W beats.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_old <= '0;
+      aw_old <= '0;
+    end else if (mesh_up_q && !mesh_up) begin
+      ar_old <= OLD_W'(ar_queued) + OLD_W'(ar_valid);
+      aw_old <= OLD_W'(aw_queued) + OLD_W'(aw_valid);
+    end else begin
+      if (ar_take && ar_stale) begin
+        ar_old <= ar_old - OLD_W'(1);
+      end
+      if (aw_take && aw_stale) begin
+        aw_old <= aw_old - OLD_W'(1);
+      end
+    end
+  end
+
+  assign ar_stale = (ar_old != '0);
+  assign aw_stale = (aw_old != '0);
+
   // Decode the destination tile
   function automatic logic outside_mesh(logic [ADDR_W-1:0] addr);
     coord_t dst;
@@ -305,8 +344,12 @@ module lnc_axi_ni_initiator #(
 
   assign ar_dst = coord_t'(ar.addr[TILE_LSB+:8]);
   assign aw_dst = coord_t'(aw.addr[TILE_LSB+:8]);
-  assign ar_local = tile_dead || outside_mesh(ar.addr);
-  assign aw_local = tile_dead || outside_mesh(aw.addr);
+  assign ar_no_tile = tile_dead || outside_mesh(ar.addr);
+  assign aw_no_tile = tile_dead || outside_mesh(aw.addr);
+  assign ar_local = ar_no_tile || ar_stale;
+  assign aw_local = aw_no_tile || aw_stale;
+  assign ar_local_resp = ar_no_tile ? RESP_DECERR : RESP_SLVERR;
+  assign aw_local_resp = aw_no_tile ? RESP_DECERR : RESP_SLVERR;
 
   // Issue a read once tag, order and buffer space allow
   assign ar_take = ar_valid && mesh_up && rd_tag_ok &&
@@ -381,6 +424,7 @@ module lnc_axi_ni_initiator #(
       .rd_dst           (ar_dst),
       .rd_len           (ar.attr.len),
       .rd_local         (ar_local),
+      .rd_local_resp    (ar_local_resp),
       .rd_rob_base      (rob_reserve_base),
       .rd_rob_region    (rob_reserve_region),
       .rd_tag_ok        (rd_tag_ok),
@@ -391,6 +435,7 @@ module lnc_axi_ni_initiator #(
       .wr_alloc_fire    (aw_take),
       .wr_id            (aw.id),
       .wr_local         (aw_local),
+      .wr_local_resp    (aw_local_resp),
       .wr_tag_ok        (wr_tag_ok),
       .wr_tag           (wr_tag),
       .wr_same_busy     (wr_same_busy),

@@ -14,29 +14,31 @@ module lnc_axi_ni_tags #(
     input logic [NUM_TAGS-1:0] unusable,
 
     // Read allocation
-    input  logic                rd_load,
-    input  logic [    ID_W-1:0] rd_load_id,
-    input  logic [         7:0] rd_load_dst,
-    input  logic                rd_alloc_fire,
-    input  logic [    ID_W-1:0] rd_id,
-    input  logic [         7:0] rd_dst,
-    input  logic [   LEN_W-1:0] rd_len,
-    input  logic                rd_local,
-    input  logic [  ROB_AW-1:0] rd_rob_base,
-    input  logic [REGION_W-1:0] rd_rob_region,
-    output logic                rd_tag_ok,
-    output logic [   TAG_W-1:0] rd_tag,
-    output logic                rd_same_pending,
+    input  logic                          rd_load,
+    input  logic           [    ID_W-1:0] rd_load_id,
+    input  logic           [         7:0] rd_load_dst,
+    input  logic                          rd_alloc_fire,
+    input  logic           [    ID_W-1:0] rd_id,
+    input  logic           [         7:0] rd_dst,
+    input  logic           [   LEN_W-1:0] rd_len,
+    input  logic                          rd_local,
+    input  lnc_pkg::resp_e                rd_local_resp,
+    input  logic           [  ROB_AW-1:0] rd_rob_base,
+    input  logic           [REGION_W-1:0] rd_rob_region,
+    output logic                          rd_tag_ok,
+    output logic           [   TAG_W-1:0] rd_tag,
+    output logic                          rd_same_pending,
 
     // Write allocation
-    input  logic             wr_load,
-    input  logic [ ID_W-1:0] wr_load_id,
-    input  logic             wr_alloc_fire,
-    input  logic [ ID_W-1:0] wr_id,
-    input  logic             wr_local,
-    output logic             wr_tag_ok,
-    output logic [TAG_W-1:0] wr_tag,
-    output logic             wr_same_busy,
+    input  logic                       wr_load,
+    input  logic           [ ID_W-1:0] wr_load_id,
+    input  logic                       wr_alloc_fire,
+    input  logic           [ ID_W-1:0] wr_id,
+    input  logic                       wr_local,
+    input  lnc_pkg::resp_e             wr_local_resp,
+    output logic                       wr_tag_ok,
+    output logic           [TAG_W-1:0] wr_tag,
+    output logic                       wr_same_busy,
 
     // Completion
     input logic                       cpl_valid,
@@ -244,16 +246,22 @@ module lnc_axi_ni_tags #(
         has_next[t] <= 1'b0;
         resp[t] <= RESP_OKAY;
       end else if (alloc_read || alloc_write) begin
-        valid[t] <= 1'b1;
-        write[t] <= alloc_write;
+        valid[t]   <= 1'b1;
+        write[t]   <= alloc_write;
         network[t] <= alloc_write ? !wr_local : !rd_local;
         pending[t] <= alloc_write || !rd_local;
-        error[t] <= alloc_read && rd_local;
-        resp[t] <= (alloc_read && rd_local) ? RESP_DECERR : RESP_OKAY;
-        data_done[t] <= alloc_read;
+        error[t]   <= alloc_read && rd_local;
+        if (alloc_read && rd_local) begin
+          resp[t] <= rd_local_resp;
+        end else if (alloc_write && wr_local) begin
+          resp[t] <= wr_local_resp;
+        end else begin
+          resp[t] <= RESP_OKAY;
+        end
+        data_done[t]  <= alloc_read;
         chain_head[t] <= alloc_read && !has_predecessor;
         chain_last[t] <= alloc_read;
-        has_next[t] <= 1'b0;
+        has_next[t]   <= 1'b0;
       end else begin
         if (freeing[t]) begin
           valid[t] <= 1'b0;
@@ -268,8 +276,7 @@ module lnc_axi_ni_tags #(
           resp[t] <= RESP_SLVERR;
         end else if (write_done && !network[t]) begin
           pending[t] <= 1'b0;
-          error[t] <= 1'b1;
-          resp[t] <= RESP_DECERR;
+          error[t]   <= 1'b1;
         end
         if (write_done) begin
           data_done[t] <= 1'b1;
