@@ -90,7 +90,7 @@ The initiator gives every transaction one of 64 tags, reads from the lowest free
 
 A scanner reads one tag per mesh cycle, so a tag that has been open for NI_TIMEOUT cycles is closed within 64 more cycles, and a timeout notice with SLVERR is passed to the initiator. A response that arrives in the same cycle as the scan wins. A tile reset closes every open tag, and the scanner reaches each of them within the 64-cycle sweep that follows.
 
-A use of a tag that times out or is open at a tile reset is marked, and the scanner abandons it when it next reaches the tag, within 64 cycles. The mesh side keeps the abandoned epochs of every tag relative to the current slice, as an 8-bit set whose bit i stands for epoch s + i. It sets the bit of an abandoned use when its epoch lies in the window. At every slice boundary it shifts every set down by one place, which drops the epoch of the slice that ends and brings in a clear bit for the epoch that enters. A response or notice that matches no open use is discarded and counted as a late response, and one whose epoch has its bit set clears it one cycle later. A late answer that arrives while its use is marked ends the mark, and the use is then not abandoned. A request head takes the epoch s + i of the lowest clear bit i of its tag's set. The mesh side passes a vector of tags that are marked or whose set is full to the initiator through a synchronizer, and the initiator gives out no such tag. A head that took a tag in the few cycles before its bit arrived waits at the mesh side. A mesh reset clears every set and restarts the slices.
+A use of a tag that times out or is open at a tile reset is marked, and the scanner abandons it when it next reaches the tag, within 64 cycles. The mesh side keeps the abandoned epochs of every tag relative to the current slice, as an 8-bit set whose bit i stands for epoch s + i. It sets the bit of an abandoned use when its epoch lies in the window. At every slice boundary it shifts every set down by one place, which drops the epoch of the slice that ends and brings in a clear bit for the epoch that enters. A response or notice that matches no open use is discarded and counted as a late response, and one whose epoch has its bit set clears it one cycle later. A late answer that arrives while its use is marked ends the mark, and the use is then not abandoned. A request head takes the epoch s + i of the lowest clear bit i of its tag's set. The mesh side registers a vector of tags that are marked or whose set is full and passes it to the initiator through a synchronizer, and the initiator gives out no such tag. A head that took a tag in the few cycles before its bit arrived waits at the mesh side. A mesh reset clears every set and restarts the slices.
 
 This rule relies on every request being answered by at most one packet (a response, a refusal or a notice), which the network and the target keep. Because the slices are 65,536 cycles long and the window covers half of the 16 epochs, an epoch comes round into a window only more than 524,288 cycles after a request stamped with it entered the network. The stamp keeps every older answer out, as described below. The cost is 8 abandoned bits and 4 epoch bits per tag (768 flops), a 16-bit cycle counter, four 16-bit slice numbers, and 128 flops that synchronize the unusable vector.
 
@@ -142,7 +142,7 @@ Exclusive access
 
 A slave's exclusive monitor pairs an exclusive read with the exclusive write that follows it by their ID. The target therefore issues the exclusive write of an initiator thread, named by its source tile and its AxID, with the ID of the thread's last exclusive read, and passes EXOKAY back unchanged.
 
-When an exclusive read is queued for ``m_axi``, the target reserves its slot number for the thread in a table of four entries. A reserved ID is kept busy toward the mesh side, so no other request is given it. A later exclusive read of the same thread moves the reservation to its own slot. When the table is full, a new thread replaces an entry chosen in round-robin order. The exclusive write that finds its thread's reservation is issued with the reserved ID, and the ID stays busy until its B arrives. The B is returned to the slot of the write. An exclusive write that finds no reservation, because no exclusive read of its thread went before it, because the entry was taken by another thread, or because a mesh reset cleared the table, is not issued. The target answers it with OKAY, which is the AXI response of a failed exclusive write, so the master retries the sequence. Reservations are cleared by a mesh reset and by a tile reset.
+When an exclusive read is queued for ``m_axi``, the target reserves its slot number for the thread in a table of four entries. A reserved ID is kept busy toward the mesh side, so no other request is given it. The busy vector leaves the target from a flop, because an ID that moves from a reservation to a loan in one edge could glitch free in the decoded vector. A later exclusive read of the same thread moves the reservation to its own slot. When the table is full, a new thread replaces an entry chosen in round-robin order. The exclusive write that finds its thread's reservation is issued with the reserved ID, and the ID stays busy until its B arrives. The B is returned to the slot of the write. An exclusive write that finds no reservation, because no exclusive read of its thread went before it, because the entry was taken by another thread, or because a mesh reset cleared the table, is not issued. The target answers it with OKAY, which is the AXI response of a failed exclusive write, so the master retries the sequence. Reservations are cleared by a mesh reset and by a tile reset.
 
 Ejection buffers
 ~~~~~~~~~~~~~~~~

@@ -1498,6 +1498,9 @@ module tb_lnc_axi_ni;
       "mesh_reset_queue": begin
         mesh_reset_queue(count);
       end
+      "exclusive_busy": begin
+        exclusive_busy(count);
+      end
       default: begin
         $fatal(1, "unknown test %s", test_name);
       end

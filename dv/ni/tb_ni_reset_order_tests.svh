@@ -1,4 +1,4 @@
-// NI order tests around mesh resets
+// NI reset order and crossing tests
 
   // Count the requests open at one target port, by ID
   int target_open[NT][bit [5:0]];
@@ -245,4 +245,53 @@
     end
     stop = 1'b1;
     report("requests queued over a mesh reset");
+  endtask
+
+  // Exclusive read then write, watching the busy bit of the reserved ID
+  // Only the reservation keeps the read's ID busy once the read has finished.
+  // The bit that reaches the mesh side's synchronizer must stay high while
+  // the reservation becomes a loan. A zero-delay simulation shows no decode
+  // glitch, so only u_busy_sync_chk tells a registered bit from a decoded one.
+  task automatic exclusive_busy(int rounds);
+    ni_txn txn;
+    bit [5:0] id;
+    bit watching;
+    int low_cycles;
+    for (int round = 0; round < rounds; round++) begin
+      txn = fixed_txn(0, 1'b0, 1, 1 + round % 8, 8'h21, 8'd0);
+      txn.lock = 1'b1;
+      txn.allowed = ALLOW_EXOKAY;
+      masters[0].issue(txn);
+      wait_txn(txn, 20000);
+      id = slaves[1].exclusive_ids[$];
+      $display("[%0d] round %0d: exclusive read passed with ID %0h", mesh_cycle, round, id);
+      repeat ($urandom_range(40, 5)) @(posedge clk_mesh);
+
+      txn = fixed_txn(0, 1'b1, 1, 1 + round % 8, 8'h21, 8'd0);
+      txn.lock = 1'b1;
+      txn.allowed = ALLOW_EXOKAY;
+      masters[0].issue(txn);
+      watching = 1'b1;
+      low_cycles = 0;
+      while (watching) begin
+        @(posedge clk_tile[1]);
+        if (!g_tile[1].u_ni.u_sync_busy.d[id]) begin
+          low_cycles++;
+        end
+        if (tgt_vifs[1].bvalid && tgt_vifs[1].bready && tgt_vifs[1].bid == id) begin
+          watching = 1'b0;
+        end
+      end
+      if (low_cycles != 0) begin
+        board.fail($sformatf("round %0d: busy bit of reserved ID %0h low for %0d tile cycles",
+                             round, id, low_cycles));
+      end
+      wait_txn(txn, 20000);
+      wait_idle(20000);
+    end
+    if (slaves[1].exclusive_passes != rounds) begin
+      board.fail($sformatf("%0d exclusive writes passed, expected %0d",
+                           slaves[1].exclusive_passes, rounds));
+    end
+    report("exclusive busy bits");
   endtask

@@ -34,3 +34,4 @@ $(call ci_test,ni_slave_past_lifetime,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+tes
 $(call ci_test,ni_open_limit,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=open_limit,2 3)
 $(call ci_test,ni_mesh_reset_order,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=mesh_reset_order +count=6,2 3)
 $(call ci_test,ni_mesh_reset_queue,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=mesh_reset_queue +count=8,2 3)
+$(call ci_test,ni_exclusive_busy,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=exclusive_busy +count=4,2)

@@ -99,6 +99,7 @@ module lnc_axi_ni #(
   logic [NUM_SLOTS-1:0] tile_busy;
   logic [NUM_SLOTS-1:0] tile_busy_sync;
   logic [NUM_TAGS-1:0] tag_unusable;
+  logic [NUM_TAGS-1:0] tag_unusable_q;
   logic [NUM_TAGS-1:0] tag_unusable_sync;
   logic [1:0] decerr_events;
   logic [1:0] slverr_events;
@@ -129,7 +130,7 @@ module lnc_axi_ni #(
       .q    (tile_dead_sync)
   );
 
-  // Each busy bit is a level that only the tile side changes
+  // Each busy bit is a level from a tile-side flop
   lnc_sync #(
       .WIDTH(NUM_SLOTS)
   ) u_sync_busy (
@@ -139,7 +140,18 @@ module lnc_axi_ni #(
       .q    (tile_busy_sync)
   );
 
-  // Each unusable bit is a level that only the mesh side changes
+  // Register the unusable tags before their synchronizer
+  // Each bit is decoded from the tracker's epoch window, so a flop keeps its
+  // glitches out of the crossing.
+  always_ff @(posedge clk_mesh) begin
+    if (!rst_mesh_n) begin
+      tag_unusable_q <= '0;
+    end else begin
+      tag_unusable_q <= tag_unusable;
+    end
+  end
+
+  // Each unusable bit is a level from a mesh-side flop
   // A tag can still be taken in the cycles before its bit arrives, and the
   // mesh side then holds its request until the tag is usable.
   lnc_sync #(
@@ -147,7 +159,7 @@ module lnc_axi_ni #(
   ) u_sync_unusable (
       .clk  (clk_tile),
       .rst_n(rst_tile_n),
-      .d    (tag_unusable),
+      .d    (tag_unusable_q),
       .q    (tag_unusable_sync)
   );
 

@@ -194,3 +194,21 @@ bind lnc_axi_ni_tracker lnc_axi_ni_tracker_chk u_tracker_chk (
     .check_match   (check_match),
     .late_take     (late_take)
 );
+
+bind lnc_axi_ni_target lnc_axi_ni_sync_chk #(
+    .WIDTH(NUM_SLOTS)
+) u_busy_sync_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .source (slot_busy | held),
+    .sync_in(busy)
+);
+
+bind lnc_axi_ni lnc_axi_ni_sync_chk #(
+    .WIDTH(NUM_TAGS)
+) u_unusable_sync_chk (
+    .clk    (clk_mesh),
+    .rst_n  (rst_mesh_n),
+    .source (tag_unusable),
+    .sync_in(u_sync_unusable.d)
+);

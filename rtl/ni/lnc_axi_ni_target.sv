@@ -466,8 +466,18 @@ module lnc_axi_ni_target #(
       .count    ()
   );
 
+  // Register the busy slots for the mesh side's synchronizer
+  // Bit r of held moves from a reservation to a loan in one edge and can
+  // glitch low on the way, so only a flop may feed the crossing.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= '0;
+    end else begin
+      busy <= slot_busy | held;
+    end
+  end
+
   // Track slots
-  assign busy = slot_busy | held;
   assign orphan_open = ((slot_busy & orphan) != '0);
 
   always_ff @(posedge clk) begin
