@@ -902,6 +902,7 @@ module tb_lnc_axi_ni;
   endtask
 
 `include "tb_ni_reset_cases.svh"
+`include "tb_ni_reset_order_tests.svh"
 
   // Reset both domains and start the models
   task automatic start();
@@ -1496,6 +1497,15 @@ module tb_lnc_axi_ni;
       "cut_response": cut_injection(1'b1);
       "stale_write_flit": stale_write_flit(1'b0);
       "stale_write_discard": stale_write_flit(1'b1);
+      "mesh_reset_order": begin
+        mesh_reset_order(count);
+      end
+      "mesh_reset_queue": begin
+        mesh_reset_queue(count);
+      end
+      "exclusive_busy": begin
+        exclusive_busy(count);
+      end
       default: begin
         $fatal(1, "unknown test %s", test_name);
       end
