@@ -223,13 +223,15 @@ module tb_top_axis;
     if ($test$plusargs("short_bounds")) top_config::short_bounds = 1;
     $display("test top_axis_%s on a %0d x %0d mesh, FLIT_W %0d, NUM_VC %0d, VC_DEPTH %0d", name,
              MESH_X, MESH_Y, FLIT_W, NORMAL_VCS, NORMAL_DEPTH);
+    tb_clock::seed = $get_initial_random_seed();
     #1;
     env   = new(name, tile_vifs, mesh);
     tests = new(env);
     tests.run();
     failures = env.finish();
     if (failures != 0) begin
-      $fatal(1, "FAIL %s: %0d errors at mesh cycle %0d", verdict, failures, tb_clock::mesh_cycle);
+      $fatal(1, "FAIL %s: %0d errors at mesh cycle %0d, seed %0d", verdict, failures,
+             tb_clock::mesh_cycle, tb_clock::seed);
     end
     $display("ran %0d mesh cycles", tb_clock::mesh_cycle);
     $display("PASS %s", verdict);

@@ -52,6 +52,11 @@ package tb_top_axis_env_pkg;
     int               active_channels;
     int unsigned      sync_timeout                     = 4096;
 
+    // Fuses held through every mesh reset
+    bit [NT-1:0] fuse_tile_dead;
+    bit [(MESH_X-1)*MESH_Y-1:0] fuse_link_dead_h;
+    bit [MESH_X*(MESH_Y-1)-1:0] fuse_link_dead_v;
+
     function new(string name, tile_vif_t vifs[NT], mesh_vif_t mesh);
       this.name  = name;
       this.vifs  = vifs;
@@ -108,17 +113,17 @@ package tb_top_axis_env_pkg;
           end
           $display("[%0d] %s: %0d channels still sending", tb_clock::mesh_cycle, name,
                    active_channels);
-          $fatal(1, "FAIL top_axis_%s: watchdog at mesh cycle %0d, %0d messages still open", name,
-                 tb_clock::mesh_cycle, scoreboard.open_count());
+          $fatal(1, "FAIL top_axis_%s: watchdog at mesh cycle %0d, %0d messages still open, seed %0d",
+                 name, tb_clock::mesh_cycle, scoreboard.open_count(), tb_clock::seed);
         end
       join_none
     endtask
 
-    // Bring both domains out of reset with no fuse set
+    // Bring both domains out of reset with the chosen fuses, none by default
     task automatic power_on();
-      mesh.fuse_tile_dead = '0;
-      mesh.fuse_link_dead_h = '0;
-      mesh.fuse_link_dead_v = '0;
+      mesh.fuse_tile_dead = fuse_tile_dead;
+      mesh.fuse_link_dead_h = fuse_link_dead_h;
+      mesh.fuse_link_dead_v = fuse_link_dead_v;
       mesh.rst_n = 1'b0;
       for (int t = 0; t < NT; t++) vifs[t].rst_n = 1'b0;
       wait_mesh(20);

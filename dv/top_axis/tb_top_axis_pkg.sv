@@ -92,6 +92,7 @@ package tb_top_axis_pkg;
   class tb_clock;
     static longint mesh_cycle       = 0;
     static int     assertion_errors = 0;
+    static int     seed             = 0;
 
     static function void assertion_failed(string text);
       assertion_errors++;
@@ -116,6 +117,9 @@ package tb_top_axis_pkg;
     longint                    first_accept       = -1;
     longint                    last_accept        = -1;
     bit                        abandoned;
+
+    // First beat that the sender must drop after a mesh reset, or -1
+    int                        drop_from          = -1;
 
     // What the model allows
     bit                        may_lose;
@@ -210,6 +214,9 @@ package tb_top_axis_pkg;
     bit          open_end_allowed;
     int unsigned left_open;
 
+    // Every message started while this is set may lose segments
+    bit          lose_any;
+
     function void fail(string text);
       errors++;
       if (errors <= error_limit) $error("[%0d] %s", tb_clock::mesh_cycle, text);
@@ -225,6 +232,7 @@ package tb_top_axis_pkg;
         message.must_drop = message.source != message.target;
         message.may_lose  = 1;
       end
+      if (lose_any) message.may_lose = 1;
       expected[message.source][message.target][message.channel].push_back(message);
       all.push_back(message);
     endfunction
@@ -260,6 +268,18 @@ package tb_top_axis_pkg;
           end
         end
       end
+    endfunction
+
+    // Fail a beat that the sender had to drop
+    function void check_dropped(stream_msg message, int k);
+      if (message.drop_from < 0 || k < message.drop_from) return;
+      fail($sformatf(
+           "%s: beat %0d was delivered, expected the sender to drop beats %0d on, taken after the mesh reset",
+           message.describe(),
+           k,
+           message.drop_from
+           ));
+      message.drop_from = -1;
     endfunction
 
     // Close a message at its last beat
@@ -331,6 +351,7 @@ package tb_top_axis_pkg;
 
       // Continue the open message
       if (message.fits(message.position, beat_data, beat_keep, beat_last)) begin
+        check_dropped(message, message.position);
         message.position++;
         if (beat_last) finish(message, user, 0);
         else if (user !== 1'b0)
@@ -367,13 +388,14 @@ package tb_top_axis_pkg;
       end
       if (found_message < 0) begin
         fail($sformatf(
-             "%s: beat %0d expected TDATA %h TKEEP %h TLAST %b, seen %s",
+             "%s: beat %0d expected TDATA %h TKEEP %h TLAST %b, seen %s%s",
              message.describe(),
              message.position,
              message.data[message.position],
              message.keep[message.position],
              message.position == message.length() - 1,
-             seen
+             seen,
+             origin(source, target, channel, beat_data, beat_keep, beat_last)
              ));
         return;
       end
@@ -399,10 +421,27 @@ package tb_top_axis_pkg;
         end
         message.skipped = 1;
       end
+      check_dropped(message, found_beat);
       message.position = found_beat + 1;
       if (beat_last) finish(message, user, 0);
       else if (user !== 1'b0)
         fail($sformatf("%s: TUSER on a beat that is not the last: %s", message.describe(), seen));
+    endfunction
+
+    // Name the sent beat that a stray beat matches, for the failure report
+    function string origin(int source, int target, int channel, logic [63:0] beat_data,
+                           logic [7:0] beat_keep, logic beat_last);
+      foreach (all[i]) begin
+        stream_msg message = all[i];
+        if (message.source != source || message.target != target || message.channel != channel)
+          continue;
+        for (int k = 0; k < message.length(); k++) begin
+          if (message.fits(k, beat_data, beat_keep, beat_last))
+            return $sformatf(", which is beat %0d of %s (delivered %0d, ended %b, TUSER %b)", k,
+                             message.describe(), message.position, message.done, message.marked);
+        end
+      end
+      return ", which matches no beat sent on the channel";
     endfunction
 
     // Messages not yet delivered that the model requires

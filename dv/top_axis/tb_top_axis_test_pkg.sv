@@ -14,6 +14,7 @@ package tb_top_axis_test_pkg;
     endfunction
 
     task automatic run();
+      fault_fuses();
       env.start();
       env.power_on();
       case (env.name)
@@ -30,6 +31,11 @@ package tb_top_axis_test_pkg;
         "perf": perf();
         "decerr_end": decerr_end();
         "uncredited_drop": uncredited_drop();
+        "late_segment": late_segment();
+        "boundary_loss": boundary_loss();
+        "stale_notice": stale_notice();
+        "sender_reset": sender_reset();
+        "mesh_reset_flight": mesh_reset_flight();
         default: env.fail($sformatf("no test named %s", env.name));
       endcase
     endtask
@@ -1160,6 +1166,8 @@ package tb_top_axis_test_pkg;
                ));
       env.drain(5000);
     endtask
+
+`include "tb_top_axis_fault_tests.svh"
   endclass
 
 endpackage
