@@ -3,6 +3,8 @@
     // Probe TTL 8, backoff limit 0
     localparam bit [31:0] TIGHT_ROUTE_CFG = 32'h0000_2608;
 
+    localparam bit [11:0] REG_STREAM_CFG = 12'h030;
+
     bit progress_on;
 
     // Longest packet in flits at this FLIT_W
@@ -163,7 +165,7 @@
       int source = tile_of(1, 1);
       int target = tile_of(0, 0);
       int channel = 3;
-      int rounds = 3;
+      int rounds = 4;
       int exercised = 0;
       void'($value$plusargs("rounds=%d", rounds));
       if (NT != 4) begin
@@ -178,6 +180,7 @@
         stream_msg after[$];
         int kill_tile;
         int kill_port;
+        int segment_length;
         int done_before;
         int marked = 0;
         int added = 0;
@@ -193,6 +196,12 @@
           env.write_reg(t, REG_ROUTE_CFG, TIGHT_ROUTE_CFG);
           env.write_reg(t, REG_NI_TIMEOUT, 300);
         end
+
+        // Shorter segments put more of them on the link when it dies
+        segment_length = $urandom_range(1, SEGMENT_FLITS);
+        env.write_reg(source, REG_STREAM_CFG, segment_length);
+        env.note($sformatf("round %0d: SEGMENT_LEN %0d at tile %0d", round + 1, segment_length,
+                           source));
 
         // Start the background and the stream
         env.shape(20, 70, 25);
@@ -376,6 +385,9 @@
       while (env.active_channels != 0 && tb_clock::mesh_cycle < top_config::watchdog)
         env.wait_mesh(64);
       env.drain(top_config::watchdog);
+
+      // Give a cut message the time in which its receiver must end it
+      settle(512 + 2 * bound + 500, top_config::watchdog);
       progress_on = 0;
 
       // Check the cut messages and the restart of each reset tile
@@ -409,12 +421,13 @@
       void'($value$plusargs("rounds=%d", rounds));
       env.note($sformatf("seed %0d, shift %0d, %0d rounds", tb_clock::seed, shift, rounds));
       env.shape(50, 70, 25);
-      env.traffic(top_config::messages, shift);
       start_progress();
       for (int round = 0; round < rounds; round++) begin
         int hold = $urandom_range(3, 12);
         int open = 0;
-        env.wait_mesh($urandom_range(500, 3000));
+        stream_msg queued[$];
+        queue_fixed(3, shift, -1, -1, queued);
+        env.wait_mesh($urandom_range(200, 1500));
         env.note($sformatf("round %0d: mesh reset for %0d cycles", round + 1, hold));
         env.scoreboard.allow_loss(-1, -1);
         pulse_mesh_reset(hold);
@@ -430,15 +443,15 @@
           end
         end
         env.note($sformatf("round %0d: %0d messages open on s_axis at the reset", round + 1, open));
+        settle(4096 + 2 * mesh_drain_bound(ROUTE_CFG_RESET) + 500, top_config::watchdog);
       end
-      while (env.active_channels != 0 && tb_clock::mesh_cycle < top_config::watchdog)
-        env.wait_mesh(64);
 
       // Send one more message on every channel
       for (int s = 0; s < NT; s++)
         for (int c = 0; c < CHANNELS; c++)
           after.push_back(env.send(s, (s + shift + c) % NT, c, env.random_length()));
       env.drain(top_config::watchdog);
+      settle(4096 + 2 * mesh_drain_bound(ROUTE_CFG_RESET) + 500, top_config::watchdog);
       progress_on = 0;
       foreach (after[i])
         if (!after[i].done || after[i].marked)
