@@ -98,7 +98,7 @@ Bits      Field          Meaning
 3:0       dst.x
 ========  =============  ==============================================================================
 
-In a data packet or notice of the memory build, bits 63:48 hold the stamp, the slice in which the request entered the network (`Packet lifetime`_, ``lnc_pkg::head_stamp``). They are zero in stream packets, and the other probe fields are zero in every data packet. A probe flit carries its switch router, switch context, launch sequence number and K in the bits of the data head's identity fields, as ``probe_head_t`` in *Probe unit* shows. The ``la_port`` of a head entering router R names R's output port. R computes the port for the next router (XY from that neighbor) in stage 1 and writes it back, together with the incremented age.
+In a data packet or notice of the memory build, bits 63:48 hold the stamp, the slice in which the request entered the network (`Packet lifetime`_, ``lnc_pkg::head_stamp``). In a stream packet they hold the channel's generation in bits 51:48 and zero above, and the other probe fields are zero in every data packet. A probe flit carries its switch router, switch context, launch sequence number and K in the bits of the data head's identity fields, as ``probe_head_t`` in *Probe unit* shows. The ``la_port`` of a head entering router R names R's output port. R computes the port for the next router (XY from that neighbor) in stage 1 and writes it back, together with the incremented age.
 
 VCs are numbered per port. Class c owns numbers c * (NUM_VC + NUM_RVC) onward, normal VCs first and recovery VCs after them (``lnc_pkg::normal_vc`` and ``recovery_vc``). With the defaults, VCs 0 and 1 are normal and 2 to 4 recovery in class 0, and 5 and 6 normal and 7 to 9 recovery in class 1. The local input port has the recovery numbers but no slots for them, because NIs never inject into the recovery class. The NI has ejection buffers for every VC of both classes.
 

@@ -164,8 +164,6 @@ Design limitations and open points
      - A source whose count moved on further since the target last took one of its requests is refused until the count moves on again.
    * - A stream segment closed without a credit can find no place at the receiver
      - A segment of an unreachable channel, or one left open when the sender restarts after a tile reset, is sent without a credit because its credits may never return. Without a place it is dropped, counted in STREAM_DROPPED, skipped one receive timeout after it enters the window, and its message ends with the added beat.
-   * - A stream notice that arrives after its channel moved to another TDEST marks the new destination
-     - Notices carry no generation of the channel. This was found by reasoning, and no test shows it.
    * - A stream channel whose credits cannot come back holds ``s_axis`` for up to 17 NI_TIMEOUT + 2 B_DRAIN + 64 cycles
      - That is 89,374 mesh cycles on 4 x 4 at the reset registers. A sync left unanswered for 16 NI_TIMEOUT + 2 B_DRAIN marks the channel as after a DECERR, and the sixteen sync periods let a shorter loss of credits be repaired (``axis_lost_credit`` drops every credit for 2,000 cycles). A credit loss longer than that also marks a reachable channel, which then drops its messages until a probe is answered.
    * - With STREAM_CREDITS of 8 or more, the first segment of a message can wait for a free message slot

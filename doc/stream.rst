@@ -69,7 +69,7 @@ Packet formats
 
 A flit is seen as C = FLIT_W / 64 chunks of 64 bits, as in *NI packet formats*. Every stream packet starts with two header chunks: the routing head (``lnc_pkg::head_t``) in chunk 0 and the stream chunk in chunk 1. The header is one flit when C is 2 or more and two flits at 64 bits. Unused chunks of a header flit are zero.
 
-The NI fills the head as follows. The channel, the sending tile's reset epoch and the message slot of a segment travel in the ``ret`` handle, so an error notice that a router builds from the head names the channel, the epoch and the message of the segment or sync that failed.
+The NI fills the head as follows. The channel, the sending tile's reset epoch and the message slot of a segment travel in the ``ret`` handle, and the channel's generation travels in the stamp bits, which stream packets need for nothing else. A router copies both into the error notice it builds from the head, so the notice names the channel, the epoch, the generation and the message of the segment or sync that failed.
 
 ============  ===================================================================================
 Field         Value
@@ -83,7 +83,8 @@ ret.write     bit 2 of the message slot (data only, see `Sender`_)
 ret.tag       channel (TID) in bits 3:0, bits 1:0 of the message slot in bits 5:4 (data only)
 ret.epoch     reset epoch of the sending tile (in a credit, the epoch copied from the data it answers)
 resp          OKAY
-probe fields  0
+stamp         generation of the channel in bits 51:48, as ``gen`` in the stream chunk, bits 63:52 zero
+probe fields  0 (busy, attempt, fault_ahead)
 ============  ===================================================================================
 
 The stream chunk (``lnc_axis_ni_pkg::stream_chunk_t``) is the same for all three messages.
@@ -135,7 +136,7 @@ Stream credit
 Error notices
 ~~~~~~~~~~~~~
 
-A segment or sync that ends with DECERR at a switch router comes back as a class 1 notice built by that router: ``ptype`` is ``PKT_NOTICE``, ``resp`` is DECERR, ``dst`` is the sending tile, and ``msg`` and ``ret`` are copied, so the notice names the channel and the epoch. The sender takes a notice only when its epoch is the current one. A credit packet that fails is dropped in the network and repaired by the next one. A poisoned segment is discarded by the receiver and later skipped like a lost one.
+A segment or sync that ends with DECERR at a switch router comes back as a class 1 notice built by that router. Its ``ptype`` is ``PKT_NOTICE``, ``resp`` is DECERR, ``dst`` is the sending tile, and ``msg``, ``ret`` and the stamp bits are copied, so the notice names the channel, the epoch and the generation. The sender takes a notice only when its epoch is the current one, and a notice of an older generation of the channel only counts its message (see `Sender`_). A credit packet that fails is dropped in the network and repaired by the next one. A poisoned segment is discarded by the receiver and later skipped like a lost one.
 
 Sender
 ------
@@ -147,13 +148,13 @@ The sender takes beats from the tile crossing in order, one per mesh cycle, and 
 * A beat that starts a message with a new TDEST waits until every credit of the channel has returned. The channel then moves on to the next generation and starts again at sequence number 0.
 * While a channel has credits outstanding or a message in progress (a beat without TLAST taken, and not yet the message's TLAST), it sends a sync once NI_TIMEOUT cycles have passed without a segment or sync of the channel. A source that stops in the middle of a message therefore keeps the message open at the receiver (see `Receiver`_). A channel marked unreachable sends only the probes below, and a sender that restarts after a tile reset sends no sync.
 * A credit packet is taken when its source, generation and epoch match the channel and its total lies between the running total and the next sequence number. Any other credit packet is dropped.
-* A DECERR notice marks the channel unreachable. While it is marked, the rest of the message in progress and every further message of the channel to the same TDEST are taken at one beat per mesh cycle and dropped up to each TLAST, and no beat of the channel waits for a credit. A SLVERR notice is counted in CNT_SLVERR and changes nothing else.
+* A DECERR notice of the channel's current generation marks the channel unreachable. While it is marked, the rest of the message in progress and every further message of the channel to the same TDEST are taken at one beat per mesh cycle and dropped up to each TLAST, and no beat of the channel waits for a credit. A SLVERR notice is counted in CNT_SLVERR and changes nothing else.
 * A receiver answers every sync with a credit packet, so a channel whose credits cannot come back is found by its syncs. When a channel with segments out has sent a sync and then takes no credit packet for 16 NI_TIMEOUT + 2 B_DRAIN mesh cycles, its return route is taken as lost and the channel is marked unreachable, as by a DECERR notice. Its segments reach the receiver, so they are not counted, but the rest of its message in progress and its further messages to the same TDEST are dropped and counted as below. The sixteen sync periods let a loss of credits that ends sooner be repaired without a drop.
 * A marked channel probes its route with a sync once one drain bound has passed since its last notice or probe and no segment of the channel is open. The first probe after the mark moves the channel to the next generation with full credits, so it carries ``seq`` 0 and ``last`` set, and the probes that follow repeat it in that generation. A probe needs no credit and no beat waits for it. A credit packet of the probe's generation, taken under the rule above, clears the mark, and the channel's next message is sent as usual. A DECERR notice for a probe keeps the mark, so a destination that stays unreachable gets one probe per drain bound.
 * The mark is also cleared at the start of a message with another TDEST. The channel then moves on to the next generation with full credits at once.
 * A beat that waits for a credit, or for the credits of a TDEST change, holds ``s_axis`` for every channel. A marked channel never waits. A channel whose destination becomes unreachable holds ``s_axis`` for at most NI_TIMEOUT + B_DECERR + 64 mesh cycles at zero load (7,936 on 4 x 4 at the reset registers), counted from the first cycle in which one of its beats waits. Each segment it has out either ends with DECERR within B_DECERR of its injection or has reached the receiver, and a credit that cannot come back is replaced by the sync that leaves within NI_TIMEOUT of the wait's start, because the channel's last segment was opened before it, and whose DECERR marks the channel. The 64 cycles cover the sync's wait behind a segment being injected and the taking of the notice. Busy retries can delay a DECERR further (see *Known issues*). A channel whose credits cannot come back while its segments arrive holds ``s_axis`` for at most 17 NI_TIMEOUT + 2 B_DRAIN + 64 mesh cycles (89,374 on 4 x 4 at the reset registers), counted in the same way, because its sync leaves within NI_TIMEOUT of the wait's start.
-* CNT_DECERR counts one per message that lost a segment to DECERR or had beats dropped by the sender, whatever the order in which the notices arrive. Every segment names its message by a slot in the ``ret`` handle: slot 4 for a message of one segment, slots 0 to 3 in turn for messages of several segments, and slot 5 for a segment sent after its message was counted. A notice for slot 4 counts. The first notice for one of slots 0 to 3 counts the message that holds the slot, and later notices for the slot do not. A message dropped whole is counted at its first beat. When a mark drops the rest of a message in progress, that message is counted at once unless a notice has already counted it, and the segment it still closes names slot 5. A notice for a sync or for slot 5 marks the channel and is not counted itself.
-* A slot is given again only when the message that held it has no segment out. The first segment of a message of several segments waits at its close until then, like a segment that waits for a credit. Because the three messages between hold two segments each, this wait can happen only with STREAM_CREDITS of 8 or more. A notice that arrives after its channel has moved to another TDEST is taken for the new generation (see `Limits`_).
+* CNT_DECERR counts one per message that lost a segment to DECERR or had beats dropped by the sender, whatever the order in which the notices arrive. Every segment names its message by a slot in the ``ret`` handle: slot 4 for a message of one segment, slots 0 to 3 in turn for messages of several segments, and slot 5 for a segment sent after its message was counted. A notice for slot 4 counts. The first notice for one of slots 0 to 3 whose generation is that of the message in the slot counts that message, and later notices for the slot do not. A message dropped whole is counted at its first beat. When a mark drops the rest of a message in progress, that message is counted at once unless a notice has already counted it, and the segment it still closes names slot 5. A notice for a sync or for slot 5 is not counted itself. A notice of an older generation is counted under these rules but never marks the channel, because it names a segment or sync sent before the channel moved on.
+* A slot is given again only when the message that held it has no segment out. The first segment of a message of several segments waits at its close until then, like a segment that waits for a credit. Because the three messages between hold two segments each, this wait can happen only with STREAM_CREDITS of 8 or more. A move to the next generation frees every slot at once.
 * A beat whose TID is STREAM_CHANNELS or above is taken and dropped, and its TLAST counts one DECERR. A fused-off tile takes and drops every beat in the same way.
 * After a tile reset the sender takes no beat and sends no sync or probe for one drain bound, then starts every channel at sequence number 0 with full credits and the new epoch. A segment that was being filled when the reset reached the mesh side is closed and sent with what it holds, so no packet is cut in the network.
 
@@ -266,7 +267,7 @@ Bit   Field                  Access  Description
 Limits
 ------
 
-* A notice carries no generation. One that arrives after its channel has moved to another TDEST marks the channel, and the new destination's messages are dropped until the next probe answers. It is counted under its slot, which the new generation may have given to another message.
+* A marked channel that moves to the next generation gives its slots to new messages at once, while segments of the old generation can still be in the network. A notice that arrives after its slot has been given to a message of the new generation cannot be told to its own message and is not counted.
 * Sequence numbers, totals and generations wrap (8, 8 and 4 bits). A channel that changes its TDEST sixteen times and comes back to a receiver within one drain bound can meet a stale sync there. A segment that stays in the network longer than the drain bound, after 256 later segments of its channel, can be taken as new.
 * A whole message inside a skipped or dropped segment leaves no mark on ``m_axis``. It is seen only in CNT_TIMEOUT, STREAM_SKIPPED or STREAM_DROPPED.
 * A source that stops in the middle of a message for longer than NI_TIMEOUT + the receive timeout, while its syncs are lost, has the message ended at the receiver, and the rest of it is dropped.

@@ -518,6 +518,9 @@ axis_decerr_overtake           the same as axis_decerr with every sender's notic
 axis_lost_return               a cut link and no detour at the receiving tile, so credits cannot return while segments arrive: the    CI
                                channel marked UNREACHABLE, ``s_axis`` held for at most 17 NI_TIMEOUT + 2 B_DRAIN + 64, CNT_DECERR
                                one per message not delivered whole
+axis_dest_move                 one channel alternates between single-beat messages to a fused-off tile and messages to a live         CI
+                               tile: notices of the old generation mark nothing, every message to the live tile arrives whole,
+                               CNT_DECERR one per message to the dead tile
 regs_stream                    STREAM_CREDITS and STREAM_TIMEOUT fields, reset values and refused writes                              CI
 top_axis_smoke                 one message per channel, 4 x 4                                                                         CI
 top_axis_random                random all-to-all traffic with backpressure                                                            regression

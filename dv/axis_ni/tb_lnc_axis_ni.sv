@@ -80,6 +80,7 @@ module tb_lnc_axis_ni;
   int notices_reversed = 0;
   bit channel_marked = 0;
   int channel_waits = 0;
+  int stale_notices = 0;
 
   logic [NT-1:0][63:0] s_axis_tdata;
   logic [NT-1:0][7:0] s_axis_tkeep;
@@ -340,6 +341,23 @@ module tb_lnc_axis_ni;
     if (first + count == msg_length(t, ch, msg)) sent_msgs[t][ch]++;
   endtask
 
+  // Send single-beat messages on one channel to a given tile
+  // They carry message numbers from 4000 on, so no receiver takes them for
+  // planned messages.
+  task automatic send_singles(int t, int ch, int dst, int count);
+    @(posedge clk_tile[t]);
+    for (int m = 0; m < count; m++) begin
+      s_axis_tvalid[t] <= 1'b1;
+      s_axis_tid[t] <= 4'(ch);
+      s_axis_tdest[t] <= 8'({4'(dst / MESH_X), 4'(dst % MESH_X)});
+      s_axis_tdata[t] <= beat_data(t, ch, 4000 + m, 0);
+      s_axis_tkeep[t] <= 8'hFF;
+      s_axis_tlast[t] <= 1'b1;
+      do @(posedge clk_tile[t]); while (!s_axis_tready[t]);
+    end
+    s_axis_tvalid[t] <= 1'b0;
+  endtask
+
   // Kill every link of a tile by holding the receivers' valid low
   // Both ends then lose their heartbeat and declare the link dead. The force
   // is placed on the mesh's net, because Verilator refuses one on a tile input.
@@ -556,6 +574,7 @@ module tb_lnc_axis_ni;
   typedef struct packed {
     logic [3:0] channel;
     logic [3:0] epoch;
+    logic [3:0] gen;
     logic [2:0] slot;
     logic sync;
     lnc_pkg::resp_e resp;
@@ -576,6 +595,7 @@ module tb_lnc_axis_ni;
               out_notice.channel;
           force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_epoch =
               out_notice.epoch;
+          force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_gen = out_notice.gen;
           force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_slot = out_notice.slot;
           force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_sync = out_notice.sync;
           force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_resp = out_notice.resp;
@@ -590,6 +610,7 @@ module tb_lnc_axis_ni;
           notice_t notice;
           notice.channel = head.ret.tag[3:0];
           notice.epoch = head.ret.epoch;
+          notice.gen = lnc_axis_ni_pkg::head_generation(head);
           notice.slot = {head.ret.write, head.ret.tag[5:4]};
           notice.sync = (head.msg == lnc_pkg::MSG_STREAM_SYNC);
           notice.resp = head.resp;
@@ -807,7 +828,7 @@ module tb_lnc_axis_ni;
     $display("%s: message shape %0d, %0d messages per channel, FLIT_W %0d", name, seed, messages,
              FLIT_W);
 
-    if (test == "decerr") begin
+    if (test == "decerr" || test == "dest_move") begin
       fuse_tile_dead[NT-1] = 1'b1;
       if ($test$plusargs("no_detour")) begin
         for (int t = 0; t < NT; t++) begin
@@ -1440,6 +1461,56 @@ module tb_lnc_axis_ni;
           end
         end
       end
+      "dest_move": begin
+        int rounds;
+        int dead_msgs;
+        int singles;
+        int expected;
+        loss_allowed = 0;
+        rounds = 6;
+        dead_msgs = 0;
+        for (int t = 0; t < NT; t++) begin
+          apb_write(t, ADDR_ROUTE_CFG, 32'h0000_2608);
+          apb_write(t, ADDR_NI_TIMEOUT, 32'd400);
+          for (int c = 0; c < CHANNELS; c++) plan_msgs[t][c] = 0;
+        end
+
+        // Channel 0 of tile 0 moves between the dead tile 3 and tile 1
+        // Each round sends single-beat messages to tile 3 back to back, then
+        // at once a few messages to tile 1 on the same TID.
+        for (int r = 0; r < rounds; r++) begin
+          singles = $urandom_range(5, 2);
+          dead_msgs += singles;
+          $display("[%0d] round %0d: %0d messages to tile 3, then to tile 1", mesh_cycle, r,
+                   singles);
+          send_singles(0, 0, NT - 1, singles);
+          plan_msgs[0][0] += $urandom_range(7, 3);
+          send_tile(0);
+          wait_delivered(mesh_cycle + 20000);
+          if (!all_delivered()) begin
+            $display("FAIL %s: round %0d: tile 1 got %0d of %0d messages", name, r,
+                     expect_msg[1][0][0], plan_msgs[0][0]);
+            failed = 1;
+            break;
+          end
+        end
+
+        // Every message to tile 3 counts one DECERR
+        repeat (3000) @(posedge clk_mesh);
+        apb_read(0, ADDR_DECERR_COUNT, value);
+        expected = dead_msgs;
+        $display("%s: CNT_DECERR of tile 0 is %0d, expected %0d", name, value, expected);
+        if (value != 32'(expected)) begin
+          $display("FAIL %s: tile 0 CNT_DECERR %0d, expected %0d", name, value, expected);
+          failed = 1;
+        end
+        check_channel_counters(0, -1, 0);
+        $display("%s: %0d notices came after their channel had moved on", name, stale_notices);
+        if (stale_notices == 0) begin
+          $display("FAIL %s: no notice outlived its generation, the case was not built", name);
+          failed = 1;
+        end
+      end
       default: begin
         $display("FAIL %s: no such test", name);
         $finish;
@@ -1492,6 +1563,20 @@ module tb_lnc_axis_ni;
            u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.open_ch == 2'd0)) begin
         channel_waits++;
       end
+    end
+  end
+
+  // Count notices that reach tile 0 after their channel has moved on
+  always @(posedge clk_mesh) begin
+    lnc_pkg::head_t head;
+    head = u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.back_head;
+    if (u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.notice_in_valid &&
+        lnc_axis_ni_pkg::head_generation(head) !=
+        u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.gen[head.ret.tag[1:0]]) begin
+      stale_notices++;
+      $display("[%0d] tile 0: notice of generation %0d for channel %0d, which is at %0d",
+               mesh_cycle, lnc_axis_ni_pkg::head_generation(head), head.ret.tag[3:0],
+               u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.gen[head.ret.tag[1:0]]);
     end
   end
 

@@ -164,6 +164,7 @@ module lnc_axis_ni_mesh #(
       .notice_valid      (notice_in_valid),
       .notice_channel    (TID_W'(back_head.ret.tag)),
       .notice_epoch      (back_head.ret.epoch),
+      .notice_gen        (head_generation(back_head)),
       .notice_slot       ({back_head.ret.write, back_head.ret.tag[TID_W+:2]}),
       .notice_sync       (back_head.msg == MSG_STREAM_SYNC),
       .notice_resp       (back_head.resp),

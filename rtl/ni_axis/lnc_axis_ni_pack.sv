@@ -75,6 +75,7 @@ module lnc_axis_ni_pack #(
     head.ret.epoch = packet.epoch;
     head.resp = RESP_OKAY;
     head.la_port = xy_port(here, packet.dst);
+    head = with_generation(head, packet.gen);
     chunk = '0;
     chunk.seq = packet.seq;
     chunk.gen = packet.gen;

@@ -72,6 +72,17 @@ package lnc_axis_ni_pkg;
     logic [LEN_W-1:0]      unit_count;
   } packet_desc_t;
 
+  // Carry the channel's generation in the stamp bits of the head
+  // Stream packets need no stamp, and a router copies the stamp of the failed
+  // packet into its notice, so the notice names the generation.
+  function automatic head_t with_generation(head_t head, logic [GEN_W-1:0] gen);
+    return with_stamp(head, stamp_t'(gen));
+  endfunction
+
+  function automatic logic [GEN_W-1:0] head_generation(head_t head);
+    return GEN_W'(head_stamp(head));
+  endfunction
+
   // Flit layout for a given width
   function automatic int unsigned chunks_per_flit(int unsigned flit_w);
     return flit_w / CHUNK_W;

@@ -38,6 +38,7 @@ module lnc_axis_ni_send #(
     input logic                          notice_valid,
     input logic            [  TID_W-1:0] notice_channel,
     input logic            [EPOCH_W-1:0] notice_epoch,
+    input logic            [  GEN_W-1:0] notice_gen,
     input logic            [ SLOT_W-1:0] notice_slot,
     input logic                          notice_sync,
     input lnc_pkg::resp_e                notice_resp,
@@ -97,6 +98,7 @@ module lnc_axis_ni_send #(
   logic [MSG_SLOTS-1:0] slot_used[CHANNELS];
   logic [MSG_SLOTS-1:0] slot_counted[CHANNELS];
   logic [SEQ_W-1:0] slot_start[CHANNELS][MSG_SLOTS];
+  logic [GEN_W-1:0] slot_gen[CHANNELS][MSG_SLOTS];
   logic [CHANNELS-1:0] slot_current;
   logic [CHANNELS-1:0] slot_free;
 
@@ -144,6 +146,7 @@ module lnc_axis_ni_send #(
   logic desc_push;
   packet_desc_t desc_in;
   logic notice_ok;
+  logic notice_current;
   logic credit_ok;
   logic credit_take;
   logic [CH_W-1:0] notice_ch;
@@ -367,6 +370,13 @@ module lnc_axis_ni_send #(
       (credit_src == dest[credit_ch]) && dest_valid[credit_ch] &&
       ((credit_total - acked[credit_ch]) <= (seq[credit_ch] - acked[credit_ch]));
 
+  // Judge a notice against the channel's generation
+  // A notice of an older generation names a segment or sync sent before the
+  // channel moved on, so it only counts its message and never marks the
+  // channel. A notice in the cycle of a move is of the generation left.
+  assign notice_current = notice_ok && (notice_gen == gen[notice_ch]) &&
+      !((act_switch || act_retry) && notice_ch == c);
+
   // Take a credit unless the channel restarts in this cycle
   // A credit of the generation a probe started answers the probe, so the
   // route is back.
@@ -455,6 +465,7 @@ module lnc_axis_ni_send #(
         slot_counted[i] <= '0;
         for (int k = 0; k < MSG_SLOTS; k++) begin
           slot_start[i][k] <= '0;
+          slot_gen[i][k]   <= '0;
         end
         dest[i] <= '0;
         gen[i] <= '0;
@@ -492,6 +503,7 @@ module lnc_axis_ni_send #(
         slot_next[close_ch] <= slot_next[close_ch] + SLOT_INDEX_W'(1);
         slot_used[close_ch][slot_next[close_ch]] <= 1'b1;
         slot_start[close_ch][slot_next[close_ch]] <= desc_in.seq;
+        slot_gen[close_ch][slot_next[close_ch]] <= desc_in.gen;
         slot_current[close_ch] <= 1'b1;
       end
       if (act_switch || act_retry) begin
@@ -543,14 +555,15 @@ module lnc_axis_ni_send #(
 
   // Count DECERR once per message
   // A notice of a message's only segment counts. A message of several
-  // segments holds a slot, and the first notice naming the slot counts it. A
-  // mark that drops the rest of a message in progress counts that message at
-  // once, unless a notice has named its slot, and the segments it still sends
-  // name no slot.
-  assign notice_decerr = notice_ok && (notice_resp == RESP_DECERR);
-  assign notice_counts = notice_decerr && !notice_sync &&
+  // segments holds a slot, and the first notice naming the slot and its
+  // generation counts it. A mark that drops the rest of a message in progress
+  // counts that message at once, unless a notice has named its slot, and the
+  // segments it still sends name no slot.
+  assign notice_decerr = notice_current && (notice_resp == RESP_DECERR);
+  assign notice_counts = notice_ok && (notice_resp == RESP_DECERR) && !notice_sync &&
       ((notice_slot == SLOT_SINGLE) ||
        ((notice_slot < SLOT_W'(MSG_SLOTS)) &&
+        (slot_gen[notice_ch][SLOT_INDEX_W'(notice_slot)] == notice_gen) &&
         !slot_counted[notice_ch][SLOT_INDEX_W'(notice_slot)]));
 
   always_comb begin
