@@ -521,6 +521,9 @@ axis_lost_return               a cut link and no detour at the receiving tile, s
 axis_dest_move                 one channel alternates between single-beat messages to a fused-off tile and messages to a live         CI
                                tile: notices of the old generation mark nothing, every message to the live tile arrives whole,
                                CNT_DECERR one per message to the dead tile
+axis_tile_reset_storm          forty resets of random tiles for 1 to 12 tile cycles, 30 to 300 mesh cycles apart, under traffic with  CI
+                               TVALID one cycle in three: no checker fires, and a last round of messages arrives whole
+axis_mesh_reset_storm          the same with forty mesh resets of 1 to 10 cycles                                                      CI
 regs_stream                    STREAM_CREDITS and STREAM_TIMEOUT fields, reset values and refused writes                              CI
 top_axis_smoke                 one message per channel, 4 x 4                                                                         CI
 top_axis_random                random all-to-all traffic with backpressure                                                            regression

@@ -126,6 +126,7 @@ module tb_lnc_axis_ni;
   int ends_seen = 0;
   int added_beats = 0;
   bit sending_done[NT];
+  int tile_resets[NT];
 
   // Clocks
   always #(MESH_PERIOD_PS / 2) clk_mesh = ~clk_mesh;
@@ -279,8 +280,10 @@ module tb_lnc_axis_ni;
     int beat_pos[CHANNELS];
     int ch;
     int left;
+    int resets_seen;
     for (int c = 0; c < CHANNELS; c++) beat_pos[c] = 0;
     @(posedge clk_tile[t]);
+    resets_seen = tile_resets[t];
     forever begin
       left = 0;
       for (int c = 0; c < CHANNELS; c++) begin
@@ -293,6 +296,19 @@ module tb_lnc_axis_ni;
       ) >= valid_percent) begin
         s_axis_tvalid[t] <= 1'b0;
         @(posedge clk_tile[t]);
+      end
+
+      // Abandon every message in progress after a reset in an idle gap
+      if (tile_resets[t] != resets_seen) begin
+        resets_seen = tile_resets[t];
+        for (int c = 0; c < CHANNELS; c++) begin
+          if (beat_pos[c] != 0) begin
+            beat_pos[c] = 0;
+            sent_msgs[t][c]++;
+          end
+        end
+        wait (rst_tile_n[t]);
+        continue;
       end
       s_axis_tvalid[t] <= 1'b1;
       s_axis_tid[t] <= 4'(ch);
@@ -312,6 +328,7 @@ module tb_lnc_axis_ni;
           end
         end
         wait (rst_tile_n[t]);
+        resets_seen = tile_resets[t];
         continue;
       end
       if (beat_pos[ch] == msg_length(t, ch, sent_msgs[t][ch]) - 1) begin
@@ -497,6 +514,7 @@ module tb_lnc_axis_ni;
   for (genvar r = 0; r < NT; r++) begin : g_sink
     // Partly received messages are discarded by a tile reset
     always @(negedge rst_tile_n[r]) begin
+      tile_resets[r]++;
       for (int s = 0; s < NT; s++) begin
         for (int c = 0; c < CHANNELS; c++) begin
           if (expect_beat[r][s][c] != 0) begin
@@ -813,6 +831,7 @@ module tb_lnc_axis_ni;
       tile_cycle[t] = 0;
       syncs_sent[t] = 0;
       beats_at[t] = 0;
+      tile_resets[t] = 0;
       for (int c = 0; c < CHANNELS; c++) begin
         sent_msgs[t][c]   = 0;
         plan_msgs[t][c]   = messages;
@@ -1510,6 +1529,64 @@ module tb_lnc_axis_ni;
           $display("FAIL %s: no notice outlived its generation, the case was not built", name);
           failed = 1;
         end
+      end
+      "reset_storm": begin
+        string domain;
+        int resets;
+        int victim;
+        int length;
+        if (!$value$plusargs("domain=%s", domain)) domain = "tile";
+        if (!$value$plusargs("resets=%d", resets)) resets = 40;
+        loss_allowed  = 1;
+        ready_percent = 50;
+        valid_percent = 33;
+        setup_registers(256);
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+
+        // Reset one domain again and again while every tile sends
+        for (int n = 0; n < resets; n++) begin
+          repeat ($urandom_range(300, 30)) @(posedge clk_mesh);
+          if (domain == "mesh") begin
+            length = $urandom_range(10, 1);
+            $display("[%0d] reset %0d: mesh for %0d cycles", mesh_cycle, n, length);
+            rst_mesh_n <= 1'b0;
+            repeat (length) @(posedge clk_mesh);
+            rst_mesh_n <= 1'b1;
+            repeat (40) @(posedge clk_mesh);
+            setup_registers(256);
+          end else begin
+            victim = $urandom_range(NT - 1);
+            length = $urandom_range(12, 1);
+            $display("[%0d] reset %0d: tile %0d for %0d tile cycles", mesh_cycle, n, victim,
+                     length);
+            @(posedge clk_tile[victim]);
+            rst_tile_n[victim] <= 1'b0;
+            repeat (length) @(posedge clk_tile[victim]);
+            rst_tile_n[victim] <= 1'b1;
+          end
+        end
+
+        // Every channel carries new messages whole after the last reset
+        for (int t = 0; t < NT; t++) begin
+          wait (sending_done[t]);
+        end
+        $display("[%0d] resets over, %0d added beats so far, sending a last round", mesh_cycle,
+                 added_beats);
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          sending_done[t] = 0;
+          for (int c = 0; c < CHANNELS; c++) plan_msgs[t][c] += 4;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        wait_delivered(mesh_cycle + 40000);
+        check_credits_home();
       end
       default: begin
         $display("FAIL %s: no such test", name);
