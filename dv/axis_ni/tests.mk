@@ -26,3 +26,4 @@ $(call ci_test,axis_lost_return,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+te
 $(call ci_test,axis_dest_move,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=dest_move +messages=0,2)
 $(call ci_test,axis_tile_reset_storm,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=reset_storm +domain=tile +messages=40 +name=axis_tile_reset_storm,2)
 $(call ci_test,axis_mesh_reset_storm,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=reset_storm +domain=mesh +messages=40 +name=axis_mesh_reset_storm,2)
+$(call regression_test,axis_dest_move_w64,dv/axis_ni/tb_lnc_axis_ni_w64.f,tb_lnc_axis_ni,1,+test=dest_move +messages=0 +name=axis_dest_move_w64)
