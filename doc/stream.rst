@@ -268,7 +268,7 @@ Limits
 ------
 
 * A marked channel that moves to the next generation gives its slots to new messages at once, while segments of the old generation can still be in the network. A notice that arrives after its slot has been given to a message of the new generation cannot be told to its own message and is not counted.
-* Sequence numbers, totals and generations wrap (8, 8 and 4 bits). A channel that changes its TDEST sixteen times and comes back to a receiver within one drain bound can meet a stale sync there. A segment that stays in the network longer than the drain bound, after 256 later segments of its channel, can be taken as new.
+* Sequence numbers, totals and generations wrap (8, 8 and 4 bits). A channel that changes its TDEST sixteen times and comes back to a receiver within one drain bound can meet a stale sync there, and a notice that arrives sixteen generations late is taken for the current one. A segment that stays in the network longer than the drain bound, after 256 later segments of its channel, can be taken as new.
 * A whole message inside a skipped or dropped segment leaves no mark on ``m_axis``. It is seen only in CNT_TIMEOUT, STREAM_SKIPPED or STREAM_DROPPED.
 * A source that stops in the middle of a message for longer than NI_TIMEOUT + the receive timeout, while its syncs are lost, has the message ended at the receiver, and the rest of it is dropped.
 * Trailing segments lost together are skipped one drain bound apart.
