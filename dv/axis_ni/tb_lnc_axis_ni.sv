@@ -80,6 +80,7 @@ module tb_lnc_axis_ni;
   int notices_reversed = 0;
   bit channel_marked = 0;
   int channel_waits = 0;
+  int stale_notices = 0;
 
   logic [NT-1:0][63:0] s_axis_tdata;
   logic [NT-1:0][7:0] s_axis_tkeep;
@@ -125,6 +126,7 @@ module tb_lnc_axis_ni;
   int ends_seen = 0;
   int added_beats = 0;
   bit sending_done[NT];
+  int tile_resets[NT];
 
   // Clocks
   always #(MESH_PERIOD_PS / 2) clk_mesh = ~clk_mesh;
@@ -278,8 +280,10 @@ module tb_lnc_axis_ni;
     int beat_pos[CHANNELS];
     int ch;
     int left;
+    int resets_seen;
     for (int c = 0; c < CHANNELS; c++) beat_pos[c] = 0;
     @(posedge clk_tile[t]);
+    resets_seen = tile_resets[t];
     forever begin
       left = 0;
       for (int c = 0; c < CHANNELS; c++) begin
@@ -292,6 +296,19 @@ module tb_lnc_axis_ni;
       ) >= valid_percent) begin
         s_axis_tvalid[t] <= 1'b0;
         @(posedge clk_tile[t]);
+      end
+
+      // Abandon every message in progress after a reset in an idle gap
+      if (tile_resets[t] != resets_seen) begin
+        resets_seen = tile_resets[t];
+        for (int c = 0; c < CHANNELS; c++) begin
+          if (beat_pos[c] != 0) begin
+            beat_pos[c] = 0;
+            sent_msgs[t][c]++;
+          end
+        end
+        wait (rst_tile_n[t]);
+        continue;
       end
       s_axis_tvalid[t] <= 1'b1;
       s_axis_tid[t] <= 4'(ch);
@@ -311,6 +328,7 @@ module tb_lnc_axis_ni;
           end
         end
         wait (rst_tile_n[t]);
+        resets_seen = tile_resets[t];
         continue;
       end
       if (beat_pos[ch] == msg_length(t, ch, sent_msgs[t][ch]) - 1) begin
@@ -338,6 +356,23 @@ module tb_lnc_axis_ni;
     end
     s_axis_tvalid[t] <= 1'b0;
     if (first + count == msg_length(t, ch, msg)) sent_msgs[t][ch]++;
+  endtask
+
+  // Send single-beat messages on one channel to a given tile
+  // They carry message numbers from 4000 on, so no receiver takes them for
+  // planned messages.
+  task automatic send_singles(int t, int ch, int dst, int count);
+    @(posedge clk_tile[t]);
+    for (int m = 0; m < count; m++) begin
+      s_axis_tvalid[t] <= 1'b1;
+      s_axis_tid[t] <= 4'(ch);
+      s_axis_tdest[t] <= 8'({4'(dst / MESH_X), 4'(dst % MESH_X)});
+      s_axis_tdata[t] <= beat_data(t, ch, 4000 + m, 0);
+      s_axis_tkeep[t] <= 8'hFF;
+      s_axis_tlast[t] <= 1'b1;
+      do @(posedge clk_tile[t]); while (!s_axis_tready[t]);
+    end
+    s_axis_tvalid[t] <= 1'b0;
   endtask
 
   // Kill every link of a tile by holding the receivers' valid low
@@ -479,6 +514,7 @@ module tb_lnc_axis_ni;
   for (genvar r = 0; r < NT; r++) begin : g_sink
     // Partly received messages are discarded by a tile reset
     always @(negedge rst_tile_n[r]) begin
+      tile_resets[r]++;
       for (int s = 0; s < NT; s++) begin
         for (int c = 0; c < CHANNELS; c++) begin
           if (expect_beat[r][s][c] != 0) begin
@@ -556,6 +592,7 @@ module tb_lnc_axis_ni;
   typedef struct packed {
     logic [3:0] channel;
     logic [3:0] epoch;
+    logic [3:0] gen;
     logic [2:0] slot;
     logic sync;
     lnc_pkg::resp_e resp;
@@ -576,6 +613,7 @@ module tb_lnc_axis_ni;
               out_notice.channel;
           force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_epoch =
               out_notice.epoch;
+          force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_gen = out_notice.gen;
           force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_slot = out_notice.slot;
           force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_sync = out_notice.sync;
           force u_mesh.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_send.notice_resp = out_notice.resp;
@@ -590,6 +628,7 @@ module tb_lnc_axis_ni;
           notice_t notice;
           notice.channel = head.ret.tag[3:0];
           notice.epoch = head.ret.epoch;
+          notice.gen = lnc_axis_ni_pkg::head_generation(head);
           notice.slot = {head.ret.write, head.ret.tag[5:4]};
           notice.sync = (head.msg == lnc_pkg::MSG_STREAM_SYNC);
           notice.resp = head.resp;
@@ -792,6 +831,7 @@ module tb_lnc_axis_ni;
       tile_cycle[t] = 0;
       syncs_sent[t] = 0;
       beats_at[t] = 0;
+      tile_resets[t] = 0;
       for (int c = 0; c < CHANNELS; c++) begin
         sent_msgs[t][c]   = 0;
         plan_msgs[t][c]   = messages;
@@ -807,7 +847,7 @@ module tb_lnc_axis_ni;
     $display("%s: message shape %0d, %0d messages per channel, FLIT_W %0d", name, seed, messages,
              FLIT_W);
 
-    if (test == "decerr") begin
+    if (test == "decerr" || test == "dest_move") begin
       fuse_tile_dead[NT-1] = 1'b1;
       if ($test$plusargs("no_detour")) begin
         for (int t = 0; t < NT; t++) begin
@@ -1440,6 +1480,114 @@ module tb_lnc_axis_ni;
           end
         end
       end
+      "dest_move": begin
+        int rounds;
+        int dead_msgs;
+        int singles;
+        int expected;
+        loss_allowed = 0;
+        rounds = 6;
+        dead_msgs = 0;
+        for (int t = 0; t < NT; t++) begin
+          apb_write(t, ADDR_ROUTE_CFG, 32'h0000_2608);
+          apb_write(t, ADDR_NI_TIMEOUT, 32'd400);
+          for (int c = 0; c < CHANNELS; c++) plan_msgs[t][c] = 0;
+        end
+
+        // Channel 0 of tile 0 moves between the dead tile 3 and tile 1
+        // Each round sends single-beat messages to tile 3 back to back, then
+        // at once a few messages to tile 1 on the same TID.
+        for (int r = 0; r < rounds; r++) begin
+          singles = $urandom_range(5, 2);
+          dead_msgs += singles;
+          $display("[%0d] round %0d: %0d messages to tile 3, then to tile 1", mesh_cycle, r,
+                   singles);
+          send_singles(0, 0, NT - 1, singles);
+          plan_msgs[0][0] += $urandom_range(7, 3);
+          send_tile(0);
+          wait_delivered(mesh_cycle + 20000);
+          if (!all_delivered()) begin
+            $display("FAIL %s: round %0d: tile 1 got %0d of %0d messages", name, r,
+                     expect_msg[1][0][0], plan_msgs[0][0]);
+            failed = 1;
+            break;
+          end
+        end
+
+        // Every message to tile 3 counts one DECERR
+        repeat (3000) @(posedge clk_mesh);
+        apb_read(0, ADDR_DECERR_COUNT, value);
+        expected = dead_msgs;
+        $display("%s: CNT_DECERR of tile 0 is %0d, expected %0d", name, value, expected);
+        if (value != 32'(expected)) begin
+          $display("FAIL %s: tile 0 CNT_DECERR %0d, expected %0d", name, value, expected);
+          failed = 1;
+        end
+        check_channel_counters(0, -1, 0);
+        $display("%s: %0d notices came after their channel had moved on", name, stale_notices);
+        if (stale_notices == 0) begin
+          $display("FAIL %s: no notice outlived its generation, the case was not built", name);
+          failed = 1;
+        end
+      end
+      "reset_storm": begin
+        string domain;
+        int resets;
+        int victim;
+        int length;
+        if (!$value$plusargs("domain=%s", domain)) domain = "tile";
+        if (!$value$plusargs("resets=%d", resets)) resets = 40;
+        loss_allowed  = 1;
+        ready_percent = 50;
+        valid_percent = 33;
+        setup_registers(256);
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+
+        // Reset one domain again and again while every tile sends
+        for (int n = 0; n < resets; n++) begin
+          repeat ($urandom_range(300, 30)) @(posedge clk_mesh);
+          if (domain == "mesh") begin
+            length = $urandom_range(10, 1);
+            $display("[%0d] reset %0d: mesh for %0d cycles", mesh_cycle, n, length);
+            rst_mesh_n <= 1'b0;
+            repeat (length) @(posedge clk_mesh);
+            rst_mesh_n <= 1'b1;
+            repeat (40) @(posedge clk_mesh);
+            setup_registers(256);
+          end else begin
+            victim = $urandom_range(NT - 1);
+            length = $urandom_range(12, 1);
+            $display("[%0d] reset %0d: tile %0d for %0d tile cycles", mesh_cycle, n, victim,
+                     length);
+            @(posedge clk_tile[victim]);
+            rst_tile_n[victim] <= 1'b0;
+            repeat (length) @(posedge clk_tile[victim]);
+            rst_tile_n[victim] <= 1'b1;
+          end
+        end
+
+        // Every channel carries new messages whole after the last reset
+        for (int t = 0; t < NT; t++) begin
+          wait (sending_done[t]);
+        end
+        $display("[%0d] resets over, %0d added beats so far, sending a last round", mesh_cycle,
+                 added_beats);
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          sending_done[t] = 0;
+          for (int c = 0; c < CHANNELS; c++) plan_msgs[t][c] += 4;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        wait_delivered(mesh_cycle + 40000);
+        check_credits_home();
+      end
       default: begin
         $display("FAIL %s: no such test", name);
         $finish;
@@ -1492,6 +1640,20 @@ module tb_lnc_axis_ni;
            u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.open_ch == 2'd0)) begin
         channel_waits++;
       end
+    end
+  end
+
+  // Count notices that reach tile 0 after their channel has moved on
+  always @(posedge clk_mesh) begin
+    lnc_pkg::head_t head;
+    head = u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.back_head;
+    if (u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.notice_in_valid &&
+        lnc_axis_ni_pkg::head_generation(head) !=
+        u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.gen[head.ret.tag[1:0]]) begin
+      stale_notices++;
+      $display("[%0d] tile 0: notice of generation %0d for channel %0d, which is at %0d",
+               mesh_cycle, lnc_axis_ni_pkg::head_generation(head), head.ret.tag[3:0],
+               u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.u_send.gen[head.ret.tag[1:0]]);
     end
   end
 
