@@ -164,6 +164,7 @@ The receiver keeps, for every channel number, the key of the sending channel (so
 
 * A segment or sync whose key differs from the stored one resets the channel to the new key, with sequence number 0 and total 0. A message that was partly delivered is ended with the added beat below.
 * A segment whose sequence number lies outside the window of CHANNEL_SEGMENTS from the next number to deliver, or whose place is taken, is dropped and counted in STREAM_DROPPED. A segment sent with a credit always has its place, so only a stale packet or a segment closed without a credit (see `Sender`_) is dropped. When the dropped segment is the one just past the window (the next number to deliver plus CHANNEL_SEGMENTS), the receiver keeps its number. Once the segment enters the window it is known to be missing, as if from a sync that said it ended a message, so it is skipped under the timeout below and the message that held it is ended at once with the added beat (see the rule for the last known segment below). A segment closed without a credit is the last one its sender sends of that message, so nothing of the message can follow it.
+* A segment is placed by the window at its header and kept only if its number is still in the window when its tail arrives. A segment whose number is skipped while it arrives, in the cycle of its tail too, is late, and it is dropped and counted in STREAM_DROPPED.
 * Segments are delivered in sequence order, one whole segment at a time, with round-robin between channels that have their next segment. A freed segment (one whose units have all been read) adds one to the running total and asks for a credit packet. Requests of one channel are merged until the packet is sent.
 * A sync asks for a credit packet and raises the known end of the channel to its ``seq`` when that lies within the window.
 * While the next segment is missing and a later one has arrived or is known from a sync, a timer counts mesh cycles. When it reaches the receive timeout (STREAM_TIMEOUT, or the drain bound while STREAM_TIMEOUT is 0), the segment is skipped, its credit is returned, and CNT_TIMEOUT and the NI_TIMEOUT interrupt count it. The timer then starts again for the next missing segment.
@@ -171,7 +172,7 @@ The receiver keeps, for every channel number, the key of the sending channel (so
 * When the skipped segment is the last one known and the segment or sync that made it known said that it ended a message, the receiver delivers the added beat at once, with no later message needed. A channel that goes quiet after losing the segment with TLAST therefore has its message ended within NI_TIMEOUT + B_DRAIN + the receive timeout mesh cycles after the segment was sent: the sender's sync leaves after NI_TIMEOUT, reaches the receiver within B_DRAIN, and the receiver skips the segment one receive timeout later. A lost sync is repeated after another NI_TIMEOUT.
 * A message is open at the receiver once a segment of it without TLAST has been delivered. When a channel has a message open, no segment ready to deliver and no gap, and no segment or sync of the channel has arrived for NI_TIMEOUT + the receive timeout mesh cycles (NI_TIMEOUT of the receiving tile), the receiver ends the message with the added beat. It then drops the channel's segments that do not start a message, until one that does. A sender syncs at least every NI_TIMEOUT while a message is in progress, and its packets arrive within B_DRAIN, so with NI_TIMEOUT alike on every tile and the receive timeout at the drain bound, only a message whose rest can never arrive is ended this way: its segment with TLAST ended with DECERR, every route from the sender was cut, or the sender was reset. The added beat is handed toward ``m_axis`` within B_DRAIN + NI_TIMEOUT + the receive timeout mesh cycles after the last segment or sync of the channel that reaches the receiver was sent, for example after the last route to the receiver was cut, whatever the sender does.
 * While the tile side is in reset, delivered beats are dropped, and afterwards the beats of every channel are dropped until a segment that starts a message.
-* Every segment dropped whole is counted in STREAM_DROPPED of its channel: on arrival, for lack of a place; when a segment or sync of a new key resets the channel, every segment the channel still holds; and at delivery, while the tile side is in reset, after it until a segment that starts a message, and while the channel drops the rest of a message that the receiver ended. A segment that was partly delivered when the tile side went into reset is not counted.
+* Every segment dropped whole is counted in STREAM_DROPPED of its channel: on arrival, for lack of a place or because it is late; when a segment or sync of a new key resets the channel, every segment the channel still holds; and at delivery, while the tile side is in reset, after it until a segment that starts a message, and while the channel drops the rest of a message that the receiver ended. A segment that was partly delivered when the tile side went into reset is not counted.
 
 Mesh reset
 ----------

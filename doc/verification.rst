@@ -492,7 +492,7 @@ All runs are seed 1, ``make test T=top_axis_<test>_<size>``. Every message was d
 Stream build
 ------------
 
-The stream build is verified at two levels. ``dv/axis_ni`` runs ``lnc_mesh_axis`` on a 2 x 2 mesh with every checker bound. Every tile sends on four channels to fixed destinations with the channels interleaved beat by beat, and each beat's data carries its source, channel, message and beat numbers, so every delivered beat is checked for order, TKEEP, TLAST, TUSER, TDEST and TID. A segment is lost by forcing the receiver's poison input, and credit packets are dropped by forcing their valid low. The testbench also counts stream data heads at each injection port and notices at each ejection port and compares them with the per-channel counters.
+The stream build is verified at two levels. ``dv/axis_ni`` runs ``lnc_mesh_axis`` on a 2 x 2 mesh with every checker bound. Every tile sends on four channels to fixed destinations with the channels interleaved beat by beat, and each beat's data carries its source, channel, message and beat numbers, so every delivered beat is checked for order, TKEEP, TLAST, TUSER, TDEST and TID. A segment is lost by forcing the receiver's poison input. A late segment is made from a lost one: its flits are kept and offered to the receiver again by forcing its inputs while the ejection is held. Credit packets are dropped by forcing their valid low. The testbench also counts stream data heads at each injection port and notices at each ejection port and compares them with the per-channel counters.
 
 ``dv/top_axis`` drives the 4 x 4 stream build through its ports only and is written from :doc:`interface` and :doc:`stream`. Random sources and sinks send random lengths, TKEEP, TIDs and destinations with gaps and channel interleaving. A channel changes TDEST only once its burst is delivered, and one sending channel at a time holds a TID toward a receiving tile. A reference model checks per-channel order, exactly-once delivery, the data, TID, TDEST and TUSER, and allows a loss only after a fault or a reset, in which case the message must end with TUSER on its last beat or on an added TKEEP=0 TLAST beat. A segment or a credit is lost by recognizing its head on the sending tile's link word and forcing the receiving tile's link valid low from then on, so the link dies by heartbeat and takes that packet with it. CI shortens the drain bound through ROUTE_CFG (``+short_bounds``).
 
@@ -512,6 +512,8 @@ axis_registers                 STREAM_CFG, STREAM_STATUS, the per-channel counte
 axis_decerr_detour             traffic around a fused-off tile on 2 x 2                                                               regression
 axis_lost_final                the segment with TLAST lost on a channel that then goes quiet: the message ends with the added beat    CI
 axis_lost_final_timeout        the same with STREAM_TIMEOUT 150                                                                       CI
+axis_late_segment              a lost segment offered again with its tail in the cycle its number is skipped: the copy dropped and    CI
+                               counted in STREAM_DROPPED, the segment skipped once, every other beat in order
 axis_throughput                the rate of one channel with messages of 1 to 23 beats                                                 regression
 axis_decerr_overtake           the same as axis_decerr with every sender's notices handed on in reverse order within a window of      CI
                                64 cycles, so a later segment's notice overtakes the first segment's: CNT_DECERR one per message

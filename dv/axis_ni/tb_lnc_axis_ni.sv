@@ -57,6 +57,7 @@ module tb_lnc_axis_ni;
   bit loss_allowed = 0;
   bit lose_last = 0;
   bit lose_final = 0;
+  longint late_at = -1;
   int recv_timeout = 0;
   int lost_channel = 2;
   longint lost_at = -1;
@@ -735,6 +736,100 @@ module tb_lnc_axis_ni;
     end
   endtask
 
+  // Hold one segment back at tile 3 and offer it again late
+  // The segment is poisoned on its way in and its flits are kept. Once the
+  // receiver waits for it, the copy is offered between two packets while the
+  // ejection holds its own flits, and its tail is held back to the cycle in
+  // which the receiver skips its number.
+  task automatic offer_late(int seq);
+    lnc_pkg::flit_kind_e kinds[$];
+    logic [FLIT_W-1:0] flits[$];
+    lnc_pkg::flit_kind_e last_kind;
+    logic [FLIT_W-1:0] last_flit;
+    wait (mesh_cycle > 0);
+
+    // Keep the flits of the segment as the receiver takes them
+    forever begin
+      @(negedge clk_mesh);
+      if (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_data_ok &&
+          u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_ch == 2'(lost_channel) &&
+          u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.seq == 8'(seq)) begin
+        break;
+      end
+      if (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_valid &&
+          u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_ready) begin
+        last_kind = u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_kind;
+        last_flit = u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_data;
+      end
+    end
+    if (FLIT_W == 64) begin
+      kinds.push_back(last_kind);
+      flits.push_back(last_flit);
+    end
+    forever begin
+      kinds.push_back(u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_kind);
+      flits.push_back(u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_data);
+      if (lnc_ni_pkg::is_tail(kinds[$])) break;
+      do begin
+        @(negedge clk_mesh);
+        force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_poison = 1'b1;
+      end while (!(u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_valid &&
+                   u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_ready));
+    end
+    lost_at = mesh_cycle;
+    $display("[%0d] tile 3 poisoned segment %0d of channel %0d and kept its %0d flits",
+             mesh_cycle, seq, lost_channel, flits.size());
+    @(negedge clk_mesh);
+    release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_poison;
+
+    // Offer the copy between packets shortly before the skip is due
+    // The ejection is held only for these cycles, so that the other channels
+    // see no delay that their receive timeout could take for a loss.
+    do @(negedge clk_mesh);
+    while (!(u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.gap[lost_channel] &&
+             int'(u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.timer[lost_channel]) +
+             flits.size() + 16 >= int'(u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.timeout) &&
+             u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.parse == 3'd0));
+    $display("[%0d] tile 3 waits for segment %0d, offering the copy", mesh_cycle, seq);
+    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_eject.out_ready = 2'b10;
+    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_poison = 1'b0;
+    for (int f = 0; f < flits.size() - 1; f++) begin
+      force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_valid = 1'b1;
+      force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_kind = kinds[f];
+      force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_data = flits[f];
+      #1;
+      if (!u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_ready) begin
+        $display("FAIL %s: tile 3 refused flit %0d of the late copy", name, f);
+        failed = 1;
+      end
+      @(negedge clk_mesh);
+    end
+
+    // Offer the tail in the cycle of the skip
+    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_valid = 1'b0;
+    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_kind = kinds[$];
+    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_data = flits[$];
+    do @(negedge clk_mesh);
+    while (!u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.skip[lost_channel]);
+    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_valid = 1'b1;
+    #1;
+    late_at = mesh_cycle;
+    $display("[%0d] tile 3 takes the tail of segment %0d as it skips %0d, seg_done %0d", mesh_cycle,
+             seq, u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.head_seq[lost_channel],
+             u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.seg_done);
+    if (!u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.seg_done ||
+        u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.head_seq[lost_channel] != 8'(seq)) begin
+      $display("FAIL %s: the late tail missed the skip of its own number", name);
+      failed = 1;
+    end
+    @(negedge clk_mesh);
+    release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_valid;
+    release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_kind;
+    release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_data;
+    release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_poison;
+    release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_eject.out_ready;
+  endtask
+
   // Time the gap of the lost channel at tile 3, from its start to the skip
   always @(posedge clk_mesh) begin
     if (!u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.gap[lost_channel]) begin
@@ -902,6 +997,38 @@ module tb_lnc_axis_ni;
             failed = 1;
           end
         end
+      end
+      "late_segment": begin
+        logic [31:0] dropped;
+        logic [31:0] skipped;
+        loss_allowed = 1;
+        setup_registers(256);
+        for (int t = 0; t < NT; t++) begin
+          apb_write(t, ADDR_STREAM_TIMEOUT, 32'(recv_timeout));
+        end
+        fork
+          offer_late(5);
+        join_none
+        for (int t = 0; t < NT; t++) begin
+          automatic int tt = t;
+          fork
+            send_tile(tt);
+          join_none
+        end
+        wait_delivered(watchdog - 1000);
+        repeat (100) @(posedge clk_mesh);
+
+        // The late copy is dropped and counted, the segment skipped once
+        apb_read(3, ADDR_STREAM_DROPPED + 12'(4 * lost_channel), dropped);
+        apb_read(3, ADDR_STREAM_SKIPPED + 12'(4 * lost_channel), skipped);
+        $display("%s: late tail at cycle %0d, tile 3 channel %0d skipped %0d, dropped %0d", name,
+                 late_at, lost_channel, skipped, dropped);
+        if (late_at < 0 || skipped != 1 || dropped != 1) begin
+          $display("FAIL %s: expected the late segment skipped once and dropped once", name);
+          failed = 1;
+        end
+        check_channel_counters(3, lost_channel, 1);
+        check_credits_home();
       end
       "lost_credit": begin
         setup_registers(128);

@@ -92,6 +92,7 @@ module lnc_axis_ni_recv #(
   logic [CHANNELS-1:0] credit_req;
   logic [DRAIN_W-1:0] timer[CHANNELS];
   logic [CHANNELS-1:0] gap;
+  logic [CHANNELS-1:0] skip_due;
   logic [CHANNELS-1:0] skip;
   logic [CHANNELS-1:0] close;
   logic [CHANNELS-1:0] head_ready;
@@ -129,6 +130,8 @@ module lnc_axis_ni_recv #(
   logic [ADDR_W-1:0] wr_addr;
   logic seg_done;
   logic seg_keep;
+  logic seg_late;
+  logic [CHANNELS-1:0] arrival_drop;
   logic [SEQ_W-1:0] done_rel;
   logic [SEQ_W-1:0] sync_rel;
 
@@ -271,10 +274,18 @@ module lnc_axis_ni_recv #(
   );
 
   // Finish a segment at its tail
+  // A segment whose number is skipped in this cycle is dropped, because its
+  // place then stands for the segment CHANNEL_SEGMENTS later.
   assign seg_done = in_valid && (parse == PARSE_UNIT) && is_tail(in_kind);
   assign done_rel = wr_seq - head_seq[wr_ch];
   assign seg_keep = seg_done && !wr_poison && !in_poison && (int'(wr_units) < SEGMENT_FLITS) &&
-      (done_rel < SEQ_W'(CHANNEL_SEGMENTS)) && !slot_valid[wr_ch][SLOT_W'(wr_seq)];
+      (done_rel < SEQ_W'(CHANNEL_SEGMENTS)) && !slot_valid[wr_ch][SLOT_W'(wr_seq)] &&
+      !(skip_due[wr_ch] && done_rel == '0);
+
+  // Find segments whose number was skipped before their tail arrived
+  assign seg_late = seg_done && !wr_poison && !in_poison && (int'(wr_units) < SEGMENT_FLITS) &&
+      !seg_keep;
+
   // Place a sync against the channel's head
   // A sync moves the window only under a matching key, whose base is the head,
   // so the key compare is kept off the subtraction.
@@ -285,9 +296,8 @@ module lnc_axis_ni_recv #(
     for (int i = 0; i < CHANNELS; i++) begin
       head_ready[i] = key_valid[i] && slot_valid[i][SLOT_W'(head_seq[i])];
       gap[i] = key_valid[i] && !slot_valid[i][SLOT_W'(head_seq[i])] && (known[i] != head_seq[i]);
-      skip[i] = gap[i] && (timer[i] >= timeout) &&
-          !(deliver_busy && (dch == CH_W'(i))) &&
-          !(hdr_reset && hdr_ch == CH_W'(i));
+      skip_due[i] = gap[i] && (timer[i] >= timeout) && !(deliver_busy && (dch == CH_W'(i)));
+      skip[i] = skip_due[i] && !(hdr_reset && hdr_ch == CH_W'(i));
       close[i] = skip[i] && known_last[i] && (head_seq[i] + SEQ_W'(1) == known[i]);
     end
   end
@@ -341,6 +351,7 @@ module lnc_axis_ni_recv #(
 
   assign start = !deliver_busy && (candidate != '0) && !(hdr_reset && hdr_ch == pick);
   assign start_drop = !tile_up || ((discard[pick] || cut[pick]) && !slot_first[pick][pick_slot]);
+
   assign start_end = start && (need_end[pick] ||
                                (slot_first[pick][SLOT_W'(head_seq[pick])] && in_msg[pick]));
 
@@ -554,6 +565,9 @@ module lnc_axis_ni_recv #(
   end
 
   // Return credits and count skipped and dropped segments
+  assign arrival_drop = (hdr_drop ? CHANNELS'(1) << hdr_ch : '0) |
+      (seg_late ? CHANNELS'(1) << wr_ch : '0);
+
   lnc_axis_ni_recv_report #(
       .CHANNELS(CHANNELS),
       .PLACES  (PLACES)
@@ -573,7 +587,7 @@ module lnc_axis_ni_recv #(
       .credit_ready (credit_ready),
       .credit_desc  (credit_desc),
       .skip         (skip),
-      .drop_arrival (hdr_drop ? CHANNELS'(1) << hdr_ch : '0),
+      .drop_arrival (arrival_drop),
       .drop_delivery((start && !start_end && start_drop) ? CHANNELS'(1) << pick : '0),
       .drop_reset   (hdr_reset ? CHANNELS'(1) << hdr_ch : '0),
       .timeout_event(timeout_event),

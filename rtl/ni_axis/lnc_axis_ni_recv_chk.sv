@@ -2,13 +2,21 @@
 
 module lnc_axis_ni_recv_chk #(
     parameter int CHANNELS = 4,
-    parameter int CHANNEL_SEGMENTS = 4
+    parameter int CHANNEL_SEGMENTS = 4,
+    localparam int CH_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1,
+    localparam int PLACES = lnc_axis_ni_pkg::pow2_ceil(CHANNEL_SEGMENTS),
+    localparam int SLOT_W = (PLACES > 1) ? $clog2(PLACES) : 1
 ) (
     input logic                clk,
     input logic                rst_n,
     input logic                credit_valid,
     input logic                credit_ready,
     input logic                seg_keep,
+    input logic [    CH_W-1:0] wr_ch,
+    input logic [         7:0] wr_seq,
+    input logic                start,
+    input logic                start_end,
+    input logic [    CH_W-1:0] pick,
     input logic [CHANNELS-1:0] skip,
     input logic [CHANNELS-1:0] close,
     input logic [         7:0] head_seq    [CHANNELS],
@@ -17,6 +25,21 @@ module lnc_axis_ni_recv_chk #(
     input logic [CHANNELS-1:0] quiet_end,
     input logic                hdr_pend
 );
+
+  logic [7:0] place_seq[CHANNELS][PLACES];
+
+  // Record the number of every kept segment by place
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        for (int p = 0; p < PLACES; p++) begin
+          place_seq[c][p] <= '0;
+        end
+      end
+    end else if (seg_keep) begin
+      place_seq[wr_ch][SLOT_W'(wr_seq)] <= wr_seq;
+    end
+  end
 
   // Hold credit requests until taken
   a_credit_held :
@@ -31,6 +54,25 @@ module lnc_axis_ni_recv_chk #(
                      int'(8'(known[c] - head_seq[c])) <= CHANNEL_SEGMENTS)
     else $error("channel %0d knows of segments beyond its window", c);
   end
+
+  // Deliver a place only as the segment kept in it
+  a_place_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   start && !start_end |->
+                   place_seq[pick][SLOT_W'(head_seq[pick])] == head_seq[pick])
+  else
+    $error(
+        "channel %0d delivers segment %0d from the place of segment %0d",
+        $sampled(
+            pick
+        ),
+        $sampled(
+            head_seq[pick]
+        ),
+        $sampled(
+            place_seq[pick][SLOT_W'(head_seq[pick])]
+        )
+    );
 
   // End a message only at a skip
   a_close_skip :
