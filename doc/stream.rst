@@ -169,6 +169,7 @@ The receiver keeps, for every channel number, the key of the sending channel (so
 * A sync asks for a credit packet and raises the known end of the channel to its ``seq`` when that lies within the window.
 * While the next segment is missing and a later one has arrived or is known from a sync, a timer counts mesh cycles. When it reaches the receive timeout (STREAM_TIMEOUT, or the drain bound while STREAM_TIMEOUT is 0), the segment is skipped, its credit is returned, and CNT_TIMEOUT and the NI_TIMEOUT interrupt count it. The timer then starts again for the next missing segment.
 * The last beat of a message that lost a segment carries TUSER. If a segment that starts a message is delivered while the previous message has not ended, the receiver first delivers an added beat with TKEEP zero, TDATA zero, and TLAST and TUSER set.
+* Every data segment names its message by the slot in its ``ret`` handle (see `Sender`_), and the receiver keeps the slot of each place and of the channel's open message. A segment that does not start a message continues the open message when bits 1:0 of the two slots agree, or when the segment names slot 5. Any other such segment belongs to a later message whose start was lost, for example when the segments between them were skipped. The receiver then ends the open message with the added beat first, and delivers the later message from that segment on with TUSER on its last beat. A segment of slot 5 is the last one its message sends, so after it every segment that does not start a message belongs to a later one.
 * When the skipped segment is the last one known and the segment or sync that made it known said that it ended a message, the receiver delivers the added beat at once, with no later message needed. A channel that goes quiet after losing the segment with TLAST therefore has its message ended within NI_TIMEOUT + B_DRAIN + the receive timeout mesh cycles after the segment was sent: the sender's sync leaves after NI_TIMEOUT, reaches the receiver within B_DRAIN, and the receiver skips the segment one receive timeout later. A lost sync is repeated after another NI_TIMEOUT.
 * A message is open at the receiver once a segment of it without TLAST has been delivered. When a channel has a message open, no segment ready to deliver and no gap, and no segment or sync of the channel has arrived for NI_TIMEOUT + the receive timeout mesh cycles (NI_TIMEOUT of the receiving tile), the receiver ends the message with the added beat. It then drops the channel's segments that do not start a message, until one that does. A sender syncs at least every NI_TIMEOUT while a message is in progress, and its packets arrive within B_DRAIN, so with NI_TIMEOUT alike on every tile and the receive timeout at the drain bound, only a message whose rest can never arrive is ended this way: its segment with TLAST ended with DECERR, every route from the sender was cut, or the sender was reset. The added beat is handed toward ``m_axis`` within B_DRAIN + NI_TIMEOUT + the receive timeout mesh cycles after the last segment or sync of the channel that reaches the receiver was sent, for example after the last route to the receiver was cut, whatever the sender does.
 * While the tile side is in reset, delivered beats are dropped, and afterwards the beats of every channel are dropped until a segment that starts a message.
@@ -270,6 +271,7 @@ Limits
 * A notice carries no generation. One that arrives after its channel has moved to another TDEST marks the channel, and the new destination's messages are dropped until the next probe answers. It is counted under its slot, which the new generation may have given to another message.
 * Sequence numbers, totals and generations wrap (8, 8 and 4 bits). A channel that changes its TDEST sixteen times and comes back to a receiver within one drain bound can meet a stale sync there. A segment that stays in the network longer than the drain bound, after 256 later segments of its channel, can be taken as new.
 * A whole message inside a skipped or dropped segment leaves no mark on ``m_axis``. It is seen only in CNT_TIMEOUT, STREAM_SKIPPED or STREAM_DROPPED.
+* The slots of messages of several segments repeat every fourth such message. When the end of an open message, three whole messages of several segments after it and the start of the next one are all lost, the rest of that message is delivered as the continuation of the open one, without the added beat. Its last beat still carries TUSER.
 * A source that stops in the middle of a message for longer than NI_TIMEOUT + the receive timeout, while its syncs are lost, has the message ended at the receiver, and the rest of it is dropped.
 * Trailing segments lost together are skipped one drain bound apart.
 * One channel between neighbors carries 1.00 beats per tile cycle with messages of 200 to 222 beats at 256 bits (``axis_throughput_long``), 0.999 with 64-beat messages (``top_axis_perf``) and 0.96 to 0.98 with messages of 1 to 23 beats (``axis_throughput`` on two message shapes). Short messages are limited by the credit loop, because their segments are short.

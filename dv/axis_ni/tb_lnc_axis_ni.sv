@@ -57,6 +57,7 @@ module tb_lnc_axis_ni;
   bit loss_allowed = 0;
   bit lose_last = 0;
   bit lose_final = 0;
+  int lose_count = 1;
   longint late_at = -1;
   int recv_timeout = 0;
   int lost_channel = 2;
@@ -703,13 +704,18 @@ module tb_lnc_axis_ni;
     end
   endtask
 
-  // Lose one segment at a receiver by poisoning it as it is written
+  // Lose segments at a receiver by poisoning them as they are written
+  // The first segment that matches is lost, and lose_count - 1 segments of
+  // its channel after it.
   task automatic lose_segment(int r, int seq);
+    int left;
+    left = lose_count;
     wait (mesh_cycle > 0);
     forever begin
       @(posedge clk_mesh);
       if (r == 3 && u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_data_ok &&
-          (lose_final ? (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.last &&
+          ((left < lose_count) ? 1'b1 :
+           lose_final ? (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.last &&
                          !u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.first &&
                          ends_seen == plan_msgs[source_of(3, lost_channel)][lost_channel] - 1) :
            lose_last ? (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.last &&
@@ -720,13 +726,15 @@ module tb_lnc_axis_ni;
           u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_ch == 2'(lost_channel)) begin
         @(negedge clk_mesh);
         force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_poison = 1'b1;
-        lost_at = mesh_cycle;
+        if (left == lose_count) lost_at = mesh_cycle;
         $display("[%0d] poisoning segment %0d of channel %0d at tile 3", mesh_cycle,
                  u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_seq, lost_channel);
         wait (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.parse == 3'd0);
         @(negedge clk_mesh);
         release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.wr_poison;
-        break;
+        left--;
+        if (left == 0) break;
+        continue;
       end
       if (u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_data_ok &&
           u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.hdr_chunk.last &&
@@ -875,6 +883,7 @@ module tb_lnc_axis_ni;
     void'($value$plusargs("min_length=%d", min_length));
     lose_last = $test$plusargs("lose_last");
     lose_final = $test$plusargs("lose_final");
+    void'($value$plusargs("lose_count=%d", lose_count));
     reverse_notices = $test$plusargs("reverse_notices");
     void'($value$plusargs("recv_timeout=%d", recv_timeout));
     void'($value$plusargs("lost_channel=%d", lost_channel));
@@ -965,12 +974,20 @@ module tb_lnc_axis_ni;
         apb_read(3, ADDR_TIMEOUT_COUNT, value);
         $display("%s: CNT_TIMEOUT of tile 3 is %0d, %0d TUSER marks, %0d added beats", name, value,
                  user_marks, added_beats);
-        if (value != 1 || user_marks + added_beats == 0) begin
-          $display("FAIL %s: expected one skipped segment with a mark, seen %0d and %0d", name,
-                   value, user_marks + added_beats);
+        if (value != 32'(lose_count) || user_marks + added_beats == 0) begin
+          $display("FAIL %s: expected %0d skipped segments with a mark, seen %0d and %0d", name,
+                   lose_count, value, user_marks + added_beats);
           failed = 1;
         end
-        check_channel_counters(3, lost_channel, 1);
+
+        // A message whose end was lost with the start of the next one ends
+        // before the next one's surviving beats
+        if (lose_count > 1 && lose_last && (added_beats != 1 || user_marks != 1)) begin
+          $display("FAIL %s: expected one added beat and one TUSER mark, seen %0d and %0d", name,
+                   added_beats, user_marks);
+          failed = 1;
+        end
+        check_channel_counters(3, lost_channel, lose_count);
         check_credits_home();
 
         // A message whose last segment was lost ends with no later message

@@ -24,3 +24,4 @@ $(call ci_test,axis_unreachable,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+te
 $(call ci_test,axis_decerr_overtake,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=decerr +no_detour +reverse_notices +min_length=30 +messages=8 +name=axis_decerr_overtake,2)
 $(call ci_test,axis_lost_return,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_return +messages=12,2)
 $(call ci_test,axis_late_segment,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=late_segment +recv_timeout=150 +messages=12,2)
+$(call ci_test,axis_lost_boundary,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_segment +lose_last +lose_count=2 +min_length=13 +messages=12 +name=axis_lost_boundary,2)

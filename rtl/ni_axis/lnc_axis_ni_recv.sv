@@ -76,6 +76,8 @@ module lnc_axis_ni_recv #(
   logic [PLACES-1:0] slot_first[CHANNELS];
   logic [PLACES-1:0] slot_last[CHANNELS];
   logic [LEN_W-1:0] slot_units[CHANNELS][PLACES];
+  logic [MSG_SLOT_W-1:0] slot_msg[CHANNELS][PLACES];
+  logic [MSG_SLOT_W-1:0] open_slot[CHANNELS];
   logic [CHANNELS-1:0] in_msg;
   logic [CHANNELS-1:0] lost;
   logic [CHANNELS-1:0] discard;
@@ -119,10 +121,12 @@ module lnc_axis_ni_recv #(
   logic hdr_sync;
   logic hdr_drop;
   logic hdr_pend;
+  logic [MSG_SLOT_W-1:0] hdr_slot;
   logic [CH_W-1:0] wr_ch;
   logic [SEQ_W-1:0] wr_seq;
   logic wr_first;
   logic wr_last;
+  logic [MSG_SLOT_W-1:0] wr_slot;
   logic wr_poison;
   logic [LEN_W-1:0] wr_units;
   logic unit_write;
@@ -149,6 +153,7 @@ module lnc_axis_ni_recv #(
   logic [UNIT_W-1:0] rd_data;
   logic seg_delivered;
   logic start;
+  logic start_other;
   logic start_end;
   logic start_drop;
 
@@ -165,6 +170,7 @@ module lnc_axis_ni_recv #(
                                 ((C == 1) && parse == PARSE_CHUNK));
   assign hdr_ch = CH_W'(hdr_head.ret.tag[TID_W-1:0]);
   assign hdr_ch_ok = (int'(hdr_head.ret.tag[TID_W-1:0]) < CHANNELS);
+  assign hdr_slot = MSG_SLOT_W'({hdr_head.ret.write, hdr_head.ret.tag[TID_W+:MSG_SLOT_W-1]});
   assign hdr_stream = (hdr_head.ptype == PKT_DATA) &&
       ((hdr_head.msg == MSG_STREAM_DATA) || (hdr_head.msg == MSG_STREAM_SYNC));
   assign hdr_match = key_valid[hdr_ch] && (key_src[hdr_ch] == hdr_head.src) &&
@@ -201,6 +207,7 @@ module lnc_axis_ni_recv #(
       wr_seq <= '0;
       wr_first <= 1'b0;
       wr_last <= 1'b0;
+      wr_slot <= '0;
       wr_poison <= 1'b0;
       wr_units <= '0;
     end else if (in_valid && in_ready) begin
@@ -209,6 +216,7 @@ module lnc_axis_ni_recv #(
         wr_seq <= hdr_chunk.seq;
         wr_first <= hdr_chunk.first;
         wr_last <= hdr_chunk.last;
+        wr_slot <= hdr_slot;
         wr_poison <= 1'b0;
         wr_units <= '0;
         if (is_tail(in_kind)) begin
@@ -352,8 +360,17 @@ module lnc_axis_ni_recv #(
   assign start = !deliver_busy && (candidate != '0) && !(hdr_reset && hdr_ch == pick);
   assign start_drop = !tile_up || ((discard[pick] || cut[pick]) && !slot_first[pick][pick_slot]);
 
+  // End the open message before a segment of another one
+  // Segments of one message agree in bits 1:0 of their slot, while bit 2 can
+  // differ (the sender wraps the slot of a later segment of slot 3 to 7). A
+  // segment of slot SLOT_COUNTED names no message and is taken as the
+  // continuation, but it is the last segment its message sends.
+  assign start_other = !slot_first[pick][pick_slot] &&
+      (slot_msg[pick][pick_slot] != SLOT_COUNTED) &&
+      ((open_slot[pick] == SLOT_COUNTED) ||
+       (slot_msg[pick][pick_slot][1:0] != open_slot[pick][1:0]));
   assign start_end = start && (need_end[pick] ||
-                               (slot_first[pick][SLOT_W'(head_seq[pick])] && in_msg[pick]));
+                               (in_msg[pick] && (slot_first[pick][pick_slot] || start_other)));
 
   // Deliver the picked segment
   assign pick_slot = SLOT_W'(head_seq[pick]);
@@ -417,8 +434,10 @@ module lnc_axis_ni_recv #(
         timer[i] <= '0;
         pend_seq[i] <= '0;
         quiet_timer[i] <= '0;
+        open_slot[i] <= '0;
         for (int s = 0; s < PLACES; s++) begin
           slot_units[i][s] <= '0;
+          slot_msg[i][s]   <= '0;
         end
       end
     end else begin
@@ -495,7 +514,8 @@ module lnc_axis_ni_recv #(
         in_msg[pick]   <= 1'b0;
       end
       if (start && !start_end) begin
-        if (slot_first[pick][SLOT_W'(head_seq[pick])]) begin
+        open_slot[pick] <= slot_msg[pick][pick_slot];
+        if (slot_first[pick][pick_slot]) begin
           lost[pick] <= 1'b0;
           cut[pick]  <= 1'b0;
           if (tile_up) begin
@@ -520,6 +540,7 @@ module lnc_axis_ni_recv #(
         slot_first[wr_ch][SLOT_W'(wr_seq)] <= wr_first;
         slot_last[wr_ch][SLOT_W'(wr_seq)]  <= wr_last;
         slot_units[wr_ch][SLOT_W'(wr_seq)] <= wr_units + LEN_W'(1);
+        slot_msg[wr_ch][SLOT_W'(wr_seq)]   <= wr_slot;
         if (done_rel + SEQ_W'(1) > known[wr_ch] - head_seq[wr_ch]) begin
           known[wr_ch] <= wr_seq + SEQ_W'(1);
           known_last[wr_ch] <= wr_last;

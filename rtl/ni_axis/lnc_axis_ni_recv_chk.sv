@@ -5,25 +5,29 @@ module lnc_axis_ni_recv_chk #(
     parameter int CHANNEL_SEGMENTS = 4,
     localparam int CH_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1,
     localparam int PLACES = lnc_axis_ni_pkg::pow2_ceil(CHANNEL_SEGMENTS),
-    localparam int SLOT_W = (PLACES > 1) ? $clog2(PLACES) : 1
+    localparam int SLOT_W = (PLACES > 1) ? $clog2(PLACES) : 1,
+    localparam int MSG_SLOT_W = lnc_axis_ni_pkg::MSG_SLOT_W
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                credit_valid,
-    input logic                credit_ready,
-    input logic                seg_keep,
-    input logic [    CH_W-1:0] wr_ch,
-    input logic [         7:0] wr_seq,
-    input logic                start,
-    input logic                start_end,
-    input logic [    CH_W-1:0] pick,
-    input logic [CHANNELS-1:0] skip,
-    input logic [CHANNELS-1:0] close,
-    input logic [         7:0] head_seq    [CHANNELS],
-    input logic [         7:0] known       [CHANNELS],
-    input logic [CHANNELS-1:0] in_msg,
-    input logic [CHANNELS-1:0] quiet_end,
-    input logic                hdr_pend
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  credit_valid,
+    input logic                  credit_ready,
+    input logic                  seg_keep,
+    input logic [      CH_W-1:0] wr_ch,
+    input logic [           7:0] wr_seq,
+    input logic                  start,
+    input logic                  start_end,
+    input logic [      CH_W-1:0] pick,
+    input logic                  pick_first,
+    input logic [MSG_SLOT_W-1:0] pick_msg,
+    input logic [MSG_SLOT_W-1:0] open_slot   [CHANNELS],
+    input logic [  CHANNELS-1:0] skip,
+    input logic [  CHANNELS-1:0] close,
+    input logic [           7:0] head_seq    [CHANNELS],
+    input logic [           7:0] known       [CHANNELS],
+    input logic [  CHANNELS-1:0] in_msg,
+    input logic [  CHANNELS-1:0] quiet_end,
+    input logic                  hdr_pend
 );
 
   logic [7:0] place_seq[CHANNELS][PLACES];
@@ -71,6 +75,27 @@ module lnc_axis_ni_recv_chk #(
         ),
         $sampled(
             place_seq[pick][SLOT_W'(head_seq[pick])]
+        )
+    );
+
+  // Continue an open message only with a segment of the same message
+  a_continue_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   start && !start_end && in_msg[pick] && !pick_first |->
+                   pick_msg == lnc_axis_ni_pkg::SLOT_COUNTED ||
+                   (open_slot[pick] != lnc_axis_ni_pkg::SLOT_COUNTED &&
+                    pick_msg[1:0] == open_slot[pick][1:0]))
+  else
+    $error(
+        "channel %0d continues the message of slot %0d with a segment of slot %0d",
+        $sampled(
+            pick
+        ),
+        $sampled(
+            open_slot[pick]
+        ),
+        $sampled(
+            pick_msg
         )
     );
 
