@@ -59,6 +59,9 @@ module tb_lnc_axis_ni;
   bit lose_final = 0;
   int lose_count = 1;
   longint late_at = -1;
+  logic late_valid = 1'b0;
+  lnc_pkg::flit_kind_e late_kind = lnc_pkg::FLIT_BODY;
+  logic [FLIT_W-1:0] late_flit = '0;
   int recv_timeout = 0;
   int lost_channel = 2;
   longint lost_at = -1;
@@ -801,10 +804,13 @@ module tb_lnc_axis_ni;
     $display("[%0d] tile 3 waits for segment %0d, offering the copy", mesh_cycle, seq);
     force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_eject.out_ready = 2'b10;
     force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_poison = 1'b0;
+    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_valid = late_valid;
+    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_kind = late_kind;
+    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_data = late_flit;
     for (int f = 0; f < flits.size() - 1; f++) begin
-      force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_valid = 1'b1;
-      force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_kind = kinds[f];
-      force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_data = flits[f];
+      late_valid = 1'b1;
+      late_kind  = kinds[f];
+      late_flit  = flits[f];
       #1;
       if (!u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_ready) begin
         $display("FAIL %s: tile 3 refused flit %0d of the late copy", name, f);
@@ -814,12 +820,12 @@ module tb_lnc_axis_ni;
     end
 
     // Offer the tail in the cycle of the skip
-    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_valid = 1'b0;
-    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_kind = kinds[$];
-    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_data = flits[$];
+    late_valid = 1'b0;
+    late_kind  = kinds[$];
+    late_flit  = flits[$];
     do @(negedge clk_mesh);
     while (!u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.skip[lost_channel]);
-    force u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_valid = 1'b1;
+    late_valid = 1'b1;
     #1;
     late_at = mesh_cycle;
     $display("[%0d] tile 3 takes the tail of segment %0d as it skips %0d, seg_done %0d", mesh_cycle,
@@ -831,6 +837,7 @@ module tb_lnc_axis_ni;
       failed = 1;
     end
     @(negedge clk_mesh);
+    late_valid = 1'b0;
     release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_valid;
     release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_kind;
     release u_mesh.g_row[1].g_column[1].u_tile.u_ni.u_mesh.u_recv.in_data;
