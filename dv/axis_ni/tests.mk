@@ -27,3 +27,5 @@ $(call ci_test,axis_dest_move,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test
 $(call ci_test,axis_tile_reset_storm,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=reset_storm +domain=tile +messages=40 +name=axis_tile_reset_storm,2)
 $(call ci_test,axis_mesh_reset_storm,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=reset_storm +domain=mesh +messages=40 +name=axis_mesh_reset_storm,2)
 $(call regression_test,axis_dest_move_w64,dv/axis_ni/tb_lnc_axis_ni_w64.f,tb_lnc_axis_ni,1,+test=dest_move +messages=0 +name=axis_dest_move_w64)
+$(call ci_test,axis_late_segment,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=late_segment +recv_timeout=150 +messages=12,2)
+$(call ci_test,axis_lost_boundary,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_segment +lose_last +lose_count=2 +min_length=13 +messages=12 +name=axis_lost_boundary,2)
