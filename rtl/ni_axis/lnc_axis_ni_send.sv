@@ -95,6 +95,7 @@ module lnc_axis_ni_send #(
 
   // Message slots
   logic [SLOT_INDEX_W-1:0] slot_next[CHANNELS];
+  logic [SLOT_INDEX_W-1:0] open_slot_index;
   logic [MSG_SLOTS-1:0] slot_used[CHANNELS];
   logic [MSG_SLOTS-1:0] slot_counted[CHANNELS];
   logic [SEQ_W-1:0] slot_start[CHANNELS][MSG_SLOTS];
@@ -271,6 +272,10 @@ module lnc_axis_ni_send #(
   assign close_ch = open ? open_ch : c;
   assign close_marked = unreachable[close_ch] || restarting;
 
+  // Take the open message's slot at the slot index width
+  // Wider arithmetic would turn slot 0 minus one into 7 instead of 3.
+  assign open_slot_index = slot_next[close_ch] - SLOT_INDEX_W'(1);
+
   always_comb begin
     desc_in = '0;
     desc_in.dst = dest[open?open_ch : c];
@@ -290,7 +295,7 @@ module lnc_axis_ni_send #(
     end else if (desc_in.first) begin
       desc_in.slot = SLOT_W'(slot_next[close_ch]);
     end else begin
-      desc_in.slot = SLOT_W'(slot_next[close_ch] - SLOT_INDEX_W'(1));
+      desc_in.slot = SLOT_W'(open_slot_index);
     end
   end
 

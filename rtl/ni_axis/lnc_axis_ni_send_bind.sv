@@ -25,7 +25,10 @@ bind lnc_axis_ni_send lnc_axis_ni_send_chk #(
     .front_marked (id_ok && !tile_dead && unreachable[c]),
     .act_retry    (act_retry),
     .slot_assign  (slot_assign),
-    .slot_free    (slot_free[close_ch])
+    .slot_free    (slot_free[close_ch]),
+    .close_channel(4'(close_ch)),
+    .close_first  (desc_in.first),
+    .close_slot   (desc_in.slot)
 );
 
 bind lnc_axis_ni_send_sync lnc_axis_ni_send_sync_chk #(

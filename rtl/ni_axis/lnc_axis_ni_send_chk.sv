@@ -25,8 +25,34 @@ module lnc_axis_ni_send_chk #(
     input logic                front_marked,
     input logic                act_retry,
     input logic                slot_assign,
-    input logic                slot_free
+    input logic                slot_free,
+    input logic [         3:0] close_channel,
+    input logic                close_first,
+    input logic [         2:0] close_slot
 );
+  import lnc_axis_ni_pkg::*;
+
+  logic [2:0] message_slot[CHANNELS];
+
+  // Record the slot given to each channel's message
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) message_slot[c] <= SLOT_COUNTED;
+    end else if (desc_push && close_first) begin
+      message_slot[close_channel] <= slot_assign ? close_slot : SLOT_COUNTED;
+    end
+  end
+
+  // Name a message by one slot in every segment
+  // A later segment of a message with a slot repeats that slot, unless the
+  // channel was marked before the segment closed.
+  a_segment_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   desc_push && !close_first && close_slot != SLOT_COUNTED |->
+                   close_slot == message_slot[close_channel])
+  else
+    $error("segment of channel %0d names slot %0d, its message took slot %0d", $sampled(close_channel),
+           $sampled(close_slot), $sampled(message_slot[close_channel]));
 
   // Push only into queues with room
   a_desc_room :
