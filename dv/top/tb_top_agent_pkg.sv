@@ -218,6 +218,7 @@ package tb_top_agent_pkg;
     longint    ready_cycle;
     axi_txn    txn;
     bit        old_epoch;
+    landed_write performed;
   endclass
 
   // AXI4 slave memory on one target port
@@ -234,6 +235,10 @@ package tb_top_agent_pkg;
     int unsigned   latency_max = 20;
     bit            interleave = 1;
     int unsigned   stall_cycles = 0;
+
+    // Write memory at the B handshake instead of when the data has arrived,
+    // as a slave with a write buffer does
+    bit            write_at_response = 0;
 
     bit [7:0]      memory[addr_t];
     int unsigned   fifo_count;
@@ -387,19 +392,17 @@ package tb_top_agent_pkg;
       probe.size = seen.size;
       probe.burst = seen.burst;
       for (int k = 0; k < beats; k++) begin
-        addr_t base = probe.beat_addr(k) & ~addr_t'(BUS_MASK);
         if ((seen.strb[k] & ~probe.lanes(k)) != 0) begin
           fail($sformatf("WSTRB %b outside the lanes %b of beat %0d at %h", seen.strb[k], probe.lanes(k), k,
                          seen.addr));
         end
-        for (int lane = 0; lane < BUS_BYTES; lane++) begin
-          if (seen.strb[k][lane]) memory[base+addr_t'(lane)] = seen.data[k][lane*8+:8];
-        end
       end
+      response = new();
+      if (write_at_response) response.performed = seen;
+      else store(seen);
 
       // Answer it
       area = area_of(seen.addr);
-      response = new();
       response.id = seen.id;
       response.write = 1;
       response.resp = new[1];
@@ -411,6 +414,21 @@ package tb_top_agent_pkg;
       end
       response.txn = scoreboard.write_landed(seen);
       schedule(response, area);
+    endfunction
+
+    // Write the enabled lanes of every beat into memory
+    function void store(landed_write seen);
+      axi_txn probe = new();
+      probe.addr = seen.addr;
+      probe.len = seen.len;
+      probe.size = seen.size;
+      probe.burst = seen.burst;
+      for (int k = 0; k < probe.beats(); k++) begin
+        addr_t base = probe.beat_addr(k) & ~addr_t'(BUS_MASK);
+        for (int lane = 0; lane < BUS_BYTES; lane++) begin
+          if (seen.strb[k][lane]) memory[base+addr_t'(lane)] = seen.data[k][lane*8+:8];
+        end
+      end
     endfunction
 
     // Perform the held writes now, in the order they arrived, and answer them
@@ -522,6 +540,7 @@ package tb_top_agent_pkg;
 
       if (b_current != null && vif.m_bvalid && vif.m_bready) begin
         if (b_current.txn != null && b_current.txn.target_b_cycle < 0) b_current.txn.target_b_cycle = tb_clock::mesh_cycle;
+        if (b_current.performed != null) store(b_current.performed);
         if (b_current.old_epoch) id_old[b_current.id] = 0;
         else id_busy[b_current.id] = 0;
         b_current = null;

@@ -742,16 +742,20 @@ package tb_top_test_pkg;
     endtask
   endclass
 
+  typedef class top_reset_tests;
+
   // Every test of the top
   class top_tests;
     top_env env;
     string  name;
     longint decerr_worst = 0;
     int     decerr_measured = 0;
+    top_reset_tests reset_tests;
 
     function new(top_env env);
       this.env = env;
       this.name = env.name;
+      reset_tests = new(env);
     endfunction
 
     function int count(int default_count);
@@ -822,6 +826,11 @@ package tb_top_test_pkg;
         "k_change_detours_short": k_change(0, 1, 1);
         "uc1_unreachable": uc1_unreachable();
         "tag_losses", "tag_losses_short": tag_losses();
+        "tile_reset_inject": reset_tests.tile_reset_inject();
+        "tile_reset_idle": reset_tests.tile_reset_idle();
+        "mesh_reset_w_pending": reset_tests.mesh_reset_w_pending();
+        "mesh_reset_held": reset_tests.mesh_reset_held();
+        "mesh_reset_queued": reset_tests.mesh_reset_queued();
         default: other_test(test);
       endcase
       env.finish();
@@ -3296,5 +3305,6 @@ package tb_top_test_pkg;
   endclass
 
 `include "tb_top_cut_tests.svh"
+`include "tb_top_reset_tests.svh"
 
 endpackage

@@ -117,3 +117,11 @@ $(call regression_test,top_uc1_group_cut_8x8,dv/top/tb_top_8x8.f,tb_top,1,+test=
 $(call regression_test,top_uc1_group_cut_8x8_inside,dv/top/tb_top_8x8.f,tb_top,1,+test=uc1_group_cut_8x8 +load_percent=5 +inside_capacity,,,5400)
 $(call regression_test,top_stale_neighbor,dv/top/tb_top.f,tb_top,1,+test=stale_neighbor,,,3600)
 $(call regression_test,top_decerr_afar,dv/top/tb_top.f,tb_top,1,+test=decerr_afar,,,3600)
+
+# Resets that cut a partly injected packet, write beats pending at s_axi, a request held by the target's
+# slave and requests queued behind a partly sent write, at 2 x 2
+$(call ci_test,top_tile_reset_inject_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=tile_reset_inject_2x2,3 4)
+$(call ci_test,top_tile_reset_idle_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=tile_reset_idle_2x2,3 4)
+$(call ci_test,top_mesh_reset_w_pending_2x2,dv/top/tb_top_2x2.f,tb_top,2 3,+test=mesh_reset_w_pending_2x2,1 4)
+$(call ci_test,top_mesh_reset_held_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=mesh_reset_held_2x2,3 4)
+$(call ci_test,top_mesh_reset_queued_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=mesh_reset_queued_2x2,3 4)
