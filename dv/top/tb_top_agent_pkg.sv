@@ -219,6 +219,7 @@ package tb_top_agent_pkg;
     axi_txn    txn;
     bit        old_epoch;
     landed_write performed;
+    axi_txn    performed_shape;
   endclass
 
   // AXI4 slave memory on one target port
@@ -398,8 +399,12 @@ package tb_top_agent_pkg;
         end
       end
       response = new();
-      if (write_at_response) response.performed = seen;
-      else store(seen);
+      if (write_at_response) begin
+        response.performed = seen;
+        response.performed_shape = probe;
+      end else begin
+        store(seen, probe);
+      end
 
       // Answer it
       area = area_of(seen.addr);
@@ -417,14 +422,11 @@ package tb_top_agent_pkg;
     endfunction
 
     // Write the enabled lanes of every beat into memory
-    function void store(landed_write seen);
-      axi_txn probe = new();
-      probe.addr = seen.addr;
-      probe.len = seen.len;
-      probe.size = seen.size;
-      probe.burst = seen.burst;
-      for (int k = 0; k < probe.beats(); k++) begin
-        addr_t base = probe.beat_addr(k) & ~addr_t'(BUS_MASK);
+    // The burst shape comes from the caller, because a new object here would
+    // take a value from the thread's random generator and change other tests.
+    function void store(landed_write seen, axi_txn shape);
+      for (int k = 0; k < shape.beats(); k++) begin
+        addr_t base = shape.beat_addr(k) & ~addr_t'(BUS_MASK);
         for (int lane = 0; lane < BUS_BYTES; lane++) begin
           if (seen.strb[k][lane]) memory[base+addr_t'(lane)] = seen.data[k][lane*8+:8];
         end
@@ -540,7 +542,7 @@ package tb_top_agent_pkg;
 
       if (b_current != null && vif.m_bvalid && vif.m_bready) begin
         if (b_current.txn != null && b_current.txn.target_b_cycle < 0) b_current.txn.target_b_cycle = tb_clock::mesh_cycle;
-        if (b_current.performed != null) store(b_current.performed);
+        if (b_current.performed != null) store(b_current.performed, b_current.performed_shape);
         if (b_current.old_epoch) id_old[b_current.id] = 0;
         else id_busy[b_current.id] = 0;
         b_current = null;

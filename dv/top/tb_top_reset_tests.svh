@@ -383,13 +383,13 @@
       for (int i = 0; i < resets; i++) begin
         int victim = -1;
         int hold = $urandom_range(1, 12);
+        int first_tile = $urandom_range(0, NT - 1);
         longint start;
         env.wait_mesh($urandom_range(30, 300));
 
         // Take a tile with nothing open, or stop one and let it empty
-        start = $urandom_range(0, NT - 1);
         for (int t = 0; t < NT; t++) begin
-          int tile = (int'(start) + t) % NT;
+          int tile = (first_tile + t) % NT;
           paused[tile] = 1;
           if (initiator_idle(tile)) begin
             victim = tile;

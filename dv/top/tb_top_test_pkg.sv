@@ -755,7 +755,13 @@ package tb_top_test_pkg;
     function new(top_env env);
       this.env = env;
       this.name = env.name;
-      reset_tests = new(env);
+    endfunction
+
+    // Build the reset tests only when one runs, because a new object takes a
+    // value from the thread's random generator
+    function top_reset_tests resets();
+      if (reset_tests == null) reset_tests = new(env);
+      return reset_tests;
     endfunction
 
     function int count(int default_count);
@@ -826,11 +832,11 @@ package tb_top_test_pkg;
         "k_change_detours_short": k_change(0, 1, 1);
         "uc1_unreachable": uc1_unreachable();
         "tag_losses", "tag_losses_short": tag_losses();
-        "tile_reset_inject": reset_tests.tile_reset_inject();
-        "tile_reset_idle": reset_tests.tile_reset_idle();
-        "mesh_reset_w_pending": reset_tests.mesh_reset_w_pending();
-        "mesh_reset_held": reset_tests.mesh_reset_held();
-        "mesh_reset_queued": reset_tests.mesh_reset_queued();
+        "tile_reset_inject": resets().tile_reset_inject();
+        "tile_reset_idle": resets().tile_reset_idle();
+        "mesh_reset_w_pending": resets().mesh_reset_w_pending();
+        "mesh_reset_held": resets().mesh_reset_held();
+        "mesh_reset_queued": resets().mesh_reset_queued();
         default: other_test(test);
       endcase
       env.finish();
