@@ -154,15 +154,15 @@ top_tag_losses                    reads one at a time from tile 5 toward links c
                                   regression); ``top_tag_losses_short`` runs it with 4,096-cycle slices (regression)
 top_lifetime                      2 x 2 with 4,096-cycle slices: an answer held in router (1,0) for 16 slices by a stalled output is     1
                                   poisoned and sunk, the new read on its tag and epoch is OKAY with its own data, CNT_LATE 1
-top_tile_reset_inject_2x2         2 x 2 at ROUTE_CFG 0x0000_2608 with slaves answering after 100 to 200 tile cycles and the other tiles  1 2
-                                  loading one target at 0.2 requests per tile cycle: six times a tile (the target half of the time) is
+top_tile_reset_inject_2x2         2 x 2 at ROUTE_CFG 0x0000_2608 with slaves answering after 100 to 200 tile cycles and the other tiles  2 3
+                                  loading one target at 0.2 requests per tile cycle: ten times a tile (the target half of the time) is
                                   reset for 1 to 60 tile cycles once 3 beats of a slow 16-beat write are in, and 15 requests follow at
                                   once. Every transaction not to or from the reset tile ends with its slave's answer, none stays open
                                   past NI_TIMEOUT and three drain bounds
-top_tile_reset_idle_2x2           2 x 2 with reads and writes among all tiles at 0.4 per tile cycle: forty resets of 1 to 12 tile        1 2
-                                  cycles, 30 to 300 mesh cycles apart, of a tile whose initiator has nothing open, the others sending
-                                  to it. The same expectations
-top_mesh_reset_w_pending_2x2      2 x 2, forty rounds from tile 3 of 1 to 3 writes and one more with WVALID one cycle in three: a mesh   2 3
+top_tile_reset_idle_2x2           2 x 2 with reads and writes among all tiles at 0.4 per tile cycle: forty resets of 1 to 12 tile        1 5
+                                  cycles, 30 to 300 mesh cycles apart, of a tile whose initiator has nothing open, if possible while
+                                  its slave is partway through a read burst, the others sending to it. The same expectations
+top_mesh_reset_w_pending_2x2      2 x 2, forty rounds from tile 3 of 1 to 3 writes and one more with WVALID one cycle in three: a mesh   2 4
                                   reset of 3 to 12 cycles 0 to 6 tile cycles after the last AW, or in every third round once no W beat
                                   is left at the port. Every W beat is taken, each write open at the reset ends with SLVERR, and the
                                   writes after it run

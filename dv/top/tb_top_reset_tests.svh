@@ -288,7 +288,7 @@
 
     // Tile reset while a long write is partly injected toward a busy target
     task automatic tile_reset_inject();
-      int rounds = 6;
+      int rounds = 10;
       int target = $urandom_range(0, NT - 1);
       env.reset_all();
       env.write_all(REG_ROUTE_CFG, CASE_A_ROUTE_CFG, "ROUTE_CFG");
@@ -411,6 +411,12 @@
             stop("an initiator never emptied");
           end
         end
+
+        // Prefer a moment in which the tile's slave is partway through a read burst
+        start = tb_clock::mesh_cycle;
+        while (tb_clock::mesh_cycle - start < 200 &&
+               !(env.slaves[victim].r_current != null && env.slaves[victim].r_current.beat != 0))
+          env.wait_tile(victim, 1);
         env.note($sformatf("reset %0d of %0d: tile %0d for %0d tile cycles, %0d transactions outstanding", i + 1,
                            resets, victim, hold, env.scoreboard.outstanding()));
         env.tile_reset(victim, hold);

@@ -120,8 +120,8 @@ $(call regression_test,top_decerr_afar,dv/top/tb_top.f,tb_top,1,+test=decerr_afa
 
 # Resets that cut a partly injected packet, write beats pending at s_axi, a request held by the target's
 # slave and requests queued behind a partly sent write, at 2 x 2
-$(call ci_test,top_tile_reset_inject_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=tile_reset_inject_2x2,3 4)
-$(call ci_test,top_tile_reset_idle_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=tile_reset_idle_2x2,3 4)
-$(call ci_test,top_mesh_reset_w_pending_2x2,dv/top/tb_top_2x2.f,tb_top,2 3,+test=mesh_reset_w_pending_2x2,1 4)
+$(call ci_test,top_tile_reset_inject_2x2,dv/top/tb_top_2x2.f,tb_top,2 3,+test=tile_reset_inject_2x2,1 4)
+$(call ci_test,top_tile_reset_idle_2x2,dv/top/tb_top_2x2.f,tb_top,1 5,+test=tile_reset_idle_2x2,2 3)
+$(call ci_test,top_mesh_reset_w_pending_2x2,dv/top/tb_top_2x2.f,tb_top,2 4,+test=mesh_reset_w_pending_2x2,1 3)
 $(call ci_test,top_mesh_reset_held_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=mesh_reset_held_2x2,3 4)
 $(call ci_test,top_mesh_reset_queued_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=mesh_reset_queued_2x2,3 4)
