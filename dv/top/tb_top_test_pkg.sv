@@ -744,16 +744,26 @@ package tb_top_test_pkg;
     endtask
   endclass
 
+  typedef class top_reset_tests;
+
   // Every test of the top
   class top_tests;
     top_env env;
     string  name;
     longint decerr_worst = 0;
     int     decerr_measured = 0;
+    top_reset_tests reset_tests;
 
     function new(top_env env);
       this.env = env;
       this.name = env.name;
+    endfunction
+
+    // Build the reset tests only when one runs, because a new object takes a
+    // value from the thread's random generator
+    function top_reset_tests resets();
+      if (reset_tests == null) reset_tests = new(env);
+      return reset_tests;
     endfunction
 
     function int count(int default_count);
@@ -829,6 +839,11 @@ package tb_top_test_pkg;
         "link_cfg_lower": cfg.link_cfg_lower();
         "link_cfg_random": cfg.link_cfg_random();
         "route_cfg_churn": cfg.route_cfg_churn();
+        "tile_reset_inject": resets().tile_reset_inject();
+        "tile_reset_idle": resets().tile_reset_idle();
+        "mesh_reset_w_pending": resets().mesh_reset_w_pending();
+        "mesh_reset_held": resets().mesh_reset_held();
+        "mesh_reset_queued": resets().mesh_reset_queued();
         default: other_test(test);
       endcase
       env.finish();
@@ -3388,5 +3403,6 @@ package tb_top_test_pkg;
 
 `include "tb_top_cut_tests.svh"
 `include "tb_top_cfg_tests.svh"
+`include "tb_top_reset_tests.svh"
 
 endpackage
