@@ -157,6 +157,17 @@ top_tag_losses                    reads one at a time from tile 5 toward links c
                                   regression); ``top_tag_losses_short`` runs it with 4,096-cycle slices (regression)
 top_lifetime                      2 x 2 with 4,096-cycle slices: an answer held in router (1,0) for 16 slices by a stalled output is     1
                                   poisoned and sunk, the new read on its tag and epoch is OKAY with its own data, CNT_LATE 1
+top_link_cfg_lower_2x2            LINK_CFG 0x0010_0F40 then 0x0010_0F0F, and 0x0010_0840 then 0x0010_0809, on every tile together on an  1
+                                  idle mesh, each pair four times from a fresh mesh at other points of the heartbeat period: no link
+                                  dies, CNT_LINK_DEATH 0, requests afterwards end OKAY; ``top_link_cfg_lower`` runs it on 4 x 4 in the
+                                  regression
+top_link_cfg_random_2x2           legal LINK_CFG values in random order on every tile together, each held 50 to 1,500 mesh cycles, with  1 2
+                                  traffic between the writes: no link dies and every transaction ends OKAY; ``top_link_cfg_random`` on
+                                  4 x 4 in the regression
+top_route_cfg_churn_2x2           one fused link and a hot tile behind it, the same random ROUTE_CFG (K, DETOUR_LIMIT, PROBE_TTL,        1 2
+                                  BACKOFF_LIMIT) written to every tile every 20 to 400 mesh cycles under traffic: every checker holds
+                                  and every transaction ends once with its expected response; ``top_route_cfg_churn`` on 4 x 4 in the
+                                  regression
 top_tile_reset_inject_2x2         2 x 2 at ROUTE_CFG 0x0000_2608 with slaves answering after 100 to 200 tile cycles and the other tiles  2 3
                                   loading one target at 0.2 requests per tile cycle: ten times a tile (the target half of the time) is
                                   reset for 1 to 60 tile cycles once 3 beats of a slow 16-beat write are in, and 15 requests follow at
@@ -301,6 +312,22 @@ Tests                         What they check
 ``ni_stale_response``         a read and a write held at the slave past NI_TIMEOUT, the tag reused with a new generation, the late answers discarded and counted in CNT_LATE
 ``ni_stale_tile_resets``      32 tile resets while a held response is out, then the tag reused with a new generation
 ``ni_timeout_write_order``    a slave holding a timed-out write, an old write and an old read overtaken in the network: the order rule after a timeout
+``ni_cut_write``              a write request cut by a tile reset while its VC has no credit, with the next packet of the source queued: the
+                              cut packet ends with a poisoned tail before the next head; ``ni_cut_response`` (and ``_w64``) the same for a
+                              read response
+``ni_stale_write_flit``       a mesh reset while a write's tail waits in the write packetizer, then writes and reads again: the stale flit
+                              is dropped and the later requests complete; ``ni_stale_write_discard`` (and ``ni_stale_write_flit_w64``) the
+                              same with the packetizer discarding
+``ni_mesh_reset_order``       a write held at the slave over a mesh reset and the line written again on the same AWID: nothing is raised on
+                              ``m_axi`` while a request from before the reset is open, and the read-back returns the later data
+``ni_mesh_reset_queue``       same-ID reads and writes queued at the initiator when a mesh reset comes: none reaches a slave after the
+                              reset, and each ends with SLVERR
+``ni_exclusive_busy``         an exclusive read then write on one thread, with ``a_sync_in_registered`` checking that the busy and unusable
+                              vectors reach their synchronizers from a register
+``link_heartbeat_lower``      HEARTBEAT_TIMEOUT lowered on both ends of an idle link in one cycle, at every point of the heartbeat spacing
+                              and for random pairs: the link stays alive, and a cut direction dies 14 to 20 cycles after a write of 16
+``probe_claim_cfg``           a claim set at PROBE_TTL and BACKOFF_LIMIT 255 keeps its timer when the budgets are lowered, and the next
+                              claim loads the timeout of the new budgets
 ============================  ==============================================================================================================
 
 The ``fmgr_*`` and ``reach_*`` tests also pass when built by Verilator (for example ``make test-verilator T="fmgr_causes fmgr_flood"``). The 4 x 4 list of ``reach_*`` took 1,227 s to build on the loaded machine, with a largest process of 1.7 GB. Verilator 5.052 keeps one copy of a ``$past`` or ``|=>`` operand for all generate blocks of a module when the operand names only signals declared in the block, so every block checks with the values of the first. A checker in a generate block must therefore register such a value itself, as ``a_received`` of ``lnc_fmgr_chk`` does for each link.
@@ -518,59 +545,71 @@ The stream build is verified at two levels. ``dv/axis_ni`` runs ``lnc_mesh_axis`
 
 ``dv/top_axis`` drives the 4 x 4 stream build through its ports only and is written from :doc:`interface` and :doc:`stream`. Random sources and sinks send random lengths, TKEEP, TIDs and destinations with gaps and channel interleaving. A channel changes TDEST only once its burst is delivered, and one sending channel at a time holds a TID toward a receiving tile. A reference model checks per-channel order, exactly-once delivery, the data, TID, TDEST and TUSER, and allows a loss only after a fault or a reset, in which case the message must end with TUSER on its last beat or on an added TKEEP=0 TLAST beat. A segment or a credit is lost by recognizing its head on the sending tile's link word and forcing the receiving tile's link valid low from then on, so the link dies by heartbeat and takes that packet with it. CI shortens the drain bound through ROUTE_CFG (``+short_bounds``).
 
-=============================  =====================================================================================================  ==========
-Test                           Checks                                                                                                 Set
-=============================  =====================================================================================================  ==========
-axis_smoke, axis_smoke_w64     full delivery on every channel and every credit home at the end                                        CI
-axis_backpressure              the same with random TREADY gaps                                                                       CI
-axis_lost_segment              one segment lost: exactly one skip, TUSER on its message, STREAM_SKIPPED and CNT_TIMEOUT 1             CI
-axis_lost_segment_ch0          the same with the segment lost on channel 0, whose sender is tile 2                                    CI
-axis_lost_last                 the segment holding TLAST lost: the added TKEEP=0 TLAST TUSER beat                                     CI
-axis_lost_credit               credit returns dropped: the credits come back through syncs                                            CI
-axis_tile_reset                a tile reset: the sender restarts, the receiver discards                                               CI
-axis_mesh_reset                a mesh reset in mid traffic: open messages end with the added beat, every credit home                  CI
-axis_decerr                    exact CNT_DECERR per tile with a fused-off tile                                                        CI
-axis_registers                 STREAM_CFG, STREAM_STATUS, the per-channel counters, COUNTER_LIMIT and CNT_CLEAR                       CI
-axis_decerr_detour             traffic around a fused-off tile on 2 x 2                                                               regression
-axis_lost_final                the segment with TLAST lost on a channel that then goes quiet: the message ends with the added beat    CI
-axis_lost_final_timeout        the same with STREAM_TIMEOUT 150                                                                       CI
-axis_late_segment              a lost segment offered again with its tail in the cycle its number is skipped: the copy dropped and    CI
-                               counted in STREAM_DROPPED, the segment skipped once, every other beat in order
-axis_lost_boundary             the segment with TLAST lost together with the next message's first segment: the added beat before     CI
-                               the next message's surviving beats, TUSER on that message's last beat
-axis_throughput                the rate of one channel with messages of 1 to 23 beats                                                 regression
-axis_decerr_overtake           the same as axis_decerr with every sender's notices handed on in reverse order within a window of      CI
-                               64 cycles, so a later segment's notice overtakes the first segment's: CNT_DECERR one per message
-axis_lost_return               a cut link and no detour at the receiving tile, so credits cannot return while segments arrive: the    CI
-                               channel marked UNREACHABLE, ``s_axis`` held for at most 17 NI_TIMEOUT + 2 B_DRAIN + 64, CNT_DECERR
-                               one per message not delivered whole
-axis_dest_move                 one channel alternates between single-beat messages to a fused-off tile and messages to a live         CI
-                               tile: notices of the old generation mark nothing, every message to the live tile arrives whole,
-                               CNT_DECERR one per message to the dead tile
-axis_tile_reset_storm          forty resets of random tiles for 1 to 12 tile cycles, 30 to 300 mesh cycles apart, under traffic with  CI
-                               TVALID one cycle in three: no checker fires, and a last round of messages arrives whole
-axis_mesh_reset_storm          the same with forty mesh resets of 1 to 10 cycles                                                      CI
-regs_stream                    STREAM_CREDITS and STREAM_TIMEOUT fields, reset values and refused writes                              CI
-top_axis_smoke                 one message per channel, 4 x 4                                                                         CI
-top_axis_random                random all-to-all traffic with backpressure                                                            regression
-top_axis_credit_stall          one channel's sink stalled until s_axis holds, other channels flowing                                  regression
-top_axis_credit_loss           the last credit return of a burst lost: repaired by the sync                                           regression
-top_axis_segment_loss          the last segment of a burst lost: skipped after the drain bound, CNT_TIMEOUT, NI_TIMEOUT interrupt     regression
-top_axis_dest_cut              a destination cut off with FAULT_SET: its messages accepted and dropped, CNT_DECERR one per message,   regression
-                               at full rate while the channel is marked, and the source's other channels never waiting behind it
-                               for more than NI_TIMEOUT + B_DECERR + 64
-top_axis_mesh_reset            the mesh reset alone in mid traffic                                                                    regression
-top_axis_tile_reset            one tile reset alone in mid traffic                                                                    regression
-top_axis_perf                  latency at zero load and the rate of one channel between neighbors                                     regression
-top_axis_quiet_loss            the last segment lost on a channel that then goes quiet: the message ended within the stated bound     regression
-top_axis_credit_limit          STREAM_CREDITS at 1, 3 and 4 between messages: segments past the reader stay within the credits        regression
-top_axis_decerr_end            a corner tile's last link cut by force while a long message to it is half sent, the channel then       regression
-                               quiet: the added beat within B_DRAIN + NI_TIMEOUT + the receive timeout of the cut, CNT_DECERR 1,
-                               UNREACHABLE, ``s_axis`` held for at most NI_TIMEOUT + B_DECERR + 64
-top_axis_uncredited_drop       a source reset with a segment open while its receiver is stalled and full: the segment is sent         regression
-                               without a credit, STREAM_DROPPED 1, then skipped one receive timeout after the buffered beats
-                               (STREAM_SKIPPED, CNT_TIMEOUT) and its message ended at once with the added beat
-=============================  =====================================================================================================  ==========
+==============================  =====================================================================================================  ==========
+Test                            Checks                                                                                                 Set
+==============================  =====================================================================================================  ==========
+axis_smoke, axis_smoke_w64      full delivery on every channel and every credit home at the end                                        CI
+axis_backpressure               the same with random TREADY gaps                                                                       CI
+axis_lost_segment               one segment lost: exactly one skip, TUSER on its message, STREAM_SKIPPED and CNT_TIMEOUT 1             CI
+axis_lost_segment_ch0           the same with the segment lost on channel 0, whose sender is tile 2                                    CI
+axis_lost_last                  the segment holding TLAST lost: the added TKEEP=0 TLAST TUSER beat                                     CI
+axis_lost_credit                credit returns dropped: the credits come back through syncs                                            CI
+axis_tile_reset                 a tile reset: the sender restarts, the receiver discards                                               CI
+axis_mesh_reset                 a mesh reset in mid traffic: open messages end with the added beat, every credit home                  CI
+axis_decerr                     exact CNT_DECERR per tile with a fused-off tile                                                        CI
+axis_registers                  STREAM_CFG, STREAM_STATUS, the per-channel counters, COUNTER_LIMIT and CNT_CLEAR                       CI
+axis_decerr_detour              traffic around a fused-off tile on 2 x 2                                                               regression
+axis_lost_final                 the segment with TLAST lost on a channel that then goes quiet: the message ends with the added beat    CI
+axis_lost_final_timeout         the same with STREAM_TIMEOUT 150                                                                       CI
+axis_late_segment               a lost segment offered again with its tail in the cycle its number is skipped: the copy dropped and    CI
+                                counted in STREAM_DROPPED, the segment skipped once, every other beat in order
+axis_lost_boundary              the segment with TLAST lost together with the next message's first segment: the added beat before      CI
+                                the next message's surviving beats, TUSER on that message's last beat
+axis_throughput                 the rate of one channel with messages of 1 to 23 beats                                                 regression
+axis_decerr_overtake            the same as axis_decerr with every sender's notices handed on in reverse order within a window of      CI
+                                64 cycles, so a later segment's notice overtakes the first segment's: CNT_DECERR one per message
+axis_lost_return                a cut link and no detour at the receiving tile, so credits cannot return while segments arrive: the    CI
+                                channel marked UNREACHABLE, ``s_axis`` held for at most 17 NI_TIMEOUT + 2 B_DRAIN + 64, CNT_DECERR
+                                one per message not delivered whole
+axis_dest_move                  one channel alternates between single-beat messages to a fused-off tile and messages to a live         CI
+                                tile: notices of the old generation mark nothing, every message to the live tile arrives whole,
+                                CNT_DECERR one per message to the dead tile
+axis_tile_reset_storm           forty resets of random tiles for 1 to 12 tile cycles, 30 to 300 mesh cycles apart, under traffic with  CI
+                                TVALID one cycle in three: no checker fires, and a last round of messages arrives whole
+axis_mesh_reset_storm           the same with forty mesh resets of 1 to 10 cycles                                                      CI
+regs_stream                     STREAM_CREDITS and STREAM_TIMEOUT fields, reset values and refused writes                              CI
+top_axis_smoke                  one message per channel, 4 x 4                                                                         CI
+top_axis_random                 random all-to-all traffic with backpressure                                                            regression
+top_axis_credit_stall           one channel's sink stalled until s_axis holds, other channels flowing                                  regression
+top_axis_credit_loss            the last credit return of a burst lost: repaired by the sync                                           regression
+top_axis_segment_loss           the last segment of a burst lost: skipped after the drain bound, CNT_TIMEOUT, NI_TIMEOUT interrupt     regression
+top_axis_dest_cut               a destination cut off with FAULT_SET: its messages accepted and dropped, CNT_DECERR one per message,   regression
+                                at full rate while the channel is marked, and the source's other channels never waiting behind it
+                                for more than NI_TIMEOUT + B_DECERR + 64
+top_axis_mesh_reset             the mesh reset alone in mid traffic                                                                    regression
+top_axis_tile_reset             one tile reset alone in mid traffic                                                                    regression
+top_axis_perf                   latency at zero load and the rate of one channel between neighbors                                     regression
+top_axis_quiet_loss             the last segment lost on a channel that then goes quiet: the message ended within the stated bound     regression
+top_axis_credit_limit           STREAM_CREDITS at 1, 3 and 4 between messages: segments past the reader stay within the credits        regression
+top_axis_decerr_end             a corner tile's last link cut by force while a long message to it is half sent, the channel then       regression
+                                quiet: the added beat within B_DRAIN + NI_TIMEOUT + the receive timeout of the cut, CNT_DECERR 1,
+                                UNREACHABLE, ``s_axis`` held for at most NI_TIMEOUT + B_DECERR + 64
+top_axis_uncredited_drop        a source reset with a segment open while its receiver is stalled and full: the segment is sent         regression
+                                without a credit, STREAM_DROPPED 1, then skipped one receive timeout after the buffered beats
+                                (STREAM_SKIPPED, CNT_TIMEOUT) and its message ended at once with the added beat
+top_axis_late_segment_2x2       2 x 2 at default parameters, the link from tile 0 to tile 1 fused so segments overtake,                CI
+                                STREAM_TIMEOUT 1 to 20, TREADY half the time: every beat as sent or its message marked, no beat
+                                inside another message, STREAM_DROPPED equal to STREAM_SKIPPED per channel
+top_axis_boundary_loss_2x2      a link on a stream's route killed by FAULT_SET in four rounds at PROBE_TTL 8 and NI_TIMEOUT 300: a     CI
+                                message that lost its end is ended by the added beat before the next one starts, and later messages
+                                arrive whole
+top_axis_stale_notice_2x2       tile 3 fused off, one TID moving between tile 3 and a live tile in four rounds: every message to the   CI
+                                live tile arrives whole and CNT_DECERR counts one per message to tile 3
+top_axis_sender_reset_2x2       four tile resets of 1 to 60 tile cycles, each of a tile with a message partly taken, all tiles         CI
+                                sending to each other: other messages whole, the cut message marked or lost whole, the mesh drains
+top_axis_mesh_reset_flight_2x2  four mesh resets of 3 to 12 cycles with messages in flight: no message merged into a later one, beats  CI
+                                taken after the reset of a message open on ``s_axis`` never delivered, later messages whole
+==============================  =====================================================================================================  ==========
 
 The ``_long`` variants of the ``top_axis`` tests run the reset register values and more messages in the regression. ``top_axis_perf`` measured 23 mesh cycles from the ``s_axis`` handshake to the ``m_axis`` handshake between adjacent tiles at zero load (42.5 on average from tile 0 to tile 15) and 0.974 beats per tile cycle on one channel with long messages. ``axis_throughput`` gives 0.79 beats per tile cycle with messages of 1 to 23 beats. Not checked: that ``m_axis`` interleaves channels only at segment boundaries, SLVERR notices, fuses in the stream build at 4 x 4, and other sizes and widths at the top level.
 
