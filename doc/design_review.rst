@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, rows 36 to 43 faults that later tests, synthesis runs and reasoning found, rows 44 and 45 faults of the circuit protocol under load, rows 46 to 55 the review of the changed circuit protocol, rows 56 to 69 faults that later tests, synthesis runs, a model and reading the RTL found, rows 70 to 75 the mesh-wide fault records and reach sets, rows 76 to 79 the probe unit's and slot pool's timing, rows 80 to 82 the heads kept until their link takes them, row 83 a count that a mesh reset repeated, rows 84 to 95 the review of the circuits that carry use case 1 load (circuit tags, recovery VCs freed behind the tail, held runs and two switch contexts per normal VC), and rows 96 and 97 faults that the probe model and the build of the circuit tags found, listed with their fixes in the same way.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, rows 36 to 43 faults that later tests, synthesis runs and reasoning found, rows 44 and 45 faults of the circuit protocol under load, rows 46 to 55 the review of the changed circuit protocol, rows 56 to 69 faults that later tests, synthesis runs, a model and reading the RTL found, rows 70 to 75 the mesh-wide fault records and reach sets, rows 76 to 79 the probe unit's and slot pool's timing, rows 80 to 82 the heads kept until their link takes them, row 83 a count that a mesh reset repeated, rows 84 to 95 the review of the circuits that carry use case 1 load (circuit tags, recovery VCs freed behind the tail, held runs and two switch contexts per normal VC), rows 96 and 97 faults that the probe model and the build of the circuit tags found, and rows 98 to 109 faults at resets, in the stream NI, the link's silence timer, a probe checker and a crossing, found by tests of the built design and by reading it, listed with their fixes in the same way.
 
 Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<name>``. Most ``lnc_ibuf`` tests are also registered for the local, minimum and maximum configurations (for example ``ibuf_local_retire``, ``ibuf_min_retire`` and ``ibuf_max_retire`` beside ``ibuf_retire``). Model runs are named as ``make model`` prints them, where ``probe_s<n>_k*`` stands for scenario n of the probe model at K = 0 to 4. The counterexample cases of ``dv/tests/cases`` run as the ``circuit_case_*`` tests. A test marked pending is not written yet. This table does not record results, and a failing test is listed in *Known issues*.
 
@@ -499,3 +499,63 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - high
      - The step that takes a probe ends the drain of the other tag of its VC, because the upstream router sent the probe only once every credit of the VC was back.
      - ``probe_tag_reuse``, ``probe_tag_kill_behind_tail`` and the discard assertions of ``lnc_probe_chk``
+   * - 98
+     - A tile reset cuts a packet that the NI's mesh side is injecting. The abort follows the live tile-down level and is lost when no credit of the bound VC returns before the tile side is up again, so the source's next head is injected into the open packet (hang).
+     - high
+     - The abort is kept in a flop until the poisoned tail is granted, and the source's flits wait meanwhile. The ejection side already drops the rest of a packet from the first cycle the tile side is down.
+     - ``ni_cut_write``, ``ni_cut_response``, ``ni_cut_response_w64``, ``top_tile_reset_inject_2x2``, ``top_tile_reset_idle_2x2``, ``a_abort_open`` and ``a_abort_first`` in ``lnc_axi_ni_mesh_chk``
+   * - 99
+     - A flit waiting in the write packetizer's output register while the packetizer is idle or discarding survives a mesh reset and enters the write crossing as a body flit, which the mesh side never takes from an idle source, so the write path blocks for good (hang).
+     - high
+     - The output register is emptied in every cycle the mesh side is down. The response packetizer already emptied its own, and the read packetizer has none.
+     - ``ni_stale_write_flit``, ``ni_stale_write_discard``, ``ni_stale_write_flit_w64``, ``top_mesh_reset_w_pending_2x2``, ``a_wrq_mesh_down`` and ``a_rsp_mesh_down`` in ``lnc_axi_ni_chk``
+   * - 100
+     - After a mesh reset the target issues a request that arrived after the reset while its slave still holds one issued before it, so a later same-AWID write can be performed first and the older data is left in memory (silent wrong answer).
+     - high
+     - The target issues nothing while a request issued before the mesh reset is open on ``m_axi``.
+     - ``ni_mesh_reset_order``, ``top_mesh_reset_held_2x2``
+   * - 101
+     - Requests still in the initiator's address queues or staging registers at a mesh reset carry no generation, so they are sent after the reset, performed and answered OKAY.
+     - high
+     - The initiator counts the requests queued at the reset. Each ends without entering the network, with SLVERR (DECERR for an address outside the mesh), and the W beats of such a write are taken and dropped.
+     - ``ni_mesh_reset_queue``, ``top_mesh_reset_queued_2x2``, ``top_mesh_reset_w_pending_2x2``
+   * - 102
+     - A stream segment whose tail arrives in the cycle its number is skipped is kept in its place, which from then on stands for the segment CHANNEL_SEGMENTS later, so it is delivered inside another message without a mark (wrong data).
+     - high
+     - A segment whose number is skipped in the cycle of its tail is dropped and counted in STREAM_DROPPED.
+     - ``axis_late_segment``, ``top_axis_late_segment_2x2``, ``a_place_seq`` in ``lnc_axis_ni_recv_chk``
+   * - 103
+     - When the segments between two messages are skipped, a later segment of the next message is delivered as the continuation of the open message, which is never ended with the added beat (two messages merged).
+     - high
+     - The receiver keeps the message slot of each place and of the open message, and a segment of another slot ends the open message with the added beat first.
+     - ``axis_lost_boundary``, ``top_axis_boundary_loss_2x2``, ``a_continue_slot``
+   * - 104
+     - A DECERR notice for a segment sent before a stream channel moved to another TDEST marks the new generation, so messages to the reachable tile are cut or lost.
+     - high
+     - Notices carry the channel's generation in the stamp bits of the head, and a notice of an older generation marks nothing. Message slots keep their generation for the count of notices.
+     - ``axis_dest_move``, ``axis_dest_move_w64``, ``top_axis_stale_notice_2x2``
+   * - 105
+     - Later segments of a channel's fourth message of several segments named slot 7 instead of 3, because the slot was taken one bit wider, so their notices were never counted.
+     - medium
+     - The slot is taken at the slot index width.
+     - ``a_segment_slot`` in ``lnc_axis_ni_send_chk`` (every stream unit test with four or more messages of several segments on a channel)
+   * - 106
+     - A write that lowers HEARTBEAT_TIMEOUT applies the new value to the silence counted under the old one, while the idle neighbor still spaces its heartbeats for the old value, so healthy idle links die.
+     - high
+     - A lowering restarts the silence count. The rules for the value on one tile and between neighbors are stated with LINK_CFG in *Interface*.
+     - ``link_heartbeat_lower``, ``top_link_cfg_lower_2x2``, ``top_link_cfg_random_2x2``, ``top_link_cfg_lower``, ``top_link_cfg_random``, ``a_silence_count`` in ``lnc_link_chk``
+   * - 107
+     - The claim checker compared a held claim's timer with the timeout of the current budgets, so a legal ROUTE_CFG write that lowers PROBE_TTL or BACKOFF_LIMIT fired it.
+     - low
+     - The checker compares each timer with the timeout it was loaded with. A held claim keeps its time, as *Probe unit* states.
+     - ``probe_claim_cfg``, ``top_route_cfg_churn_2x2``, ``top_route_cfg_churn``
+   * - 108
+     - The target's busy vector reached its mesh-side synchronizer through the decode of the exclusive tables, so a glitch in the edge that moves a reservation could show a slot free and give its ID to another request.
+     - medium
+     - The busy vector and the tag unusable vector are registered in their own domain before their synchronizers.
+     - ``ni_exclusive_busy`` with ``a_sync_in_registered`` in ``lnc_axi_ni_sync_chk``, a structural check, because a zero-delay simulation shows no glitch
+   * - 109
+     - Gray pointers launched by the mesh clock were bounded by the tile period, and the default constraints cut the clocks as asynchronous groups, so a layout whose pointer bits differ by more than a mesh period passed. The layout check judged setup only at WC and hold only at BC.
+     - medium
+     - Every SDC bounds the crossings in both directions by the shorter period, and the check judges setup and hold at both corners.
+     - ``make pnr``
