@@ -232,6 +232,12 @@ Design limitations and open points
      - A segment held longer than the drain bound could be taken as new after 256 later segments, and a stale sync can reach a receiver again after 16 TDEST changes within one drain bound.
    * - The per-channel stream events travel in reserved STREAM_STATUS bits inside the tile
      - ``lnc_tile_core`` takes bits 4:2 off before the registers see the status, and ``lnc_regs`` takes off the drop pulse in bit 5, so the ports of ``lnc_tile_core`` stayed those that both tiles share.
+   * - After a mesh reset a target issues nothing until its slave has answered every request issued before the reset
+     - The slave must answer every request (*Interface*). A slave that never answers blocks its target for good, as a request that carries a new fence count already does.
+   * - Initiator commands that hold a tag carry a 2-bit generation
+     - A write command that waits in the initiator's write command queue for its W beats across four mesh resets would look current again. Found by reading, no test.
+   * - Stream notices rely on routers copying the stamp bits of the failed head
+     - The channel generation of a DECERR notice travels in the stamp bits, which every notice takes from its head. No checker asserts the copy. The cut-link tests and ``top_axis_stale_notice_2x2`` pass.
 
 Verification gaps
 -----------------
@@ -288,3 +294,5 @@ Verification gaps
      - ``a_oldest_progress`` checks only that the oldest unacknowledged word is acknowledged or replayed within 272 cycles.
    * - An insert in the cycle of a rewind has no targeted test
      - Reading the ring insert found that an insert in the same cycle as a rewind, on a VC with no unread flit, moved the read pointer past the held flits. The read pointer now follows the rewind. ``ibuf_circuit`` passes but is not shown to reach the case.
+   * - The glitch of the target's busy vector has no simulation test
+     - ``ni_exclusive_busy`` passes before and after the busy and unusable vectors were registered, because a zero-delay simulation shows no glitch. Only the structural assertion ``a_sync_in_registered`` failed before.
