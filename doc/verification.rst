@@ -161,30 +161,30 @@ top_link_cfg_lower_2x2            LINK_CFG 0x0010_0F40 then 0x0010_0F0F, and 0x0
                                   idle mesh, each pair four times from a fresh mesh at other points of the heartbeat period: no link
                                   dies, CNT_LINK_DEATH 0, requests afterwards end OKAY; ``top_link_cfg_lower`` runs it on 4 x 4 in the
                                   regression
-top_link_cfg_random_2x2           legal LINK_CFG values in random order on every tile together, each held 50 to 1,500 mesh cycles, with  1 2
+top_link_cfg_random_2x2           legal LINK_CFG values in random order on every tile together, each held 50 to 1,500 mesh cycles, with  1 2 3 4
                                   traffic between the writes: no link dies and every transaction ends OKAY; ``top_link_cfg_random`` on
                                   4 x 4 in the regression
-top_route_cfg_churn_2x2           one fused link and a hot tile behind it, the same random ROUTE_CFG (K, DETOUR_LIMIT, PROBE_TTL,        1 2
+top_route_cfg_churn_2x2           one fused link and a hot tile behind it, the same random ROUTE_CFG (K, DETOUR_LIMIT, PROBE_TTL,        1 2 3 4
                                   BACKOFF_LIMIT) written to every tile every 20 to 400 mesh cycles under traffic: every checker holds
                                   and every transaction ends once with its expected response; ``top_route_cfg_churn`` on 4 x 4 in the
                                   regression
-top_tile_reset_inject_2x2         2 x 2 at ROUTE_CFG 0x0000_2608 with slaves answering after 100 to 200 tile cycles and the other tiles  2 3
+top_tile_reset_inject_2x2         2 x 2 at ROUTE_CFG 0x0000_2608 with slaves answering after 100 to 200 tile cycles and the other tiles  1 2 3 4
                                   loading one target at 0.2 requests per tile cycle: ten times a tile (the target half of the time) is
                                   reset for 1 to 60 tile cycles once 3 beats of a slow 16-beat write are in, and 15 requests follow at
                                   once. Every transaction not to or from the reset tile ends with its slave's answer, none stays open
                                   past NI_TIMEOUT and three drain bounds
-top_tile_reset_idle_2x2           2 x 2 with reads and writes among all tiles at 0.4 per tile cycle: forty resets of 1 to 12 tile        1 5
+top_tile_reset_idle_2x2           2 x 2 with reads and writes among all tiles at 0.4 per tile cycle: forty resets of 1 to 12 tile        1 2 3 5
                                   cycles, 30 to 300 mesh cycles apart, of a tile whose initiator has nothing open, if possible while
                                   its slave is partway through a read burst, the others sending to it. The same expectations
-top_mesh_reset_w_pending_2x2      2 x 2, forty rounds from tile 3 of 1 to 3 writes and one more with WVALID one cycle in three: a mesh   2 4
+top_mesh_reset_w_pending_2x2      2 x 2, forty rounds from tile 3 of 1 to 3 writes and one more with WVALID one cycle in three: a mesh   1 2 3 4
                                   reset of 3 to 12 cycles 0 to 6 tile cycles after the last AW, or in every third round once no W beat
                                   is left at the port. Every W beat is taken, each write open at the reset ends with SLVERR, and the
                                   writes after it run
-top_mesh_reset_held_2x2           2 x 2, four rounds: a write with AWID 5 from tile 0 held by tile 1's slave for 750 tile cycles, a      1 2
+top_mesh_reset_held_2x2           2 x 2, four rounds: a write with AWID 5 from tile 0 held by tile 1's slave for 750 tile cycles, a      1 2 3 4
                                   mesh reset of 2 to 10 cycles, then a write with AWID 5 to the same address. The first ends with
                                   SLVERR, the second is not raised on ``m_axi`` while the first is open there, and a read returns the
                                   second's data from a slave that writes its memory at the B
-top_mesh_reset_queued_2x2         2 x 2, eight rounds: a mesh reset of 1 to 10 cycles partway through a write with WVALID one cycle in   1 2
+top_mesh_reset_queued_2x2         2 x 2, eight rounds: a mesh reset of 1 to 10 cycles partway through a write with WVALID one cycle in   1 2 3 4
                                   ten, with writes and reads queued behind it. Each request taken at ``s_axi`` before the reset ended
                                   ends with SLVERR and is never issued at its target after it, and later requests run
 ================================  =====================================================================================================  =======

@@ -126,15 +126,15 @@ $(call regression_test,top_channel_rates_depth16_2x2,dv/top/tb_top_2x2_depth16.f
 # LINK_CFG and ROUTE_CFG written on every tile together in operation, with legal values only
 $(call ci_test,top_link_cfg_lower_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=link_cfg_lower_2x2)
 $(call regression_test,top_link_cfg_lower,dv/top/tb_top.f,tb_top,1,+test=link_cfg_lower,,,1800)
-$(call ci_test,top_link_cfg_random_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=link_cfg_random_2x2,3 4)
+$(call ci_test,top_link_cfg_random_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=link_cfg_random_2x2,2 3 4)
 $(call regression_test,top_link_cfg_random,dv/top/tb_top.f,tb_top,1,+test=link_cfg_random,2,,1800)
-$(call ci_test,top_route_cfg_churn_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=route_cfg_churn_2x2,3 4)
+$(call ci_test,top_route_cfg_churn_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=route_cfg_churn_2x2,2 3 4)
 $(call regression_test,top_route_cfg_churn,dv/top/tb_top.f,tb_top,1,+test=route_cfg_churn,2,,1800)
 
 # Resets that cut a partly injected packet, write beats pending at s_axi, a request held by the target's
 # slave and requests queued behind a partly sent write, at 2 x 2
-$(call ci_test,top_tile_reset_inject_2x2,dv/top/tb_top_2x2.f,tb_top,2 3,+test=tile_reset_inject_2x2,1 4)
-$(call ci_test,top_tile_reset_idle_2x2,dv/top/tb_top_2x2.f,tb_top,1 5,+test=tile_reset_idle_2x2,2 3)
+$(call ci_test,top_tile_reset_inject_2x2,dv/top/tb_top_2x2.f,tb_top,2,+test=tile_reset_inject_2x2,1 3 4)
+$(call ci_test,top_tile_reset_idle_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=tile_reset_idle_2x2,2 3 5)
 $(call ci_test,top_mesh_reset_w_pending_2x2,dv/top/tb_top_2x2.f,tb_top,2 4,+test=mesh_reset_w_pending_2x2,1 3)
 $(call ci_test,top_mesh_reset_held_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=mesh_reset_held_2x2,3 4)
 $(call ci_test,top_mesh_reset_queued_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=mesh_reset_queued_2x2,3 4)

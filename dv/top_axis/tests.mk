@@ -39,8 +39,8 @@ $(call regression_test,top_axis_smoke_16x16,dv/top_axis/tb_top_axis_16x16.f,tb_t
 $(call regression_test,top_axis_random_16x16,dv/top_axis/tb_top_axis_16x16.f,tb_top_axis,1,+test=random +messages=1 +name=top_axis_random_16x16,,,3600)
 
 # Fault and reset cases at 2 x 2 with the other parameters at their defaults
-$(call ci_test,top_axis_late_segment_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,1 3,+test=late_segment +name=top_axis_late_segment_2x2,2 4 5 6)
-$(call ci_test,top_axis_stale_notice_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,1 2,+test=stale_notice +name=top_axis_stale_notice_2x2,3 4)
-$(call ci_test,top_axis_boundary_loss_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,6 7,+test=boundary_loss +name=top_axis_boundary_loss_2x2,1 2 3 4 5 8,,1800)
-$(call ci_test,top_axis_sender_reset_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,1 2,+test=sender_reset +name=top_axis_sender_reset_2x2,3 4)
-$(call ci_test,top_axis_mesh_reset_flight_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,1 2,+test=mesh_reset_flight +name=top_axis_mesh_reset_flight_2x2,3 4)
+$(call ci_test,top_axis_late_segment_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,1,+test=late_segment +name=top_axis_late_segment_2x2,2 3 4 5 6)
+$(call ci_test,top_axis_stale_notice_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,1,+test=stale_notice +name=top_axis_stale_notice_2x2,2 3 4)
+$(call ci_test,top_axis_boundary_loss_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,6,+test=boundary_loss +name=top_axis_boundary_loss_2x2,1 2 3 4 5 7 8,,1800)
+$(call ci_test,top_axis_sender_reset_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,1,+test=sender_reset +name=top_axis_sender_reset_2x2,2 3 4)
+$(call ci_test,top_axis_mesh_reset_flight_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,1,+test=mesh_reset_flight +name=top_axis_mesh_reset_flight_2x2,2 3 4)
