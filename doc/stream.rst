@@ -173,8 +173,8 @@ The receiver keeps, for every channel number, the key of the sending channel (so
 * Every data segment names its message by the slot in its ``ret`` handle (see `Sender`_), and the receiver keeps the slot of each place and of the channel's open message. A segment that does not start a message continues the open message when bits 1:0 of the two slots agree, or when the segment names slot 5. Any other such segment belongs to a later message whose start was lost, for example when the segments between them were skipped. The receiver then ends the open message with the added beat first, and delivers the later message from that segment on with TUSER on its last beat. A segment of slot 5 is the last one its message sends, so after it every segment that does not start a message belongs to a later one.
 * When the skipped segment is the last one known and the segment or sync that made it known said that it ended a message, the receiver delivers the added beat at once, with no later message needed. A channel that goes quiet after losing the segment with TLAST therefore has its message ended within NI_TIMEOUT + B_DRAIN + the receive timeout mesh cycles after the segment was sent: the sender's sync leaves after NI_TIMEOUT, reaches the receiver within B_DRAIN, and the receiver skips the segment one receive timeout later. A lost sync is repeated after another NI_TIMEOUT.
 * A message is open at the receiver once a segment of it without TLAST has been delivered. When a channel has a message open, no segment ready to deliver and no gap, and no segment or sync of the channel has arrived for NI_TIMEOUT + the receive timeout mesh cycles (NI_TIMEOUT of the receiving tile), the receiver ends the message with the added beat. It then drops the channel's segments that do not start a message, until one that does. A sender syncs at least every NI_TIMEOUT while a message is in progress, and its packets arrive within B_DRAIN, so with NI_TIMEOUT alike on every tile and the receive timeout at the drain bound, only a message whose rest can never arrive is ended this way: its segment with TLAST ended with DECERR, every route from the sender was cut, or the sender was reset. The added beat is handed toward ``m_axis`` within B_DRAIN + NI_TIMEOUT + the receive timeout mesh cycles after the last segment or sync of the channel that reaches the receiver was sent, for example after the last route to the receiver was cut, whatever the sender does.
-* While the tile side is in reset, delivered beats are dropped, and afterwards the beats of every channel are dropped until a segment that starts a message.
-* Every segment dropped whole is counted in STREAM_DROPPED of its channel: on arrival, for lack of a place or because it is late; when a segment or sync of a new key resets the channel, every segment the channel still holds; and at delivery, while the tile side is in reset, after it until a segment that starts a message, and while the channel drops the rest of a message that the receiver ended. A segment that was partly delivered when the tile side went into reset is not counted.
+* While the tile side is in reset, delivered beats are dropped. Afterwards, every channel that has received a segment or sync since the mesh reset drops its beats until a segment that starts a message. The other channels hold no part of a message, so after a mesh reset, and at power-up, a channel whose first message loses its first segment delivers the rest of that message with TUSER on its last beat, as at any other time.
+* Every segment dropped whole is counted in STREAM_DROPPED of its channel: on arrival, for lack of a place or because it is late; when a segment or sync of a new key resets the channel, every segment the channel still holds; and at delivery, while the tile side is in reset, after it in a channel that had received a segment or sync until a segment that starts a message, and while the channel drops the rest of a message that the receiver ended. A segment that was partly delivered when the tile side went into reset is not counted.
 
 Mesh reset
 ----------

@@ -40,6 +40,7 @@ module tb_lnc_axis_ni;
   localparam int COUNTER_LIMIT_BIT = 3;
   localparam int MAX_MSGS = 4096;
   localparam int CROSSING_MARGIN = 16;
+  localparam int SEGMENT_BEATS = SEGMENT_FLITS * ((FLIT_W > 64) ? FLIT_W / 64 - 1 : 1);
 
   logic clk_mesh = 1'b0;
   logic [NT-1:0] clk_tile = '0;
@@ -58,6 +59,7 @@ module tb_lnc_axis_ni;
   bit lose_last = 0;
   bit lose_final = 0;
   int lose_count = 1;
+  int lose_seq = 5;
   longint late_at = -1;
   logic late_valid = 1'b0;
   lnc_pkg::flit_kind_e late_kind = lnc_pkg::FLIT_BODY;
@@ -930,6 +932,7 @@ module tb_lnc_axis_ni;
     lose_last = $test$plusargs("lose_last");
     lose_final = $test$plusargs("lose_final");
     void'($value$plusargs("lose_count=%d", lose_count));
+    void'($value$plusargs("lose_seq=%d", lose_seq));
     reverse_notices = $test$plusargs("reverse_notices");
     void'($value$plusargs("recv_timeout=%d", recv_timeout));
     void'($value$plusargs("lost_channel=%d", lost_channel));
@@ -1009,7 +1012,7 @@ module tb_lnc_axis_ni;
           apb_write(t, ADDR_STREAM_TIMEOUT, 32'(recv_timeout));
         end
         fork
-          lose_segment(3, 5);
+          lose_segment(3, lose_seq);
         join_none
         for (int t = 0; t < NT; t++) begin
           automatic int tt = t;
@@ -1036,6 +1039,31 @@ module tb_lnc_axis_ni;
         end
         check_channel_counters(3, lost_channel, lose_count);
         check_credits_home();
+
+        // Check that tile 3 dropped nothing, a poisoned segment being skipped
+        for (int c = 0; c < CHANNELS; c++) begin
+          apb_read(3, ADDR_STREAM_DROPPED + 12'(4 * c), value);
+          if (value != 0) begin
+            $display("FAIL %s: tile 3 channel %0d dropped %0d segments, expected none", name, c,
+                     value);
+            failed = 1;
+          end
+        end
+
+        // Check that every message kept its TLAST when none fits one segment
+        // One lost segment that ends no message then takes no message whole,
+        // also when it starts the channel's first message after the reset.
+        if (lose_count == 1 && !lose_last && !lose_final && min_length > SEGMENT_BEATS) begin
+          int src;
+          src = source_of(3, lost_channel);
+          $display("%s: channel %0d from tile %0d ended %0d of %0d messages on m_axis", name,
+                   lost_channel, src, got_msgs[3][src][lost_channel], plan_msgs[src][lost_channel]);
+          if (got_msgs[3][src][lost_channel] != plan_msgs[src][lost_channel]) begin
+            $display("FAIL %s: expected every message of channel %0d to end with its TLAST", name,
+                     lost_channel);
+            failed = 1;
+          end
+        end
 
         // A message whose last segment was lost ends with no later message
         if (lose_final) begin

@@ -29,3 +29,4 @@ $(call ci_test,axis_mesh_reset_storm,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,
 $(call regression_test,axis_dest_move_w64,dv/axis_ni/tb_lnc_axis_ni_w64.f,tb_lnc_axis_ni,1,+test=dest_move +messages=0 +name=axis_dest_move_w64)
 $(call ci_test,axis_late_segment,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=late_segment +recv_timeout=150 +messages=12,2)
 $(call ci_test,axis_lost_boundary,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_segment +lose_last +lose_count=2 +min_length=13 +messages=12 +name=axis_lost_boundary,2)
+$(call ci_test,axis_lost_first,dv/axis_ni/tb_lnc_axis_ni.f,tb_lnc_axis_ni,1,+test=lost_segment +lose_seq=0 +min_length=13 +messages=6 +name=axis_lost_first,2)

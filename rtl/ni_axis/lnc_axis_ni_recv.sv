@@ -504,8 +504,10 @@ module lnc_axis_ni_recv #(
       end
 
       // Partly received messages of a tile in reset
+      // A channel that has heard no sender since the mesh reset holds no part
+      // of a message, so the crossing's start after that reset marks nothing.
       if (!tile_up) begin
-        discard <= '1;
+        discard <= discard | key_valid;
       end
 
       // Delivery

@@ -23,5 +23,7 @@ bind lnc_axis_ni_recv lnc_axis_ni_recv_chk #(
     .known       (known),
     .in_msg      (in_msg),
     .quiet_end   (quiet_end),
-    .hdr_pend    (hdr_pend)
+    .hdr_pend    (hdr_pend),
+    .key_valid   (key_valid),
+    .discard     (discard)
 );

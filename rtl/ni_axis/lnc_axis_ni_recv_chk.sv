@@ -27,7 +27,9 @@ module lnc_axis_ni_recv_chk #(
     input logic [           7:0] known       [CHANNELS],
     input logic [  CHANNELS-1:0] in_msg,
     input logic [  CHANNELS-1:0] quiet_end,
-    input logic                  hdr_pend
+    input logic                  hdr_pend,
+    input logic [  CHANNELS-1:0] key_valid,
+    input logic [  CHANNELS-1:0] discard
 );
 
   logic [7:0] place_seq[CHANNELS][PLACES];
@@ -108,6 +110,11 @@ module lnc_axis_ni_recv_chk #(
   a_quiet_open :
   assert property (@(posedge clk) disable iff (!rst_n) (quiet_end & ~in_msg) == '0)
   else $error("quiet end of a channel without an open message");
+
+  // Discard after a tile reset only on a channel that has heard a sender
+  a_discard_key :
+  assert property (@(posedge clk) disable iff (!rst_n) (discard & ~key_valid) == '0)
+  else $error("channel without a sender discards segments that do not start a message");
 
   c_quiet_end :
   cover property (@(posedge clk) disable iff (!rst_n) quiet_end != '0);
