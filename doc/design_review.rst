@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, rows 36 to 43 faults that later tests, synthesis runs and reasoning found, rows 44 and 45 faults of the circuit protocol under load, rows 46 to 55 the review of the changed circuit protocol, rows 56 to 69 faults that later tests, synthesis runs, a model and reading the RTL found, rows 70 to 75 the mesh-wide fault records and reach sets, rows 76 to 79 the probe unit's and slot pool's timing, rows 80 to 82 the heads kept until their link takes them, row 83 a count that a mesh reset repeated, rows 84 to 95 the review of the circuits that carry use case 1 load (circuit tags, recovery VCs freed behind the tail, held runs and two switch contexts per normal VC), rows 96 and 97 faults that the probe model and the build of the circuit tags found, and rows 98 to 109 faults at resets, in the stream NI, the link's silence timer, a probe checker and a crossing, found by tests of the built design and by reading it, listed with their fixes in the same way.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one piece of state, full queues, and errors and resets in mid-operation. Every fault found is listed here with the case that shows it, its severity, the fix now in *Architecture* and *Interface* (or the reason for none), and the test or run that covers it. Rows 15 to 20 were found in a later pass of the review, and the probe model (*Protocol models*) settled rows 15 and 19. Rows 28 to 35 are faults that tests of the built design found, rows 36 to 43 faults that later tests, synthesis runs and reasoning found, rows 44 and 45 faults of the circuit protocol under load, rows 46 to 55 the review of the changed circuit protocol, rows 56 to 69 faults that later tests, synthesis runs, a model and reading the RTL found, rows 70 to 75 the mesh-wide fault records and reach sets, rows 76 to 79 the probe unit's and slot pool's timing, rows 80 to 82 the heads kept until their link takes them, row 83 a count that a mesh reset repeated, rows 84 to 95 the review of the circuits that carry use case 1 load (circuit tags, recovery VCs freed behind the tail, held runs and two switch contexts per normal VC), rows 96 and 97 faults that the probe model and the build of the circuit tags found, and rows 98 to 110 faults at resets, in the stream NI, the link's silence timer, a probe checker and a crossing, found by tests of the built design and by reading it, listed with their fixes in the same way.
 
 Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<name>``. Most ``lnc_ibuf`` tests are also registered for the local, minimum and maximum configurations (for example ``ibuf_local_retire``, ``ibuf_min_retire`` and ``ibuf_max_retire`` beside ``ibuf_retire``). Model runs are named as ``make model`` prints them, where ``probe_s<n>_k*`` stands for scenario n of the probe model at K = 0 to 4. The counterexample cases of ``dv/tests/cases`` run as the ``circuit_case_*`` tests. A test marked pending is not written yet. This table does not record results, and a failing test is listed in *Known issues*.
 
@@ -559,3 +559,8 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - medium
      - Every SDC bounds the crossings in both directions by the shorter period, and the check judges setup and hold at both corners.
      - ``make pnr``
+   * - 110
+     - Every stream receiving channel entered the discard that follows a tile reset while the tile side was still coming up after a mesh reset or power-up, so a first message that lost its first segment was dropped to its end and counted in STREAM_DROPPED instead of being delivered with TUSER.
+     - medium
+     - Only a channel that has heard a sender since the mesh reset discards after a tile reset.
+     - ``axis_lost_first``, ``top_axis_late_segment_2x2`` (seeds 5 and 6), ``a_discard_key`` in ``lnc_axis_ni_recv_chk``
