@@ -565,7 +565,7 @@ axis_late_segment               a lost segment offered again with its tail in th
                                 counted in STREAM_DROPPED, the segment skipped once, every other beat in order
 axis_lost_boundary              the segment with TLAST lost together with the next message's first segment: the added beat before      CI
                                 the next message's surviving beats, TUSER on that message's last beat
-axis_lost_first                 segment 0 of a channel lost after power-up with every message longer than one segment: the first      CI
+axis_lost_first                 segment 0 of a channel lost after power-up with every message longer than one segment: the first       CI
                                 message delivered from its next segment with TUSER, STREAM_DROPPED 0 on every channel
 axis_throughput                 the rate of one channel with messages of 1 to 23 beats                                                 regression
 axis_decerr_overtake            the same as axis_decerr with every sender's notices handed on in reverse order within a window of      CI
