@@ -45,12 +45,35 @@ constrain_ports clk_tile $tile_period $tile_inputs $tile_outputs $port_share
 set link_sender_share 0.7
 set link_wire_share 0.2
 set link_receiver_share 0.1
-set_input_delay -max [expr {$mesh_period * ($link_sender_share + $link_wire_share)}] \
-  -clock clk_mesh $link_rx_ports
-set_input_delay -min 0 -clock clk_mesh $link_rx_ports
-set_output_delay -max [expr {$mesh_period * ($link_wire_share + $link_receiver_share)}] \
-  -clock clk_mesh $link_tx_ports
-set_output_delay -min 0 -clock clk_mesh $link_tx_ports
+
+# Count the link delays from the clock at a link register
+# A link joins two tiles whose mesh clock trees are built alike, so the
+# neighbor launches a word, and takes one, when the clock reaches its link
+# registers. Each port's delays count from the clock's arrival at this
+# tile's own input register of that port, which stands for the neighbor's
+# register, so the clock tree's insertion delay is not taken as skew.
+set link_ports_per_side 4
+set link_word_bits [expr {[llength [get_ports {link_rx_word*}]] / $link_ports_per_side}]
+for {set side 0} {$side < $link_ports_per_side} {incr side} {
+  set reference [get_pins -quiet "u_tile.u_core.u_router.g_link\\\[$side\\\].u_link.u_rx.word\\\[0\\\]\$_DFF_P_/CLK"]
+  if {[llength $reference] != 1} {
+    error "no single clock pin of the input register of link $side"
+  }
+  set rx_names [list "link_rx_valid\[$side\]"]
+  set tx_names [list "link_tx_valid\[$side\]"]
+  for {set bit [expr {$side * $link_word_bits}]} {$bit < ($side + 1) * $link_word_bits} {incr bit} {
+    lappend rx_names "link_rx_word\[$bit\]"
+    lappend tx_names "link_tx_word\[$bit\]"
+  }
+  set rx_ports [get_ports $rx_names]
+  set tx_ports [get_ports $tx_names]
+  set_input_delay -max [expr {$mesh_period * ($link_sender_share + $link_wire_share)}] \
+    -clock clk_mesh -reference_pin $reference $rx_ports
+  set_input_delay -min 0 -clock clk_mesh -reference_pin $reference $rx_ports
+  set_output_delay -max [expr {$mesh_period * ($link_wire_share + $link_receiver_share)}] \
+    -clock clk_mesh -reference_pin $reference $tx_ports
+  set_output_delay -min 0 -clock clk_mesh -reference_pin $reference $tx_ports
+}
 
 # Leave straps untimed
 # The coordinate and the fuses are fixed while the tile runs. Their delays
