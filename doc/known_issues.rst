@@ -56,8 +56,8 @@ Missed and unmeasured targets
      - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 4 ps to spare with clock trees and 217 ps short with ideal clocks. Before placement stage 2 is at -227, the probe unit at -160, the NI's injection at -147, stage 1 at -142, the buffer test at -61, the slot pool at -42 and the NI's delivery at -11 ps (*NI and register block paths in the tiles* in *Synthesis*). The injection path met the clock with 142 ps to spare in the run before, with the same logic, and runs through the injection arbiter's grant into the choice of the 256-bit flit. The tag table (+400 ps), the rest of the initiator (+221 ps), the target (+252 ps) and the register block (+375 ps) meet their clocks. Every top is built flat (*Synthesis*). The layout figures of ``make pnr`` predate the flat build.
    * - The stream build tile misses the mesh clock
      - ``make synth TOP=lnc_tile_axis_syn`` gives a layout estimate 140 ps short, on a router path from a link's dead flag to an input VC's room flag. Before placement the slot pool is at -299, stage 2 at -218, stage 1 at -208, the probe unit at -141 and the stream receiver's delivery at -172 ps (*NI and register block paths in the tiles* in *Synthesis*). The receiver's path runs from a channel's head sequence through the delivery arbiter to the start of the picked segment. Its earlier worst paths, into the drop backlog and the known count, now meet the clock. The sender's channel state (+221 ps) and the register block (+245 ps) meet the clock, and every tile-clock path meets 2,500 ps.
-   * - Hold at BC misses on the link inputs after layout
-     - ``make pnr`` gives -28 ps (total -125 ps) from ``link_rx_word`` into the link input register, because the minimum input delay is 0 against a receive window of 10% of the period at WC. A minimum input delay taken from the sending router's clock-to-output is needed.
+   * - The link inputs miss setup and hold at WC after layout
+     - ``make pnr`` gives setup -9.1 ps (total -360 ps) and hold -6.4 ps at WC from ``link_rx_word`` into the link input registers, whose budget is 10% of the mesh period. Two layouts were made on the present RTL. The other, with the link delays counted from the ideal clock edge, gave setup -98.2 ps at WC and hold -1.1 ps at BC on the same paths (*Layout* in *Synthesis*).
    * - The NI alone has not been synthesized since the buffer space check changed
      - ``make synth TOP=lnc_axi_ni_syn`` gave -1 ps in the target (the read buffer's used count) and +1 ps in the delivery before the change, and a layout estimate 24 ps to spare. The read buffer now keeps its free count, so its space check is one compare of two registers, and the target meets the clock by 252 ps inside the memory build tile. The stamp check adds compares to the NI's ejection and slot paths.
    * - The Verilator build of the 4 x 4 top has not been shown within 10 minutes
@@ -276,8 +276,8 @@ Verification gaps
      - The testbench cannot stop a router at a given step, so each case is repeated at a range of offsets on 3 x 3.
    * - The credit queue's merging of depth changes is checked only by the link testbench's model and the credit proof
      - ``lnc_link_chk`` does not see the queue's state. The credit proof follows the pool's rule and sends no SHRINK on a VC whose RECALL is open, so a SHRINK queued behind a RECALL of its own VC is checked only by ``link_credit_recall``.
-   * - Synthesis, layout, coverage and mutant figures predate credit recall
-     - The recall adds a RECALL and YIELD path to every output unit, link credit queue and mesh pool and widens the link word to 318 bits. ``make synth``, ``make pnr``, ``make coverage`` and ``make mutants`` were not rerun, ``lnc_ibuf_credit`` has no coverage figure, and ``bist_cost`` was not rerun on 8 x 8, so the 0.00% cost figure is from before the change.
+   * - Most synthesis figures predate credit recall
+     - The recall adds a RECALL and YIELD path to every output unit, link credit queue and mesh pool and widens the link word to 318 bits. ``make synth`` of the router, the NI and the stream build tile was not rerun, ``lnc_ibuf_credit`` has no coverage figure, and ``bist_cost`` was not rerun on 8 x 8, so the 0.00% cost figure is from before the change. ``make pnr``, which synthesizes the memory build tile at 64-bit flits, was rerun after it.
    * - Propagation bounds of fault state are checked on modelled links only
      - The three-router fault manager testbench checks them on idle links, and the ``reach_*`` tests check the flood and the reach sets on 4 x 4 and 5 x 3 with random readiness and lost messages on modelled links. No test has probe messages competing for the link's circuit queue, or replays.
    * - The probe unit tests give a full reach set, and the probe model has no reach verdict

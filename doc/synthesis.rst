@@ -525,29 +525,31 @@ The memory build tile is placed and routed on ASAP7 by the OpenROAD flow. Run th
 
 The target synthesizes ``lnc_tile_axi_syn`` into ``build/pnr/tile/synth``, runs the flow from the floorplan to the GDS in ``build/pnr/tile`` on four cores (``PNR_CORES``), and checks the reports with ``pnr/check_reports.py``. The flow's settings are in ``pnr/config.mk`` and its constraints in ``pnr/lnc_tile_axi.sdc``. ``tools/README.rst`` names the tool of each step. The slot RAMs are ``fakeregfile_64x64`` macros with a halo of 2 um.
 
-The tile is laid out with 64-bit flits (``pnr_tile_PARAMS`` in the Makefile) and the other parameters at their defaults, to keep a run within about a quarter of an hour on four cores. The netlist of the run below has 417,725 cells, against 468,264 in the 256-bit tile synthesis above.
+The tile is laid out with 64-bit flits (``pnr_tile_PARAMS`` in the Makefile) and the other parameters at their defaults, to keep a run within about a quarter of an hour on four cores. The netlist of the run below has 453,673 cells.
 
-Setup and hold are both checked at the WC corner (SS libraries) and at the BC corner (FF libraries). The constraints are those of synthesis with two changes. Every port has a minimum and a maximum delay, the resets included, because the flow buffers the reset nets. The coordinate and fuse ports keep their delays but stay false paths, because they are fixed while the tile runs.
+Setup and hold are both checked at the WC corner (SS libraries) and at the BC corner (FF libraries). The constraints are those of synthesis with three changes. Every port has a minimum and a maximum delay, the resets included, because the flow buffers the reset nets. The coordinate and fuse ports keep their delays but stay false paths, because they are fixed while the tile runs. The delays of each link port count from the clock's arrival at that port's input register (``-reference_pin``), because the neighbor tile's clock tree is built alike and launches and takes its link words at the same insertion delay. Counted from the ideal clock edge instead, the tree's insertion delay (about 340 ps at WC and 230 ps at BC) became skew on every link input, and hold repair at BC filled the receiver's 10% of the period with delay buffers.
 
 The check fails when a report, a section of the final report or a corner is missing, when a line of the corner summary (``6_corners.rpt``) is not understood, when a net is left unrouted, when the router reports a violation, or when setup or hold slack is negative at either corner. The figures below are those of ``make pnr``. Slacks are in picoseconds.
 
-=================================  ==========================
-Result                             Tile, 64-bit flits
-=================================  ==========================
-Cell area (um\ :sup:`2`)           61,434
-``fakeregfile_64x64`` macros       56, 13,108 um\ :sup:`2`
-Die                                396 x 396 um
-Setup slack at WC, worst / total   -825 / -4,638,214
-Hold slack at WC, worst / total    +25 / 0
-Setup slack at BC, worst / total   +127 / 0
-Hold slack at BC, worst / total    -28 / -125
-Nets routed                        482,483 of 482,483
-Router violations                  0
-Flow run time, peak memory         9 minutes, 7.0 GB
-Check                              fails on setup at WC and hold at BC
-=================================  ==========================
+=================================  ==========================  ==========================
+Result                             Link delays from the        Link delays from the ideal
+                                   link register's clock       clock edge
+=================================  ==========================  ==========================
+Cell area (um\ :sup:`2`)           66,362                      67,027
+``fakeregfile_64x64`` macros       56, 13,108 um\ :sup:`2`     56, 13,108 um\ :sup:`2`
+Die                                410 x 410 um                410 x 410 um
+Setup slack at WC, worst / total   -9.1 / -360                 -98.2 / -20,198
+Hold slack at WC, worst / total    -6.4 / -6.4                 +58.7 / 0
+Setup slack at BC, worst / total   +91.6 / 0                   +114.1 / 0
+Hold slack at BC, worst / total    +6.5 / 0                    -1.1 / -1.1
+Nets routed                        514,880 of 514,880          522,344 of 522,344
+Router violations                  0                           0
+Flow run time, peak memory         9 minutes, 6.8 GB           8 minutes, 6.8 GB
+Check                              fails on setup and hold     fails on setup at WC and
+                                   at WC                       hold at BC
+=================================  ==========================  ==========================
 
-The setup miss at WC is the mesh clock miss of synthesis (*Known issues*), now with real wires and clock skew. The worst hold path at BC runs from ``link_rx_word`` straight into the link's input register, with a minimum input delay of 0, while the receiver gets only 10% of the mesh period for setup at WC. Hold repair before routing left 58 endpoints unrepaired, because their delay buffers cost setup slack that could not be recovered.
+The first column is ``make pnr`` with the committed constraints, the second the same netlist laid out with the link delays counted from the ideal clock edge, as the constraints were before. Both runs took the RTL and constraints of the same tree, on four cores. In both, every failing path runs from a ``link_rx_word`` port into the link's input register, whose budget is 10% of the mesh period (188 ps) for the input buffer, the wire to the register and its setup. In the committed run the worst setup path misses by 9 ps at WC and the worst hold path by 6 ps at WC, on another bit of the same port, whose register sees the clock earlier than the port's reference register. Every path inside the tile meets the mesh and tile clocks at both corners, the crossings included, which are now bounded by the mesh period in both directions.
 
 What was not run in the layout:
 
