@@ -549,7 +549,7 @@ Check                              fails on setup and hold     fails on setup at
                                    at WC                       hold at BC
 =================================  ==========================  ==========================
 
-The first column is ``make pnr`` with the committed constraints, the second the same netlist laid out with the link delays counted from the ideal clock edge, as the constraints were before. Both runs took the RTL and constraints of the same tree, on four cores. In both, every failing path runs from a ``link_rx_word`` port into the link's input register, whose budget is 10% of the mesh period (188 ps) for the input buffer, the wire to the register and its setup. In the committed run the worst setup path misses by 9 ps at WC and the worst hold path by 6 ps at WC, on another bit of the same port, whose register sees the clock earlier than the port's reference register. Every path inside the tile meets the mesh and tile clocks at both corners, the crossings included, which are now bounded by the mesh period in both directions.
+The first column is ``make pnr`` with the committed constraints, the second the same netlist laid out with the link delays counted from the ideal clock edge, as the constraints were before. Both runs took the RTL and constraints of the same tree, on four cores. The link input register's budget is 10% of the mesh period (188 ps) for the input buffer, the wire to the register and its setup. In the committed run the worst setup path misses by 9 ps at WC and the worst hold path by 6 ps at WC, on another bit of the same port, whose register sees the clock earlier than the port's reference register. A timing report of that routed tile at both corners, made apart from ``make pnr`` from its final netlist, parasitics and constraints, found 69 failing setup endpoints and one failing hold endpoint at WC, all of them link input registers fed from ``link_rx_word``, so every other path meets the mesh and tile clocks, the crossings included, which are bounded by the mesh period in both directions. In the run with the link delays from the ideal clock edge the worst setup and hold paths lie on the same ports, and its other failing endpoints were not listed.
 
 What was not run in the layout:
 
