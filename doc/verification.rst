@@ -847,19 +847,19 @@ top_axis_quiet_loss             63 s          ``axis_lost_final``
 top_axis_decerr_end             72 s          ``axis_cut_open``
 ==============================  ============  ==============================================================
 
-``.ci/run`` on a clean clone with an empty HOME, pinned to two cores with ``taskset``, took these times while the other six cores ran other simulations and builds at a load of 15 to 45:
+``.ci/run`` on a clean clone with an empty HOME, pinned to two cores with ``taskset``, took these times. For its first 15 minutes the other six cores ran the same ``.ci/run`` on another clone, which took 896 s there.
 
 ========  ==========  ====================================================================
 Step      Time        Note
 ========  ==========  ====================================================================
-lint      560 s       21 tops, four of them at the parameter extremes
-test      4,004 s     288 of 289 runs passed, ``top_axis_uncredited_drop`` reached its
-                      600 s limit after the simulator restarted it in its slower mode
-coverage  476 s       passed
-elab      19 s
-formal    568 s       ``link_replay`` reached its time limit
-mutants   458 s
-total     6,085 s     101 minutes, against 60
+lint      220 s       21 tops, four of them at the parameter extremes
+test      1,082 s     330 runs passed, 10 of them counted apart as listed known failures,
+                      which have since left the list
+coverage  177 s       passed, 122 known shortfalls
+elab      5 s
+formal    243 s       11 proofs passed
+mutants   130 s       41 rows, 40 killed and 1 proved
+total     1,857 s     31 minutes, against 60
 ========  ==========  ====================================================================
 
 The simulator restarted eight 4 x 4 runs in its slower mode in that run, as it did on the loaded machine with and without a cap on its build threads, and not once when the load had fallen. Since then the build threads are capped, a run with one thread keeps to one CPU, compiled work is cached per build folder, and four long 4 x 4 runs left CI (*Known issues*). The present CI was not timed on two cores.
