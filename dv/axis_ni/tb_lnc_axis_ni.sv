@@ -282,6 +282,16 @@ module tb_lnc_axis_ni;
     end
   endtask
 
+  // Start the plans of every tile
+  task automatic send_all_tiles();
+    for (int t = 0; t < NT; t++) begin
+      automatic int tt = t;
+      fork
+        send_tile(tt);
+      join_none
+    end
+  endtask
+
   // Send the plan of one tile, channels interleaved beat by beat
   task automatic send_tile(int t);
     int beat_pos[CHANNELS];
@@ -982,12 +992,7 @@ module tb_lnc_axis_ni;
     case (test)
       "smoke": begin
         setup_registers(4096);
-        for (int t = 0; t < NT; t++) begin
-          automatic int tt = t;
-          fork
-            send_tile(tt);
-          join_none
-        end
+        send_all_tiles();
         wait_delivered(watchdog - 1000);
         check_credits_home();
       end
@@ -996,12 +1001,7 @@ module tb_lnc_axis_ni;
         valid_percent = 60;
         setup_registers(4096);
         apb_write(0, ADDR_STREAM_CFG, 32'd2);
-        for (int t = 0; t < NT; t++) begin
-          automatic int tt = t;
-          fork
-            send_tile(tt);
-          join_none
-        end
+        send_all_tiles();
         wait_delivered(watchdog - 1000);
         check_credits_home();
       end
@@ -1014,12 +1014,7 @@ module tb_lnc_axis_ni;
         fork
           lose_segment(3, lose_seq);
         join_none
-        for (int t = 0; t < NT; t++) begin
-          automatic int tt = t;
-          fork
-            send_tile(tt);
-          join_none
-        end
+        send_all_tiles();
         wait_delivered(watchdog - 1000);
         apb_read(3, ADDR_TIMEOUT_COUNT, value);
         $display("%s: CNT_TIMEOUT of tile 3 is %0d, %0d TUSER marks, %0d added beats", name, value,
@@ -1101,12 +1096,7 @@ module tb_lnc_axis_ni;
         fork
           offer_late(5);
         join_none
-        for (int t = 0; t < NT; t++) begin
-          automatic int tt = t;
-          fork
-            send_tile(tt);
-          join_none
-        end
+        send_all_tiles();
         wait_delivered(watchdog - 1000);
         repeat (100) @(posedge clk_mesh);
 
@@ -1124,12 +1114,7 @@ module tb_lnc_axis_ni;
       end
       "lost_credit": begin
         setup_registers(128);
-        for (int t = 0; t < NT; t++) begin
-          automatic int tt = t;
-          fork
-            send_tile(tt);
-          join_none
-        end
+        send_all_tiles();
         repeat (300) @(posedge clk_mesh);
         $display("[%0d] dropping every credit packet at tile 0 for 2000 cycles", mesh_cycle);
         force u_mesh.g_row[0].g_column[0].u_tile.u_ni.u_mesh.credit_in_valid = 1'b0;
@@ -1146,12 +1131,7 @@ module tb_lnc_axis_ni;
       "tile_reset": begin
         loss_allowed = 1;
         setup_registers(256);
-        for (int t = 0; t < NT; t++) begin
-          automatic int tt = t;
-          fork
-            send_tile(tt);
-          join_none
-        end
+        send_all_tiles();
         repeat (400) @(posedge clk_mesh);
         $display("[%0d] resetting tile 0 in mid-message", mesh_cycle);
         @(posedge clk_tile[0]);
@@ -1165,12 +1145,7 @@ module tb_lnc_axis_ni;
         loss_allowed  = 1;
         ready_percent = 50;
         setup_registers(256);
-        for (int t = 0; t < NT; t++) begin
-          automatic int tt = t;
-          fork
-            send_tile(tt);
-          join_none
-        end
+        send_all_tiles();
         repeat (400) @(posedge clk_mesh);
         $display("[%0d] resetting the mesh in mid-message", mesh_cycle);
         rst_mesh_n <= 1'b0;
@@ -1262,12 +1237,7 @@ module tb_lnc_axis_ni;
         apb_write(0, ADDR_STREAM_CREDITS, 32'd1);
         apb_write(0, ADDR_CNT_THRESHOLD, 32'd5);
         credit_limit = 1;
-        for (int t = 0; t < NT; t++) begin
-          automatic int tt = t;
-          fork
-            send_tile(tt);
-          join_none
-        end
+        send_all_tiles();
         wait_delivered(watchdog - 1000);
         repeat (500) @(posedge clk_mesh);
         apb_read(0, ADDR_STREAM_STATUS, value);
@@ -1346,12 +1316,7 @@ module tb_lnc_axis_ni;
         for (int t = 0; t < NT; t++) begin
           apb_write(t, ADDR_NI_TIMEOUT, 32'd256);
         end
-        for (int t = 0; t < NT; t++) begin
-          automatic int tt = t;
-          fork
-            send_tile(tt);
-          join_none
-        end
+        send_all_tiles();
         wait_delivered(60000);
         for (int t = 0; t < NT; t++) begin
           wait (sending_done[t]);
@@ -1537,12 +1502,7 @@ module tb_lnc_axis_ni;
         cut_channel[0][0] = 1;
         plan_msgs[1][2] = 0;
         watch_channel_wait = 1;
-        for (int t = 0; t < NT; t++) begin
-          automatic int tt = t;
-          fork
-            send_tile(tt);
-          join_none
-        end
+        send_all_tiles();
         wait_delivered(mesh_cycle + 40000);
         wait (sending_done[0]);
         watch_channel_wait = 0;
@@ -1615,12 +1575,7 @@ module tb_lnc_axis_ni;
         cut_without_detour(1);
         cut_channel[0][0] = 1;
         cut_channel[1][2] = 1;
-        for (int t = 0; t < NT; t++) begin
-          automatic int tt = t;
-          fork
-            send_tile(tt);
-          join_none
-        end
+        send_all_tiles();
         wait_delivered(mesh_cycle + 60000);
         for (int t = 0; t < NT; t++) begin
           wait (sending_done[t]);
@@ -1720,12 +1675,7 @@ module tb_lnc_axis_ni;
         ready_percent = 50;
         valid_percent = 33;
         setup_registers(256);
-        for (int t = 0; t < NT; t++) begin
-          automatic int tt = t;
-          fork
-            send_tile(tt);
-          join_none
-        end
+        send_all_tiles();
 
         // Reset one domain again and again while every tile sends
         for (int n = 0; n < resets; n++) begin
