@@ -25,7 +25,7 @@ Features not yet built
    * - Formal proofs run at small sizes, with models at their edges
      - ``make formal`` proves the redirection table, the credit invariant, link replay, one-hot grants and the crossing FIFO's order (*Formal proofs* in *Verification*). The credit proof takes a model of the input VC and a lossless link, with RECALLs from that model answered over a second lossless wire, and the pool proof issues one test command at a time. With the recall the credit proof takes 274.8 s of processor time, close to the 300 s limit of ``make formal``. ``link_progress`` (``make formal-full``) bounds replay progress at 19 cycles, to depth 22, only for a word after which no fault comes. With one fault the bound is above 32 cycles and was not found. The crossing FIFO proof starts after the reset handshake and takes each synchronizer word whole, so it does not show why the pointers cross in Gray code. Larger sizes rely on the simulation assertions.
    * - Layout runs on the memory build tile at 64-bit flits only
-     - ``make pnr`` lays out ``lnc_tile_axi_syn`` with FLIT_W 64. The 2 x 2 mesh and the tile at 256-bit flits were not laid out, because the tile's detailed route alone peaked at 7 GB. The routed netlist is not checked for equivalence with the RTL, not simulated, and not checked for DRC and LVS in KLayout.
+     - ``make pnr`` lays out ``lnc_tile_axi_syn`` with FLIT_W 64. The 2 x 2 mesh and the tile at 256-bit flits were not laid out, because the tile's detailed route alone peaked at 7 GB. The routed netlist is not simulated and not checked for DRC and LVS in KLayout, and two equivalence checks (synthesized and routed netlist) ended without an answer at their time limits (*Layout* in *Synthesis*).
    * - The mesh tops are not synthesized
      - The router, the AXI NI and both tiles are (``make synth TOP=lnc_router_syn``, ``lnc_axi_ni_syn``, ``lnc_tile_axi_syn``, ``lnc_tile_axis_syn``).
    * - No 16 x 16 mesh has been simulated

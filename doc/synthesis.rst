@@ -555,7 +555,7 @@ What was not run in the layout:
 
 * The 2 x 2 mesh with 64-bit flits, which holds four tiles of this size.
 * The tile at 256-bit flits.
-* Equivalence of the routed netlist with the RTL, and simulation of the routed netlist.
+* Equivalence of the routed netlist with the RTL, and simulation of the routed netlist. An equivalence check of the synthesized netlist and one of the routed netlist, each against a reference written from the RTL at FLIT_W 64 and compared after the resets, found no answer within their time limits of 20 and 25 minutes (4 threads, 4.7 GB), so neither is a result. Synthesis wrote no stage or register hints for the check, and it removed 1,431 constant register bits, so registers cannot be paired one to one. The scripts of these runs are not in the tree.
 * DRC and LVS in KLayout. The platform has no DRC deck beyond the router's own checks.
 
 What was not run
