@@ -361,10 +361,9 @@ module lnc_axis_ni_recv #(
   assign start_drop = !tile_up || ((discard[pick] || cut[pick]) && !slot_first[pick][pick_slot]);
 
   // End the open message before a segment of another one
-  // Segments of one message agree in bits 1:0 of their slot, while bit 2 can
-  // differ (the sender wraps the slot of a later segment of slot 3 to 7). A
-  // segment of slot SLOT_COUNTED names no message and is taken as the
-  // continuation, but it is the last segment its message sends.
+  // Bits 1:0 of the slot tell apart the four slots of messages of several
+  // segments. A segment of slot SLOT_COUNTED names no message and is taken as
+  // the continuation, but it is the last segment its message sends.
   assign start_other = !slot_first[pick][pick_slot] &&
       (slot_msg[pick][pick_slot] != SLOT_COUNTED) &&
       ((open_slot[pick] == SLOT_COUNTED) ||
