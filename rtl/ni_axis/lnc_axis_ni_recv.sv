@@ -133,6 +133,7 @@ module lnc_axis_ni_recv #(
   logic [UNIT_W-1:0] unit_word;
   logic [ADDR_W-1:0] wr_addr;
   logic seg_done;
+  logic seg_whole;
   logic seg_keep;
   logic seg_late;
   logic [CHANNELS-1:0] arrival_drop;
@@ -285,14 +286,13 @@ module lnc_axis_ni_recv #(
   // A segment whose number is skipped in this cycle is dropped, because its
   // place then stands for the segment CHANNEL_SEGMENTS later.
   assign seg_done = in_valid && (parse == PARSE_UNIT) && is_tail(in_kind);
+  assign seg_whole = seg_done && !wr_poison && !in_poison && (int'(wr_units) < SEGMENT_FLITS);
   assign done_rel = wr_seq - head_seq[wr_ch];
-  assign seg_keep = seg_done && !wr_poison && !in_poison && (int'(wr_units) < SEGMENT_FLITS) &&
-      (done_rel < SEQ_W'(CHANNEL_SEGMENTS)) && !slot_valid[wr_ch][SLOT_W'(wr_seq)] &&
-      !(skip_due[wr_ch] && done_rel == '0);
+  assign seg_keep = seg_whole && (done_rel < SEQ_W'(CHANNEL_SEGMENTS)) &&
+      !slot_valid[wr_ch][SLOT_W'(wr_seq)] && !(skip_due[wr_ch] && done_rel == '0);
 
   // Find segments whose number was skipped before their tail arrived
-  assign seg_late = seg_done && !wr_poison && !in_poison && (int'(wr_units) < SEGMENT_FLITS) &&
-      !seg_keep;
+  assign seg_late = seg_whole && !seg_keep;
 
   // Place a sync against the channel's head
   // A sync moves the window only under a matching key, whose base is the head,
