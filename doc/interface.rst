@@ -261,7 +261,7 @@ The sending NI cuts each message into segments of at most SEGMENT_FLITS flits, n
 
 The receiver returns credits as running totals in class 1 packets, so a lost return is repaired by the next one. While a channel has credits outstanding or a message in progress, the sender sends a sync packet every NI_TIMEOUT cycles in which it has sent no segment. A sync needs no credit and carries the channel's last sequence number. The receiver answers a sync with its running total. It also learns from the sync whether trailing segments are missing and whether the last segment sent ended a message. A segment still missing one receive timeout after the receiver knew of the gap is skipped, and its credit is returned. The receive timeout is STREAM_TIMEOUT, or the drain bound while STREAM_TIMEOUT is 0. With these two rules neither a lost credit return nor a lost last segment can stop a channel.
 
-When a segment is skipped, the message that contained it is delivered with its surviving beats, and its last beat carries TUSER. If the skipped segment held the message's TLAST, the receiver ends the message with an added beat whose TKEEP is zero and TLAST and TUSER are set. It adds the beat before any beat of a later message, also when the start of that message was skipped too, or, when the channel sends nothing more, as soon as it skips the segment. In that case the added beat is handed toward ``m_axis`` within NI_TIMEOUT + B_DRAIN + the receive timeout mesh cycles after the lost segment was sent, unless the sync is lost too. A message that stays open at the receiver while no segment or sync of its channel arrives for NI_TIMEOUT + the receive timeout is ended with the same added beat, whatever the sender does, so a message whose rest can never arrive (its segment with TLAST ended with DECERR, or the route was cut) is ended within B_DRAIN + NI_TIMEOUT + the receive timeout after the last of its channel's packets that reach the receiver was sent. NI_TIMEOUT should be alike on every tile of the stream build.
+When a segment is skipped, the message that contained it is delivered with its surviving beats, and its last beat carries TUSER. If the skipped segment held the message's TLAST, the receiver ends the message with an added beat whose TKEEP is zero and TLAST and TUSER are set. It adds the beat before any beat of a later message, also when the start of that message was skipped too, or, when the channel sends nothing more, as soon as it skips the segment. The one exception is a later message whose start was skipped and that is the fourth message of several segments after the open one (or the eighth, and so on), with every message between them lost as well. The rest of that message then continues the open one without the added beat (*Stream network interface*, Limits). In that case the added beat is handed toward ``m_axis`` within NI_TIMEOUT + B_DRAIN + the receive timeout mesh cycles after the lost segment was sent, unless the sync is lost too. A message that stays open at the receiver while no segment or sync of its channel arrives for NI_TIMEOUT + the receive timeout is ended with the same added beat, whatever the sender does, so a message whose rest can never arrive (its segment with TLAST ended with DECERR, or the route was cut) is ended within B_DRAIN + NI_TIMEOUT + the receive timeout after the last of its channel's packets that reach the receiver was sent. NI_TIMEOUT should be alike on every tile of the stream build.
 
 An error notice for a segment (DECERR or SLVERR) is counted at the sender. While its channel's destination is marked unreachable, the sender accepts that channel's beats at full rate and drops them up to each TLAST instead of holding ``s_axis``, and counts one DECERR per message. It probes the route with a sync one drain bound after the last notice, and the mark clears when the receiver answers. A channel whose destination becomes unreachable holds ``s_axis`` for the other channels for at most NI_TIMEOUT + B_DECERR + 64 mesh cycles at zero load, the rule and its bound being given in *Stream network interface*. A segment closed without a credit that finds no place at the receiver is dropped, counted in STREAM_DROPPED and marked on ``m_axis`` as a lost segment is.
 

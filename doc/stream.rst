@@ -272,7 +272,7 @@ Limits
 * A marked channel that moves to the next generation gives its slots to new messages at once, while segments of the old generation can still be in the network. A notice that arrives after its slot has been given to a message of the new generation cannot be told to its own message and is not counted.
 * Sequence numbers, totals and generations wrap (8, 8 and 4 bits). A channel that changes its TDEST sixteen times and comes back to a receiver within one drain bound can meet a stale sync there, and a notice that arrives sixteen generations late is taken for the current one. A segment that stays in the network longer than the drain bound, after 256 later segments of its channel, can be taken as new.
 * A whole message inside a skipped or dropped segment leaves no mark on ``m_axis``. It is seen only in CNT_TIMEOUT, STREAM_SKIPPED or STREAM_DROPPED.
-* The slots of messages of several segments repeat every fourth such message. When the end of an open message, three whole messages of several segments after it and the start of the next one are all lost, the rest of that message is delivered as the continuation of the open one, without the added beat. Its last beat still carries TUSER.
+* The slots of messages of several segments repeat every fourth such message. When the end of an open message, every message after it up to the fourth message of several segments (or the eighth, and so on) and the start of that message are all lost, the rest of that message is delivered as the continuation of the open one, without the added beat. Its last beat still carries TUSER.
 * A source that stops in the middle of a message for longer than NI_TIMEOUT + the receive timeout, while its syncs are lost, has the message ended at the receiver, and the rest of it is dropped.
 * Trailing segments lost together are skipped one drain bound apart.
 * One channel between neighbors carries 1.00 beats per tile cycle with messages of 200 to 222 beats at 256 bits (``axis_throughput_long``), 0.999 with 64-beat messages (``top_axis_perf``) and 0.96 to 0.98 with messages of 1 to 23 beats (``axis_throughput`` on two message shapes). Short messages are limited by the credit loop, because their segments are short.
