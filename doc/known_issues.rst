@@ -234,8 +234,6 @@ Design limitations and open points
      - ``lnc_tile_core`` takes bits 4:2 off before the registers see the status, and ``lnc_regs`` takes off the drop pulse in bit 5, so the ports of ``lnc_tile_core`` stayed those that both tiles share.
    * - After a mesh reset a target issues nothing until its slave has answered every request issued before the reset
      - The slave must answer every request (*Interface*). A slave that never answers blocks its target for good, as a request that carries a new fence count already does.
-   * - Initiator commands that hold a tag carry a 2-bit generation
-     - A write command that waits in the initiator's write command queue for its W beats across four mesh resets would look current again. Found by reading, no test.
    * - Stream notices rely on routers copying the stamp bits of the failed head
      - The channel generation of a DECERR notice travels in the stamp bits, which every notice takes from its head. No checker asserts the copy. The cut-link tests and ``top_axis_stale_notice_2x2`` pass.
 

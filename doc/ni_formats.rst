@@ -162,7 +162,7 @@ Neither stage lies between ``inject`` and ``eject``, so the NI-to-NI figure of *
 Resets between the domains
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each side treats the other domain as down once all five crossings report it down, and as up again once any crossing is up. No producer therefore drops a valid that a crossing could still take. On a mesh reset, the initiator drops the queued request commands, which hold a tag and carry the generation of the mesh side. Requests that still wait in the address FIFOs and stages hold no tag, so the initiator counts how many of them were taken before the reset. Each of these takes a tag once the mesh side is back and completes with SLVERR without being sent (DECERR if its address reaches no tile), and the write packetizer takes and drops its W beats. Every other open transaction completes with SLVERR when the mesh side is back. While the mesh side is down, the initiator raises no new B and starts no new read burst. A response that is already raised stays up, and a read burst that has started runs to its last beat. The target drops requests not yet issued, finishes write bursts already started and discards the responses of transactions issued before the reset. It issues no request until every request issued before the reset has finished on ``m_axi``, because the timeout counts that order requests after a timeout restart with the mesh side.
+Each side treats the other domain as down once all five crossings report it down, and as up again once any crossing is up. No producer therefore drops a valid that a crossing could still take. On a mesh reset, the initiator drops the queued request commands, which hold a tag. It counts, at the edge where the mesh side goes down, how many commands wait in each command FIFO and how many requests wait in the address FIFOs and stages, and marks that many of each as stale. The mark does not depend on how many resets follow, so a write whose W beats come after several mesh resets is still dropped. A stale command is never sent. A stale request takes a tag once the mesh side is back and completes with SLVERR without being sent (DECERR if its address reaches no tile). The write packetizer takes and drops the W beats of both. Every other open transaction completes with SLVERR when the mesh side is back. While the mesh side is down, the initiator raises no new B and starts no new read burst. A response that is already raised stays up, and a read burst that has started runs to its last beat. The target drops requests not yet issued, finishes write bursts already started and discards the responses of transactions issued before the reset. It issues no request until every request issued before the reset has finished on ``m_axi``, because the timeout counts that order requests after a timeout restart with the mesh side.
 
 A tile reset cuts the packets that the mesh side is injecting from the tile's crossings. The mesh side ends each of them with a poisoned tail on its VC as soon as that VC has a credit, which can be after the tile side is up again, and it takes no flit from the same crossing before that tail.
 

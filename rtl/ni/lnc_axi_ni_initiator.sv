@@ -48,12 +48,13 @@ module lnc_axi_ni_initiator #(
 
   localparam int ROB_AW = $clog2(ROB_BEATS);
   localparam int REGION_W = 6;
-  localparam int GEN_W = 2;
   localparam int OPEN_W = $clog2(NUM_TAGS + 1);
   localparam int ROB_W = DATA_W + 2;
   localparam int QUEUE_DEPTH = 2;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int OLD_W = $clog2(QUEUE_DEPTH + 2);
+  localparam int CMD_DEPTH = 2;
+  localparam int CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
   localparam int TILE_FIELD_END = TILE_LSB + 8;
 
   typedef struct packed {
@@ -68,11 +69,10 @@ module lnc_axi_ni_initiator #(
     logic              local_error;
     logic [ADDR_W-1:0] addr;
     attr_t             attr;
-    logic [GEN_W-1:0]  gen;
   } command_t;
 
   logic mesh_up_q;
-  logic [GEN_W-1:0] gen;
+  logic mesh_down;
   logic [OPEN_W-1:0] open_count;
   logic open_two;
   logic open_one;
@@ -123,6 +123,12 @@ module lnc_axi_ni_initiator #(
   logic wr_cmd_ready;
   logic wr_cmd_valid;
   logic wr_cmd_pop;
+  logic [CMD_COUNT_W-1:0] rd_cmd_count;
+  logic [CMD_COUNT_W-1:0] wr_cmd_count;
+  logic [CMD_COUNT_W-1:0] rd_cmd_old;
+  logic [CMD_COUNT_W-1:0] wr_cmd_old;
+  logic rd_cmd_stale;
+  logic wr_cmd_stale;
 
   logic rd_tag_ok;
   logic [TAG_W-1:0] rd_tag;
@@ -168,18 +174,16 @@ module lnc_axi_ni_initiator #(
   logic rob_free_valid;
   logic [REGION_W-1:0] rob_free_region;
 
-  // Count mesh resets so queued commands can be dropped
+  // Detect the mesh side going down
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mesh_up_q <= 1'b0;
-      gen <= '0;
     end else begin
       mesh_up_q <= mesh_up;
-      if (mesh_up_q && !mesh_up) begin
-        gen <= gen + GEN_W'(1);
-      end
     end
   end
+
+  assign mesh_down = mesh_up_q && !mesh_up;
 
   // Take read and write addresses
   assign ar_in = '{
@@ -304,19 +308,25 @@ module lnc_axi_ni_initiator #(
     end
   end
 
-  // Count the queued requests taken before the mesh side went down
-  // Requests in the address FIFOs and stages hold no tag and carry no
-  // generation, so the number of old ones ahead is kept instead. Each leaves
-  // in order as a local request that completes with SLVERR, or with DECERR
-  // when its address reaches no tile, and the write packetizer takes and
-  // drops its W beats.
+  // Count the requests and commands held when the mesh side goes down
+  // Everything in the address FIFOs, the stages and the command FIFOs at that
+  // edge was taken before the reset. The number of such entries ahead is kept
+  // rather than a count of resets, which would wrap and could call an old
+  // command current again while its write waits for W beats. A stale request
+  // leaves in order as a local request that completes with SLVERR, or with
+  // DECERR when its address reaches no tile. A stale command is dropped by
+  // its packetizer, and the write packetizer takes and drops its W beats.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ar_old <= '0;
       aw_old <= '0;
-    end else if (mesh_up_q && !mesh_up) begin
+      rd_cmd_old <= '0;
+      wr_cmd_old <= '0;
+    end else if (mesh_down) begin
       ar_old <= OLD_W'(ar_queued) + OLD_W'(ar_valid);
       aw_old <= OLD_W'(aw_queued) + OLD_W'(aw_valid);
+      rd_cmd_old <= rd_cmd_count - CMD_COUNT_W'(rd_cmd_pop);
+      wr_cmd_old <= wr_cmd_count - CMD_COUNT_W'(wr_cmd_pop);
     end else begin
       if (ar_take && ar_stale) begin
         ar_old <= ar_old - OLD_W'(1);
@@ -324,11 +334,19 @@ module lnc_axi_ni_initiator #(
       if (aw_take && aw_stale) begin
         aw_old <= aw_old - OLD_W'(1);
       end
+      if (rd_cmd_pop && rd_cmd_stale) begin
+        rd_cmd_old <= rd_cmd_old - CMD_COUNT_W'(1);
+      end
+      if (wr_cmd_pop && wr_cmd_stale) begin
+        wr_cmd_old <= wr_cmd_old - CMD_COUNT_W'(1);
+      end
     end
   end
 
   assign ar_stale = (ar_old != '0);
   assign aw_stale = (aw_old != '0);
+  assign rd_cmd_stale = (rd_cmd_old != '0);
+  assign wr_cmd_stale = (wr_cmd_old != '0);
 
   // Decode the destination tile
   function automatic logic outside_mesh(logic [ADDR_W-1:0] addr);
@@ -360,8 +378,7 @@ module lnc_axi_ni_initiator #(
           dst: ar_dst,
           local_error: 1'b0,
           addr: ar.addr,
-          attr: ar.attr,
-          gen: gen
+          attr: ar.attr
       };
 
   // Issue a write once no write with its ID is outstanding
@@ -371,13 +388,12 @@ module lnc_axi_ni_initiator #(
           dst: aw_dst,
           local_error: aw_local,
           addr: aw.addr,
-          attr: aw.attr,
-          gen: gen
+          attr: aw.attr
       };
 
   lnc_axi_ni_fifo #(
       .WIDTH($bits(command_t)),
-      .DEPTH(2)
+      .DEPTH(CMD_DEPTH)
   ) u_rd_cmd_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -388,12 +404,12 @@ module lnc_axi_ni_initiator #(
       .out_valid(rd_cmd_valid),
       .out_ready(rd_cmd_pop),
       .out_data (rd_cmd),
-      .count    ()
+      .count    (rd_cmd_count)
   );
 
   lnc_axi_ni_fifo #(
       .WIDTH($bits(command_t)),
-      .DEPTH(2)
+      .DEPTH(CMD_DEPTH)
   ) u_wr_cmd_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -404,7 +420,7 @@ module lnc_axi_ni_initiator #(
       .out_valid(wr_cmd_valid),
       .out_ready(wr_cmd_pop),
       .out_data (wr_cmd),
-      .count    ()
+      .count    (wr_cmd_count)
   );
 
   // Tags
@@ -497,14 +513,13 @@ module lnc_axi_ni_initiator #(
       .clk      (clk),
       .rst_n    (rst_n),
       .tile     (tile),
-      .gen      (gen),
       .cmd_valid(rd_cmd_valid),
       .cmd_ready(rd_cmd_pop),
       .cmd_tag  (rd_cmd.tag),
       .cmd_dst  (rd_cmd.dst),
       .cmd_addr (rd_cmd.addr),
       .cmd_attr (rd_cmd.attr),
-      .cmd_gen  (rd_cmd.gen),
+      .cmd_stale(rd_cmd_stale),
       .out_valid(rd_flit_valid),
       .out_ready(rd_flit_ready),
       .out_kind (rd_flit_kind),
@@ -518,7 +533,6 @@ module lnc_axi_ni_initiator #(
       .clk        (clk),
       .rst_n      (rst_n),
       .tile       (tile),
-      .gen        (gen),
       .mesh_up    (mesh_up),
       .cmd_valid  (wr_cmd_valid),
       .cmd_ready  (wr_cmd_pop),
@@ -527,7 +541,7 @@ module lnc_axi_ni_initiator #(
       .cmd_local  (wr_cmd.local_error),
       .cmd_addr   (wr_cmd.addr),
       .cmd_attr   (wr_cmd.attr),
-      .cmd_gen    (wr_cmd.gen),
+      .cmd_stale  (wr_cmd_stale),
       .w_valid    (s_axi.wvalid),
       .w_ready    (s_axi.wready),
       .w_data     (s_axi.wdata),

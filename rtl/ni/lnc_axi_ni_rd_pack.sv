@@ -3,13 +3,11 @@
 module lnc_axi_ni_rd_pack #(
     parameter  int FLIT_W = 256,
     parameter  int ADDR_W = 40,
-    localparam int TAG_W  = lnc_pkg::TAG_W,
-    localparam int GEN_W  = 2
+    localparam int TAG_W  = lnc_pkg::TAG_W
 ) (
     input logic clk,
     input logic rst_n,
     input lnc_pkg::coord_t tile,
-    input logic [GEN_W-1:0] gen,
 
     // Command
     input  logic                           cmd_valid,
@@ -18,7 +16,7 @@ module lnc_axi_ni_rd_pack #(
     input  lnc_pkg::coord_t                cmd_dst,
     input  logic              [ADDR_W-1:0] cmd_addr,
     input  lnc_ni_pkg::attr_t              cmd_attr,
-    input  logic              [ GEN_W-1:0] cmd_gen,
+    input  logic                           cmd_stale,
 
     // Flits
     output logic                             out_valid,
@@ -36,7 +34,6 @@ module lnc_axi_ni_rd_pack #(
   head_t head;
   logic [FLITS*FLIT_W-1:0] header;
   logic [COUNT_W-1:0] flit_index;
-  logic stale;
   logic last_flit;
 
   // Build the header chunks
@@ -57,9 +54,8 @@ module lnc_axi_ni_rd_pack #(
   end
 
   // Send one header flit per cycle
-  assign stale = (cmd_gen != gen);
   assign last_flit = (flit_index == COUNT_W'(FLITS - 1));
-  assign out_valid = cmd_valid && !stale;
+  assign out_valid = cmd_valid && !cmd_stale;
   assign out_kind = flit_kind(flit_index == '0, last_flit);
   always_comb begin
     out_data = header[0+:FLIT_W];
@@ -69,7 +65,7 @@ module lnc_axi_ni_rd_pack #(
       end
     end
   end
-  assign cmd_ready = stale || (out_ready && last_flit);
+  assign cmd_ready = cmd_stale || (out_ready && last_flit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

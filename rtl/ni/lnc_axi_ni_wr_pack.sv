@@ -5,13 +5,11 @@ module lnc_axi_ni_wr_pack #(
     parameter  int ADDR_W = 40,
     localparam int TAG_W  = lnc_pkg::TAG_W,
     localparam int DATA_W = lnc_ni_pkg::DATA_W,
-    localparam int STRB_W = lnc_ni_pkg::STRB_W,
-    localparam int GEN_W  = 2
+    localparam int STRB_W = lnc_ni_pkg::STRB_W
 ) (
     input logic clk,
     input logic rst_n,
     input lnc_pkg::coord_t tile,
-    input logic [GEN_W-1:0] gen,
     input logic mesh_up,
 
     // Command
@@ -22,7 +20,7 @@ module lnc_axi_ni_wr_pack #(
     input  logic                           cmd_local,
     input  logic              [ADDR_W-1:0] cmd_addr,
     input  lnc_ni_pkg::attr_t              cmd_attr,
-    input  logic              [ GEN_W-1:0] cmd_gen,
+    input  logic                           cmd_stale,
 
     // Write data
     input  logic              w_valid,
@@ -68,7 +66,6 @@ module lnc_axi_ni_wr_pack #(
   logic [FLIT_W-1:0] unit_next;
   logic data_phase;
   logic last_pending;
-  logic stale;
   logic out_free;
   logic send_header;
   logic last_header;
@@ -93,11 +90,10 @@ module lnc_axi_ni_wr_pack #(
     header[2*CHUNK_W+:CHUNK_W] = cmd_attr;
   end
 
-  assign stale = (cmd_gen != gen);
   assign out_free = !out_valid || out_ready;
 
   // Send header flits, the first one straight from idle
-  assign send_header = cmd_valid && !stale && out_free &&
+  assign send_header = cmd_valid && !cmd_stale && out_free &&
                        (((state == PACK_IDLE) && !cmd_local) || (state == PACK_HEADER));
   assign header_select = (state == PACK_IDLE) ? '0 : header_index;
   assign last_header = (header_select == HEADER_INDEX_W'(HEADER_FLITS - 1));
@@ -120,9 +116,9 @@ module lnc_axi_ni_wr_pack #(
     if (state == PACK_DATA) begin
       if (CHUNKS > 1) begin
         unit_complete = (beat_index == BEAT_INDEX_W'(BEATS - 1)) || w_last;
-        w_ready = mesh_up && !stale && (!unit_complete || out_free);
+        w_ready = mesh_up && !cmd_stale && (!unit_complete || out_free);
       end else begin
-        w_ready = mesh_up && !stale && !data_phase && out_free;
+        w_ready = mesh_up && !cmd_stale && !data_phase && out_free;
       end
     end else if (state == PACK_DISCARD) begin
       w_ready = mesh_up;
@@ -137,7 +133,7 @@ module lnc_axi_ni_wr_pack #(
     if (state == PACK_DISCARD) begin
       done = beat_take && w_last;
     end else if (state == PACK_DATA) begin
-      if (stale) begin
+      if (cmd_stale) begin
         done = last_pending;
       end else if (CHUNKS > 1) begin
         done = beat_take && w_last;
@@ -184,14 +180,14 @@ module lnc_axi_ni_wr_pack #(
           data_phase <= 1'b0;
           last_pending <= 1'b0;
           unit <= '0;
-          if (cmd_valid && (cmd_local || stale)) begin
+          if (cmd_valid && (cmd_local || cmd_stale)) begin
             state <= PACK_DISCARD;
           end else if (send_header) begin
             state <= last_header ? PACK_DATA : PACK_HEADER;
           end
         end
         PACK_HEADER: begin
-          if (stale) begin
+          if (cmd_stale) begin
             out_valid <= 1'b0;
             state <= PACK_DISCARD;
           end else if (send_header && last_header) begin
@@ -199,7 +195,7 @@ module lnc_axi_ni_wr_pack #(
           end
         end
         PACK_DATA: begin
-          if (stale) begin
+          if (cmd_stale) begin
             out_valid <= 1'b0;
             state <= last_pending ? PACK_IDLE : PACK_DISCARD;
           end else if (CHUNKS > 1) begin
