@@ -1506,6 +1506,9 @@ module tb_lnc_axi_ni;
       "exclusive_busy": begin
         exclusive_busy(count);
       end
+      "mesh_resets_before_w": begin
+        mesh_resets_before_w(count);
+      end
       default: begin
         $fatal(1, "unknown test %s", test_name);
       end

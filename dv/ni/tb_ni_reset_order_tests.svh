@@ -247,6 +247,140 @@
     report("requests queued over a mesh reset");
   endtask
 
+  // Writes whose W beats are held back over mesh resets
+  ni_txn held_writes[$];
+  int held_round;
+  bit held_watch;
+
+  // Flag a held write that reaches a slave after the first mesh reset
+  for (genvar t = 0; t < NT; t++) begin : g_held_watch
+    always @(posedge clk_tile[t]) begin
+      if (held_watch && rst_tile_n[t] && tgt_vifs[t].awvalid && tgt_vifs[t].awready) begin
+        foreach (held_writes[i]) begin
+          if (tgt_vifs[t].awaddr == held_writes[i].addr) begin
+            board.fail($sformatf(
+                       "[%0d] round %0d: write of line %0d ID %0h reached the slave of tile %0d after the mesh resets",
+                       mesh_cycle, held_round, held_writes[i].line, held_writes[i].id, t));
+          end
+        end
+      end
+    end
+  end
+
+  // Writes taken at s_axi, then several mesh resets before their W beats
+  // The writes leave the master's W queue as they are issued and go back in
+  // AW order once the resets are over. Rounds start with 4 and 8 resets, then
+  // take the other counts up to 9 in random order.
+  task automatic mesh_resets_before_w(int rounds);
+    int resets[$];
+    int others[$];
+    bit [7:0] ids[$];
+    bit [7:0] id;
+    ni_txn txn;
+    ni_txn check;
+    longint start;
+    int dst;
+    int base;
+    int writes;
+    set_quick_config();
+
+    // Choose the reset count of every round
+    resets = '{4, 8};
+    others = '{1, 2, 3, 5, 6, 7, 9};
+    others.shuffle();
+    foreach (others[i]) resets.push_back(others[i]);
+    while (resets.size() < rounds) begin
+      resets.push_back($urandom_range(9, 1));
+    end
+
+    for (int round = 0; round < rounds; round++) begin
+      dst = $urandom_range(NT - 1, 1);
+      base = 16 + 4 * (round % 56);
+      writes = $urandom_range(3, 2);
+      held_round = round;
+      held_writes.delete();
+      ids.delete();
+      while (ids.size() < writes) begin
+        id = 8'($urandom);
+        if (!(id inside {ids})) ids.push_back(id);
+      end
+
+      // Issue the writes without their W beats
+      foreach (ids[i]) begin
+        txn = fixed_txn(0, 1'b1, dst, base + i, ids[i], 8'($urandom_range(7)));
+        txn.allowed = ALLOW_SLVERR;
+        masters[0].issue(txn);
+        void'(masters[0].w_queue.pop_back());
+        held_writes.push_back(txn);
+      end
+      start = mesh_cycle;
+      foreach (held_writes[i]) begin
+        while (queued(0, held_writes[i])) begin
+          @(posedge clk_mesh);
+          check_setup(start, "AW handshakes of the held writes");
+        end
+      end
+      $display("[%0d] round %0d: %0d writes to tile %0d taken without W, mesh reset count %0d",
+               mesh_cycle, round, writes, dst, resets[round]);
+      repeat ($urandom_range(40, 5)) @(posedge clk_mesh);
+
+      // Reset the mesh several times, each time letting both sides see it up again
+      held_watch = 1'b1;
+      for (int n = 0; n < resets[round]; n++) begin
+        mesh_reset($urandom_range(10, 2));
+        repeat (300) @(posedge clk_mesh);
+      end
+      foreach (held_writes[i]) begin
+        if (held_writes[i].done) begin
+          board.fail($sformatf("[%0d] round %0d: write of line %0d ended before its W beats",
+                               mesh_cycle, round, held_writes[i].line));
+        end
+      end
+
+      // Give the W beats in AW order
+      $display("[%0d] round %0d: W beats of the held writes given", mesh_cycle, round);
+      foreach (held_writes[i]) begin
+        masters[0].w_queue.push_back(held_writes[i]);
+      end
+      start = mesh_cycle;
+      while (masters[0].w_queue.size() != 0) begin
+        @(posedge clk_mesh);
+        if (mesh_cycle - start > SETUP_LIMIT) begin
+          $fatal(1, "[%0d] round %0d: %0d held writes still wait for their W beats to be taken",
+                 mesh_cycle, round, masters[0].w_queue.size());
+        end
+      end
+
+      // Check that every held write ended with SLVERR
+      foreach (held_writes[i]) begin
+        wait_txn(held_writes[i], 5000);
+        $display("[%0d] round %0d: write of line %0d ID %0h ended with response %0d", mesh_cycle,
+                 round, held_writes[i].line, held_writes[i].id, held_writes[i].resp_seen);
+        if (held_writes[i].resp_seen != RESP_SLVERR) begin
+          board.fail($sformatf(
+                     "[%0d] round %0d: write of line %0d ID %0h ended with response %0d after %0d mesh resets, expected SLVERR",
+                     mesh_cycle, round, held_writes[i].line, held_writes[i].id,
+                     held_writes[i].resp_seen, resets[round]));
+        end
+      end
+
+      // Write and read once more, which must pass normally
+      txn = fixed_txn(0, 1'b1, dst, base + 3, 8'h3C, 8'($urandom_range(7)));
+      masters[0].issue(txn);
+      wait_txn(txn, 5000);
+      check_okay(txn, $sformatf("round %0d: write after the mesh resets", round));
+      check = fixed_txn(0, 1'b0, dst, base + 3, 8'h3D, txn.len);
+      masters[0].issue(check);
+      wait_txn(check, 5000);
+      check_okay(check, $sformatf("round %0d: read after the mesh resets", round));
+      wait_idle(5000);
+      repeat (200) @(posedge clk_mesh);
+      held_watch = 1'b0;
+      report($sformatf("round %0d", round));
+    end
+    report("writes whose W beats follow mesh resets");
+  endtask
+
   // Exclusive read then write, watching the busy bit of the reserved ID
   // Only the reservation keeps the read's ID busy once the read has finished.
   // The bit that reaches the mesh side's synchronizer must stay high while

@@ -40,4 +40,6 @@ $(call ci_test,ni_cut_response_w64,dv/ni/tb_lnc_axi_ni_w64.f,tb_lnc_axi_ni,1,+te
 $(call ci_test,ni_stale_write_flit_w64,dv/ni/tb_lnc_axi_ni_w64.f,tb_lnc_axi_ni,1,+test=stale_write_flit +name=ni_stale_write_flit_w64)
 $(call ci_test,ni_mesh_reset_order,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=mesh_reset_order +count=6,2 3)
 $(call ci_test,ni_mesh_reset_queue,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=mesh_reset_queue +count=8,2 3)
+$(call ci_test,ni_mesh_resets_before_w,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=mesh_resets_before_w +count=9,2 3)
+$(call ci_test,ni_mesh_resets_before_w_w64,dv/ni/tb_lnc_axi_ni_w64.f,tb_lnc_axi_ni,1,+test=mesh_resets_before_w +count=9 +name=ni_mesh_resets_before_w_w64)
 $(call ci_test,ni_exclusive_busy,dv/ni/tb_lnc_axi_ni.f,tb_lnc_axi_ni,1,+test=exclusive_busy +count=4,2)
