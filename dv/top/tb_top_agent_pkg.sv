@@ -23,6 +23,9 @@ package tb_top_agent_pkg;
     int unsigned   rready_percent = 70;
     bit            w_may_lead = 1;
 
+    // Start no W burst while set; a burst already started runs to its WLAST
+    bit            w_hold;
+
     axi_txn        aw_queue[$];
     axi_txn        w_queue[$];
     axi_txn        ar_queue[$];
@@ -167,7 +170,7 @@ package tb_top_agent_pkg;
       end
 
       // W data may lead its AW, but only in AW order
-      if (w_current == null && w_queue.size() != 0 && !chance(w_gap_percent)) begin
+      if (w_current == null && w_queue.size() != 0 && !w_hold && !chance(w_gap_percent)) begin
         if (w_may_lead || aw_presented.exists(w_queue[0])) begin
           w_current = w_queue.pop_front();
           w_beat = 0;

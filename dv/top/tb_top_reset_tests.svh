@@ -110,6 +110,7 @@
     longint      reset_asserted;
     longint      reset_released;
     longint      age_limit;
+    issue_watch  watches[NT];
 
     function new(top_env env);
       this.env = env;
@@ -251,6 +252,36 @@
                   "never issued at its target after the reset",
                   $sformatf("issued on tile %0d's m_axi at cycle %0d and answered %s", txn.target, txn.land_cycle,
                             txn.got_resp.size() == 0 ? "nothing" : resp_name(txn.got_resp[0])));
+    endfunction
+
+    // Record the requests raised on the m_axi port of every tile
+    function void watch_targets();
+      foreach (watches[t]) begin
+        watches[t] = new(t, env.vifs[t]);
+        fork
+          automatic issue_watch watch = watches[t];
+          watch.run();
+        join_none
+      end
+    endfunction
+
+    // A request taken before a mesh reset is raised on no tile's m_axi from that reset on
+    // check_not_issued_after sees only writes whose beats all reached a slave and were
+    // matched, so this looks at the raised AWVALID and ARVALID of every tile instead.
+    function void check_not_raised(axi_txn txn, longint since, string what);
+      foreach (watches[t]) begin
+        foreach (watches[t].raised[i]) begin
+          issue_entry entry = watches[t].raised[i];
+          if (entry.write != txn.write || entry.addr != txn.addr || entry.raised < since) continue;
+          report_case(entry.raised, $sformatf("%s: %s accepted at cycle %0d, first mesh reset at cycle %0d", what,
+                                             txn.describe(), txn.accept_cycle, since),
+                      "never issued at a target after the reset",
+                      $sformatf("%s on tile %0d's m_axi, %0d mesh cycles after the first reset, answered %s at s_axi",
+                                watches[t].describe(entry), t, entry.raised - since,
+                                txn.got_resp.size() == 0 ? "nothing" : resp_name(txn.got_resp[0])));
+          return;
+        end
+      end
     endfunction
 
     // A later transaction runs as if no reset had come
@@ -671,6 +702,120 @@
         wait_group(later, $sformatf("round %0d requests after the mesh reset", round));
         foreach (later[i]) check_normal(later[i], $sformatf("round %0d request after the mesh reset", round));
       end
+      env.wait_quiet();
+    endtask
+
+    // Writes whose W beats come only after several mesh resets
+    task automatic mesh_resets_before_w();
+      int reset_counts[$] = '{4, 8};
+      int failed_rounds = 0;
+      env.reset_all();
+      use_short_drain();
+      start_checks();
+      watch_targets();
+      repeat (4) reset_counts.push_back($urandom_range(1, 9));
+      env.note($sformatf("mesh resets in each round: %p", reset_counts));
+
+      foreach (reset_counts[round]) begin
+        int source = $urandom_range(0, NT - 1);
+        int count = $urandom_range(2, 3);
+        bit one_target = chance(25);
+        int others[$];
+        bit [7:0] ids[$];
+        axi_txn group[$];
+        axi_txn later[$];
+        longint first_reset;
+        longint start;
+        bit ready = 0;
+        int errors;
+
+        // Pick the targets and distinct AWIDs
+        for (int t = 0; t < NT; t++) if (t != source) others.push_back(t);
+        others.shuffle();
+        if (count > others.size()) count = others.size();
+        while (ids.size() < count) begin
+          bit [7:0] id = 8'(env.pick_id());
+          if (!(id inside {ids})) ids.push_back(id);
+        end
+
+        // Raise the writes with their W beats held
+        env.masters[source].w_hold = 1;
+        env.masters[source].aw_gap_percent = 0;
+        env.masters[source].w_gap_percent = 0;
+        env.masters[source].bready_percent = 100;
+        env.masters[source].rready_percent = 100;
+        for (int i = 0; i < count; i++) begin
+          axi_txn write = env.make_quick(source, one_target ? others[0] : others[i], AREA_DATA, 1, 8);
+          write.id = ids[i];
+          group.push_back(write);
+          env.send(write);
+        end
+
+        // Wait for every AW handshake
+        start = tb_clock::mesh_cycle;
+        while (!ready && tb_clock::mesh_cycle - start <= response_limit()) begin
+          env.wait_tile(source, 1);
+          ready = 1;
+          foreach (group[i]) if (!group[i].accepted) ready = 0;
+        end
+        if (!ready) begin
+          foreach (group[i]) begin
+            if (group[i].accepted) continue;
+            report_case(tb_clock::mesh_cycle, $sformatf("round %0d setup: %s", round, group[i].describe()),
+                        "its AW taken with no W beat given", "AW never taken");
+          end
+          stop("the writes were not accepted");
+        end
+        foreach (group[i]) begin
+          env.note($sformatf("round %0d: AW accepted at cycle %0d, %s to tile %0d, W held", round,
+                             group[i].accept_cycle, group[i].describe(), group[i].target));
+        end
+
+        // Pulse the mesh reset, each followed by 400 mesh cycles
+        for (int n = 0; n < reset_counts[round]; n++) begin
+          int hold = $urandom_range(2, 10);
+          env.note($sformatf("round %0d: mesh reset %0d of %0d for %0d cycles", round, n + 1, reset_counts[round], hold));
+          pulse_mesh_reset(hold);
+          if (n == 0) first_reset = reset_asserted;
+          restore_route();
+          while (tb_clock::mesh_cycle - reset_released < 400) env.wait_mesh(1);
+        end
+
+        // Give the W beats, WVALID high every cycle
+        env.note($sformatf("round %0d: W beats of %0d writes from tile %0d given after %0d mesh resets", round, count,
+                           source, reset_counts[round]));
+        env.masters[source].w_hold = 0;
+        wait_group(group, $sformatf("round %0d writes whose W beats came after %0d mesh resets", round,
+                                    reset_counts[round]));
+
+        // Let any packet sent for them reach its target before checking
+        env.wait_mesh(env.drain_bound());
+        errors = env.scoreboard.errors;
+        foreach (group[i]) begin
+          string what = $sformatf("round %0d, write %0d of %0d after %0d mesh resets", round, i + 1, count,
+                                  reset_counts[round]);
+          check_reset_outcome(group[i], what);
+          check_not_raised(group[i], first_reset, what);
+        end
+        if (env.scoreboard.errors != errors) failed_rounds++;
+        begin
+          string outcome = "";
+          foreach (group[i]) outcome = {outcome, $sformatf(" %s", resp_name(group[i].got_resp[0]))};
+          env.note($sformatf("round %0d: writes ended%s, %0d errors in this round", round, outcome,
+                             env.scoreboard.errors - errors));
+        end
+
+        // Run a write and a read from the same tile
+        env.masters[source].aw_gap_percent = 20;
+        env.masters[source].w_gap_percent = 20;
+        later.push_back(env.make_quick(source, others[0], AREA_DATA, 1, 8));
+        later.push_back(env.make_quick(source, others[0], AREA_PATTERN, 0, 8));
+        foreach (later[i]) env.send(later[i]);
+        wait_group(later, $sformatf("round %0d requests after the mesh resets", round));
+        foreach (later[i]) check_normal(later[i], $sformatf("round %0d request after the mesh resets", round));
+        env.note($sformatf("round %0d: %s", round, env.scoreboard.summary()));
+      end
+      env.note($sformatf("%0d of %0d rounds failed", failed_rounds, reset_counts.size()));
       env.wait_quiet();
     endtask
   endclass

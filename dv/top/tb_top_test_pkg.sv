@@ -844,6 +844,7 @@ package tb_top_test_pkg;
         "mesh_reset_w_pending": resets().mesh_reset_w_pending();
         "mesh_reset_held": resets().mesh_reset_held();
         "mesh_reset_queued": resets().mesh_reset_queued();
+        "mesh_resets_before_w": resets().mesh_resets_before_w();
         default: other_test(test);
       endcase
       env.finish();

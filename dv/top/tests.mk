@@ -138,3 +138,8 @@ $(call ci_test,top_tile_reset_idle_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=tile_r
 $(call ci_test,top_mesh_reset_w_pending_2x2,dv/top/tb_top_2x2.f,tb_top,2 4,+test=mesh_reset_w_pending_2x2,1 3)
 $(call ci_test,top_mesh_reset_held_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=mesh_reset_held_2x2,3 4)
 $(call ci_test,top_mesh_reset_queued_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=mesh_reset_queued_2x2,3 4)
+
+# Writes taken at s_axi whose W beats come only after one to nine mesh resets, at 2 x 2 in CI and 4 x 4
+# in the regression, where one seed takes about three minutes
+$(call ci_test,top_mesh_resets_before_w_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=mesh_resets_before_w_2x2,2 3 4)
+$(call regression_test,top_mesh_resets_before_w,dv/top/tb_top.f,tb_top,1,+test=mesh_resets_before_w,2 3)
