@@ -564,3 +564,8 @@ Tests are named as registered in ``dv/*/tests.mk`` and run with ``make test T=<n
      - medium
      - Only a channel that has heard a sender since the mesh reset discards after a tile reset.
      - ``axis_lost_first``, ``top_axis_late_segment_2x2`` (seeds 5 and 6), ``a_discard_key`` in ``lnc_axis_ni_recv_chk``
+   * - 111
+     - A write command that waited in the initiator's write command FIFO for its W beats across four or eight mesh resets was taken as current again, because commands carried a 2-bit count of mesh resets. The write was issued at its target after its B had returned SLVERR at ``s_axi``.
+     - high
+     - At the edge where the mesh side goes down, the initiator counts the commands in each command FIFO, as it does for the address FIFOs and stages, and the packetizers drop the head while that count is not zero.
+     - ``ni_mesh_resets_before_w``, ``ni_mesh_resets_before_w_w64``, ``top_mesh_resets_before_w_2x2``, ``top_mesh_resets_before_w``

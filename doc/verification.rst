@@ -187,6 +187,11 @@ top_mesh_reset_held_2x2           2 x 2, four rounds: a write with AWID 5 from t
 top_mesh_reset_queued_2x2         2 x 2, eight rounds: a mesh reset of 1 to 10 cycles partway through a write with WVALID one cycle in   1 2 3 4
                                   ten, with writes and reads queued behind it. Each request taken at ``s_axi`` before the reset ended
                                   ends with SLVERR and is never issued at its target after it, and later requests run
+top_mesh_resets_before_w_2x2      2 x 2, six rounds: 2 or 3 writes from one tile with distinct AWIDs, taken at ``s_axi`` without their   1 2 3 4
+                                  W beats, then 4, 8 or 1 to 9 mesh resets of 2 to 10 cycles, 400 cycles apart, then the W beats with
+                                  WVALID high. Every write ends with SLVERR and none is raised on any ``m_axi`` after the first reset,
+                                  and a later write and read run
+top_mesh_resets_before_w          The same at 4 x 4, regression                                                                          1 2 3
 ================================  =====================================================================================================  =======
 
 The timeout, reset and error-counter tests write PROBE_TTL 32 and BACKOFF_LIMIT 16 into every tile. This shortens the drain period to 1,007 mesh cycles, and with it the NI's holds after timeouts and resets, while NI_TIMEOUT (600) stays above the DECERR bound (512). In ``top_reset_order`` the target's AW channel is stalled for 600 tile cycles, which is shorter than the drain period, so a correct hold keeps the newer write back until the old one has landed.
@@ -322,6 +327,9 @@ Tests                         What they check
                               ``m_axi`` while a request from before the reset is open, and the read-back returns the later data
 ``ni_mesh_reset_queue``       same-ID reads and writes queued at the initiator when a mesh reset comes: none reaches a slave after the
                               reset, and each ends with SLVERR
+``ni_mesh_resets_before_w``   2 or 3 writes taken without their W beats, then 1 to 9 mesh resets (4 and 8 in every run) before the W
+                              beats: each write ends with SLVERR and none reaches a slave, and a later write and read run;
+                              ``ni_mesh_resets_before_w_w64`` the same at 64-bit flits
 ``ni_exclusive_busy``         an exclusive read then write on one thread, with ``a_sync_in_registered`` checking that the busy and unusable
                               vectors reach their synchronizers from a register
 ``link_heartbeat_lower``      HEARTBEAT_TIMEOUT lowered on both ends of an idle link in one cycle, at every point of the heartbeat spacing
