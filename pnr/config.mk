@@ -30,10 +30,14 @@ export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
 
 # Bound the repair time
 # A clock that is missed by far makes every repair pass run to its limit, so
-# the last-gasp pass and the repair after routing are left out.
+# the last-gasp pass is left out.
 export SKIP_LAST_GASP = 1
-export SKIP_INCREMENTAL_REPAIR = 1
 export TNS_END_PERCENT = 5
+
+# Repair timing again on global route parasitics
+# Without this pass the link input registers missed setup at WC by a few
+# picoseconds once their wires were known.
+export SKIP_INCREMENTAL_REPAIR = 0
 
 # Leave room for routed wires
 # Hold is repaired before routing, and routed wires later shift the paths
