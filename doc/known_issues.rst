@@ -25,7 +25,7 @@ Features not yet built
    * - Formal proofs run at small sizes, with models at their edges
      - ``make formal`` proves the redirection table, the credit invariant, link replay, one-hot grants and the crossing FIFO's order (*Formal proofs* in *Verification*). The credit proof takes a model of the input VC and a lossless link, with RECALLs from that model answered over a second lossless wire, and the pool proof issues one test command at a time. With the recall the credit proof takes 274.8 s of processor time, close to the 300 s limit of ``make formal``. ``link_progress`` (``make formal-full``) bounds replay progress at 19 cycles, to depth 22, only for a word after which no fault comes. With one fault the bound is above 32 cycles and was not found. The crossing FIFO proof starts after the reset handshake and takes each synchronizer word whole, so it does not show why the pointers cross in Gray code. Larger sizes rely on the simulation assertions.
    * - Layout runs on the memory build tile at 64-bit flits only
-     - ``make pnr`` lays out ``lnc_tile_axi_syn`` with FLIT_W 64. The 2 x 2 mesh and the tile at 256-bit flits were not laid out, because the tile's detailed route alone peaked at 7 GB. The routed netlist is not simulated and not checked for DRC and LVS in KLayout, and two equivalence checks (synthesized and routed netlist) ended without an answer at their time limits (*Layout* in *Synthesis*).
+     - ``make pnr`` lays out ``lnc_tile_axi_syn`` with FLIT_W 64. The 2 x 2 mesh and the tile at 256-bit flits were not laid out, because the tile's detailed route alone peaked at 7 GB. The routed netlist is not simulated, not checked for DRC and LVS in KLayout and not checked for equivalence with the RTL (*Layout* in *Synthesis*).
    * - The mesh tops are not synthesized
      - The router, the AXI NI and both tiles are (``make synth TOP=lnc_router_syn``, ``lnc_axi_ni_syn``, ``lnc_tile_axi_syn``, ``lnc_tile_axis_syn``).
    * - No 16 x 16 mesh has been simulated
@@ -53,11 +53,9 @@ Missed and unmeasured targets
    * - The router misses the mesh clock of 1,876 ps
      - ``make synth TOP=lnc_router_syn`` on the tree before the circuit tags gives stage 1 -252, stage 2 -296 (an input VC's state), probe unit -192, slot pool -190 and buffer test -99 ps before placement, with stage 3, stage 4, the link and the fault manager met (*Fault manager and buffer test* in *Synthesis*), and a layout estimate 15 ps to spare. Runs of this router move by up to about 350 ps from one build to the next after small changes. The buffer test's path ends at ``access_read_q`` in ``lnc_ibuf``, which the allocator's late read grant sets, so it needs the raw read decided from a register in the input buffer. The late grant still drives the input buffer's VC state and the slot RAM address, and the RAM address needs an early read request in ``lnc_ivc_if``. The slot pool path ends in ``lnc_ibuf``'s credit compare and ``lnc_route``'s tail choice, which a registered freed flag from the pool and a prefix OR would shorten. The paths from a link's input register through the CRC check into the fault manager belong to no path group and were timed apart at -101 ps.
    * - The memory build tile misses the mesh clock before placement
-     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 4 ps to spare with clock trees and 217 ps short with ideal clocks. Before placement stage 2 is at -227, the probe unit at -160, the NI's injection at -147, stage 1 at -142, the buffer test at -61, the slot pool at -42 and the NI's delivery at -11 ps (*NI and register block paths in the tiles* in *Synthesis*). The injection path met the clock with 142 ps to spare in the run before, with the same logic, and runs through the injection arbiter's grant into the choice of the 256-bit flit. The tag table (+400 ps), the rest of the initiator (+221 ps), the target (+252 ps) and the register block (+375 ps) meet their clocks. Every top is built flat (*Synthesis*). The layout figures of ``make pnr`` predate the flat build.
+     - ``make synth TOP=lnc_tile_axi_syn`` gives a layout estimate 4 ps to spare with clock trees and 217 ps short with ideal clocks. Before placement stage 2 is at -227, the probe unit at -160, the NI's injection at -147, stage 1 at -142, the buffer test at -61, the slot pool at -42 and the NI's delivery at -11 ps (*NI and register block paths in the tiles* in *Synthesis*). The injection path met the clock with 142 ps to spare in the run before, with the same logic, and runs through the injection arbiter's grant into the choice of the 256-bit flit. The tag table (+400 ps), the rest of the initiator (+221 ps), the target (+252 ps) and the register block (+375 ps) meet their clocks. Every top is built flat (*Synthesis*).
    * - The stream build tile misses the mesh clock
      - ``make synth TOP=lnc_tile_axis_syn`` gives a layout estimate 140 ps short, on a router path from a link's dead flag to an input VC's room flag. Before placement the slot pool is at -299, stage 2 at -218, stage 1 at -208, the probe unit at -141 and the stream receiver's delivery at -172 ps (*NI and register block paths in the tiles* in *Synthesis*). The receiver's path runs from a channel's head sequence through the delivery arbiter to the start of the picked segment. Its earlier worst paths, into the drop backlog and the known count, now meet the clock. The sender's channel state (+221 ps) and the register block (+245 ps) meet the clock, and every tile-clock path meets 2,500 ps.
-   * - The link inputs miss setup and hold at WC after layout
-     - ``make pnr`` gives setup -9.1 ps (total -360 ps) and hold -6.4 ps at WC from ``link_rx_word`` into the link input registers, whose budget is 10% of the mesh period. Two layouts were made on the present RTL. The other, with the link delays counted from the ideal clock edge, gave setup -98.2 ps at WC and hold -1.1 ps at BC on the same paths (*Layout* in *Synthesis*).
    * - The NI alone has not been synthesized since the buffer space check changed
      - ``make synth TOP=lnc_axi_ni_syn`` gave -1 ps in the target (the read buffer's used count) and +1 ps in the delivery before the change, and a layout estimate 24 ps to spare. The read buffer now keeps its free count, so its space check is one compare of two registers, and the target meets the clock by 252 ps inside the memory build tile. The stamp check adds compares to the NI's ejection and slot paths.
    * - The Verilator build of the 4 x 4 top has not been shown within 10 minutes

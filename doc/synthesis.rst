@@ -525,37 +525,37 @@ The memory build tile is placed and routed on ASAP7 by the OpenROAD flow. Run th
 
 The target synthesizes ``lnc_tile_axi_syn`` into ``build/pnr/tile/synth``, runs the flow from the floorplan to the GDS in ``build/pnr/tile`` on four cores (``PNR_CORES``), and checks the reports with ``pnr/check_reports.py``. The flow's settings are in ``pnr/config.mk`` and its constraints in ``pnr/lnc_tile_axi.sdc``. ``tools/README.rst`` names the tool of each step. The slot RAMs are ``fakeregfile_64x64`` macros with a halo of 2 um.
 
-The tile is laid out with 64-bit flits (``pnr_tile_PARAMS`` in the Makefile) and the other parameters at their defaults, to keep a run within about a quarter of an hour on four cores. The netlist of the run below has 453,673 cells.
+The tile is laid out with 64-bit flits (``pnr_tile_PARAMS`` in the Makefile) and the other parameters at their defaults, to keep a run within about a quarter of an hour on four cores. The netlist of the run below has 452,363 cells.
 
 Setup and hold are both checked at the WC corner (SS libraries) and at the BC corner (FF libraries). The constraints are those of synthesis with three changes. Every port has a minimum and a maximum delay, the resets included, because the flow buffers the reset nets. The coordinate and fuse ports keep their delays but stay false paths, because they are fixed while the tile runs. The delays of each link port count from the clock's arrival at that port's input register (``-reference_pin``), because the neighbor tile's clock tree is built alike and launches and takes its link words at the same insertion delay. Counted from the ideal clock edge instead, the tree's insertion delay (about 340 ps at WC and 230 ps at BC) became skew on every link input, and hold repair at BC filled the receiver's 10% of the period with delay buffers.
 
+The link input register's budget is 10% of the mesh period (188 ps) for the input buffer, the wire to the register and its setup. Timing is therefore repaired once more on the parasitics of the global route (``SKIP_INCREMENTAL_REPAIR`` in ``pnr/config.mk``). The same netlist laid out without that pass missed setup at WC by 3.3 ps (total -24.1 ps) on 22 input registers of one link port, and met hold at both corners.
+
 The check fails when a report, a section of the final report or a corner is missing, when a line of the corner summary (``6_corners.rpt``) is not understood, when a net is left unrouted, when the router reports a violation, or when setup or hold slack is negative at either corner. The figures below are those of ``make pnr``. Slacks are in picoseconds.
 
-=================================  ==========================  ==========================
-Result                             Link delays from the        Link delays from the ideal
-                                   link register's clock       clock edge
-=================================  ==========================  ==========================
-Cell area (um\ :sup:`2`)           66,362                      67,027
-``fakeregfile_64x64`` macros       56, 13,108 um\ :sup:`2`     56, 13,108 um\ :sup:`2`
-Die                                410 x 410 um                410 x 410 um
-Setup slack at WC, worst / total   -9.1 / -360                 -98.2 / -20,198
-Hold slack at WC, worst / total    -6.4 / -6.4                 +58.7 / 0
-Setup slack at BC, worst / total   +91.6 / 0                   +114.1 / 0
-Hold slack at BC, worst / total    +6.5 / 0                    -1.1 / -1.1
-Nets routed                        514,880 of 514,880          522,344 of 522,344
-Router violations                  0                           0
-Flow run time, peak memory         9 minutes, 6.8 GB           8 minutes, 6.8 GB
-Check                              fails on setup and hold     fails on setup at WC and
-                                   at WC                       hold at BC
-=================================  ==========================  ==========================
+=================================  ==========================
+Result                             ``make pnr``
+=================================  ==========================
+Cell area (um\ :sup:`2`)           67,090
+``fakeregfile_64x64`` macros       56, 13,108 um\ :sup:`2`
+Die                                410 x 410 um
+Setup slack at WC, worst / total   +6.4 / 0
+Hold slack at WC, worst / total    +30.4 / 0
+Setup slack at BC, worst / total   +111.6 / 0
+Hold slack at BC, worst / total    +13.7 / 0
+Nets routed                        520,988 of 520,988
+Router violations                  0
+Flow run time, peak memory         7 minutes, 6.7 GB
+Check                              passes
+=================================  ==========================
 
-The first column is ``make pnr`` with the committed constraints, the second the same netlist laid out with the link delays counted from the ideal clock edge, as the constraints were before. Both runs took the RTL and constraints of the same tree, on four cores. The link input register's budget is 10% of the mesh period (188 ps) for the input buffer, the wire to the register and its setup. In the committed run the worst setup path misses by 9 ps at WC and the worst hold path by 6 ps at WC, on another bit of the same port, whose register sees the clock earlier than the port's reference register. A timing report of that routed tile at both corners, made apart from ``make pnr`` from its final netlist, parasitics and constraints, found 69 failing setup endpoints and one failing hold endpoint at WC, all of them link input registers fed from ``link_rx_word``, so every other path meets the mesh and tile clocks, the crossings included, which are bounded by the mesh period in both directions. In the run with the link delays from the ideal clock edge the worst setup and hold paths lie on the same ports, and its other failing endpoints were not listed.
+The run took four cores. Every path meets the mesh and tile clocks at both corners, the crossings included, which are bounded by the mesh period in both directions.
 
 What was not run in the layout:
 
 * The 2 x 2 mesh with 64-bit flits, which holds four tiles of this size.
 * The tile at 256-bit flits.
-* Equivalence of the routed netlist with the RTL, and simulation of the routed netlist. An equivalence check of the synthesized netlist and one of the routed netlist, each against a reference written from the RTL at FLIT_W 64 and compared after the resets, found no answer within their time limits of 20 and 25 minutes (4 threads, 4.7 GB), so neither is a result. Synthesis wrote no stage or register hints for the check, and it removed 1,431 constant register bits, so registers cannot be paired one to one. The scripts of these runs are not in the tree.
+* Equivalence of the routed netlist with the RTL, and simulation of the routed netlist. Synthesis writes no stage or register hints for an equivalence check, and it removes constant register bits, so registers cannot be paired one to one. Checks of an earlier netlist of this tile against the RTL found no answer within 20 and 25 minutes.
 * DRC and LVS in KLayout. The platform has no DRC deck beyond the router's own checks.
 
 What was not run
@@ -567,5 +567,5 @@ What was not run
 * Parameter sets other than the default.
 * Equivalence of the netlist with the RTL.
 * The mesh top (``lnc_mesh_axi``), which holds one tile per position and adds only wires.
-* The layout (``make pnr``) since every top is built flat, so its figures above come from the earlier build. The NI's table under *Network interface* also comes from the earlier build, and its run on the flat build is in `Register block, read release and stage 1`_.
+* The NI's table under *Network interface* on the flat build. It comes from the earlier build, and the NI's run on the flat build is in `Register block, read release and stage 1`_.
 * The NI alone (``make synth TOP=lnc_axi_ni_syn``) since its buffers keep a free count (`NI and register block paths in the tiles`_).
