@@ -325,8 +325,8 @@ module lnc_axi_ni_initiator #(
     end else if (mesh_down) begin
       ar_old <= OLD_W'(ar_queued) + OLD_W'(ar_valid);
       aw_old <= OLD_W'(aw_queued) + OLD_W'(aw_valid);
-      rd_cmd_old <= rd_cmd_count - CMD_COUNT_W'(rd_cmd_pop);
-      wr_cmd_old <= wr_cmd_count - CMD_COUNT_W'(wr_cmd_pop);
+      rd_cmd_old <= rd_cmd_count - CMD_COUNT_W'(rd_cmd_valid && rd_cmd_pop);
+      wr_cmd_old <= wr_cmd_count - CMD_COUNT_W'(wr_cmd_valid && wr_cmd_pop);
     end else begin
       if (ar_take && ar_stale) begin
         ar_old <= ar_old - OLD_W'(1);
