@@ -35,9 +35,10 @@ export SKIP_LAST_GASP = 1
 export TNS_END_PERCENT = 5
 
 # Repair timing again on global route parasitics
-# Without this pass the link input registers missed setup at WC by a few
-# picoseconds once their wires were known.
+# Without this pass, or with no setup margin in it, the link input registers
+# missed setup at WC by a few picoseconds once their wires were known.
 export SKIP_INCREMENTAL_REPAIR = 0
+export SETUP_SLACK_MARGIN = 10
 
 # Leave room for routed wires
 # Hold is repaired before routing, and routed wires later shift the paths
