@@ -855,19 +855,18 @@ top_axis_quiet_loss             63 s          ``axis_lost_final``
 top_axis_decerr_end             72 s          ``axis_cut_open``
 ==============================  ============  ==============================================================
 
-``.ci/run`` on a clean clone with an empty HOME, pinned to two cores with ``taskset``, took these times. For its first 15 minutes the other six cores ran the same ``.ci/run`` on another clone, which took 896 s there.
+``.ci/run`` on a clean clone with an empty HOME, pinned to two cores with ``taskset``, took these times. For its first 17 minutes two layout runs used four of the other six cores.
 
 ========  ==========  ====================================================================
 Step      Time        Note
 ========  ==========  ====================================================================
-lint      220 s       21 tops, four of them at the parameter extremes
-test      1,082 s     330 runs passed, 10 of them counted apart as listed known failures,
-                      which have since left the list
-coverage  177 s       passed, 122 known shortfalls
-elab      5 s
-formal    243 s       11 proofs passed
-mutants   130 s       41 rows, 40 killed and 1 proved
-total     1,857 s     31 minutes, against 60
+lint      144 s       21 tops, four of them at the parameter extremes
+test      997 s       333 runs passed
+coverage  157 s       passed, 122 known shortfalls
+elab      4 s
+formal    183 s       11 proofs passed
+mutants   86 s        41 rows, 40 killed and 1 proved
+total     1,571 s     26 minutes, against 60
 ========  ==========  ====================================================================
 
-The simulator restarted eight 4 x 4 runs in its slower mode in that run, as it did on the loaded machine with and without a cap on its build threads, and not once when the load had fallen. Since then the build threads are capped, a run with one thread keeps to one CPU, compiled work is cached per build folder, and four long 4 x 4 runs left CI (*Known issues*). The present CI was not timed on two cores.
+The run logged no restart of a simulation in the simulator's slower mode. The build threads are capped, a run with one thread keeps to one CPU, compiled work is cached per build folder, and the long 4 x 4 runs are kept in the regression (*Known issues*).
