@@ -313,12 +313,17 @@ package lnc_pkg;
     logic [NUM_PORTS-1:0]      slot_retired;
   } router_events_t;
 
-  // NI event pulses for counters and interrupts
+  // NI events for counters and interrupts
+  // The error and timeout events are counts, because the AXI NI can complete
+  // up to four error transactions in a mesh cycle and the stream NI can count
+  // up to STREAM_CHANNELS + 2 messages or skipped segments in one.
+  localparam int unsigned NI_EVENT_W = 5;
+
   typedef struct packed {
-    logic decerr;
-    logic slverr;
-    logic timeout;
-    logic late_response;
+    logic [NI_EVENT_W-1:0] decerr;
+    logic [NI_EVENT_W-1:0] slverr;
+    logic [NI_EVENT_W-1:0] timeout;
+    logic                  late_response;
   } ni_events_t;
 
   // Mesh port index of a router port (north 0, east 1, south 2, west 3)

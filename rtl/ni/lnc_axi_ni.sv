@@ -45,7 +45,6 @@ module lnc_axi_ni #(
   localparam int UP_W = FLIT_W + 2;
   localparam int DOWN_W = FLIT_W + 3;
   localparam int CROSSINGS = 5;
-  localparam int PENDING_W = 8;
 
   // Tile to mesh crossings: read requests, write requests, target responses
   logic tile_rdq_valid;
@@ -105,8 +104,6 @@ module lnc_axi_ni #(
   logic [1:0] slverr_events;
   logic timeout_event;
   logic late_event;
-  logic [PENDING_W-1:0] decerr_pending;
-  logic [PENDING_W-1:0] slverr_pending;
 
   // Check the widths of the AXI ports
   if (s_axi.ID_W != ID_W || s_axi.ADDR_W != ADDR_W || s_axi.DATA_W != DATA_W ||
@@ -428,29 +425,20 @@ module lnc_axi_ni #(
     );
   end
 
-  // Pace the counts out as one pulse a cycle
-  always_ff @(posedge clk_mesh) begin
-    if (!rst_mesh_n) begin
-      decerr_pending <= '0;
-      slverr_pending <= '0;
-    end else begin
-      decerr_pending <= decerr_pending + PENDING_W'(g_events[0].decerr_count) +
-          PENDING_W'(g_events[1].decerr_count) - PENDING_W'(decerr_pending != '0);
-      slverr_pending <= slverr_pending + PENDING_W'(g_events[0].slverr_count) +
-          PENDING_W'(g_events[1].slverr_count) - PENDING_W'(slverr_pending != '0);
-    end
-  end
-
   // Register the events
-  // The timeout and late-response events are decided late in the mesh cycle,
-  // so they reach the counters one cycle after the event.
+  // The counters take the error counts of both crossings in the mesh cycle
+  // after they arrive, up to four a cycle, so no count waits. The timeout and
+  // late-response events are decided late in the mesh cycle, so they reach
+  // the counters one cycle after the event.
   always_ff @(posedge clk_mesh) begin
     if (!rst_mesh_n) begin
       events <= '0;
     end else begin
-      events.decerr <= (decerr_pending != '0);
-      events.slverr <= (slverr_pending != '0);
-      events.timeout <= timeout_event;
+      events.decerr <= NI_EVENT_W'(g_events[0].decerr_count) +
+          NI_EVENT_W'(g_events[1].decerr_count);
+      events.slverr <= NI_EVENT_W'(g_events[0].slverr_count) +
+          NI_EVENT_W'(g_events[1].slverr_count);
+      events.timeout <= NI_EVENT_W'(timeout_event);
       events.late_response <= late_event;
     end
   end

@@ -102,9 +102,9 @@ module lnc_axis_ni_mesh #(
   stream_chunk_t back_chunk;
   logic credit_in_valid;
   logic notice_in_valid;
-  logic decerr_event;
+  logic [NI_EVENT_W-1:0] decerr_event;
   logic slverr_event;
-  logic timeout_event;
+  logic [NI_EVENT_W-1:0] timeout_event;
 
   // Time the drain bound
   always_ff @(posedge clk) begin
@@ -326,7 +326,7 @@ module lnc_axis_ni_mesh #(
   always_comb begin
     events = '0;
     events.decerr = decerr_event;
-    events.slverr = slverr_event;
+    events.slverr = NI_EVENT_W'(slverr_event);
     events.timeout = timeout_event;
   end
 

@@ -32,7 +32,7 @@ module lnc_axis_ni_recv #(
     output lnc_axis_ni_pkg::packet_desc_t credit_desc,
 
     // Events and status
-    output logic                           timeout_event,
+    output logic [lnc_pkg::NI_EVENT_W-1:0] timeout_event,
     output logic [CHANNELS-1:0]            skip_event,
     output logic [CHANNELS-1:0]            drop_event,
     output logic [CHANNELS-1:0][SEQ_W-1:0] status_seq,

@@ -33,7 +33,7 @@ module lnc_axis_ni_recv_report #(
     input logic [CHANNELS-1:0] drop_reset,
 
     // Events and status
-    output logic                           timeout_event,
+    output logic [lnc_pkg::NI_EVENT_W-1:0] timeout_event,
     output logic [CHANNELS-1:0]            skip_event,
     output logic [CHANNELS-1:0]            drop_event,
     output logic [CHANNELS-1:0][SEQ_W-1:0] status_seq,
@@ -42,10 +42,12 @@ module lnc_axis_ni_recv_report #(
 
   import lnc_axis_ni_pkg::*;
 
-  localparam int BACKLOG_W = 8;
   localparam int DROP_BACKLOG_W = 8;
 
-  logic [BACKLOG_W-1:0] timeout_backlog;
+  if ($clog2(CHANNELS + 1) > lnc_pkg::NI_EVENT_W) begin : g_skip_width_error
+    $error("CHANNELS is too large for the NI's event count");
+  end
+
   logic [DROP_BACKLOG_W-1:0] drop_backlog[CHANNELS];
   logic [CHANNELS-1:0] drop_arrival_q;
   logic [CHANNELS-1:0] drop_delivery_q;
@@ -79,21 +81,24 @@ module lnc_axis_ni_recv_report #(
   assign credit_valid = (credit_req != '0);
 
   // Count skipped segments
+  // The counter takes the skips of all channels in a cycle together, so no
+  // count waits.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      timeout_backlog <= '0;
+      timeout_event <= '0;
       skip_event <= '0;
     end else begin
-      timeout_backlog <= timeout_backlog + BACKLOG_W'($countones(skip)) - BACKLOG_W'(timeout_event);
+      timeout_event <= lnc_pkg::NI_EVENT_W'($countones(skip));
       skip_event <= skip;
     end
   end
 
-  assign timeout_event = (timeout_backlog != '0);
-
   // Count dropped segments
   // Drops on arrival, at delivery and by a key reset can fall in the same
-  // cycle, so each channel keeps a backlog. The drops are registered before
+  // cycle, so each channel keeps a backlog that its counter takes one a cycle.
+  // The backlog cannot wrap: every arriving segment is dropped at most once,
+  // on arrival or later from its place, at most one arrives in a cycle, and at
+  // most PLACES wait in places, so the backlog stays below PLACES + 3. The drops are registered before
   // the backlog's adder, because the arrival's header checks decide them late
   // in the cycle.
   always_ff @(posedge clk) begin

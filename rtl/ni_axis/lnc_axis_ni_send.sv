@@ -56,7 +56,7 @@ module lnc_axis_ni_send #(
 
     // Events and status
     output logic [ EPOCH_W-1:0]            epoch,
-    output logic                           decerr_event,
+    output logic [ lnc_pkg::NI_EVENT_W-1:0] decerr_event,
     output logic                           slverr_event,
     output logic [CHANNELS-1:0]            sent_event,
     output logic [CHANNELS-1:0]            notice_event,
@@ -74,9 +74,12 @@ module lnc_axis_ni_send #(
   localparam int DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
   localparam int CH_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int IDLE_W = $clog2(FLUSH_IDLE + 1);
-  localparam int BACKLOG_W = 8;
   localparam int DECERR_ADD_W = $clog2(CHANNELS + 3);
   localparam int SLOT_INDEX_W = $clog2(MSG_SLOTS);
+
+  if (DECERR_ADD_W > NI_EVENT_W) begin : g_decerr_width_error
+    $error("CHANNELS is too large for the NI's event count");
+  end
 
   // Channel table
   coord_t dest[CHANNELS];
@@ -166,7 +169,6 @@ module lnc_axis_ni_send #(
   logic notice_counts_q;
   logic [CHANNELS-1:0] mark_count_q;
   logic [DECERR_ADD_W-1:0] decerr_add;
-  logic [BACKLOG_W-1:0] decerr_backlog;
 
   // Read the front beat
   assign id_ok = (int'(beat.id) < CHANNELS);
@@ -584,9 +586,11 @@ module lnc_axis_ni_send #(
     end
   end
 
-  // Add the counted messages to the backlog a cycle later
+  // Pass the counted messages to the counter two cycles later
   // The beat decision reaches the marks late in the cycle, so the marks are
-  // registered before their count and the backlog's adder.
+  // registered before their count, and the count is registered again. The
+  // counter takes the whole count of a cycle, up to CHANNELS + 2, so no count
+  // waits.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_drop_q <= 1'b0;
@@ -606,15 +610,13 @@ module lnc_axis_ni_send #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      decerr_backlog <= '0;
-      slverr_event   <= 1'b0;
+      decerr_event <= '0;
+      slverr_event <= 1'b0;
     end else begin
-      decerr_backlog <= decerr_backlog + BACKLOG_W'(decerr_add) - BACKLOG_W'(decerr_event);
-      slverr_event   <= notice_ok && (notice_resp == RESP_SLVERR);
+      decerr_event <= NI_EVENT_W'(decerr_add);
+      slverr_event <= notice_ok && (notice_resp == RESP_SLVERR);
     end
   end
-
-  assign decerr_event = (decerr_backlog != '0);
 
   // Flag channel events for the counters
   always_ff @(posedge clk) begin

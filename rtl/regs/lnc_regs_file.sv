@@ -537,7 +537,7 @@ module lnc_regs_file
   assign status_set[INT_PORT_FAILED] = |cfg_bus.events.port_failed;
   assign status_set[INT_SLOT_RETIRED] = |cfg_bus.events.slot_retired;
   assign status_set[INT_COUNTER_LIMIT] = count_limit;
-  assign status_set[INT_NI_TIMEOUT] = ni_events.timeout;
+  assign status_set[INT_NI_TIMEOUT] = (ni_events.timeout != '0);
 
   always_comb begin
     status_next = status_q | status_set;

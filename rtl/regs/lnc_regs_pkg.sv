@@ -3,7 +3,7 @@
 package lnc_regs_pkg;
 
   localparam int unsigned COUNTER_W = 32;
-  localparam int unsigned INCREMENT_W = 3;
+  localparam int unsigned INCREMENT_W = lnc_pkg::NI_EVENT_W;
 
   typedef logic [COUNTER_W-1:0] counter_t;
 
