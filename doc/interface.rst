@@ -620,7 +620,7 @@ Bits   Field     Access  Reset  Description
 12:0   CLEAR     W1C     0      writing 1 to bit i clears counter i, reads 0
 =====  ========  ======  =====  ============================================
 
-An event in the cycle in which its counter is cleared is not counted. In the memory build a DECERR or SLVERR completion is counted when its response enters the NI's queue toward ``s_axi``, which is one tile cycle before its B or last R handshake while BREADY and RREADY are high. The count reaches the counter at the sixth mesh clock edge after that, and one mesh cycle later for each count still waiting, because the counter takes one count a mesh cycle and a B and an R can enter their queues in the same tile cycle. A CNT_CLEAR write clears at the third mesh clock edge after the end of its first access cycle, or up to 3 - k tile cycles later when its setup phase starts k < 3 tile cycles after the edge at which the previous APB access ended. The clear removes the counts that reached the counter at or before that edge. In silicon each of the two crossings can take one mesh clock edge more when its synchronizer resolves late, so a count that reaches the counter within one edge of the clear may or may not be removed.
+An event in the cycle in which its counter is cleared is not counted. In the memory build a DECERR or SLVERR completion is counted when its response enters the NI's queue toward ``s_axi``, which is one tile cycle before its B or last R handshake while BREADY and RREADY are high. The count reaches the counter at the fifth mesh clock edge after that. A CNT_CLEAR write clears at the third mesh clock edge after the end of its first access cycle, or up to 3 - k tile cycles later when its setup phase starts k < 3 tile cycles after the edge at which the previous APB access ended. The clear removes the counts that reached the counter at or before that edge. In silicon each of the two crossings can take one mesh clock edge more when its synchronizer resolves late, so a count that reaches the counter within one edge of the clear may or may not be removed.
 
 **CNT_THRESHOLD** (0x124, reset 0xFFFF_FFFF)
 

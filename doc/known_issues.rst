@@ -130,8 +130,6 @@ The specification keeps its rule for each of these, because the built behavior i
      - The receiver learns of the next gap only after it skips the first.
    * - The error counters can be slightly off around resets
      - Counts of events close to a reset of either domain are not exact.
-   * - CNT_DECERR and CNT_SLVERR lose 256 counts when error completions outrun the counter for long
-     - The memory build NI paces its error counts into the counter at one a mesh cycle, from an 8-bit count of those still waiting, while a B and an R can complete in the same tile cycle. A measurement outside the test suite, at tile 0 of the 4 x 4 memory build with BREADY and RREADY high, read CNT_DECERR as 944 after 600 DECERR reads and 600 DECERR writes at equal tile and mesh periods, and 4,544 after 2,400 of each at tile 2,500 ps and mesh 1,876 ps (4,000 of 4,000 were counted at 2,000 of each). No test in the suite has such a run.
 
 Design limitations and open points
 ----------------------------------
