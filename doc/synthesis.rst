@@ -525,27 +525,27 @@ The memory build tile is placed and routed on ASAP7 by the OpenROAD flow. Run th
 
 The target synthesizes ``lnc_tile_axi_syn`` into ``build/pnr/tile/synth``, runs the flow from the floorplan to the GDS in ``build/pnr/tile`` on four cores (``PNR_CORES``), and checks the reports with ``pnr/check_reports.py``. The flow's settings are in ``pnr/config.mk`` and its constraints in ``pnr/lnc_tile_axi.sdc``. ``tools/README.rst`` names the tool of each step. The slot RAMs are ``fakeregfile_64x64`` macros with a halo of 2 um.
 
-The tile is laid out with 64-bit flits (``pnr_tile_PARAMS`` in the Makefile) and the other parameters at their defaults, to keep a run within about a quarter of an hour on four cores. The netlist of the run below has 452,708 cells.
+The tile is laid out with 64-bit flits (``pnr_tile_PARAMS`` in the Makefile) and the other parameters at their defaults, to keep a run within about a quarter of an hour on four cores. The netlist of the run below has 451,987 cells.
 
 Setup and hold are both checked at the WC corner (SS libraries) and at the BC corner (FF libraries). The constraints are those of synthesis with three changes. Every port has a minimum and a maximum delay, the resets included, because the flow buffers the reset nets. The coordinate and fuse ports keep their delays but stay false paths, because they are fixed while the tile runs. The delays of each link port count from the clock's arrival at that port's input register (``-reference_pin``), because the neighbor tile's clock tree is built alike and launches and takes its link words at the same insertion delay. Counted from the ideal clock edge instead, the tree's insertion delay (about 340 ps at WC and 230 ps at BC) became skew on every link input, and hold repair at BC filled the receiver's 10% of the period with delay buffers.
 
-The link input register's budget is 10% of the mesh period (188 ps) for the input buffer, the wire to the register and its setup. Timing is therefore repaired once more on the parasitics of the global route, with a setup margin of 10 ps for the routed wires (``SKIP_INCREMENTAL_REPAIR`` and ``SETUP_SLACK_MARGIN`` in ``pnr/config.mk``). Without the margin this netlist missed setup at WC by 1.5 ps on one link input register, and without the pass a netlist of the RTL before its last change missed by 3.3 ps (total -24.1 ps) on 22 of them. Hold was met at both corners in both runs.
+The link input register's budget is 10% of the mesh period (188 ps) for the input buffer, the wire to the register and its setup. Timing is therefore repaired once more on the parasitics of the global route, with a setup margin of 10 ps for the routed wires (``SKIP_INCREMENTAL_REPAIR`` and ``SETUP_SLACK_MARGIN`` in ``pnr/config.mk``). Without the margin an earlier netlist of this tile missed setup at WC by 1.5 ps on one link input register, and without the pass another missed by 3.3 ps (total -24.1 ps) on 22 of them. Hold was met at both corners in both runs.
 
 The check fails when a report, a section of the final report or a corner is missing, when a line of the corner summary (``6_corners.rpt``) is not understood, when a net is left unrouted, when the router reports a violation, or when setup or hold slack is negative at either corner. The figures below are those of ``make pnr``. Slacks are in picoseconds.
 
 =================================  ==========================
 Result                             ``make pnr``
 =================================  ==========================
-Cell area (um\ :sup:`2`)           66,621
+Cell area (um\ :sup:`2`)           66,781
 ``fakeregfile_64x64`` macros       56, 13,108 um\ :sup:`2`
 Die                                410 x 410 um
-Setup slack at WC, worst / total   +9.2 / 0
-Hold slack at WC, worst / total    +37.9 / 0
-Setup slack at BC, worst / total   +83.2 / 0
-Hold slack at BC, worst / total    +20.6 / 0
-Nets routed                        518,645 of 518,645
+Setup slack at WC, worst / total   +6.8 / 0
+Hold slack at WC, worst / total    +48.1 / 0
+Setup slack at BC, worst / total   +90.0 / 0
+Hold slack at BC, worst / total    +24.4 / 0
+Nets routed                        518,381 of 518,381
 Router violations                  0
-Flow run time, peak memory         7 minutes, 6.7 GB
+Flow run time, peak memory         8 minutes, 6.9 GB
 Check                              passes
 =================================  ==========================
 
