@@ -142,6 +142,8 @@ Design limitations and open points
      - Reason
    * - A request launched before every reach set is complete depends on the search for its DECERR
      - Reach sets are complete T_REACH after the last death (at most 424 cycles on 8 x 8 at HEARTBEAT_TIMEOUT 64, *Reach sets* in *Interface*). A request launched earlier searches and can be refused as busy, and its DECERR is bounded by T_REACH + 6 PROBE_TTL + 4 BACKOFF_LIMIT (1,448 cycles on 8 x 8 at the defaults) only through its next launch.
+   * - CNT_DECERR and CNT_SLVERR are exact only while the tile clock is below twice the mesh clock
+     - In the memory build each error count crosses to the mesh domain as a Gray-coded count of completions, and the mesh side takes at most two completions of one crossing between two mesh edges. A larger step is dropped, because a reset of the tile side alone also moves the count. Three completions of one kind in one mesh cycle need a tile clock above twice the mesh clock, so the rated clocks (400 and about 533 MHz) never lose a count this way.
    * - Fault records go ahead of probe messages on a link
      - A burst of deaths, or a reset with many fuses, delays the circuit messages of a link by one cycle for every record it carries.
    * - A kept head delays its packet's credits by two cycles
