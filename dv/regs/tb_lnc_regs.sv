@@ -10,6 +10,8 @@ module tb_lnc_regs;
   localparam int RANDOM_ACCESSES = 600;
   localparam int EVENT_ROUNDS = 40;
   localparam int RESET_ROUNDS = 40;
+  localparam int CLEAR_TRIALS = 6;
+  localparam bit [31:0] NI_CLEAR = 32'h0000_00E0;
 
   tb_lnc_regs_if vif ();
   lnc_cfg_if cfg_bus ();
@@ -21,6 +23,7 @@ module tb_lnc_regs;
   regs_env env;
   logic [COUNTERS-1:0][31:0] counter_preset;
   logic [COUNTERS-1:0] counter_full_preset;
+  logic [COUNTERS-1:0][31:0] counts_seen[longint];
 
   // Clocks
   initial begin
@@ -79,6 +82,13 @@ module tb_lnc_regs;
       .slot_port_failed(vif.slot_port_failed),
       .vc_depths       (vif.vc_depths)
   );
+
+  // Record the counter state after every mesh edge
+  always @(negedge vif.clk_mesh) begin
+    if (env != null && env.recording) begin
+      counts_seen[env.mesh_edges] = u_dut.u_file.u_counters.count_q;
+    end
+  end
 
   // PREADY and irq stay low in the tile reset
   always @(posedge vif.clk_tile) begin
@@ -156,21 +166,229 @@ module tb_lnc_regs;
     end
   endtask
 
-  // Set counters near their end
+  // Set the counters to given values
   // Counters cannot reach saturation through events in a test, so their state
-  // is forced between two edges and released.
-  task automatic preset_counters(bit [31:0] base, int spread);
+  // is forced between two edges and released. The flag of full upper bits
+  // covers the bits above the increment, so it follows INCREMENT_W.
+  task automatic preset_values(bit [31:0] values[COUNTERS]);
     @(negedge vif.clk_mesh);
     for (int i = 0; i < COUNTERS; i++) begin
-      counter_preset[i] = base - 32'($urandom_range(spread));
-      env.model.count[i] = counter_preset[i];
-      counter_full_preset[i] = &counter_preset[i][31:3];
+      counter_preset[i] = values[i];
+      env.model.count[i] = values[i];
+      counter_full_preset[i] = &values[i][31:lnc_regs_pkg::INCREMENT_W];
     end
     force u_dut.u_file.u_counters.count_q = counter_preset;
     force u_dut.u_file.u_counters.upper_full_q = counter_full_preset;
     @(negedge vif.clk_mesh);
     release u_dut.u_file.u_counters.count_q;
     release u_dut.u_file.u_counters.upper_full_q;
+  endtask
+
+  // Set counters near their end
+  task automatic preset_counters(bit [31:0] base, int spread);
+    bit [31:0] values[COUNTERS];
+    foreach (values[i]) values[i] = base - 32'($urandom_range(spread));
+    preset_values(values);
+  endtask
+
+  task automatic read_ni_counters_and_status();
+    for (int i = CNT_DECERR; i <= CNT_TIMEOUT; i++) env.read(counter_addr(i));
+    env.read(INT_STATUS);
+  endtask
+
+  // One cycle with the given NI counts and no other event
+  function automatic events_t ni_cycle(int decerr, int slverr, int timeout);
+    events_t ev = '{default: 0};
+    ev.decerr  = NI_COUNT_W'(decerr);
+    ev.slverr  = NI_COUNT_W'(slverr);
+    ev.timeout = NI_COUNT_W'(timeout);
+    return ev;
+  endfunction
+
+  // Walk the NI counters into saturation in large steps
+  // The last step of CNT_DECERR lands on 0xFFFF_FFFF, the one of CNT_SLVERR
+  // goes past it.
+  task automatic saturate_in_steps();
+    bit [31:0] values[COUNTERS];
+    int step[3];
+    int after_full = 0;
+    foreach (values[i]) values[i] = 0;
+    for (int i = CNT_DECERR; i <= CNT_TIMEOUT; i++) begin
+      values[i] = 32'hFFFF_FFFF - 32'($urandom_range(64, 110));
+    end
+    preset_values(values);
+    while (after_full < 2) begin
+      for (int i = 0; i < 3; i++) begin
+        longint room = 64'hFFFF_FFFF - env.model.count[CNT_DECERR+i];
+        step[i] = $urandom_range(12, NI_COUNT_MAX);
+        if (i == 0 && room > 0 && room <= NI_COUNT_MAX) step[i] = int'(room);
+        if (i == 1 && room > 0 && room < NI_COUNT_MAX) begin
+          step[i] = $urandom_range(room + 1, NI_COUNT_MAX);
+        end
+      end
+      env.run_script('{ni_cycle(step[0], step[1], step[2])});
+      read_ni_counters_and_status();
+      if (env.model.count[CNT_DECERR] == 32'hFFFF_FFFF &&
+          env.model.count[CNT_SLVERR] == 32'hFFFF_FFFF &&
+          env.model.count[CNT_TIMEOUT] == 32'hFFFF_FFFF) begin
+        after_full++;
+      end
+    end
+    env.check_irq("saturation in steps");
+    $display("[%0t] NI counters saturated in steps of up to %0d", $time, NI_COUNT_MAX);
+  endtask
+
+  // Jump over CNT_THRESHOLD in one step
+  // The counter goes from below the threshold to above it without taking its
+  // value, and COUNTER_LIMIT must still be raised. A step that stays below
+  // must not raise it.
+  task automatic threshold_jump(int counter, bit over);
+    bit [31:0] values[COUNTERS];
+    bit [31:0] threshold = $urandom_range(64, 1 << 20);
+    int below = over ? $urandom_range(1, NI_COUNT_MAX - 1) : $urandom_range(2, NI_COUNT_MAX);
+    int step = over ? $urandom_range(below + 1, NI_COUNT_MAX) : $urandom_range(1, below - 1);
+    int counts[3] = '{0, 0, 0};
+    env.write(INT_STATUS, INT_MASK);
+    env.write(CNT_THRESHOLD, threshold);
+    foreach (values[i]) values[i] = 0;
+    values[counter] = threshold - below;
+    preset_values(values);
+    counts[counter-CNT_DECERR] = step;
+    env.run_script('{ni_cycle(counts[0], counts[1], counts[2])});
+    if (env.model.status[3] != over) begin
+      env.fail($sformatf("model COUNTER_LIMIT %b after a step of %0d from %0d below %h",
+                         env.model.status[3], step, below, threshold));
+    end
+    env.read(counter_addr(counter));
+    env.read(INT_STATUS);
+    env.check_irq($sformatf("step of %0d from %0d below the threshold", step, below));
+  endtask
+
+  // Raise NI_TIMEOUT with counts above 1, with bit 0 clear
+  task automatic timeout_counts();
+    int counts[3] = '{2, 16, 2 * $urandom_range(1, NI_COUNT_MAX / 2)};
+    foreach (counts[i]) begin
+      env.write(INT_STATUS, INT_MASK);
+      env.run_script('{ni_cycle(0, 0, counts[i])});
+      if (!env.model.status[4]) begin
+        env.fail($sformatf("model NI_TIMEOUT clear after a count of %0d", counts[i]));
+      end
+      env.read(counter_addr(CNT_TIMEOUT));
+      env.read(INT_STATUS);
+      env.check_irq($sformatf("timeout count %0d", counts[i]));
+    end
+    $display("[%0t] NI_TIMEOUT from counts %0d, %0d and %0d checked", $time, counts[0], counts[1],
+             counts[2]);
+  endtask
+
+  // Next value of an NI counter from the one before, with no clear
+  function automatic bit follows(int counter, longint mesh_edge, int offset);
+    longint sum = longint'(counts_seen[mesh_edge-1][counter]) +
+        ni_increment(env.applied[mesh_edge-offset], counter);
+    return counts_seen[mesh_edge][counter] == sum;
+  endfunction
+
+  // Clear the NI counters while each of them counts at least 2 every cycle
+  // The clear edge is taken from the counter state, because the synchronizers
+  // of the crossing can take one edge more than usual. The state follows the
+  // events by a fixed number of edges, which the cycles before the write give.
+  task automatic clear_in_counts();
+    result_t result;
+    bit [31:0] mask = NI_CLEAR | ($urandom & CLEAR_ALL);
+    longint first;
+    longint access_start;
+    longint access_end;
+    longint last;
+    longint clear_edge[3];
+    int offset = -1;
+    env.write(CNT_THRESHOLD, 0);
+    counts_seen.delete();
+    env.applied.delete();
+
+    // Count before, through and after the write
+    @(negedge vif.clk_mesh);
+    env.recording = 1;
+    first = env.mesh_edges + 1;
+    env.ni_steady = 1;
+    repeat (12) @(posedge vif.clk_mesh);
+    repeat ($urandom_range(3)) @(posedge vif.clk_tile);
+    access_start = env.mesh_edges;
+    env.apb.access(1, CNT_CLEAR, mask, result);
+    access_end = env.mesh_edges;
+    env.accesses++;
+    if (!result.done || result.error) begin
+      env.fail($sformatf("CNT_CLEAR write: done %b PSLVERR %b", result.done, result.error));
+    end
+    repeat (8) @(posedge vif.clk_mesh);
+    env.ni_steady = 0;
+    repeat (6) @(posedge vif.clk_mesh);
+    @(negedge vif.clk_mesh);
+    #1;
+    env.recording = 0;
+    last = env.mesh_edges;
+
+    // Find the delay from the events to the counter state
+    for (int d = 0; d < 4 && offset < 0; d++) begin
+      bit fits = 1;
+      for (longint k = first + 4; k <= access_start; k++) begin
+        for (int i = CNT_DECERR; i <= CNT_TIMEOUT; i++) fits &= follows(i, k, d);
+      end
+      if (fits) offset = d;
+    end
+    if (offset < 0) begin
+      env.fail("NI counters do not follow their counts before CNT_CLEAR");
+      return;
+    end
+
+    // Find the clear edge and check the count of its cycle was dropped
+    for (int i = CNT_DECERR; i <= CNT_TIMEOUT; i++) begin
+      int n = i - CNT_DECERR;
+      longint total = 0;
+      clear_edge[n] = 0;
+      for (longint k = first + 4; k <= last && clear_edge[n] == 0; k++) begin
+        if (!follows(i, k, offset)) clear_edge[n] = k;
+      end
+      if (clear_edge[n] == 0) begin
+        env.fail($sformatf("counter %0d was not cleared", i));
+        continue;
+      end
+      if (counts_seen[clear_edge[n]][i] != 0) begin
+        env.fail($sformatf("counter %0d is %0d at its clear, expected 0 (count %0d in that cycle)",
+                           i, counts_seen[clear_edge[n]][i],
+                           ni_increment(env.applied[clear_edge[n]-offset], i)));
+      end
+      if (clear_edge[n] <= access_start || clear_edge[n] > access_end) begin
+        env.fail($sformatf("counter %0d cleared at mesh edge %0d, outside the write (%0d to %0d)",
+                           i, clear_edge[n], access_start, access_end));
+      end
+      for (longint k = clear_edge[n] + 1; k <= last; k++) begin
+        if (!follows(i, k, offset)) begin
+          env.fail($sformatf("counter %0d is %0d after its clear, expected %0d", i,
+                             counts_seen[k][i], longint'(counts_seen[k-1][i]) +
+                             ni_increment(env.applied[k-offset], i)));
+          break;
+        end
+      end
+      for (longint k = clear_edge[n] - offset + 1; k <= last; k++) begin
+        total += ni_increment(env.applied[k], i);
+      end
+      env.model.count[i] = 32'(total);
+    end
+    if (clear_edge[0] != clear_edge[1] || clear_edge[0] != clear_edge[2]) begin
+      env.fail($sformatf("one write cleared the NI counters at edges %0d, %0d and %0d",
+                         clear_edge[0], clear_edge[1], clear_edge[2]));
+    end
+
+    // Clear the other counters in the mask, which had no event
+    for (int i = 0; i < COUNTERS; i++) begin
+      if (mask[clear_bit(i)] && (i < CNT_DECERR || i > CNT_TIMEOUT)) env.model.count[i] = 0;
+    end
+    $display("[%0t] CNT_CLEAR %0d mesh edges into the write dropped counts %0d, %0d and %0d",
+             $time, clear_edge[0] - access_start,
+             ni_increment(env.applied[clear_edge[0]-offset], CNT_DECERR),
+             ni_increment(env.applied[clear_edge[0]-offset], CNT_SLVERR),
+             ni_increment(env.applied[clear_edge[0]-offset], CNT_TIMEOUT));
+    read_counters_and_status();
   endtask
 
   task automatic read_counters_and_status();
@@ -194,6 +412,13 @@ module tb_lnc_regs;
       if (round % 10 == 9) $display("[%0t] %0d event rounds", $time, round + 1);
     end
 
+    // Clear the NI counters in a cycle with counts
+    for (int trial = 0; trial < CLEAR_TRIALS; trial++) begin
+      if (trial % 2 == 0) new_clocks();
+      clear_in_counts();
+    end
+    env.check_irq("clears with counts");
+
     // Saturate every counter
     env.write(INT_ENABLE, 32'h1F);
     env.write(INT_STATUS, 32'h1F);
@@ -208,6 +433,7 @@ module tb_lnc_regs;
       end
     end
     env.check_irq("saturation");
+    saturate_in_steps();
     $display("[%0t] saturation checked", $time);
 
     // A threshold of 0 never raises COUNTER_LIMIT
@@ -227,7 +453,16 @@ module tb_lnc_regs;
     env.event_burst(20);
     read_counters_and_status();
     env.check_irq("threshold");
+    for (int i = CNT_DECERR; i <= CNT_TIMEOUT; i++) begin
+      threshold_jump(i, 1);
+      threshold_jump(i, 0);
+    end
     $display("[%0t] threshold checked", $time);
+
+    // NI_TIMEOUT from counts
+    env.write(CNT_CLEAR, CLEAR_ALL);
+    env.write(CNT_THRESHOLD, 0);
+    timeout_counts();
   endtask
 
   // Fault state changes raise FAULT_STATUS and, when enabled, irq

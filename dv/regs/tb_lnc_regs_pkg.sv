@@ -40,6 +40,11 @@ package tb_lnc_regs_pkg;
   localparam int COUNTERS = 14;
   localparam int LINK_COUNTERS = 8;
   localparam int ACCESS_TIMEOUT = 400;
+  localparam int NI_COUNT_W = lnc_pkg::NI_EVENT_W;
+  localparam int NI_COUNT_MAX = 2 ** NI_COUNT_W - 1;
+  localparam int CNT_DECERR = 5;
+  localparam int CNT_SLVERR = 6;
+  localparam int CNT_TIMEOUT = 7;
 
   // Register map of the specification
   localparam bit [11:0] ID = 12'h000;
@@ -115,14 +120,33 @@ package tb_lnc_regs_pkg;
     bit [4:0] poisoned;
     bit [4:0] port_failed;
     bit [4:0] slot_retired;
-    bit decerr;
-    bit slverr;
-    bit timeout;
+    bit [NI_COUNT_W-1:0] decerr;
+    bit [NI_COUNT_W-1:0] slverr;
+    bit [NI_COUNT_W-1:0] timeout;
     bit late_response;
     bit [2:0] probe_pulse;
     bit [2:0] notices;
     bit [2:0] dropped;
   } events_t;
+
+  // Count of one NI event field, mostly small with a few large ones
+  function automatic bit [NI_COUNT_W-1:0] ni_count(int percent, int low = 1);
+    int pick = $urandom_range(99);
+    if ($urandom_range(99) >= percent) return 0;
+    if (pick < 80) return NI_COUNT_W'($urandom_range(low, 4));
+    if (pick < 95) return NI_COUNT_W'($urandom_range(5, 15));
+    return NI_COUNT_W'($urandom_range(16, NI_COUNT_MAX));
+  endfunction
+
+  // Increment of an NI counter in one cycle
+  function automatic int ni_increment(events_t ev, int counter);
+    case (counter)
+      CNT_DECERR: return ev.decerr;
+      CNT_SLVERR: return ev.slverr;
+      CNT_TIMEOUT: return ev.timeout;
+      default: return 0;
+    endcase
+  endfunction
 
   function automatic int ones(bit [7:0] value);
     int total = 0;
@@ -286,9 +310,7 @@ package tb_lnc_regs_pkg;
       increment[2] = ones(8'(ev.corrected));
       increment[3] = ones(8'(ev.poisoned));
       increment[4] = ones(8'(ev.link_died));
-      increment[5] = ev.decerr;
-      increment[6] = ev.slverr;
-      increment[7] = ev.timeout;
+      for (int i = CNT_DECERR; i <= CNT_TIMEOUT; i++) increment[i] = ni_increment(ev, i);
       for (int i = 0; i < 3; i++) increment[8+i] = ev.probe_pulse[2-i];
       increment[11] = ev.notices;
       increment[12] = ev.dropped;
@@ -303,7 +325,7 @@ package tb_lnc_regs_pkg;
       if (ev.port_failed != 0) status[1] = 1;
       if (ev.slot_retired != 0) status[2] = 1;
       if (limit) status[3] = 1;
-      if (ev.timeout) status[4] = 1;
+      if (ev.timeout != 0) status[4] = 1;
     endfunction
 
     function bit irq();
@@ -401,7 +423,12 @@ package tb_lnc_regs_pkg;
     int accesses;
     int slverr_count;
     bit events_on;
+    bit ni_steady;
     int event_percent;
+    events_t script[$];
+    longint mesh_edges;
+    bit recording;
+    events_t applied[longint];
 
     function new(virtual tb_lnc_regs_if vif);
       this.vif = vif;
@@ -410,7 +437,10 @@ package tb_lnc_regs_pkg;
       errors = 0;
       accesses = 0;
       events_on = 0;
+      ni_steady = 0;
       event_percent = 20;
+      mesh_edges = 0;
+      recording = 0;
     endfunction
 
     function void fail(string message);
@@ -496,7 +526,9 @@ package tb_lnc_regs_pkg;
       forever begin
         @(negedge vif.clk_mesh);
         ev = '{default: 0};
-        if (events_on) begin
+        if (script.size() != 0) begin
+          ev = script.pop_front();
+        end else if (events_on) begin
           if ($urandom_range(99) < event_percent) ev.crc_error = 4'($urandom);
           if ($urandom_range(99) < event_percent) ev.replay = 4'($urandom);
           if ($urandom_range(99) < event_percent / 4) ev.link_died = 4'($urandom);
@@ -504,13 +536,18 @@ package tb_lnc_regs_pkg;
           if ($urandom_range(99) < event_percent) ev.poisoned = 5'($urandom);
           if ($urandom_range(99) < event_percent / 4) ev.port_failed = 5'($urandom);
           if ($urandom_range(99) < event_percent / 4) ev.slot_retired = 5'($urandom);
-          ev.decerr = ($urandom_range(99) < event_percent);
-          ev.slverr = ($urandom_range(99) < event_percent);
-          ev.timeout = ($urandom_range(99) < event_percent / 2);
+          ev.decerr = ni_count(event_percent);
+          ev.slverr = ni_count(event_percent);
+          ev.timeout = ni_count(event_percent / 2);
           ev.late_response = 1'($urandom);
           for (int i = 0; i < 3; i++) ev.probe_pulse[i] = ($urandom_range(99) < event_percent);
           if ($urandom_range(99) < event_percent) ev.notices = 3'($urandom_range(1, 5));
           if ($urandom_range(99) < event_percent) ev.dropped = 3'($urandom_range(1, 7));
+        end
+        if (ni_steady) begin
+          ev.decerr  = ni_count(100, 2);
+          ev.slverr  = ni_count(100, 2);
+          ev.timeout = ni_count(100, 2);
         end
         vif.router_events.crc_error <= ev.crc_error;
         vif.router_events.replay <= ev.replay;
@@ -525,8 +562,17 @@ package tb_lnc_regs_pkg;
         vif.ni_events.late_response <= ev.late_response;
         vif.router_events.probe <= lnc_pkg::probe_events_t'({ev.probe_pulse, ev.notices, ev.dropped});
         @(posedge vif.clk_mesh);
+        mesh_edges++;
+        if (recording) applied[mesh_edges] = ev;
         if (vif.rst_mesh_n) model.step(ev);
       end
+    endtask
+
+    // Drive listed events, one a mesh cycle, and let them reach the counters
+    task run_script(events_t cycles[$]);
+      script = cycles;
+      while (script.size() != 0) @(posedge vif.clk_mesh);
+      repeat (3) @(posedge vif.clk_mesh);
     endtask
 
     // Run events for a number of mesh cycles, with no access in flight
