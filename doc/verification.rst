@@ -619,9 +619,17 @@ top_axis_sender_reset_2x2       four tile resets of 1 to 60 tile cycles, each of
                                 sending to each other: other messages whole, the cut message marked or lost whole, the mesh drains
 top_axis_mesh_reset_flight_2x2  four mesh resets of 3 to 12 cycles with messages in flight: no message merged into a later one, beats  CI
                                 taken after the reset of a message open on ``s_axis`` never delivered, later messages whole
+top_axis_skip_burst_2x2         2 x 2 with 16 channels of 16 segments, three rounds in which every channel toward tile 3 loses all     CI
+                                its places (the data segments poisoned as they are written) and, once the syncs have made every gap
+                                known, STREAM_TIMEOUT drops to 1 so all channels skip together: 256 skips within 31 cycles, a backlog
+                                of at least 192 at one count a cycle, CNT_TIMEOUT and the sum of STREAM_SKIPPED up by 256, 16 per
+                                channel, STREAM_DROPPED unchanged, later messages whole
+top_axis_decerr_burst_2x2       2 x 2 with 16 channels, tiles 1 and 3 fused off, tiles 0 and 2 sending 64 single-beat messages on      CI
+                                every channel at full rate in runs that alternate between the two: CNT_DECERR up by exactly one per
+                                message (1,024 per tile), STREAM_NOTICES at least STREAM_SENT on every channel
 ==============================  =====================================================================================================  ==========
 
-The ``_long`` variants of the ``top_axis`` tests run the reset register values and more messages in the regression. ``top_axis_perf`` measured 23 mesh cycles from the ``s_axis`` handshake to the ``m_axis`` handshake between adjacent tiles at zero load (42.5 on average from tile 0 to tile 15) and 0.974 beats per tile cycle on one channel with long messages. ``axis_throughput`` gives 0.79 beats per tile cycle with messages of 1 to 23 beats. Not checked: that ``m_axis`` interleaves channels only at segment boundaries, SLVERR notices, fuses in the stream build at 4 x 4, and other sizes and widths at the top level.
+The ``_long`` variants of the ``top_axis`` tests run the reset register values and more messages in the regression. ``top_axis_perf`` measured 23 mesh cycles from the ``s_axis`` handshake to the ``m_axis`` handshake between adjacent tiles at zero load (42.5 on average from tile 0 to tile 15) and 0.974 beats per tile cycle on one channel with long messages. ``axis_throughput`` gives 0.79 beats per tile cycle with messages of 1 to 23 beats. ``top_axis_skip_burst_2x2`` measured 256 skips in 31 cycles, at most 16 in one cycle, which would leave 225 counts waiting at one count a mesh cycle. A receiver cannot go much further, because it knows of at most CHANNEL_SEGMENTS gaps per channel. The sender's CNT_DECERR counts stay near one a mesh cycle at most, because each stands for a message taken on ``s_axis`` at one beat per tile cycle, and only the few notices in flight can add to them. Not checked: that ``m_axis`` interleaves channels only at segment boundaries, SLVERR notices, fuses in the stream build at 4 x 4, and other sizes and widths at the top level.
 
 Mutants
 -------

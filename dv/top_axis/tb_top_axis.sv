@@ -198,6 +198,40 @@ module tb_top_axis;
     end
   end
 
+  // Receiver of every tile: skips each cycle, and segments lost on request
+  // A lost segment is poisoned as it is written, from its header to the end
+  // of its parse, so the receiver discards it and later skips it.
+  for (genvar y = 0; y < MESH_Y; y++) begin : g_recv_row
+    for (genvar x = 0; x < MESH_X; x++) begin : g_recv_column
+      localparam int T = y * MESH_X + x;
+
+      always @(posedge clk_mesh) begin
+        if (!rst_mesh_n) recv_watch::backlog[T] = 0;
+        else
+          recv_watch::skip_cycle(
+              T, $countones(dut.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_recv.skip)
+          );
+      end
+
+      initial begin
+        forever begin
+          @(posedge clk_mesh);
+          if (recv_watch::poison_on[T] && rst_mesh_n &&
+              dut.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_recv.hdr_data_ok) begin
+            recv_watch::poison_busy[T] = 1;
+            @(negedge clk_mesh);
+            force dut.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_recv.wr_poison = 1'b1;
+            recv_watch::poisoned[T]++;
+            wait (dut.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_recv.parse == 3'd0);
+            @(negedge clk_mesh);
+            release dut.g_row[y].g_column[x].u_tile.u_ni.u_mesh.u_recv.wr_poison;
+            recv_watch::poison_busy[T] = 0;
+          end
+        end
+      end
+    end
+  end
+
 `define LNC_CREDIT_ROUTER(y, x) dut.g_row[y].g_column[x].u_tile.u_core.u_router
 `define LNC_CREDIT_CLK clk_mesh
 `define LNC_CREDIT_RST_N rst_mesh_n

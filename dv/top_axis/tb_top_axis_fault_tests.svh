@@ -31,6 +31,10 @@
       case (env.name)
         "late_segment": env.fuse_link_dead_h[0] = 1'b1;
         "stale_notice": env.fuse_tile_dead[tile_of(1, 1)] = 1'b1;
+        "decerr_burst": begin
+          env.fuse_tile_dead[tile_of(1, 0)] = 1'b1;
+          env.fuse_tile_dead[tile_of(1, 1)] = 1'b1;
+        end
         default: ;
       endcase
     endfunction

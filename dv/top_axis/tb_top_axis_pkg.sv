@@ -15,15 +15,21 @@
 `ifndef TB_TOP_AXIS_VC_DEPTH
 `define TB_TOP_AXIS_VC_DEPTH 8
 `endif
+`ifndef TB_TOP_AXIS_CHANNELS
+`define TB_TOP_AXIS_CHANNELS 4
+`endif
+`ifndef TB_TOP_AXIS_CHANNEL_SEGMENTS
+`define TB_TOP_AXIS_CHANNEL_SEGMENTS 4
+`endif
 
 package tb_top_axis_pkg;
 
   localparam int unsigned MESH_X = `TB_TOP_AXIS_MESH_X;
   localparam int unsigned MESH_Y = `TB_TOP_AXIS_MESH_Y;
   localparam int unsigned NT = MESH_X * MESH_Y;
-  localparam int unsigned CHANNELS = 4;
+  localparam int unsigned CHANNELS = `TB_TOP_AXIS_CHANNELS;
   localparam int unsigned SEGMENT_FLITS = 4;
-  localparam int unsigned CHANNEL_SEGMENTS = 4;
+  localparam int unsigned CHANNEL_SEGMENTS = `TB_TOP_AXIS_CHANNEL_SEGMENTS;
   localparam int unsigned FLIT_W = `TB_TOP_AXIS_FLIT_W;
   localparam int unsigned NORMAL_VCS = `TB_TOP_AXIS_NUM_VC;
   localparam int unsigned NORMAL_DEPTH = `TB_TOP_AXIS_VC_DEPTH;
@@ -41,6 +47,7 @@ package tb_top_axis_pkg;
   localparam bit [11:0] REG_CNT_DECERR = 12'h114;
   localparam bit [11:0] REG_CNT_SLVERR = 12'h118;
   localparam bit [11:0] REG_CNT_TIMEOUT = 12'h11C;
+  localparam bit [11:0] REG_CNT_CLEAR = 12'h120;
   localparam bit [11:0] REG_INT_STATUS = 12'h140;
   localparam bit [11:0] REG_STREAM_STATUS = 12'h200;
   localparam bit [11:0] REG_STREAM_SENT = 12'h240;
@@ -512,6 +519,39 @@ package tb_top_axis_pkg;
           voided,
           left_open
       );
+    endfunction
+  endclass
+
+  // Receiver skips and forced segment losses, per tile
+  // The backlog is what a counter that takes one count a mesh cycle would
+  // still owe after each cycle's skips.
+  class recv_watch;
+    static bit          poison_on     [NT];
+    static bit          poison_busy   [NT];
+    static int unsigned poisoned      [NT];
+    static int unsigned skips         [NT];
+    static int unsigned backlog       [NT];
+    static int unsigned backlog_peak  [NT];
+    static int unsigned most_at_once  [NT];
+    static longint      first_skip    [NT];
+    static longint      last_skip     [NT];
+
+    static function void skip_cycle(int tile, int unsigned count);
+      if (count != 0) begin
+        if (first_skip[tile] < 0) first_skip[tile] = tb_clock::mesh_cycle;
+        last_skip[tile] = tb_clock::mesh_cycle;
+      end
+      skips[tile] += count;
+      if (count > most_at_once[tile]) most_at_once[tile] = count;
+      if (backlog[tile] + count != 0) backlog[tile] = backlog[tile] + count - 1;
+      if (backlog[tile] > backlog_peak[tile]) backlog_peak[tile] = backlog[tile];
+    endfunction
+
+    static function void restart(int tile);
+      backlog_peak[tile] = backlog[tile];
+      most_at_once[tile] = 0;
+      first_skip[tile] = -1;
+      last_skip[tile] = -1;
     endfunction
   endclass
 

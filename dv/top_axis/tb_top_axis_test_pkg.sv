@@ -36,6 +36,8 @@ package tb_top_axis_test_pkg;
         "stale_notice": stale_notice();
         "sender_reset": sender_reset();
         "mesh_reset_flight": mesh_reset_flight();
+        "skip_burst": skip_burst();
+        "decerr_burst": decerr_burst();
         default: env.fail($sformatf("no test named %s", env.name));
       endcase
     endtask
@@ -1168,6 +1170,7 @@ package tb_top_axis_test_pkg;
     endtask
 
 `include "tb_top_axis_fault_tests.svh"
+`include "tb_top_axis_burst_tests.svh"
   endclass
 
 endpackage

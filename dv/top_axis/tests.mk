@@ -44,3 +44,7 @@ $(call ci_test,top_axis_stale_notice_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,
 $(call ci_test,top_axis_boundary_loss_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,6,+test=boundary_loss +name=top_axis_boundary_loss_2x2,1 2 3 4 5 7 8,,1800)
 $(call ci_test,top_axis_sender_reset_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,1,+test=sender_reset +name=top_axis_sender_reset_2x2,2 3 4)
 $(call ci_test,top_axis_mesh_reset_flight_2x2,dv/top_axis/tb_top_axis_2x2_defaults.f,tb_top_axis,1,+test=mesh_reset_flight +name=top_axis_mesh_reset_flight_2x2,2 3 4)
+
+# Error and skip counts in bursts at 2 x 2 with 16 channels of 16 segments
+$(call ci_test,top_axis_skip_burst_2x2,dv/top_axis/tb_top_axis_2x2_channels.f,tb_top_axis,1,+test=skip_burst +name=top_axis_skip_burst_2x2,2 3)
+$(call ci_test,top_axis_decerr_burst_2x2,dv/top_axis/tb_top_axis_2x2_channels.f,tb_top_axis,1,+test=decerr_burst +messages=64 +name=top_axis_decerr_burst_2x2,2 3)
