@@ -102,10 +102,13 @@
 
   // Tile clocks at 400 MHz with their own phase and a small offset, so
   // that every crossing sees drifting edges
+  // +tile_half_period=<ps> sets another base, such as 938 for the mesh period.
   for (genvar t = 0; t < NT; t++) begin : g_clock
     initial begin
-      #($urandom_range(0, 2 * TILE_HALF_PERIOD));
-      forever #(TILE_HALF_PERIOD + (t % 3)) clk_tile[t] = ~clk_tile[t];
+      int unsigned half_period = TILE_HALF_PERIOD;
+      void'($value$plusargs("tile_half_period=%d", half_period));
+      #($urandom_range(0, 2 * half_period));
+      forever #(half_period + (t % 3)) clk_tile[t] = ~clk_tile[t];
     end
   end
 

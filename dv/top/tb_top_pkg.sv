@@ -1111,6 +1111,17 @@ package tb_top_pkg;
       return accepted - completed - abandoned;
     endfunction
 
+    // Drop completed transactions from one source's list toward a target
+    // Every landing searches that list from its start, so a run of many
+    // thousand transactions to one target prunes it now and then.
+    function void forget_completed(int source, int target);
+      axi_txn kept[$];
+      for (int i = 0; i < to_target[source][target].size(); i++) begin
+        if (!to_target[source][target][i].done) kept.push_back(to_target[source][target][i]);
+      end
+      to_target[source][target] = kept;
+    endfunction
+
     // Response allowed for one beat or one B
     // A transaction that a link death can cut may end with SLVERR, with
     // DECERR once its target is cut off, or as if nothing had happened.

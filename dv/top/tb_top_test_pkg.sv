@@ -745,6 +745,7 @@ package tb_top_test_pkg;
   endclass
 
   typedef class top_reset_tests;
+  typedef class top_count_tests;
 
   // Every test of the top
   class top_tests;
@@ -753,17 +754,23 @@ package tb_top_test_pkg;
     longint decerr_worst = 0;
     int     decerr_measured = 0;
     top_reset_tests reset_tests;
+    top_count_tests count_tests;
 
     function new(top_env env);
       this.env = env;
       this.name = env.name;
     endfunction
 
-    // Build the reset tests only when one runs, because a new object takes a
+    // Build the reset and counter tests only when one runs, because a new object takes a
     // value from the thread's random generator
     function top_reset_tests resets();
       if (reset_tests == null) reset_tests = new(env);
       return reset_tests;
+    endfunction
+
+    function top_count_tests counts();
+      if (count_tests == null) count_tests = new(env);
+      return count_tests;
     endfunction
 
     function int count(int default_count);
@@ -845,6 +852,7 @@ package tb_top_test_pkg;
         "mesh_reset_held": resets().mesh_reset_held();
         "mesh_reset_queued": resets().mesh_reset_queued();
         "mesh_resets_before_w": resets().mesh_resets_before_w();
+        "error_count_burst": counts().error_count_burst(count(8000));
         default: other_test(test);
       endcase
       env.finish();
@@ -3405,5 +3413,6 @@ package tb_top_test_pkg;
 `include "tb_top_cut_tests.svh"
 `include "tb_top_cfg_tests.svh"
 `include "tb_top_reset_tests.svh"
+`include "tb_top_count_tests.svh"
 
 endpackage

@@ -143,3 +143,9 @@ $(call ci_test,top_mesh_reset_queued_2x2,dv/top/tb_top_2x2.f,tb_top,1 2,+test=me
 # in the regression, where one seed takes about three minutes
 $(call ci_test,top_mesh_resets_before_w_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=mesh_resets_before_w_2x2,2 3 4)
 $(call regression_test,top_mesh_resets_before_w,dv/top/tb_top.f,tb_top,1,+test=mesh_resets_before_w,2 3)
+
+# One tile keeps two single-beat reads and two single-beat writes waiting at s_axi, first outside the mesh
+# (DECERR from its NI), then to a neighbor's SLVERR area: CNT_DECERR and CNT_SLVERR equal the completions.
+# The 4 x 4 run sets the tile clocks to the mesh period.
+$(call ci_test,top_error_count_burst_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=error_count_burst_2x2 +slverr_transactions=2000,2 3)
+$(call regression_test,top_error_count_burst,dv/top/tb_top.f,tb_top,1,+test=error_count_burst +transactions=1500 +tile_half_period=938,2)
