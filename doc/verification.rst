@@ -3,7 +3,7 @@ Verification
 
 The top-level testbench drives the memory build (``lnc_mesh_axi``) of a 4 x 4 mesh through its ports only. Every tile gets an AXI4 master on ``s_axi``, an AXI4 slave memory on ``m_axi`` and an APB master on ``s_apb``. A transaction-level reference model predicts every response, every read beat and every request that must reach a target, and a scoreboard keyed by source tile, destination tile and sequence number checks what the ports show against it. The expected values come from the model and the testbench memories, never from the design. The testbench is written from :doc:`interface` and :doc:`architecture`, without reference to the RTL bodies.
 
-The mesh clock runs at 533 MHz (1,876 ps) and every tile clock at 400 MHz with its own phase and a period offset of up to 2 ps, so every crossing sees drifting edges.
+The mesh clock runs at 533 MHz (1,876 ps) and every tile clock at 400 MHz with its own phase and a period offset of up to 2 ps, so every crossing sees drifting edges. The plusarg ``+tile_half_period=N`` sets the half period of the tile clocks to N ps instead (938 for the mesh period).
 
 Running the tests
 -----------------
@@ -107,6 +107,12 @@ top_apb_mesh_reset                APB accesses during a mesh reset, in the first
 top_regs                          reset values, unlisted and misaligned addresses, RO, RW and W1C behavior, K above 4, FAULT_SET         1
 top_fused_tile                    a fused-off tile answers DECERR itself, its target stays silent, the others run                        1
 top_error_counters                CNT_DECERR, CNT_SLVERR, CNT_TIMEOUT, CNT_CLEAR, COUNTER_LIMIT, the NI_TIMEOUT interrupt and ``irq``    1
+top_error_count_burst_2x2         one tile keeps two single-beat reads and two single-beat writes waiting at ``s_axi``, IDs in turn,     1 2 3
+                                  BREADY and RREADY high: 8,000 of each outside the mesh, then 2,000 of each to a neighbor's SLVERR
+                                  area. CNT_DECERR and CNT_SLVERR, read 200 mesh cycles after the last completion, equal the DECERR and
+                                  SLVERR completions, and every response is the expected one
+top_error_count_burst             The same at 4 x 4 with 1,500 of each in both phases and the tile clocks at the mesh period,            1 2
+                                  regression
 top_uc1_fuses                     two dead links by the fuses, 30 transactions per tile at 0.1 flits per tile and cycle, fault-free and  1
                                   with the links dead, both latency means, their ratio and the packets that switched printed; DECERR
                                   from a fused-off and a cut-off tile within the DECERR bound, the worst printed
