@@ -108,7 +108,7 @@ top_regs                          reset values, unlisted and misaligned addresse
 top_fused_tile                    a fused-off tile answers DECERR itself, its target stays silent, the others run                        1
 top_error_counters                CNT_DECERR, CNT_SLVERR, CNT_TIMEOUT, CNT_CLEAR, COUNTER_LIMIT, the NI_TIMEOUT interrupt and ``irq``    1
 top_error_count_burst_2x2         one tile keeps two single-beat reads and two single-beat writes waiting at ``s_axi``, IDs in turn,     1 2 3
-                                  BREADY and RREADY high: 8,000 of each outside the mesh, then 2,000 of each to a neighbor's SLVERR
+                                  BREADY and RREADY high: 8,000 of each outside the mesh, then 1,000 of each to a neighbor's SLVERR
                                   area. CNT_DECERR and CNT_SLVERR, read 200 mesh cycles after the last completion, equal the DECERR and
                                   SLVERR completions, and every response is the expected one
 top_error_count_burst             The same at 4 x 4 with 1,500 of each in both phases and the tile clocks at the mesh period,            1 2

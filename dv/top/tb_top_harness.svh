@@ -105,7 +105,8 @@
   // +tile_half_period=<ps> sets another base, such as 938 for the mesh period.
   for (genvar t = 0; t < NT; t++) begin : g_clock
     initial begin
-      int unsigned half_period = TILE_HALF_PERIOD;
+      int unsigned half_period;
+      half_period = TILE_HALF_PERIOD;
       void'($value$plusargs("tile_half_period=%d", half_period));
       #($urandom_range(0, 2 * half_period));
       forever #(half_period + (t % 3)) clk_tile[t] = ~clk_tile[t];

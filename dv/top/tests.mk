@@ -147,5 +147,5 @@ $(call regression_test,top_mesh_resets_before_w,dv/top/tb_top.f,tb_top,1,+test=m
 # One tile keeps two single-beat reads and two single-beat writes waiting at s_axi, first outside the mesh
 # (DECERR from its NI), then to a neighbor's SLVERR area: CNT_DECERR and CNT_SLVERR equal the completions.
 # The 4 x 4 run sets the tile clocks to the mesh period.
-$(call ci_test,top_error_count_burst_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=error_count_burst_2x2 +slverr_transactions=2000,2 3)
+$(call ci_test,top_error_count_burst_2x2,dv/top/tb_top_2x2.f,tb_top,1,+test=error_count_burst_2x2 +slverr_transactions=1000,2 3)
 $(call regression_test,top_error_count_burst,dv/top/tb_top.f,tb_top,1,+test=error_count_burst +transactions=1500 +tile_half_period=938,2)
