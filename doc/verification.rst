@@ -110,7 +110,8 @@ top_error_counters                CNT_DECERR, CNT_SLVERR, CNT_TIMEOUT, CNT_CLEAR
 top_error_count_burst_2x2         one tile keeps two single-beat reads and two single-beat writes waiting at ``s_axi``, IDs in turn,     1 2 3
                                   BREADY and RREADY high: 8,000 of each outside the mesh, then 1,000 of each to a neighbor's SLVERR
                                   area. CNT_DECERR and CNT_SLVERR, read 200 mesh cycles after the last completion, equal the DECERR and
-                                  SLVERR completions, and every response is the expected one
+                                  SLVERR completions, and every response is the expected one. The SLVERR answers cross the network,
+                                  which carries about one completion per 8 mesh cycles here, so only the DECERR phase loads the counter
 top_error_count_burst             The same at 4 x 4 with 1,500 of each in both phases and the tile clocks at the mesh period,            1 2
                                   regression
 top_uc1_fuses                     two dead links by the fuses, 30 transactions per tile at 0.1 flits per tile and cycle, fault-free and  1
