@@ -870,18 +870,18 @@ top_axis_quiet_loss             63 s          ``axis_lost_final``
 top_axis_decerr_end             72 s          ``axis_cut_open``
 ==============================  ============  ==============================================================
 
-``.ci/run`` on a clean clone with an empty HOME, pinned to two cores with ``taskset``, took these times. For its first 17 minutes two layout runs used four of the other six cores.
+``.ci/run`` on a clean clone with an empty HOME, pinned to two cores with ``taskset``, took these times. For its first 4 minutes two simulations used two of the other six cores.
 
 ========  ==========  ====================================================================
 Step      Time        Note
 ========  ==========  ====================================================================
-lint      144 s       21 tops, four of them at the parameter extremes
-test      997 s       333 runs passed
-coverage  157 s       passed, 122 known shortfalls
-elab      4 s
-formal    183 s       11 proofs passed
-mutants   86 s        41 rows, 40 killed and 1 proved
-total     1,571 s     26 minutes, against 60
+lint      215 s       21 tops, four of them at the parameter extremes
+test      1,174 s     336 runs passed
+coverage  196 s       passed, 122 known shortfalls
+elab      6 s
+formal    223 s       11 proofs passed
+mutants   118 s       41 rows, 40 killed and 1 proved
+total     1,932 s     32 minutes, against 60
 ========  ==========  ====================================================================
 
 The run logged no restart of a simulation in the simulator's slower mode. The build threads are capped, a run with one thread keeps to one CPU, compiled work is cached per build folder, and the long 4 x 4 runs are kept in the regression (*Known issues*).
