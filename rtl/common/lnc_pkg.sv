@@ -316,7 +316,8 @@ package lnc_pkg;
   // NI events for counters and interrupts
   // The error and timeout events are counts, because the AXI NI can complete
   // up to four error transactions in a mesh cycle and the stream NI can count
-  // up to STREAM_CHANNELS + 2 messages or skipped segments in one.
+  // up to STREAM_CHANNELS + 2 messages, or STREAM_CHANNELS skipped segments,
+  // in one.
   localparam int unsigned NI_EVENT_W = 5;
 
   typedef struct packed {

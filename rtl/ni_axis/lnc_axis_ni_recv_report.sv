@@ -96,11 +96,10 @@ module lnc_axis_ni_recv_report #(
   // Count dropped segments
   // Drops on arrival, at delivery and by a key reset can fall in the same
   // cycle, so each channel keeps a backlog that its counter takes one a cycle.
-  // The backlog cannot wrap: every arriving segment is dropped at most once,
-  // on arrival or later from its place, at most one arrives in a cycle, and at
-  // most PLACES wait in places, so the backlog stays below PLACES + 3. The drops are registered before
-  // the backlog's adder, because the arrival's header checks decide them late
-  // in the cycle.
+  // The backlog cannot wrap, because every arriving segment is dropped at most
+  // once, at most one arrives in a cycle and at most PLACES wait in places, so
+  // it stays below PLACES + 3. The drops are registered before the backlog's
+  // adder, because the arrival's header checks decide them late in the cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drop_arrival_q <= '0;

@@ -56,7 +56,7 @@ module lnc_axis_ni_send #(
 
     // Events and status
     output logic [ EPOCH_W-1:0]            epoch,
-    output logic [ lnc_pkg::NI_EVENT_W-1:0] decerr_event,
+    output logic [lnc_pkg::NI_EVENT_W-1:0] decerr_event,
     output logic                           slverr_event,
     output logic [CHANNELS-1:0]            sent_event,
     output logic [CHANNELS-1:0]            notice_event,
